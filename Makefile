@@ -1,0 +1,49 @@
+SHELL := /bin/bash
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+BUILD := build
+
+# shipped builds: full size and the reduced size laid out by pnr
+SIZES := 160_2048 16_256
+size_p = $(word 1,$(subst _, ,$(1)))
+size_n = $(word 2,$(subst _, ,$(1)))
+
+TOP_SOURCES = $(shell $(PYTHON) scripts/filelist.py dsc_top)
+
+.PHONY: all lint lint-verilator lint-slang elab test test-slow clean
+
+all: lint elab test
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@set -e; for size in $(SIZES); do \
+	  p=$${size%_*}; n=$${size#*_}; \
+	  echo "verilator lint P=$$p N=$$n"; \
+	  verilator --lint-only -Wall -Irtl/include --top-module dsc_top \
+	    -GP=$$p -GN=$$n rtl/lint.vlt $(TOP_SOURCES); \
+	done
+
+lint-slang:
+	@set -e; for size in $(SIZES); do \
+	  p=$${size%_*}; n=$${size#*_}; \
+	  echo "slang P=$$p N=$$n"; \
+	  slang --quiet -Irtl/include --top dsc_top -G P=$$p -G N=$$n $(TOP_SOURCES); \
+	done
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@set -e; for size in 16_256; do \
+	  p=$${size%_*}; n=$${size#*_}; \
+	  echo "yosys elab P=$$p N=$$n"; \
+	  DSC_P=$$p DSC_N=$$n TMPDIR=/tmp yosys -q -l $(BUILD)/elab/elab_$$size.log -c syn/elab.tcl; \
+	done
+
+test:
+	$(PYTHON) -m pytest -n $(JOBS) -q dv/tests
+
+test-slow:
+	$(PYTHON) -m pytest -n $(JOBS) -q -m slow dv/tests
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,333 @@
+Architecture
+============
+
+The block is a chain of units on one clock. Each unit takes one word per tick
+from the unit before it and registers its outputs, so every path between units
+is register to register. The register file and the tick logic run on the free
+clock.
+
+.. code-block:: text
+
+   s_adc -> tick root -> frontend -> cd (X, Y) -> mimo -> foe -> cpr -> demap -> m_llr
+                                                   ^ taps         |
+                                                 adapt <----------+ total phase
+   ctrl: APB3, shadow, pending and committed sets, commit tracker, hop counter
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Job
+   * - Tick root
+     - ``dsc_tick``
+     - registered ADC valid and data, tick and reset fan-out of equal depth
+   * - Register file
+     - ``dsc_ctrl``
+     - APB3, shadow, pending and committed sets, commit tracker, hop
+       counter, epoch, soft reset, interrupt
+   * - Front end
+     - ``dsc_frontend``
+     - DC removal, fractional skew, Gram-Schmidt IQ correction, gain control,
+       IQ statistics
+   * - CD compensation
+     - ``dsc_cd``
+     - per polarization framer, FFT, H_CD multiply, IFFT and deframer; one
+       coefficient generator
+   * - MIMO equalizer
+     - ``dsc_mimo``
+     - four complex 15-tap T/2 FIRs, 2:1 decimation
+   * - Adaptation
+     - ``dsc_adapt``
+     - tap bank, CMA and DD-LMS, singularity check and re-seed
+   * - Frequency recovery
+     - ``dsc_foe``
+     - fourth-power estimator and NCO
+   * - Carrier recovery
+     - ``dsc_cpr``
+     - Viterbi-Viterbi, unwrapping, slip detection
+   * - Demapper
+     - ``dsc_demap``
+     - max-log LLRs, differential decoding
+
+Tick and reset distribution
+---------------------------
+
+``dsc_tick`` registers ``s_adc_valid`` and ``s_adc_data`` once (the root
+stage). The registered valid is the root tick. The tick then passes through
+two more register levels to every unit, and the ADC data, the hop flags from
+``dsc_ctrl`` and the datapath reset are delayed to match, so every unit sees
+its tick in the same cycle as the word it belongs to.
+
+The datapath reset is ``rst`` or ``CTRL.SRST``. It is registered at the root
+and fanned out with the same depth as the tick. The root clears the registered
+ADC valid while the root reset is asserted, so words that arrive during a reset
+make no tick. The root tick and the root reset are never asserted in the same
+cycle, so a unit is out of reset in the cycle of the first tick that reaches
+it, and it has spent the cycles before in reset loading the committed set.
+
+The instances in ``dsc_top`` are ``u_tick``, ``u_ctrl``, ``u_fe`` and ``u_cd``,
+and later ``u_mimo``, ``u_adapt``, ``u_foe``, ``u_cpr`` and ``u_demap``. Each
+unit's ``tick`` and ``rst`` ports carry its own copy of the unit tick and
+reset.
+
+Every datapath register is written only when its unit's ``tick`` is high, by an
+enable. No clock gate is used, so no clock-gate wrapper is needed.
+
+Bus between units
+-----------------
+
+Every bus from the front end onwards carries the same sideband with its data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``valid``
+     - 1
+     - the word holds data that entered after the last reset
+   * - ``first``
+     - 1
+     - first word of a hop (ADC side) or of a block (after the CD)
+   * - ``epoch``
+     - 2
+     - configuration epoch, see below
+   * - data
+     - per bus
+     - complex samples or symbols
+
+Complex element ``i`` of a bus of width W per component is
+``data[2·i·W +: W]`` (real, in-phase) and ``data[(2·i+1)·W +: W]``
+(imaginary, quadrature), both two's complement, element 0 the earliest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bus
+     - From
+     - To
+     - Elements per polarization
+     - Width
+   * - ADC
+     - ``dsc_tick``
+     - ``dsc_frontend``
+     - 4 lanes of P real samples
+     - ``DSC_ADC_W`` = 8
+   * - FE
+     - ``dsc_frontend``
+     - ``dsc_cd``
+     - P complex samples
+     - ``DSC_FE_W`` = 10
+   * - CD
+     - ``dsc_cd``
+     - ``dsc_mimo``
+     - P complex samples
+     - ``DSC_CD_W`` = 10
+   * - EQ
+     - ``dsc_mimo``
+     - ``dsc_foe``
+     - P/2 complex symbols
+     - ``DSC_EQ_W`` = 10
+
+Widths are defined in ``rtl/include/dsc_defs.vh`` and derived sizes in
+``rtl/include/dsc_params.vh``. The width study in ``width_study.rst`` records
+how each width was chosen.
+
+Valid bits are cleared by reset and advance in word time. After reset, every
+valid ADC word makes a tick, so ``valid`` is low only while a pipeline fills.
+
+Epochs and loading
+------------------
+
+``dsc_ctrl`` counts words at the root. At a latch point (see
+``interface.rst``) it increments the epoch, and the root word from then on
+carries the new epoch. On the ADC and FE buses ``epoch`` is the epoch in force
+for blocks that begin in or after that word. After the CD compensation
+``epoch`` is the epoch of the block the word belongs to.
+
+A unit holds its own copy of the fields it uses and the epoch of that copy. It
+loads the fields from the committed set on a word with ``valid`` and ``first``
+whose ``epoch`` differs from its own, and processes that word and every later
+one with them. A pipelined unit loads stage by stage, each stage when the word
+reaches it. The front end therefore loads on the first word of hop b. The CD
+compensation assigns to block b the epoch of the word that carries the first
+sample of block b, and the deframer marks the first output word of each block
+with ``first``. While its reset is asserted a unit loads the committed set
+continuously and sets its epoch to 0.
+
+The committed set stays frozen from the latch point until the chain output
+shows the first word of the new epoch, which ``dsc_top`` returns to
+``dsc_ctrl`` as the load of the last unit.
+
+Word and block numbering inside the units
+-----------------------------------------
+
+After the CD compensation words are numbered per block: output word 10b+i
+(i = 0 to 9) of the CD compensation holds the kept samples i·P to i·P+P−1 of
+block b. The kept samples of block b are the middle 10·P samples of its N, so
+output sample 10·P·b + t corresponds to input sample 10·P·b − overlap/2 + t.
+Every later unit keeps this numbering, and ``first`` marks word 10b.
+
+History
+-------
+
+History carried from word to word (the overlap, the transforms' delay lines,
+the FIR history, the FOE's previous symbol, the CPR window, the differential
+decoder's previous symbol) counts as zero until words that entered after the
+last reset have filled it. Loop state (taps, integrators, NCO, accumulators,
+quadrant count, counters) is reset. Pipeline data registers are not reset,
+because valid bits guard them.
+
+Configuration and status wiring
+-------------------------------
+
+``dsc_ctrl`` drives the committed set as a flat bus of 64 words,
+``cfg_committed[32·i +: 32]`` for the shadow register at 0x100 + 4·i. Words
+that are not mapped are constant zero. ``dsc_top`` connects each unit's
+``cfg_*`` inputs to the words of its registers.
+
+Units return their status as 32-bit words, which ``dsc_top`` places on
+``stat_words[32·j +: 32]`` for the register at 0x200 + 4·j, and their events as
+one-cycle pulses on ``events``. An event that a unit detects in word time is
+issued as a single-cycle pulse, registered on the free clock and qualified by
+the tick, so it is counted once whatever the gaps.
+
+Unit ports
+----------
+
+The ports below are fixed. Widths use the names of ``dsc_defs.vh`` and
+``dsc_params.vh``.
+
+``dsc_tick``:
+
+.. code-block:: verilog
+
+   module dsc_tick #(parameter P = 160, parameter NUM_UNITS = 2) (
+     input                    clk,
+     input                    rst,
+     input                    srst,
+     input                    s_adc_valid,
+     input  [4*P*8-1:0]       s_adc_data,
+     input                    root_first,
+     input  [1:0]             root_epoch,
+     output                   root_tick,
+     output                   root_rst,
+     output [NUM_UNITS-1:0]   unit_tick,
+     output [NUM_UNITS-1:0]   unit_rst,
+     output                   m_adc_first,
+     output [1:0]             m_adc_epoch,
+     output [4*P*8-1:0]       m_adc_data
+   );
+
+``root_first`` and ``root_epoch`` are registered by ``dsc_ctrl`` from its word
+counter in the cycle of ``root_tick`` and are valid one cycle later. The last
+level of the tick and reset registers is replicated, one register per unit,
+and kept apart in synthesis so every unit has its own enable tree.
+
+``dsc_ctrl``:
+
+.. code-block:: verilog
+
+   module dsc_ctrl #(parameter P = 160, parameter N = 2048) (
+     input             clk,
+     input             rst,
+     input             s_apb_psel,
+     input             s_apb_penable,
+     input             s_apb_pwrite,
+     input  [11:0]     s_apb_paddr,
+     input  [31:0]     s_apb_pwdata,
+     output [31:0]     s_apb_prdata,
+     output            s_apb_pready,
+     output            s_apb_pslverr,
+     output            irq,
+     output            srst,
+     input             root_tick,
+     input             root_rst,
+     output            root_first,
+     output [1:0]      root_epoch,
+     output [2047:0]   cfg_committed,
+     input             done_tick,
+     input             done_valid,
+     input             done_first,
+     input  [1:0]      done_epoch,
+     input  [2047:0]   stat_words,
+     input  [7:0]      events
+   );
+
+``dsc_frontend``:
+
+.. code-block:: verilog
+
+   module dsc_frontend #(parameter P = 160) (
+     input                      clk,
+     input                      rst,
+     input                      tick,
+     input                      s_adc_valid,
+     input                      s_adc_first,
+     input  [1:0]               s_adc_epoch,
+     input  [4*P*8-1:0]         s_adc_data,
+     input  [31:0]              cfg_fe_ctrl,
+     input  [31:0]              cfg_fe_skew,
+     input  [31:0]              cfg_fe_iq_xa,
+     input  [31:0]              cfg_fe_iq_xb,
+     input  [31:0]              cfg_fe_iq_xc,
+     input  [31:0]              cfg_fe_iq_ya,
+     input  [31:0]              cfg_fe_iq_yb,
+     input  [31:0]              cfg_fe_iq_yc,
+     input  [31:0]              cfg_fe_agc_target,
+     input  [31:0]              cfg_fe_gain_x,
+     input  [31:0]              cfg_fe_gain_y,
+     input  [31:0]              cfg_fe_stat_ctrl,
+     output                     m_fe_valid,
+     output                     m_fe_first,
+     output [1:0]               m_fe_epoch,
+     output [2*P*`DSC_FE_W-1:0] m_fe_x,
+     output [2*P*`DSC_FE_W-1:0] m_fe_y,
+     output [32*9-1:0]          stat_fe,
+     output                     evt_stat_done
+   );
+
+``stat_fe`` holds the nine status words of 0x200 to 0x220 in address order.
+
+``dsc_cd``:
+
+.. code-block:: verilog
+
+   module dsc_cd #(parameter P = 160, parameter N = 2048) (
+     input                      clk,
+     input                      rst,
+     input                      tick,
+     input                      s_fe_valid,
+     input                      s_fe_first,
+     input  [1:0]               s_fe_epoch,
+     input  [2*P*`DSC_FE_W-1:0] s_fe_x,
+     input  [2*P*`DSC_FE_W-1:0] s_fe_y,
+     input  [31:0]              cfg_cd_value,
+     input  [31:0]              cfg_cd_scale,
+     input  [31:0]              cfg_cd_delta,
+     output                     m_cd_valid,
+     output                     m_cd_first,
+     output [1:0]               m_cd_epoch,
+     output [2*P*`DSC_CD_W-1:0] m_cd_x,
+     output [2*P*`DSC_CD_W-1:0] m_cd_y
+   );
+
+Inside ``dsc_cd`` the framer, the transforms, the coefficient generator and
+the deframer are separate modules, described in ``cd.rst``.
+
+Latency
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Latency in words
+   * - ``dsc_tick``, ADC port to front-end input
+     - 3 cycles (not word time)
+   * - ``dsc_frontend``
+     - see ``frontend.rst``
+   * - ``dsc_cd``, FE word to CD word
+     - see ``cd.rst``

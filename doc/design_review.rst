@@ -1,0 +1,146 @@
+Design review
+=============
+
+The plan was reviewed before design work by working concrete cases through it.
+Each row gives the failing case, its severity, the fix, and the test or run
+that covers it. The status column says whether that test exists and passes in
+this tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 22 10
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - The reference writes H_CD in the physics sign convention. Multiplied in
+       numpy.fft's convention it adds the fibre's dispersion, so a +25,000
+       ps/nm link provisioned as +25,000 ends at 50,000 and never locks.
+     - high
+     - The convention is stated once in ``cd.rst``. The receiver multiplies by
+       exp(−jπDLλ²f²/c), and the channel generator and both models follow.
+     - ``test_top_channel.py``: provisioned +D cancels a fibre of +D and −D
+       doubles it
+     - see README
+   * - At 25,000 ps/nm and 3 GHz offset the clock tone leaves a fixed bin
+       range and the CD response shifts by about 38 samples, so clock lock
+       and the sweep fail before the FOE runs.
+     - high
+     - A coarse offset δ re-centres H_CD at f − δ (``CD_DELTA``), shifts the
+       tone bins and preloads the NCO.
+     - coefficient test with δ ≠ 0 (``test_coef.py``); acquisition at ±3 GHz
+       needs the tone unit and the coarse estimator
+     - partly built
+   * - History (overlap, transform delay lines, FIR history, previous symbols)
+       fed stale or unknown values into loop state after reset.
+     - high
+     - History counts as zero until refilled after reset, and all loop state
+       is reset.
+     - top-level tests from random initial state with each reset in
+       mid-traffic, exact against the model
+     - see README
+   * - A soft reset with a commit in flight left the tracker waiting for a
+       block that no longer existed and units split between two
+       configurations.
+     - high
+     - The soft reset clears the tracker, copies a pending commit into the
+       committed set, and every unit loads the committed set as epoch 0 on
+       release.
+     - ``test_regs.py``: soft reset during a commit, then a commit in the
+       first cycle after release
+     - see README
+   * - Units loaded from live shadow registers up to several blocks after the
+       commit, so a later shadow write leaked into downstream units.
+     - medium
+     - Shadow, pending and committed sets; the committed set is frozen until
+       the last unit has loaded it.
+     - ``test_regs.py``: shadow write right after a commit under traffic
+     - see README
+   * - Tap preload, snapshot, counter and commit accesses were accepted while
+       their logic was held in soft reset.
+     - medium
+     - Such accesses complete with PSLVERR during the soft reset; shadow
+       registers stay writable.
+     - ``test_regs.py``: every datapath-backed access during the soft reset
+       and in the first cycle after it
+     - see README
+   * - A commit latched after rows 0 and 1 of a block had left the framer
+       split the block between two epochs.
+     - medium
+     - The commit is latched on the word that brings the block's first
+       sample (word 10b − lead).
+     - ``test_regs.py`` and ``test_top_cd.py``: commits at every word
+       position of a hop at both sizes
+     - see README
+   * - A row term shared by all lanes misses the cross term 16·β·m·r, which
+       is 56° in lane 100 at 25,000 ps/nm.
+     - medium
+     - Per-lane base and slope, and a shared row term only for β·r².
+     - ``test_coef.py``: every bin against the formula at both sizes, ±25,000
+       ps/nm and δ ≠ 0
+     - see README
+   * - The LLR port was twice as wide as the chain's output.
+     - medium
+     - P symbols per word, P/2 per polarization, order fixed in
+       ``interface.rst``.
+     - symbol order against the model at the LLR port
+     - not built
+   * - Rows of two blocks complete in the same word, so rows cannot leave as
+       soon as complete; at the reduced size a row is exactly two words.
+     - medium
+     - One row per tick in order and a two-row queue. The framer is tested at
+       a size where N/P is not an integer.
+     - ``test_framer.py`` at 16/256, 20/256 and 160/2048 with valid gaps
+     - see README
+   * - The reduced size is several hundred thousand cells, which the flow
+       cannot route whole on this machine.
+     - high
+     - ``make pnr`` lays out each unit at the reduced size; ``make synth``
+       runs the full size unit by unit.
+     - ``make synth``, ``make pnr``
+     - not built
+   * - With fine BPS phases centred per group, the fine stage costs more than
+       the MIMO datapath.
+     - medium
+     - The fine stage is bounded to the group and one neighbour each side.
+     - area of carrier recovery in ``make synth``, penalty in the width study
+     - not built
+   * - A bounded proof of sequencer progress is impossible with timeouts of
+       hundreds of blocks and unbounded ADC gaps.
+     - medium
+     - Timeouts are parameters set to a few blocks in the formal build, with
+       a bounded-gap assumption.
+     - ``make formal`` on the sequencer
+     - not built
+   * - The sweep time was added up wrongly (70 candidates at 2,000 cycles is
+       140,000).
+     - low
+     - Corrected in the plan.
+     - acquisition with the sweep at full size
+     - not built
+   * - LLR valid and the clock-step command held high between ticks would
+       deliver one word or step several times across an ADC gap.
+     - high
+     - ``m_llr_valid`` and ``m_clk_step_valid`` are asserted for one cycle per
+       word, from free-clock registers qualified by the tick; event pulses
+       into the register file are treated the same way.
+     - one-cycle valid and event checks under valid gaps
+     - rule in ``interface.rst``; outputs not built
+   * - With the commit decided at the framer, a front end of more than lead
+       stages has already processed word 10b with the old fields, which only
+       the full size shows.
+     - high
+     - The latch point is decided at the root, before the front end. The
+       epoch rides with the words and each front-end stage loads its fields
+       when word 10b reaches it.
+     - front-end commit at full size against the model
+     - see README
+   * - Firmware shadow writes made while a second commit waits leak into
+       that commit, because there is only one committed set.
+     - medium
+     - A ``COMMIT`` write captures the shadow set into a pending set; a
+       further ``COMMIT`` while it is occupied completes with PSLVERR.
+     - ``test_regs.py``: commits A, B and a partly written C
+     - see README

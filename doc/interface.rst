@@ -1,0 +1,605 @@
+Interface
+=========
+
+Deschutes-DSP is the receive DSP of a dual-polarization coherent receiver. It
+takes four ADC lanes (XI, XQ, YI, YQ) at 64 GSa/s as words of P samples per
+lane on one 400 MHz clock and delivers max-log LLRs to an SD-FEC decoder. This
+document specifies what is seen at the ports and through the registers. The
+internal units and their buses are described in ``architecture.rst``.
+
+Parameters
+----------
+
+The block is built at two sizes. Every other constant is derived from P and N.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Full size
+     - Reduced size
+     - Rule
+   * - ``P``, samples per lane per word
+     - 160
+     - 16
+     -
+   * - ``N``, FFT points
+     - 2048
+     - 256
+     -
+   * - symbols per polarization per word
+     - 80
+     - 8
+     - P/2
+   * - hop, new samples per block
+     - 1600
+     - 160
+     - 10·P
+   * - overlap
+     - 448
+     - 96
+     - N − 10·P
+   * - samples per FFT row
+     - 256
+     - 32
+     - N/8
+   * - latch lead, words
+     - 3
+     - 6
+     - ceil(overlap/P)
+
+A test-only size with P = 20 and N = 256 is used for the framer, where N/P is
+not an integer.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - the only clock, 400 MHz
+   * - ``rst``
+     - in
+     - 1
+     - synchronous reset, active high
+   * - ``s_adc_valid``
+     - in
+     - 1
+     - the ADC word on ``s_adc_data`` is valid in this cycle
+   * - ``s_adc_data``
+     - in
+     - 4·P·8
+     - four lanes of P signed 8-bit samples
+   * - ``m_llr_valid``
+     - out
+     - 1
+     - one LLR word, asserted for one cycle per word
+   * - ``m_llr_mode``
+     - out
+     - 2
+     - modulation of the word: 0 QPSK, 1 16QAM
+   * - ``m_llr_data``
+     - out
+     - P·4·5
+     - P symbols of four signed 5-bit LLRs
+   * - ``m_clk_step_valid``
+     - out
+     - 1
+     - one phase step of the ADC clock synthesizer, asserted for one cycle
+   * - ``m_clk_step_dir``
+     - out
+     - 1
+     - step direction: 1 advances the sampling instant, 0 delays it
+   * - ``s_apb_psel``
+     - in
+     - 1
+     - APB3 select
+   * - ``s_apb_penable``
+     - in
+     - 1
+     - APB3 enable
+   * - ``s_apb_pwrite``
+     - in
+     - 1
+     - APB3 write
+   * - ``s_apb_paddr``
+     - in
+     - 12
+     - APB3 byte address
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+     - APB3 write data
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     - APB3 read data
+   * - ``s_apb_pready``
+     - out
+     - 1
+     - APB3 ready
+   * - ``s_apb_pslverr``
+     - out
+     - 1
+     - APB3 error
+   * - ``irq``
+     - out
+     - 1
+     - interrupt, level, active high
+
+ADC word
+~~~~~~~~
+
+Sample ``i`` (0 is the earliest) of lane ``l`` is at
+``s_adc_data[(l·P + i)·8 +: 8]``, two's complement. Lanes 0 to 3 are XI, XQ,
+YI and YQ. There is no ready, because the line cannot stall. ADC words may
+arrive with any pattern of invalid cycles between them.
+
+LLR word
+~~~~~~~~
+
+Symbol ``s`` of the word holds the four LLRs ``m_llr_data[(4·s + j)·5 +: 5]``
+for ``j`` = 0 to 3. Symbols 0 to P/2−1 are the X polarization in time order
+and symbols P/2 to P−1 the Y polarization in time order. An LLR is two's
+complement in −15 to +15 (−16 never occurs) and is positive when the bit is
+more likely 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - LLR
+     - QPSK
+     - 16QAM
+   * - 0
+     - bit of the in-phase component
+     - in-phase sign bit
+   * - 1
+     - bit of the quadrature component
+     - quadrature sign bit
+   * - 2
+     - 0
+     - in-phase amplitude bit
+   * - 3
+     - 0
+     - quadrature amplitude bit
+
+The mapping of bits to levels is Gray: a sign bit is 0 for a positive
+component and an amplitude bit is 0 for an inner level (±1 of ±1, ±3).
+``m_llr_mode`` and ``m_llr_data`` are valid only while ``m_llr_valid`` is
+asserted.
+
+Word time
+---------
+
+A tick is a cycle in which the registered ADC valid is set, so every valid ADC
+word makes exactly one tick. Every datapath register changes only on a tick,
+and a cycle without a tick changes no datapath state. The output of the block
+is therefore a function of the sequence of ADC words and of the block index at
+which each configuration change takes effect, whatever the pattern of gaps.
+
+Two outputs are delivered once per word although the datapath holds between
+ticks. ``m_llr_valid`` and ``m_clk_step_valid`` are asserted for exactly one
+clock cycle per word that carries an LLR word or a step, in the cycle after the
+tick that produced it, and are low in every other cycle. The FEC decoder and
+the clock synthesizer can take a word or a step in every cycle in which the
+valid is high. ``m_llr_data`` and ``m_llr_mode`` hold their values until the
+next LLR word.
+
+Words, hops and blocks are counted from the first valid ADC word after the end
+of the last reset, which is word 0. Hop ``b`` is words 10b to 10b+9. Block
+``b`` of the CD compensation contains samples 10·P·b − overlap up to
+10·P·b + 10·P − 1 of each polarization, where samples before word 0 count as
+zero. The first sample of block ``b`` arrives in word 10b − lead, where lead is
+the latch lead in the parameter table.
+
+Latency
+~~~~~~~
+
+The LLR word for symbol period ``w`` (the symbols taken from the samples of
+ADC word ``w`` after the CD compensation delay) appears a fixed number of
+words after ADC word ``w``. That latency in words is given in
+``architecture.rst`` for each unit and for the chain. After any reset the first
+LLR words that are valid carry symbols computed with history samples set to
+zero, as stated above.
+
+APB3 slave
+----------
+
+The register file is a 32-bit APB3 slave with a 12-bit byte address. Every
+transfer completes in its first access cycle (no wait states), with
+``s_apb_pready`` high. While ``rst`` is asserted ``s_apb_pready`` is low and no
+transfer completes; a transfer whose access phase is in progress when ``rst``
+is released completes normally in the following cycle.
+
+A transfer completes with ``s_apb_pslverr`` high and changes nothing when it
+
+- addresses no register, or an address that is not a multiple of four;
+- writes a read-only register;
+- reads or writes a register marked *dp* in the register map while the soft
+  reset is asserted;
+- writes ``COMMIT`` while a commit is already pending, or while the soft reset
+  is asserted.
+
+A read with an error returns zero. A write-only register reads as zero
+without an error. Reserved bits read as zero and ignore writes.
+
+Interrupt
+---------
+
+``irq`` is high while any bit of ``IRQ_STATUS`` that is also set in
+``IRQ_ENABLE`` is set. An event sets its status bit. Writing 1 to a status bit
+clears it. An event in the same cycle as a write that clears its bit leaves the
+bit set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Event
+   * - 0
+     - ``COMMIT_DONE``: a commit has been loaded by the last unit of the chain
+   * - 1
+     - ``STAT_DONE``: a window of front-end statistics is complete
+   * - 2
+     - ``EQ_REINIT``: the equalizer detected a singularity and re-seeded
+   * - 3
+     - ``CPR_SLIP``: carrier recovery declared a cycle slip
+
+Resets
+------
+
+There is one clock domain and two resets.
+
+The hardware reset ``rst`` clears every register of the block, including the
+register file, to its reset value. The soft reset is bit ``SRST`` of ``CTRL``.
+While it is set the datapath (every unit from the ADC input register to the LLR
+output) is held in reset and the register file keeps its values. In either
+reset:
+
+- ADC words are dropped, and no LLR word and no step command is issued;
+- every valid bit of the datapath is cleared, every loop state (equalizer
+  taps, loop integrators, NCO, accumulators, quadrant count, counters) is
+  reset, and history carried from word to word counts as zero until it is
+  refilled with words that entered after the reset;
+- the commit tracker is cleared, so no commit is left in flight.
+
+During the soft reset a commit that is pending is copied into the committed
+set at once and ``STATUS.SRST_APPLIED`` is set. On release of either reset
+every unit loads the committed set as epoch 0, so the first word after the
+reset is processed with the newest committed configuration, and
+``COMMIT_BLOCK`` reads 0.
+
+The soft reset takes effect on the datapath in the cycle after the write that
+sets or clears it. An access in the first cycle after either reset ends
+completes normally. A register marked *dp* reads its reset value until the
+datapath produces a new one.
+
+Configuration and commits
+-------------------------
+
+Firmware writes configuration into shadow registers and then writes 1 to
+``COMMIT``. Shadow registers can be written and read at any time, including
+during the soft reset, and a shadow write never changes what the datapath
+uses.
+
+The commit path holds three sets of the configuration registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - Written by
+     - Read by
+   * - shadow
+     - APB writes
+     - APB reads
+   * - pending
+     - a ``COMMIT`` write, which copies the whole shadow set in that cycle
+     - the commit tracker
+   * - committed
+     - the commit tracker, from the pending set, at a latch point
+     - the units, each when it loads
+
+A ``COMMIT`` write captures the shadow set into the pending set and sets
+``STATUS.PENDING``. A second ``COMMIT`` write while ``PENDING`` is set is
+refused with PSLVERR, so the pending configuration is exactly the shadow set at
+the time of the accepted write.
+
+The commit tracker takes the pending set at the next latch point at which no
+commit is in flight. A latch point is the tick of ADC word 10b − lead for
+some b ≥ 1, the word that brings the first sample of block ``b``. At the latch
+point the pending set is copied into the committed set, ``PENDING`` is cleared,
+``BUSY`` is set, the epoch is incremented and ``COMMIT_BLOCK`` is set to ``b``.
+The commit takes effect at block ``b``:
+
+- the front end loads its fields on word 10b, the first word of hop ``b``, and
+  processes that word and every later one with them;
+- the CD compensation applies its fields to block ``b`` and every later block;
+- every unit after the CD compensation loads its fields when the first word of
+  block ``b`` reaches it, so the mode tag on the LLR port changes on a word
+  boundary, at the first LLR word of block ``b``.
+
+The committed set stays frozen until the last unit of the chain has loaded it.
+At that tick ``BUSY`` is cleared and ``COMMIT_DONE`` is raised, and a pending
+commit can be taken at the next latch point.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - shadow write while a commit is pending or in flight
+     - accepted; the pending and committed sets are not changed
+   * - ``COMMIT`` while a commit is in flight and none is pending
+     - accepted; it becomes pending and is latched at the first latch point
+       after the in-flight commit is done
+   * - ``COMMIT`` while a commit is pending
+     - PSLVERR; nothing changes
+   * - ``COMMIT`` in the cycle of a latch point
+     - the write is ordered before the latch point: a commit accepted in that
+       cycle is latched at that latch point when no commit is in flight
+   * - ``COMMIT`` while no ADC words arrive
+     - stays pending until ADC words bring a latch point
+   * - ``COMMIT`` or a *dp* access during the soft reset
+     - PSLVERR; nothing changes
+   * - soft reset while a commit is in flight
+     - the tracker is cleared; every unit loads the committed set on release
+   * - soft reset while a commit is pending
+     - the pending set is copied into the committed set during the reset and
+       ``SRST_APPLIED`` is set; every unit loads it on release
+   * - ``COMMIT`` in the first cycle after the soft reset is released
+     - accepted as usual; latched at word 10 − lead of the datapath's new count
+   * - any access during the hardware reset
+     - not accepted (``s_apb_pready`` low)
+   * - event and ``IRQ_STATUS`` clear in the same cycle
+     - the bit stays set
+
+Register map
+------------
+
+Addresses are byte offsets. Access: RW read-write, RO read-only, WO
+write-only, W1C write 1 to clear. Registers marked *sh* are shadow registers
+that take effect through a commit. Registers marked *dp* are backed by the
+datapath and complete with PSLVERR during the soft reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4453_4301
+     - block identifier
+   * - 0x004
+     - ``CONFIG``
+     - RO
+     - see fields
+     - [15:0] P, [19:16] log2 N
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``SRST``, soft reset of the datapath
+   * - 0x00C
+     - ``COMMIT``
+     - WO
+     - 0
+     - [0] ``GO``: writing 1 requests a commit; writing 0 does nothing
+   * - 0x010
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] ``PENDING``, [1] ``BUSY``, [2] ``SRST_ACTIVE``, [3]
+       ``SRST_APPLIED`` (cleared by the next accepted ``COMMIT``)
+   * - 0x014
+     - ``COMMIT_BLOCK``
+     - RO
+     - 0
+     - block index at which the last commit took effect
+   * - 0x018
+     - ``EPOCH``
+     - RO
+     - 0
+     - [1:0] epoch of the committed set
+   * - 0x01C
+     - ``HOP_COUNT``
+     - RO dp
+     - 0
+     - index of the hop being received at the ADC input register
+   * - 0x020
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - event bits, see Interrupt
+   * - 0x024
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - enable bits, one per event
+
+Front-end configuration
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x100
+     - ``FE_CTRL``
+     - RW sh
+     - 0x0008_0600
+     - [0] ``DC_EN``, [1] ``SKEW_EN``, [2] ``IQ_EN``, [3] ``AGC_EN``,
+       [11:8] ``DC_SHIFT``, [19:16] ``AGC_SHIFT``
+   * - 0x104
+     - ``FE_SKEW``
+     - RW sh
+     - 0
+     - lane delays, signed 6 bits each, in 1/32 sample: [5:0] XI, [13:8] XQ,
+       [21:16] YI, [29:24] YQ
+   * - 0x108
+     - ``FE_IQ_XA``
+     - RW sh
+     - 0x4000
+     - [15:0] X in-phase gain, signed, 1.0 = 0x4000
+   * - 0x10C
+     - ``FE_IQ_XB``
+     - RW sh
+     - 0x4000
+     - [15:0] X quadrature gain, signed, 1.0 = 0x4000
+   * - 0x110
+     - ``FE_IQ_XC``
+     - RW sh
+     - 0
+     - [15:0] X in-phase to quadrature term, signed, 1.0 = 0x4000
+   * - 0x114
+     - ``FE_IQ_YA``
+     - RW sh
+     - 0x4000
+     - as ``FE_IQ_XA`` for Y
+   * - 0x118
+     - ``FE_IQ_YB``
+     - RW sh
+     - 0x4000
+     - as ``FE_IQ_XB`` for Y
+   * - 0x11C
+     - ``FE_IQ_YC``
+     - RW sh
+     - 0
+     - as ``FE_IQ_XC`` for Y
+   * - 0x120
+     - ``FE_AGC_TARGET``
+     - RW sh
+     - 0x1000_1000
+     - [15:0] X and [31:16] Y target power, unsigned
+   * - 0x124
+     - ``FE_GAIN_X``
+     - RW sh
+     - 0x1000
+     - [15:0] manual gain of X, unsigned, 1.0 = 0x1000
+   * - 0x128
+     - ``FE_GAIN_Y``
+     - RW sh
+     - 0x1000
+     - [15:0] manual gain of Y, unsigned, 1.0 = 0x1000
+   * - 0x12C
+     - ``FE_STAT_CTRL``
+     - RW sh
+     - 0x0A
+     - [4:0] ``WINDOW``: statistics window of 2^WINDOW words
+
+The arithmetic behind each field, the units of the targets and the scaling of
+the statistics are given in ``frontend.rst``.
+
+CD configuration
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x180
+     - ``CD_VALUE``
+     - RW sh
+     - 0
+     - [17:0] dispersion to compensate in ps/nm, signed
+   * - 0x184
+     - ``CD_SCALE``
+     - RW sh
+     - 17,622,703·(2048/N)²
+     - [31:0] unsigned, in 2^−52 turn per bin² per ps/nm
+   * - 0x188
+     - ``CD_DELTA``
+     - RW sh
+     - 0
+     - [11:0] frequency offset δ in bins, signed
+
+``CD_SCALE`` holds λ²·fs²/(2·c·N²) per ps/nm. The reset value is that figure
+for λ = 1550 nm, fs = 64 GSa/s and c = 299,792,458 m/s at the built N.
+
+Datapath status
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x200
+     - ``FE_STAT_XII``
+     - RO dp
+     - 0
+     - X Σ I² of the last complete window
+   * - 0x204
+     - ``FE_STAT_XQQ``
+     - RO dp
+     - 0
+     - X Σ Q²
+   * - 0x208
+     - ``FE_STAT_XIQ``
+     - RO dp
+     - 0
+     - X Σ I·Q, signed
+   * - 0x20C
+     - ``FE_STAT_YII``
+     - RO dp
+     - 0
+     - Y Σ I²
+   * - 0x210
+     - ``FE_STAT_YQQ``
+     - RO dp
+     - 0
+     - Y Σ Q²
+   * - 0x214
+     - ``FE_STAT_YIQ``
+     - RO dp
+     - 0
+     - Y Σ I·Q, signed
+   * - 0x218
+     - ``FE_STAT_COUNT``
+     - RO dp
+     - 0
+     - [15:0] number of completed windows, wrapping
+   * - 0x21C
+     - ``FE_POWER``
+     - RO dp
+     - 0
+     - [15:0] X and [31:16] Y measured power, in the units of
+       ``FE_AGC_TARGET``
+   * - 0x220
+     - ``FE_GAIN``
+     - RO dp
+     - 0x1000_1000
+     - [15:0] X and [31:16] Y gain in use, in the units of ``FE_GAIN_X``
+
+Every address not listed is unmapped. The equalizer, frequency and carrier
+recovery and demapper registers are added in 0x1A0 to 0x1FC (shadow), 0x240 to
+0x2FC (status) and 0x300 to 0x3FC (direct datapath access) when those units
+are built.
+
+Software sees these registers through ``sw/include/dsc_regs.h``.

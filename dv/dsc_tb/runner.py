@@ -1,0 +1,113 @@
+"""Build and run a cocotb test on Verilator from the project's file lists."""
+
+import os
+from pathlib import Path
+
+from cocotb_tools.check_results import get_results
+from cocotb_tools.runner import get_runner
+
+ROOT = Path(__file__).resolve().parents[2]
+RTL = ROOT / "rtl"
+BUILD = ROOT / "build"
+
+
+def read_filelist(name):
+    """Return the source paths of rtl/<name>.f, following -f lines."""
+    sources = []
+    path = RTL / name if name.endswith(".f") else RTL / f"{name}.f"
+    for raw in path.read_text().splitlines():
+        line = raw.split("//")[0].strip()
+        if not line:
+            continue
+        if line.startswith("-f"):
+            sources += read_filelist(line[2:].strip())
+        elif line.startswith("+incdir") or line.startswith("-"):
+            continue
+        else:
+            sources.append(str(RTL / line))
+    return sources
+
+
+def with_checkers(sources):
+    """Drop repeated files and add rtl/sva/<module>_chk.sv for each module that has one."""
+    unique = list(dict.fromkeys(sources))
+    checkers = []
+    for source in unique:
+        checker = RTL / "sva" / (Path(source).stem + "_chk.sv")
+        if checker.exists():
+            checkers.append(str(checker))
+    return unique + checkers
+
+
+def run(
+    toplevel,
+    filelist,
+    test_module,
+    build_name,
+    parameters=None,
+    defines=None,
+    extra_sources=(),
+    testcase=None,
+    extra_env=None,
+    seed=None,
+    random_init=True,
+    assertions=True,
+    build_args=(),
+):
+    """Build `toplevel` into build/<build_name> and run `test_module` on it.
+
+    The test module is looked up in the directory of the caller's test file,
+    which must be on sys.path (pytest's rootdir conftest puts dv/ and
+    dv/tests on it).
+    """
+    build_dir = BUILD / build_name
+    sources = read_filelist(filelist)
+    if assertions:
+        sources = with_checkers(sources)
+    else:
+        sources = list(dict.fromkeys(sources))
+    sources += [str(s) for s in extra_sources]
+    args = [
+        "-Wno-fatal",
+        "-Wno-WIDTHEXPAND",
+        "-Wno-WIDTHTRUNC",
+        "--x-assign",
+        "unique",
+        "--x-initial",
+        "unique",
+        "-O2",
+        "--output-split",
+        "20000",
+    ]
+    if assertions:
+        args.append("--assert")
+    args += list(build_args)
+    runner = get_runner("verilator")
+    runner.build(
+        sources=sources,
+        includes=[str(RTL / "include")],
+        hdl_toplevel=toplevel,
+        parameters=parameters or {},
+        defines=defines or {},
+        build_args=args,
+        build_dir=str(build_dir),
+        always=False,
+        timescale=("1ns", "1ps"),
+    )
+    plusargs = ["+verilator+rand+reset+2"] if random_init else []
+    env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(ROOT / "dv" / "tests")])}
+    env.update(extra_env or {})
+    results = runner.test(
+        hdl_toplevel=toplevel,
+        test_module=test_module,
+        testcase=testcase,
+        build_dir=str(build_dir),
+        test_dir=str(build_dir),
+        plusargs=plusargs,
+        extra_env=env,
+        seed=seed,
+    )
+    tests, failed = get_results(results)
+    assert tests > 0, f"{test_module}: no test ran"
+    assert failed == 0, f"{test_module}: {failed} of {tests} failed"
+    return results

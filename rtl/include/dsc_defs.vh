@@ -1,0 +1,39 @@
+`ifndef DSC_DEFS_VH
+`define DSC_DEFS_VH
+
+// bus widths per real component
+`ifndef DSC_ADC_W
+`define DSC_ADC_W 8
+`endif
+`ifndef DSC_FE_W
+`define DSC_FE_W 10
+`endif
+`ifndef DSC_CD_W
+`define DSC_CD_W 10
+`endif
+`ifndef DSC_EQ_W
+`define DSC_EQ_W 10
+`endif
+
+// phase in turns, unsigned
+`ifndef DSC_PH_W
+`define DSC_PH_W 12
+`endif
+
+// llr port
+`define DSC_LLR_W 5
+`define DSC_LLR_PER_SYM 4
+`define DSC_MODE_W 2
+`define DSC_MODE_QPSK 2'd0
+`define DSC_MODE_16QAM 2'd1
+
+// sideband
+`define DSC_EPOCH_W 2
+
+// register file
+`define DSC_APB_AW 12
+`define DSC_NUM_CFG 64
+`define DSC_NUM_STAT 64
+`define DSC_NUM_EVT 8
+
+`endif
