@@ -218,6 +218,15 @@ transfer completes in its first access cycle (no wait states), with
 transfer completes; a transfer whose access phase is in progress when ``rst``
 is released completes normally in the following cycle.
 
+The address is decoded and the read data is taken in the setup cycle (PSEL
+high, PENABLE low) and presented in the access cycle, so a read returns the
+register as it was in the setup cycle. A read held through the hardware reset
+returns the value that the register takes at the reset. ``s_apb_paddr`` and
+``s_apb_pwrite`` must stay stable from the setup cycle to the end of the access
+phase, as APB3 requires. A write takes effect at the end of its access cycle.
+Whether it is refused is decided from the address and, for ``COMMIT``, from
+``PENDING`` and ``SRST`` in the access cycle.
+
 A transfer completes with ``s_apb_pslverr`` high and changes nothing when it
 
 - addresses no register, or an address that is not a multiple of four;
@@ -225,7 +234,7 @@ A transfer completes with ``s_apb_pslverr`` high and changes nothing when it
 - reads or writes a register marked *dp* in the register map while the soft
   reset is asserted;
 - writes ``COMMIT`` while a commit is already pending, or while the soft reset
-  is asserted.
+  is asserted, whatever the value written.
 
 A read with an error returns zero. A write-only register reads as zero
 without an error. Reserved bits read as zero and ignore writes.
@@ -236,7 +245,9 @@ Interrupt
 ``irq`` is high while any bit of ``IRQ_STATUS`` that is also set in
 ``IRQ_ENABLE`` is set. An event sets its status bit. Writing 1 to a status bit
 clears it. An event in the same cycle as a write that clears its bit leaves the
-bit set.
+bit set. ``irq`` is driven by a register that changes on the same clock edge as
+the status and enable bits, so it never lags them. Bits 31 to 4 of both
+registers are reserved.
 
 .. list-table::
    :header-rows: 1
@@ -255,7 +266,9 @@ bit set.
 Resets
 ------
 
-There is one clock domain and two resets.
+There is one clock domain and two resets. At power-up ``rst`` must be held
+for at least four cycles, which clears the tick and reset pipelines from any
+initial state.
 
 The hardware reset ``rst`` clears every register of the block, including the
 register file, to its reset value. The soft reset is bit ``SRST`` of ``CTRL``.
@@ -275,6 +288,20 @@ set at once and ``STATUS.SRST_APPLIED`` is set. On release of either reset
 every unit loads the committed set as epoch 0, so the first word after the
 reset is processed with the newest committed configuration, and
 ``COMMIT_BLOCK`` reads 0.
+
+The commit tracker is cleared at the end of the access cycle of the write that
+sets ``SRST`` and stays clear until the datapath leaves the reset. From the
+next transfer on, ``BUSY`` and ``PENDING`` read 0, ``EPOCH`` and
+``COMMIT_BLOCK`` read 0, and ``SRST_APPLIED`` reads 1 if a commit was pending.
+A commit copied by the soft reset and a commit in flight that the soft reset
+cleared raise no ``COMMIT_DONE``.
+
+Words are counted again from 0 after each reset. After the hardware reset the
+first ADC word presented in a cycle with ``rst`` low is word 0. A word
+presented in the access cycle of the write that sets ``SRST`` still enters the
+datapath and is removed by the reset. A word presented in the access cycle of
+the write that clears ``SRST`` is dropped, and the first word presented after
+that cycle is word 0.
 
 The soft reset takes effect on the datapath in the cycle after the write that
 sets or clears it. An access in the first cycle after either reset ends
@@ -327,8 +354,17 @@ The commit takes effect at block ``b``:
   boundary, at the first LLR word of block ``b``.
 
 The committed set stays frozen until the last unit of the chain has loaded it.
-At that tick ``BUSY`` is cleared and ``COMMIT_DONE`` is raised, and a pending
-commit can be taken at the next latch point.
+Let W be the ADC word with which the first word of block ``b`` reaches the
+last unit, so W = 10b + L with L the latency of the chain in words given in
+``architecture.rst``. At the tick of W at that unit, two cycles after the tick
+of W at the root, ``BUSY`` is cleared and ``COMMIT_DONE`` is raised. A commit
+that is pending by then is taken at the first latch point at word W + 3 or
+later. Latch points at words W + 1 and W + 2 are skipped even when gaps place
+their ticks after the done, so the block at which a waiting commit takes effect
+depends only on the sequence of words.
+
+The epoch counts modulo 4. Because a commit is latched only when none is in
+flight, at most two epochs are in the chain at any time.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -342,7 +378,8 @@ Requests that meet
      - accepted; the pending and committed sets are not changed
    * - ``COMMIT`` while a commit is in flight and none is pending
      - accepted; it becomes pending and is latched at the first latch point
-       after the in-flight commit is done
+       at word W + 3 or later, W being the word that completes the commit in
+       flight
    * - ``COMMIT`` while a commit is pending
      - PSLVERR; nothing changes
    * - ``COMMIT`` in the cycle of a latch point
@@ -370,7 +407,8 @@ Register map
 Addresses are byte offsets. Access: RW read-write, RO read-only, WO
 write-only, W1C write 1 to clear. Registers marked *sh* are shadow registers
 that take effect through a commit. Registers marked *dp* are backed by the
-datapath and complete with PSLVERR during the soft reset.
+datapath and complete with PSLVERR during the soft reset. A signed field
+narrower than its register reads back as written, without sign extension.
 
 .. list-table::
    :header-rows: 1
@@ -404,13 +442,14 @@ datapath and complete with PSLVERR during the soft reset.
      - ``STATUS``
      - RO
      - 0
-     - [0] ``PENDING``, [1] ``BUSY``, [2] ``SRST_ACTIVE``, [3]
-       ``SRST_APPLIED`` (cleared by the next accepted ``COMMIT``)
+     - [0] ``PENDING``, [1] ``BUSY``, [2] ``SRST_ACTIVE`` (a copy of
+       ``CTRL.SRST``), [3] ``SRST_APPLIED`` (cleared by the next accepted
+       ``COMMIT`` with ``GO`` = 1)
    * - 0x014
      - ``COMMIT_BLOCK``
      - RO
      - 0
-     - block index at which the last commit took effect
+     - [31:0] block index at which the last commit took effect
    * - 0x018
      - ``EPOCH``
      - RO
@@ -420,17 +459,18 @@ datapath and complete with PSLVERR during the soft reset.
      - ``HOP_COUNT``
      - RO dp
      - 0
-     - index of the hop being received at the ADC input register
+     - [31:0] hop of the last word that reached the ADC input register,
+       floor((k − 1)/10) after k words since the reset and 0 before the first
    * - 0x020
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - event bits, see Interrupt
+     - [3:0] event bits, see Interrupt
    * - 0x024
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - enable bits, one per event
+     - [3:0] enable bits, one per event
 
 Front-end configuration
 ~~~~~~~~~~~~~~~~~~~~~~~

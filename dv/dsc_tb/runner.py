@@ -4,11 +4,16 @@ import os
 from pathlib import Path
 
 from cocotb_tools.check_results import get_results
+import cocotb_tools.runner
 from cocotb_tools.runner import get_runner
 
+# several builds run side by side under pytest-xdist
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
+
 ROOT = Path(__file__).resolve().parents[2]
-RTL = ROOT / "rtl"
-BUILD = ROOT / "build"
+# a mutant run points these at a patched copy of rtl/ and its own build folder
+RTL = Path(os.environ.get("DSC_RTL_ROOT", ROOT / "rtl")).resolve()
+BUILD = Path(os.environ.get("DSC_BUILD_ROOT", ROOT / "build")).resolve()
 
 
 def read_filelist(name):

@@ -15,6 +15,12 @@
 `define DSC_EQ_W 10
 `endif
 
+// equalizer taps at the mimo, 1.0 = 2^10
+`ifndef DSC_TAP_W
+`define DSC_TAP_W 12
+`endif
+`define DSC_NUM_TAPS 60
+
 // phase in turns, unsigned
 `ifndef DSC_PH_W
 `define DSC_PH_W 12

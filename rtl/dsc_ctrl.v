@@ -1,0 +1,471 @@
+`include "dsc_defs.vh"
+`include "dsc_regs.vh"
+
+module dsc_ctrl #(
+    parameter P = 160,
+    parameter N = 2048
+) (
+    input                         clk,
+    input                         rst,
+    input                         s_apb_psel,
+    input                         s_apb_penable,
+    input                         s_apb_pwrite,
+    input  [     `DSC_APB_AW-1:0] s_apb_paddr,
+    input  [                31:0] s_apb_pwdata,
+    output [                31:0] s_apb_prdata,
+    output                        s_apb_pready,
+    output                        s_apb_pslverr,
+    output                        irq,
+    output                        srst,
+    input                         root_tick,
+    input                         root_rst,
+    output                        root_first,
+    output [    `DSC_EPOCH_W-1:0] root_epoch,
+    output [ 32*`DSC_NUM_CFG-1:0] cfg_committed,
+    input                         done_tick,
+    input                         done_valid,
+    input                         done_first,
+    input  [    `DSC_EPOCH_W-1:0] done_epoch,
+    input  [32*`DSC_NUM_STAT-1:0] stat_words,
+    input  [    `DSC_NUM_EVT-1:0] events
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "dsc_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam NUM_CFG = `DSC_NUM_CFG;
+  localparam NUM_STAT = `DSC_NUM_STAT;
+  localparam NUM_EVT = `DSC_NUM_EVT;
+  localparam EPOCH_W = `DSC_EPOCH_W;
+  localparam POS_W = 4;
+  localparam HOP_W = 32;
+  localparam WORDS_PER_HOP = 10;
+  localparam [1:0] TICK_DEPTH = 2'd2;
+
+  localparam [POS_W-1:0] LATCH_WORD = LATCH_POS[POS_W-1:0];
+  localparam [POS_W-1:0] LAST_WORD = WORDS_PER_HOP - 1;
+  localparam [31:0] CONFIG_VALUE = (LOG2N << 16) | P;
+  localparam integer CD_SCALE_RATIO = 2048 / N;
+  localparam [31:0] CD_SCALE_RESET = `DSC_CD_SCALE_2048 * CD_SCALE_RATIO * CD_SCALE_RATIO;
+  localparam [NUM_EVT-1:0] EVT_MASK = `DSC_EVT_MASK;
+
+  // control register word index
+  localparam [5:0] REG_ID = 6'd0;
+  localparam [5:0] REG_CONFIG = 6'd1;
+  localparam [5:0] REG_CTRL = 6'd2;
+  localparam [5:0] REG_COMMIT = 6'd3;
+  localparam [5:0] REG_STATUS = 6'd4;
+  localparam [5:0] REG_COMMIT_BLOCK = 6'd5;
+  localparam [5:0] REG_EPOCH = 6'd6;
+  localparam [5:0] REG_HOP_COUNT = 6'd7;
+  localparam [5:0] REG_IRQ_STATUS = 6'd8;
+  localparam [5:0] REG_IRQ_ENABLE = 6'd9;
+
+  // address windows, paddr[11:8]
+  localparam [3:0] WIN_CTRL = 4'h0;
+  localparam [3:0] WIN_CFG = 4'h1;
+  localparam [3:0] WIN_STAT = 4'h2;
+
+  function [31:0] cfg_mask;
+    input integer index;
+    begin
+      case (index)
+        `DSC_CFG_FE_CTRL:       cfg_mask = `DSC_FE_CTRL_MASK;
+        `DSC_CFG_FE_SKEW:       cfg_mask = `DSC_FE_SKEW_MASK;
+        `DSC_CFG_FE_IQ_XA:      cfg_mask = `DSC_FE_IQ_XA_MASK;
+        `DSC_CFG_FE_IQ_XB:      cfg_mask = `DSC_FE_IQ_XB_MASK;
+        `DSC_CFG_FE_IQ_XC:      cfg_mask = `DSC_FE_IQ_XC_MASK;
+        `DSC_CFG_FE_IQ_YA:      cfg_mask = `DSC_FE_IQ_YA_MASK;
+        `DSC_CFG_FE_IQ_YB:      cfg_mask = `DSC_FE_IQ_YB_MASK;
+        `DSC_CFG_FE_IQ_YC:      cfg_mask = `DSC_FE_IQ_YC_MASK;
+        `DSC_CFG_FE_AGC_TARGET: cfg_mask = `DSC_FE_AGC_TARGET_MASK;
+        `DSC_CFG_FE_GAIN_X:     cfg_mask = `DSC_FE_GAIN_X_MASK;
+        `DSC_CFG_FE_GAIN_Y:     cfg_mask = `DSC_FE_GAIN_Y_MASK;
+        `DSC_CFG_FE_STAT_CTRL:  cfg_mask = `DSC_FE_STAT_CTRL_MASK;
+        `DSC_CFG_CD_VALUE:      cfg_mask = `DSC_CD_VALUE_MASK;
+        `DSC_CFG_CD_SCALE:      cfg_mask = `DSC_CD_SCALE_MASK;
+        `DSC_CFG_CD_DELTA:      cfg_mask = `DSC_CD_DELTA_MASK;
+        default:                cfg_mask = 32'd0;
+      endcase
+    end
+  endfunction
+
+  function [31:0] cfg_reset;
+    input integer index;
+    begin
+      case (index)
+        `DSC_CFG_FE_CTRL:       cfg_reset = `DSC_FE_CTRL_RESET;
+        `DSC_CFG_FE_SKEW:       cfg_reset = `DSC_FE_SKEW_RESET;
+        `DSC_CFG_FE_IQ_XA:      cfg_reset = `DSC_FE_IQ_XA_RESET;
+        `DSC_CFG_FE_IQ_XB:      cfg_reset = `DSC_FE_IQ_XB_RESET;
+        `DSC_CFG_FE_IQ_XC:      cfg_reset = `DSC_FE_IQ_XC_RESET;
+        `DSC_CFG_FE_IQ_YA:      cfg_reset = `DSC_FE_IQ_YA_RESET;
+        `DSC_CFG_FE_IQ_YB:      cfg_reset = `DSC_FE_IQ_YB_RESET;
+        `DSC_CFG_FE_IQ_YC:      cfg_reset = `DSC_FE_IQ_YC_RESET;
+        `DSC_CFG_FE_AGC_TARGET: cfg_reset = `DSC_FE_AGC_TARGET_RESET;
+        `DSC_CFG_FE_GAIN_X:     cfg_reset = `DSC_FE_GAIN_X_RESET;
+        `DSC_CFG_FE_GAIN_Y:     cfg_reset = `DSC_FE_GAIN_Y_RESET;
+        `DSC_CFG_FE_STAT_CTRL:  cfg_reset = `DSC_FE_STAT_CTRL_RESET;
+        `DSC_CFG_CD_VALUE:      cfg_reset = `DSC_CD_VALUE_RESET;
+        `DSC_CFG_CD_SCALE:      cfg_reset = CD_SCALE_RESET;
+        `DSC_CFG_CD_DELTA:      cfg_reset = `DSC_CD_DELTA_RESET;
+        default:                cfg_reset = 32'd0;
+      endcase
+    end
+  endfunction
+
+  function stat_mapped;
+    input integer index;
+    begin
+      case (index)
+        `DSC_STAT_FE_XII:   stat_mapped = 1'b1;
+        `DSC_STAT_FE_XQQ:   stat_mapped = 1'b1;
+        `DSC_STAT_FE_XIQ:   stat_mapped = 1'b1;
+        `DSC_STAT_FE_YII:   stat_mapped = 1'b1;
+        `DSC_STAT_FE_YQQ:   stat_mapped = 1'b1;
+        `DSC_STAT_FE_YIQ:   stat_mapped = 1'b1;
+        `DSC_STAT_FE_COUNT: stat_mapped = 1'b1;
+        `DSC_STAT_FE_POWER: stat_mapped = 1'b1;
+        `DSC_STAT_FE_GAIN:  stat_mapped = 1'b1;
+        default:            stat_mapped = 1'b0;
+      endcase
+    end
+  endfunction
+
+  // state
+  reg                   ctrl_srst_reg;
+  reg                   pending_reg;
+  reg                   busy_reg;
+  reg                   srst_applied_reg;
+  reg  [   EPOCH_W-1:0] epoch_reg;
+  reg  [     HOP_W-1:0] commit_block_reg;
+  reg  [     POS_W-1:0] pos_reg;
+  reg  [     HOP_W-1:0] hop_reg;
+  reg  [     HOP_W-1:0] word_hop_reg;
+  reg                   root_first_reg;
+  reg  [   EPOCH_W-1:0] root_epoch_reg;
+  reg  [   NUM_EVT-1:0] irq_status_reg;
+  reg  [   NUM_EVT-1:0] irq_enable_reg;
+  reg                   irq_reg;
+  reg                   root_tick_last_reg;
+  reg  [           1:0] settle_reg;
+
+  wire [   NUM_CFG-1:0] cfg_mapped;
+  wire [  NUM_STAT-1:0] stat_mapped_bits;
+  wire [32*NUM_CFG-1:0] shadow_words;
+  wire [32*NUM_CFG-1:0] reset_words;
+  wire [32*NUM_CFG-1:0] committed_words;
+
+  // apb decode, sampled in every cycle of a transfer before it completes
+  wire                  apb_access = s_apb_psel & s_apb_penable & ~rst;
+  wire                  apb_sample = s_apb_psel & ~apb_access;
+
+  wire [           3:0] addr_window = s_apb_paddr[11:8];
+  wire [           5:0] addr_index = s_apb_paddr[7:2];
+  wire                  addr_aligned = s_apb_paddr[1:0] == 2'b00;
+  wire                  in_ctrl = addr_aligned & (addr_window == WIN_CTRL);
+  wire                  in_cfg = addr_aligned & (addr_window == WIN_CFG);
+  wire                  in_stat = addr_aligned & (addr_window == WIN_STAT);
+
+  reg                   ctrl_mapped;
+  reg                   ctrl_read_only;
+  reg  [          31:0] ctrl_read_data;
+
+  always @(*) begin
+    ctrl_mapped    = 1'b1;
+    ctrl_read_only = 1'b1;
+    ctrl_read_data = 32'd0;
+    case (addr_index)
+      REG_ID:           ctrl_read_data = `DSC_ID_VALUE;
+      REG_CONFIG:       ctrl_read_data = CONFIG_VALUE;
+      REG_CTRL: begin
+        ctrl_read_only = 1'b0;
+        ctrl_read_data[`DSC_CTRL_SRST] = ctrl_srst_reg;
+      end
+      REG_COMMIT:       ctrl_read_only = 1'b0;
+      REG_STATUS: begin
+        ctrl_read_data[`DSC_STATUS_PENDING]      = pending_reg;
+        ctrl_read_data[`DSC_STATUS_BUSY]         = busy_reg;
+        ctrl_read_data[`DSC_STATUS_SRST_ACTIVE]  = ctrl_srst_reg;
+        ctrl_read_data[`DSC_STATUS_SRST_APPLIED] = srst_applied_reg;
+      end
+      REG_COMMIT_BLOCK: ctrl_read_data = commit_block_reg;
+      REG_EPOCH:        ctrl_read_data[EPOCH_W-1:0] = epoch_reg;
+      REG_HOP_COUNT:    ctrl_read_data = word_hop_reg;
+      REG_IRQ_STATUS: begin
+        ctrl_read_only = 1'b0;
+        ctrl_read_data[NUM_EVT-1:0] = irq_status_reg;
+      end
+      REG_IRQ_ENABLE: begin
+        ctrl_read_only = 1'b0;
+        ctrl_read_data[NUM_EVT-1:0] = irq_enable_reg;
+      end
+      default:          ctrl_mapped = 1'b0;
+    endcase
+
+    // A transfer held through rst is sampled in the last reset cycle, before the registers take
+    // their reset values, so that sample returns the values they are about to take.
+    if (rst && addr_index != REG_ID && addr_index != REG_CONFIG) begin
+      ctrl_read_data = 32'd0;
+    end
+  end
+
+  wire addr_mapped = (in_ctrl & ctrl_mapped) | (in_cfg & cfg_mapped[addr_index]) |
+      (in_stat & stat_mapped_bits[addr_index]);
+  wire addr_read_only = (in_ctrl & ctrl_read_only) | in_stat;
+  wire addr_datapath = (in_ctrl & (addr_index == REG_HOP_COUNT)) | in_stat;
+  wire addr_error = ~addr_mapped | (s_apb_pwrite & addr_read_only);
+  wire read_refused = addr_error | (addr_datapath & ctrl_srst_reg & ~rst) | s_apb_pwrite;
+
+  reg [31:0] read_data;
+
+  always @(*) begin
+    read_data = 32'd0;
+    if (!read_refused) begin
+      case (addr_window)
+        WIN_CFG: read_data = rst ? reset_words[32*addr_index+:32] : shadow_words[32*addr_index+:32];
+        WIN_STAT: read_data = stat_words[32*addr_index+:32];
+        default: read_data = ctrl_read_data;
+      endcase
+    end
+  end
+
+  reg        dec_error_reg;
+  reg        dec_datapath_reg;
+  reg        dec_ctrl_reg;
+  reg        dec_commit_reg;
+  reg        dec_irq_status_reg;
+  reg        dec_irq_enable_reg;
+  reg        dec_cfg_reg;
+  reg [ 5:0] dec_index_reg;
+  reg [31:0] read_data_reg;
+
+  always @(posedge clk) begin
+    if (apb_sample) begin
+      dec_error_reg      <= addr_error;
+      dec_datapath_reg   <= addr_datapath;
+      dec_ctrl_reg       <= in_ctrl & (addr_index == REG_CTRL);
+      dec_commit_reg     <= in_ctrl & (addr_index == REG_COMMIT);
+      dec_irq_status_reg <= in_ctrl & (addr_index == REG_IRQ_STATUS);
+      dec_irq_enable_reg <= in_ctrl & (addr_index == REG_IRQ_ENABLE);
+      dec_cfg_reg        <= in_cfg;
+      dec_index_reg      <= addr_index;
+      read_data_reg      <= read_data;
+    end else if (rst) begin
+      dec_error_reg      <= 1'b0;
+      dec_datapath_reg   <= 1'b0;
+      dec_ctrl_reg       <= 1'b0;
+      dec_commit_reg     <= 1'b0;
+      dec_irq_status_reg <= 1'b0;
+      dec_irq_enable_reg <= 1'b0;
+      dec_cfg_reg        <= 1'b0;
+      dec_index_reg      <= 6'd0;
+      read_data_reg      <= 32'd0;
+    end
+  end
+
+  // access phase
+  wire commit_refused = dec_commit_reg & s_apb_pwrite & (pending_reg | ctrl_srst_reg);
+  wire access_error = dec_error_reg | (dec_datapath_reg & ctrl_srst_reg) | commit_refused;
+  wire apb_write = apb_access & s_apb_pwrite & ~access_error;
+
+  wire write_ctrl = apb_write & dec_ctrl_reg;
+  wire write_irq_status = apb_write & dec_irq_status_reg;
+  wire write_irq_enable = apb_write & dec_irq_enable_reg;
+  wire write_cfg = apb_write & dec_cfg_reg;
+  wire commit_accept = apb_write & dec_commit_reg & s_apb_pwdata[`DSC_COMMIT_GO];
+
+  assign s_apb_pready  = ~rst;
+  assign s_apb_pslverr = apb_access & access_error;
+  assign s_apb_prdata  = read_data_reg;
+
+  // soft reset
+  wire srst_next = write_ctrl ? s_apb_pwdata[`DSC_CTRL_SRST] : ctrl_srst_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ctrl_srst_reg <= 1'b0;
+    end else begin
+      ctrl_srst_reg <= srst_next;
+    end
+  end
+
+  assign srst = ctrl_srst_reg;
+
+  // the tracker clears on the write that sets SRST, ahead of root_rst, so the next read sees it
+  wire tracker_clear = root_rst | srst_next;
+
+  // root word counter
+  wire last_word = pos_reg == LAST_WORD;
+  wire latch_point = root_tick & ~tracker_clear & (pos_reg == LATCH_WORD);
+
+  // commit tracker
+  wire latch_take = latch_point & (pending_reg | commit_accept) & ~busy_reg & (settle_reg == 2'd0);
+  wire latch_from_shadow = commit_accept;
+  wire reset_apply = tracker_clear & pending_reg;
+  wire commit_load = latch_take | reset_apply;
+  wire done_hit = done_tick & done_valid & done_first & (done_epoch == epoch_reg) & busy_reg &
+      ~tracker_clear;
+  wire [EPOCH_W-1:0] epoch_next = epoch_reg + 1'b1;
+
+  always @(posedge clk) begin
+    if (rst || root_rst) begin
+      pos_reg        <= {POS_W{1'b0}};
+      hop_reg        <= {HOP_W{1'b0}};
+      word_hop_reg   <= {HOP_W{1'b0}};
+      root_first_reg <= 1'b0;
+      root_epoch_reg <= {EPOCH_W{1'b0}};
+    end else if (root_tick) begin
+      pos_reg        <= last_word ? {POS_W{1'b0}} : pos_reg + 1'b1;
+      hop_reg        <= hop_reg + last_word;
+      word_hop_reg   <= hop_reg;
+      root_first_reg <= pos_reg == {POS_W{1'b0}};
+      root_epoch_reg <= latch_take ? epoch_next : epoch_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pending_reg <= 1'b0;
+    end else if (latch_take) begin
+      pending_reg <= 1'b0;
+    end else if (commit_accept) begin
+      pending_reg <= 1'b1;
+    end else if (tracker_clear) begin
+      pending_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || tracker_clear) begin
+      busy_reg         <= 1'b0;
+      epoch_reg        <= {EPOCH_W{1'b0}};
+      commit_block_reg <= {HOP_W{1'b0}};
+    end else if (latch_take) begin
+      busy_reg         <= 1'b1;
+      epoch_reg        <= epoch_next;
+      commit_block_reg <= hop_reg + 1'b1;
+    end else if (done_hit) begin
+      busy_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      srst_applied_reg <= 1'b0;
+    end else if (reset_apply) begin
+      srst_applied_reg <= 1'b1;
+    end else if (commit_accept) begin
+      srst_applied_reg <= 1'b0;
+    end
+  end
+
+  // done to next latch point
+  // The done arrives TICK_DEPTH cycles after the root tick of its word. Latch points of the next
+  // TICK_DEPTH words are skipped whether their ticks came before the done or after it, so the block
+  // of a waiting commit does not depend on gaps between ADC words.
+  wire [1:0] ticks_since_done_word = {1'b0, root_tick_last_reg} + {1'b0, root_tick};
+
+  always @(posedge clk) begin
+    if (rst || tracker_clear) begin
+      root_tick_last_reg <= 1'b0;
+      settle_reg         <= 2'd0;
+    end else begin
+      root_tick_last_reg <= root_tick;
+      if (done_hit) begin
+        settle_reg <= TICK_DEPTH - ticks_since_done_word;
+      end else if (root_tick && settle_reg != 2'd0) begin
+        settle_reg <= settle_reg - 1'b1;
+      end
+    end
+  end
+
+  assign root_first = root_first_reg;
+  assign root_epoch = root_epoch_reg;
+
+  // configuration sets
+  genvar word;
+  generate
+    for (word = 0; word < NUM_CFG; word = word + 1) begin : g_cfg
+      localparam [31:0] MASK = cfg_mask(word);
+      localparam [31:0] RESET = cfg_reset(word) & MASK;
+
+      assign cfg_mapped[word] = MASK != 32'd0;
+
+      if (MASK != 32'd0) begin : g_mapped
+        reg [31:0] shadow_reg;
+        reg [31:0] pending_set_reg;
+        reg [31:0] committed_reg;
+
+        always @(posedge clk) begin
+          if (rst) begin
+            shadow_reg <= RESET;
+          end else if (write_cfg && dec_index_reg == word) begin
+            shadow_reg <= s_apb_pwdata & MASK;
+          end
+        end
+
+        always @(posedge clk) begin
+          if (rst) begin
+            pending_set_reg <= RESET;
+          end else if (commit_accept) begin
+            pending_set_reg <= shadow_reg;
+          end
+        end
+
+        always @(posedge clk) begin
+          if (rst) begin
+            committed_reg <= RESET;
+          end else if (commit_load) begin
+            committed_reg <= latch_from_shadow ? shadow_reg : pending_set_reg;
+          end
+        end
+
+        assign shadow_words[32*word+:32]    = shadow_reg;
+        assign reset_words[32*word+:32]     = RESET;
+        assign committed_words[32*word+:32] = committed_reg;
+      end else begin : g_unmapped
+        assign shadow_words[32*word+:32]    = 32'd0;
+        assign reset_words[32*word+:32]     = 32'd0;
+        assign committed_words[32*word+:32] = 32'd0;
+      end
+    end
+  endgenerate
+
+  assign cfg_committed = committed_words;
+
+  genvar stat;
+  generate
+    for (stat = 0; stat < NUM_STAT; stat = stat + 1) begin : g_stat
+      assign stat_mapped_bits[stat] = stat_mapped(stat);
+    end
+  endgenerate
+
+  // interrupt
+  wire [NUM_EVT-1:0] event_bits = {events[NUM_EVT-1:1], done_hit} & EVT_MASK;
+  wire [NUM_EVT-1:0] irq_clear = write_irq_status ? s_apb_pwdata[NUM_EVT-1:0] : {NUM_EVT{1'b0}};
+  wire [NUM_EVT-1:0] irq_status_next = (irq_status_reg & ~irq_clear) | event_bits;
+  wire [NUM_EVT-1:0] irq_enable_next = write_irq_enable ? s_apb_pwdata[NUM_EVT-1:0] & EVT_MASK :
+      irq_enable_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      irq_status_reg <= {NUM_EVT{1'b0}};
+      irq_enable_reg <= {NUM_EVT{1'b0}};
+      irq_reg        <= 1'b0;
+    end else begin
+      irq_status_reg <= irq_status_next;
+      irq_enable_reg <= irq_enable_next;
+      irq_reg        <= |(irq_status_next & irq_enable_next);
+    end
+  end
+
+  assign irq = irq_reg;
+
+  // events[0] is raised here by the commit tracker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_event = events[`DSC_EVT_COMMIT_DONE];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,182 @@
+#ifndef DSC_REGS_H
+#define DSC_REGS_H
+
+#include <stdint.h>
+
+/* byte offsets from the block's base address */
+#define DSC_ID                    UINT32_C(0x000)
+#define DSC_CONFIG                UINT32_C(0x004)
+#define DSC_CTRL                  UINT32_C(0x008)
+#define DSC_COMMIT                UINT32_C(0x00C)
+#define DSC_STATUS                UINT32_C(0x010)
+#define DSC_COMMIT_BLOCK          UINT32_C(0x014)
+#define DSC_EPOCH                 UINT32_C(0x018)
+#define DSC_HOP_COUNT             UINT32_C(0x01C)
+#define DSC_IRQ_STATUS            UINT32_C(0x020)
+#define DSC_IRQ_ENABLE            UINT32_C(0x024)
+
+#define DSC_FE_CTRL               UINT32_C(0x100)
+#define DSC_FE_SKEW               UINT32_C(0x104)
+#define DSC_FE_IQ_XA              UINT32_C(0x108)
+#define DSC_FE_IQ_XB              UINT32_C(0x10C)
+#define DSC_FE_IQ_XC              UINT32_C(0x110)
+#define DSC_FE_IQ_YA              UINT32_C(0x114)
+#define DSC_FE_IQ_YB              UINT32_C(0x118)
+#define DSC_FE_IQ_YC              UINT32_C(0x11C)
+#define DSC_FE_AGC_TARGET         UINT32_C(0x120)
+#define DSC_FE_GAIN_X             UINT32_C(0x124)
+#define DSC_FE_GAIN_Y             UINT32_C(0x128)
+#define DSC_FE_STAT_CTRL          UINT32_C(0x12C)
+
+#define DSC_CD_VALUE              UINT32_C(0x180)
+#define DSC_CD_SCALE              UINT32_C(0x184)
+#define DSC_CD_DELTA              UINT32_C(0x188)
+
+#define DSC_FE_STAT_XII           UINT32_C(0x200)
+#define DSC_FE_STAT_XQQ           UINT32_C(0x204)
+#define DSC_FE_STAT_XIQ           UINT32_C(0x208)
+#define DSC_FE_STAT_YII           UINT32_C(0x20C)
+#define DSC_FE_STAT_YQQ           UINT32_C(0x210)
+#define DSC_FE_STAT_YIQ           UINT32_C(0x214)
+#define DSC_FE_STAT_COUNT         UINT32_C(0x218)
+#define DSC_FE_POWER              UINT32_C(0x21C)
+#define DSC_FE_GAIN               UINT32_C(0x220)
+
+/* reset values; CONFIG and CD_SCALE depend on the built P and N */
+#define DSC_ID_RESET              UINT32_C(0x44534301)
+#define DSC_CONFIG_RESET(p, n_log2) \
+  ((((uint32_t)(n_log2) & UINT32_C(0xF)) << 16) | ((uint32_t)(p) & UINT32_C(0xFFFF)))
+#define DSC_CTRL_RESET            UINT32_C(0)
+#define DSC_STATUS_RESET          UINT32_C(0)
+#define DSC_COMMIT_BLOCK_RESET    UINT32_C(0)
+#define DSC_EPOCH_RESET           UINT32_C(0)
+#define DSC_HOP_COUNT_RESET       UINT32_C(0)
+#define DSC_IRQ_STATUS_RESET      UINT32_C(0)
+#define DSC_IRQ_ENABLE_RESET      UINT32_C(0)
+
+#define DSC_FE_CTRL_RESET         UINT32_C(0x00080600)
+#define DSC_FE_SKEW_RESET         UINT32_C(0x00000000)
+#define DSC_FE_IQ_XA_RESET        UINT32_C(0x00004000)
+#define DSC_FE_IQ_XB_RESET        UINT32_C(0x00004000)
+#define DSC_FE_IQ_XC_RESET        UINT32_C(0x00000000)
+#define DSC_FE_IQ_YA_RESET        UINT32_C(0x00004000)
+#define DSC_FE_IQ_YB_RESET        UINT32_C(0x00004000)
+#define DSC_FE_IQ_YC_RESET        UINT32_C(0x00000000)
+#define DSC_FE_AGC_TARGET_RESET   UINT32_C(0x10001000)
+#define DSC_FE_GAIN_X_RESET       UINT32_C(0x00001000)
+#define DSC_FE_GAIN_Y_RESET       UINT32_C(0x00001000)
+#define DSC_FE_STAT_CTRL_RESET    UINT32_C(0x0000000A)
+
+#define DSC_CD_VALUE_RESET        UINT32_C(0)
+#define DSC_CD_SCALE_RESET_2048   UINT32_C(17622703)
+#define DSC_CD_SCALE_RESET(n) \
+  (DSC_CD_SCALE_RESET_2048 * (UINT32_C(2048) / (uint32_t)(n)) * (UINT32_C(2048) / (uint32_t)(n)))
+#define DSC_CD_DELTA_RESET        UINT32_C(0)
+
+#define DSC_FE_STAT_XII_RESET     UINT32_C(0)
+#define DSC_FE_STAT_XQQ_RESET     UINT32_C(0)
+#define DSC_FE_STAT_XIQ_RESET     UINT32_C(0)
+#define DSC_FE_STAT_YII_RESET     UINT32_C(0)
+#define DSC_FE_STAT_YQQ_RESET     UINT32_C(0)
+#define DSC_FE_STAT_YIQ_RESET     UINT32_C(0)
+#define DSC_FE_STAT_COUNT_RESET   UINT32_C(0)
+#define DSC_FE_POWER_RESET        UINT32_C(0)
+#define DSC_FE_GAIN_RESET         UINT32_C(0x10001000)
+
+/* fields: a field is (value & MASK) >> SHIFT, with MASK in place */
+#define DSC_CONFIG_P_SHIFT               0
+#define DSC_CONFIG_P_MASK                UINT32_C(0x0000FFFF)
+#define DSC_CONFIG_LOG2N_SHIFT           16
+#define DSC_CONFIG_LOG2N_MASK            UINT32_C(0x000F0000)
+
+#define DSC_CTRL_SRST_SHIFT              0
+#define DSC_CTRL_SRST_MASK               UINT32_C(0x00000001)
+
+#define DSC_COMMIT_GO_SHIFT              0
+#define DSC_COMMIT_GO_MASK               UINT32_C(0x00000001)
+
+#define DSC_STATUS_PENDING_SHIFT         0
+#define DSC_STATUS_PENDING_MASK          UINT32_C(0x00000001)
+#define DSC_STATUS_BUSY_SHIFT            1
+#define DSC_STATUS_BUSY_MASK             UINT32_C(0x00000002)
+#define DSC_STATUS_SRST_ACTIVE_SHIFT     2
+#define DSC_STATUS_SRST_ACTIVE_MASK      UINT32_C(0x00000004)
+#define DSC_STATUS_SRST_APPLIED_SHIFT    3
+#define DSC_STATUS_SRST_APPLIED_MASK     UINT32_C(0x00000008)
+
+#define DSC_EPOCH_EPOCH_SHIFT            0
+#define DSC_EPOCH_EPOCH_MASK             UINT32_C(0x00000003)
+
+/* IRQ_STATUS and IRQ_ENABLE share the event bits */
+#define DSC_IRQ_COMMIT_DONE_SHIFT        0
+#define DSC_IRQ_COMMIT_DONE_MASK         UINT32_C(0x00000001)
+#define DSC_IRQ_STAT_DONE_SHIFT          1
+#define DSC_IRQ_STAT_DONE_MASK           UINT32_C(0x00000002)
+#define DSC_IRQ_EQ_REINIT_SHIFT          2
+#define DSC_IRQ_EQ_REINIT_MASK           UINT32_C(0x00000004)
+#define DSC_IRQ_CPR_SLIP_SHIFT           3
+#define DSC_IRQ_CPR_SLIP_MASK            UINT32_C(0x00000008)
+#define DSC_IRQ_ALL_MASK                 UINT32_C(0x0000000F)
+
+#define DSC_FE_CTRL_DC_EN_SHIFT          0
+#define DSC_FE_CTRL_DC_EN_MASK           UINT32_C(0x00000001)
+#define DSC_FE_CTRL_SKEW_EN_SHIFT        1
+#define DSC_FE_CTRL_SKEW_EN_MASK         UINT32_C(0x00000002)
+#define DSC_FE_CTRL_IQ_EN_SHIFT          2
+#define DSC_FE_CTRL_IQ_EN_MASK           UINT32_C(0x00000004)
+#define DSC_FE_CTRL_AGC_EN_SHIFT         3
+#define DSC_FE_CTRL_AGC_EN_MASK          UINT32_C(0x00000008)
+#define DSC_FE_CTRL_DC_SHIFT_SHIFT       8
+#define DSC_FE_CTRL_DC_SHIFT_MASK        UINT32_C(0x00000F00)
+#define DSC_FE_CTRL_AGC_SHIFT_SHIFT      16
+#define DSC_FE_CTRL_AGC_SHIFT_MASK       UINT32_C(0x000F0000)
+
+/* lane delays, signed 6 bits in 1/32 sample */
+#define DSC_FE_SKEW_XI_SHIFT             0
+#define DSC_FE_SKEW_XI_MASK              UINT32_C(0x0000003F)
+#define DSC_FE_SKEW_XQ_SHIFT             8
+#define DSC_FE_SKEW_XQ_MASK              UINT32_C(0x00003F00)
+#define DSC_FE_SKEW_YI_SHIFT             16
+#define DSC_FE_SKEW_YI_MASK              UINT32_C(0x003F0000)
+#define DSC_FE_SKEW_YQ_SHIFT             24
+#define DSC_FE_SKEW_YQ_MASK              UINT32_C(0x3F000000)
+
+/* FE_IQ_XA to FE_IQ_YC: signed, 1.0 = 0x4000 */
+#define DSC_FE_IQ_GAIN_SHIFT             0
+#define DSC_FE_IQ_GAIN_MASK              UINT32_C(0x0000FFFF)
+
+#define DSC_FE_AGC_TARGET_X_SHIFT        0
+#define DSC_FE_AGC_TARGET_X_MASK         UINT32_C(0x0000FFFF)
+#define DSC_FE_AGC_TARGET_Y_SHIFT        16
+#define DSC_FE_AGC_TARGET_Y_MASK         UINT32_C(0xFFFF0000)
+
+/* FE_GAIN_X and FE_GAIN_Y: unsigned, 1.0 = 0x1000 */
+#define DSC_FE_GAIN_GAIN_SHIFT           0
+#define DSC_FE_GAIN_GAIN_MASK            UINT32_C(0x0000FFFF)
+
+#define DSC_FE_STAT_CTRL_WINDOW_SHIFT    0
+#define DSC_FE_STAT_CTRL_WINDOW_MASK     UINT32_C(0x0000001F)
+
+/* signed 18 bits in ps/nm, read back without sign extension */
+#define DSC_CD_VALUE_VALUE_SHIFT         0
+#define DSC_CD_VALUE_VALUE_MASK          UINT32_C(0x0003FFFF)
+
+#define DSC_CD_SCALE_SCALE_SHIFT         0
+#define DSC_CD_SCALE_SCALE_MASK          UINT32_C(0xFFFFFFFF)
+
+/* signed 12 bits in bins */
+#define DSC_CD_DELTA_DELTA_SHIFT         0
+#define DSC_CD_DELTA_DELTA_MASK          UINT32_C(0x00000FFF)
+
+#define DSC_FE_STAT_COUNT_COUNT_SHIFT    0
+#define DSC_FE_STAT_COUNT_COUNT_MASK     UINT32_C(0x0000FFFF)
+#define DSC_FE_POWER_X_SHIFT             0
+#define DSC_FE_POWER_X_MASK              UINT32_C(0x0000FFFF)
+#define DSC_FE_POWER_Y_SHIFT             16
+#define DSC_FE_POWER_Y_MASK              UINT32_C(0xFFFF0000)
+#define DSC_FE_GAIN_X_USED_SHIFT         0
+#define DSC_FE_GAIN_X_USED_MASK          UINT32_C(0x0000FFFF)
+#define DSC_FE_GAIN_Y_USED_SHIFT         16
+#define DSC_FE_GAIN_Y_USED_MASK          UINT32_C(0xFFFF0000)
+
+#endif
