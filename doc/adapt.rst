@@ -1,0 +1,469 @@
+Equalizer adaptation
+====================
+
+``dsc_adapt`` holds the 60 complex taps of the MIMO equalizer and updates all
+of them once per word. It forms a CMA or decision-directed (DD-LMS) error for
+G symbol positions per polarization in every word, multiplies each error by
+the conjugate of the input window that produced the symbol, sums over the G
+positions and adds the scaled sum to the taps. Every few blocks it checks the
+determinant of the tap-sum matrix and re-seeds the Y-output taps orthogonal to
+the X-output taps when the matrix is close to singular. Firmware can preload
+single taps, re-initialize the bank and take a snapshot of it.
+
+Every register that holds data or loop state changes only on a tick. The
+command interface and the event output run on the free clock.
+
+Tap bank
+--------
+
+The bank holds tap ``i = 15·f + j`` (``f`` = 0 XX, 1 XY, 2 YX, 3 YY, ``j`` = 0
+to 14) as 24-bit two's complement real and imaginary parts with 1.0 = 2^22,
+which is 12 more fraction bits than the MIMO uses. Filter ``f`` produces the
+output of polarization ``p(f)`` (X for XX and XY, Y for YX and YY) from the
+input of polarization ``q(f)`` (X for XX and YX, Y for XY and YY), as in
+``mimo.rst``.
+
+The center-spike setting is 1.0 (0x40_0000) in the real part of XX tap 7 and
+YY tap 7 and zero everywhere else. The bank takes it on reset, on the INIT
+command and nowhere else.
+
+``B[n]`` denotes the bank after tick ``n``, where ticks are counted from the
+first tick after the end of reset (``n`` = 0). For ``n`` < 0, ``B[n]`` is the
+center-spike setting.
+
+Taps to the MIMO
+~~~~~~~~~~~~~~~~
+
+``m_tap`` carries ``T = B >> 12`` (arithmetic shift, 12 bits, 1.0 = 2^10) in
+the layout of ``s_tap`` of ``mimo.rst``. It is registered on the tick: the
+value on ``m_tap`` at tick ``n`` is ``T(B[n−2])``. With the two broadcast
+stages of the MIMO, the CD word that the MIMO takes on tick ``t`` is filtered
+with ``T(B[t−3])``, and the EQ word taken by this unit on tick ``t`` was
+filtered with ``T(B[t−9])``.
+
+Chosen positions
+----------------
+
+The unit takes G positions per word, with G = 4 at P = 160 and G = 2 at
+P = 16 (G = 4 when P ≥ 80, else 2). Let S = (P/2)/G (20 at full size, 4 at
+the reduced size) and let ``w`` be the number of valid EQ words taken since
+the end of reset (the first valid word has ``w`` = 0). The chosen positions of
+word ``w`` are
+
+.. code-block:: text
+
+   k_g = g·S + (w mod S),   g = 0 .. G−1
+
+so every position is used once in S words. Both polarizations use the same
+positions. The CD words are counted in the same way, and CD word ``w`` is the
+word from which the MIMO computed EQ word ``w``.
+
+For each chosen position the unit keeps:
+
+- the input windows ``win_x[j] = x[P·w + 2·k_g − j]`` and
+  ``win_y[j] = y[P·w + 2·k_g − j]``, ``j`` = 0 to 14, in the sample numbering
+  of ``mimo.rst``, taken from CD word ``w`` with the same 14-sample history as
+  the MIMO (zero after reset until refilled);
+- the two equalizer outputs ``out_x[k_g]`` and ``out_y[k_g]`` of EQ word
+  ``w``;
+- the two total phases ``phi_x[k_g]`` and ``phi_y[k_g]`` of the phase word
+  that belongs to EQ word ``w``.
+
+Phase bus
+---------
+
+The frequency and carrier recovery return, for every symbol position of both
+polarizations, the total phase that they removed (NCO plus carrier estimate),
+so the symbol they decide on is ``out·exp(−j·2π·phi/4096)``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``s_ph_valid``
+     - 1
+     - the phase word is valid
+   * - ``s_ph_x``
+     - (P/2)·``DSC_PH_W``
+     - ``phi_x[k] = s_ph_x[k·12 +: 12]``, unsigned, 4096 per turn
+   * - ``s_ph_y``
+     - (P/2)·``DSC_PH_W``
+     - as ``s_ph_x`` for the Y output
+
+The phase word for the EQ word on ``s_eq_*`` at tick ``t`` must be on
+``s_ph_*`` at tick ``t + PH_DELAY``. ``PH_DELAY`` is a parameter of
+``dsc_adapt`` and is 12 in ``dsc_top``. A producer with a shorter pipeline
+delays its phase to meet it.
+
+Errors
+------
+
+All values below are integers and ``>>`` is an arithmetic shift (floor).
+``clamp12(v)`` limits ``v`` to −2048 to 2047. Let ``out = yr + j·yi`` be one
+kept equalizer output (10 bits per component) and ``phi`` its phase.
+
+CMA, with ``R`` = ``EQ_CMA_RADIUS.R``:
+
+.. code-block:: text
+
+   p  = yr² + yi²                      0 .. 524288
+   d  = (R − p) >> 8                   −2048 .. 255
+   er = clamp12((yr·d) >> 6)
+   ei = clamp12((yi·d) >> 6)
+
+DD-LMS for QPSK, with ``A`` = ``EQ_DD_LEVEL.A``. The phase is rounded to 256
+steps per turn and looked up in a table:
+
+.. code-block:: text
+
+   a  = ((phi + 8) >> 4) mod 256
+   c  = round(511·cos(2π·a/256))       −511 .. 511
+   s  = round(511·sin(2π·a/256))
+
+The decision is taken on ``out·exp(−j·2π·a/256)``, whose parts have the signs
+of ``vr`` and ``vi``, and the decided point ``A·(sr + j·si)`` is rotated back
+by the same angle:
+
+.. code-block:: text
+
+   vr = yr·c + yi·s
+   vi = yi·c − yr·s
+   sr = +1 if vr ≥ 0, else −1
+   si = +1 if vi ≥ 0, else −1
+   ur = sr·A·c − si·A·s
+   ui = sr·A·s + si·A·c
+   er = ((ur + 256) >> 9) − yr
+   ei = ((ui + 256) >> 9) − yi
+
+No value of the table is a tie, so ``round`` needs no tie rule. The DD error
+lies within −1232 to 1233 and needs no saturation. Both errors are 12-bit two's
+complement values per component.
+
+Gradient and update
+-------------------
+
+For tap ``j`` of filter ``f`` the gradient of word ``w`` is the exact sum over
+the G chosen positions of the error of output ``p(f)`` times the conjugate of
+input sample ``win_q(f)[j]``, where ``win_q(f)`` is ``win_x`` for XX and YX
+and ``win_y`` for XY and YY:
+
+.. code-block:: text
+
+   gr = sum_g ( er·sr_in + ei·si_in )
+   gi = sum_g ( ei·sr_in − er·si_in )
+
+where ``sr_in + j·si_in = win_q(f)[j]`` of position ``k_g``. Each term is at
+most 2^20 in magnitude and the sum fits 25 bits.
+
+With ``mu`` the step shift of the word's mode (``EQ_STEP.MU_CMA`` or
+``EQ_STEP.MU_DD``), each part of each tap is updated as
+
+.. code-block:: text
+
+   r  = 2^(mu−1) if mu ≥ 1, else 0
+   u  = (g + r) >> mu
+   B  = clamp(B + u, −2^23, 2^23 − 1)
+
+so the step is ``2^−mu`` with rounding half up. A shift of 25 or more gives
+no update. All 60 taps are updated in the same tick from the same word.
+
+Modes
+-----
+
+``EQ_CTRL.MODE`` selects the update of each word: 0 HOLD (no update), 1 CMA,
+2 DD. The value 3 is reserved for the radius-directed update of 16QAM and is
+treated as HOLD. A DD word whose phase word is not valid is handled as HOLD.
+The result of these rules and of the forcing after a re-seed (below) is the
+word's effective mode. It is fixed at the tick that captures the word's phase,
+nine ticks before its update, and selects the error and the step shift.
+
+Fields and epochs
+-----------------
+
+The unit loads ``EQ_CTRL``, ``EQ_STEP``, ``EQ_CMA_RADIUS``, ``EQ_DD_LEVEL``
+and ``EQ_SING`` from the committed set when it takes an EQ word with
+``s_eq_valid`` and ``s_eq_first`` whose epoch differs from its own, and while
+in reset. Each word carries the fields that were in force when it was taken
+through the whole pipeline, so the error, the step and the singularity check
+of that word use them, whenever the word reaches those stages.
+
+Timing
+------
+
+The update of tick ``n`` (the one that produces ``B[n]``) uses the EQ word
+taken on tick ``n − PH_DELAY − 9``, the CD word taken on tick
+``n − PH_DELAY − 15`` and the phase word taken on tick ``n − 9``. A tick at
+which that EQ word was not valid leaves the bank unchanged apart from the
+commands below.
+
+The loop delay is therefore ``PH_DELAY + 18`` = 30 words: the gradient of the
+EQ word taken on tick ``t`` is first seen in the EQ word taken on tick
+``t + PH_DELAY + 18``.
+
+The ten stages from the phase to the bank are: capture of the phase with the
+delayed outputs, angle rounding and squares, table lookup and modulus error,
+products, decision signs with the rounded candidates and the clamped CMA
+error, error select, gradient products (60·2G real products of each kind),
+four-operand sums, the final sum with the rounding constant, and the shift
+with the saturating add into the bank. The input windows wait in a delay line
+of ``PH_DELAY + 12`` words.
+
+Singularity check
+-----------------
+
+The tap sums of the broadcast taps form a 2x2 matrix, scaled to 1.0 = 64:
+
+.. code-block:: text
+
+   a_f = (sum_j T_f[j]) >> 4                       for f = XX, XY, YX, YY
+   det = a_XX·a_YY − a_XY·a_YX                      (complex, exact)
+   m   = |Re det| + |Im det|                        1.0 = 4096
+
+The check metric at tick ``n`` is ``m`` computed from ``B[n−6]``.
+
+A check counter is cleared by reset and advances at every tick at which the
+update stage holds a valid word. When it reaches ``10·PERIOD − 1`` (or more)
+it returns to 0 and that tick is a check, with ``PERIOD`` =
+``EQ_SING.PERIOD`` of the word at the update stage. A PERIOD of 0 disables the
+check and holds the counter at 0. At a check the metric is recorded in
+``EQ_SING_METRIC``, and if the word's effective mode is CMA or DD and
+``m < EQ_SING.THRESHOLD`` the tick re-seeds the bank instead of updating it.
+Otherwise the word's update is applied as usual.
+
+.. code-block:: text
+
+   B[n] taps XX, XY = those of B[n−1]
+   hyy[j] = conj(hxx[14−j])
+   hyx[j] = −conj(hxy[14−j])
+
+Negation saturates at 2^23 − 1. A re-seed raises ``EQ_REINIT`` (event bit 2)
+for one clock cycle, in the cycle after the tick, and increments
+``EQ_REINIT_COUNT``.
+
+After a re-seed the unit discards the gradients of words filtered with the
+old taps: at ticks ``n + 1`` to ``n + PH_DELAY + 17`` the update stage counts
+as holding no valid word, so there is no update, no count and no check. The
+re-seed also sets a CMA force flag (``CMA_FORCED``). Every valid word whose
+phase is captured at a later tick and whose mode is CMA or DD gets the
+effective mode CMA, until a word that loaded new fields is captured. That word
+is not forced and clears the flag. The sequencer therefore commits the mode
+again to return to DD.
+
+Tap commands
+------------
+
+Firmware accesses the bank through the direct registers at 0x300. A write of
+``EQ_TAP_CMD`` passes one command to the unit, which holds it (``TAP_BUSY``)
+and executes it at the first tick in a later clock cycle. A command bit
+pattern with several bits set executes the highest one only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Effect at the executing tick ``n``
+   * - WRITE
+     - tap ``EQ_TAP_ADDR`` of ``B[n]`` takes the staged value, after the
+       update or re-seed of that tick is applied to the bank; an address of
+       60 or more writes nothing
+   * - SNAP
+     - the snapshot takes ``B[n−1]``, all 60 taps
+   * - INIT
+     - ``B[n]`` is the center-spike setting, whatever the update or re-seed
+
+The snapshot is read through ``EQ_TAP_RRE`` and ``EQ_TAP_RIM`` at the tap
+selected by ``EQ_TAP_ADDR``. ``tap_rdata`` is a combinational select of the
+snapshot registers by ``tap_addr``, so a read that directly follows a write of
+``EQ_TAP_ADDR`` returns the new tap. Reset clears the snapshot to zero.
+
+Registers
+---------
+
+Configuration (shadow, loaded at an epoch as above):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x1A0
+     - ``EQ_CTRL``
+     - RW sh
+     - 0x1
+     - [1:0] ``MODE``: 0 HOLD, 1 CMA, 2 DD, 3 reserved (HOLD)
+   * - 0x1A4
+     - ``EQ_STEP``
+     - RW sh
+     - 0x0403
+     - [4:0] ``MU_CMA``, [12:8] ``MU_DD``, step shifts
+   * - 0x1A8
+     - ``EQ_CMA_RADIUS``
+     - RW sh
+     - 0x8000
+     - [15:0] ``R``, CMA target of yr² + yi² in output LSB²
+   * - 0x1AC
+     - ``EQ_DD_LEVEL``
+     - RW sh
+     - 0x80
+     - [8:0] ``A``, QPSK decision level in output LSB
+   * - 0x1B0
+     - ``EQ_SING``
+     - RW sh
+     - 0x0004_0400
+     - [15:0] ``THRESHOLD``, metric units (1.0 = 4096); [23:16]
+       ``PERIOD``, blocks between checks, 0 disables
+
+The reset radius 0x8000 places QPSK symbols near ±128 per component, which
+matches the reset decision level.
+
+Status (read-only, *dp*):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Reset
+     - Fields
+   * - 0x240
+     - ``EQ_STATUS``
+     - 0
+     - [1:0] effective mode of the last valid word at the update stage, [2]
+       ``CMA_FORCED``, [3] ``TAP_BUSY``
+   * - 0x244
+     - ``EQ_REINIT_COUNT``
+     - 0
+     - [15:0] re-seeds since reset, wrapping
+   * - 0x248
+     - ``EQ_SING_METRIC``
+     - 0
+     - [26:0] metric ``m`` at the last check
+
+Direct datapath access (*dp*):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x300
+     - ``EQ_TAP_ADDR``
+     - RW dp
+     - 0
+     - [5:0] tap index ``15·f + j``
+   * - 0x304
+     - ``EQ_TAP_WRE``
+     - RW dp
+     - 0
+     - [23:0] staged real part for WRITE
+   * - 0x308
+     - ``EQ_TAP_WIM``
+     - RW dp
+     - 0
+     - [23:0] staged imaginary part for WRITE
+   * - 0x30C
+     - ``EQ_TAP_CMD``
+     - WO dp
+     - 0
+     - [0] ``WRITE``, [1] ``SNAP``, [2] ``INIT``; a write while
+       ``TAP_BUSY`` is set completes with PSLVERR and does nothing
+   * - 0x310
+     - ``EQ_TAP_RRE``
+     - RO dp
+     - 0
+     - [23:0] snapshot real part of tap ``EQ_TAP_ADDR``, zero for an index
+       of 60 or more
+   * - 0x314
+     - ``EQ_TAP_RIM``
+     - RO dp
+     - 0
+     - [23:0] snapshot imaginary part
+
+The register file holds ``EQ_TAP_ADDR``, ``EQ_TAP_WRE`` and ``EQ_TAP_WIM``
+and passes them on ``tap_addr`` and ``tap_wdata``. A write of ``EQ_TAP_CMD``
+with any of bits [2:0] set raises ``tap_cmd_valid`` for one cycle with those
+bits on ``tap_cmd``. The unit captures the address and the staged value with
+the command.
+
+Ports
+-----
+
+.. code-block:: verilog
+
+   module dsc_adapt #(parameter P = 160, parameter PH_DELAY = 12) (
+     input                             clk,
+     input                             rst,
+     input                             tick,
+     input                             s_cd_valid,
+     input  [2*P*`DSC_CD_W-1:0]        s_cd_x,
+     input  [2*P*`DSC_CD_W-1:0]        s_cd_y,
+     input                             s_eq_valid,
+     input                             s_eq_first,
+     input  [1:0]                      s_eq_epoch,
+     input  [P*`DSC_EQ_W-1:0]          s_eq_x,
+     input  [P*`DSC_EQ_W-1:0]          s_eq_y,
+     input                             s_ph_valid,
+     input  [P/2*`DSC_PH_W-1:0]        s_ph_x,
+     input  [P/2*`DSC_PH_W-1:0]        s_ph_y,
+     input  [31:0]                     cfg_eq_ctrl,
+     input  [31:0]                     cfg_eq_step,
+     input  [31:0]                     cfg_eq_cma_radius,
+     input  [31:0]                     cfg_eq_dd_level,
+     input  [31:0]                     cfg_eq_sing,
+     input                             tap_cmd_valid,
+     input  [2:0]                      tap_cmd,
+     input  [5:0]                      tap_addr,
+     input  [47:0]                     tap_wdata,
+     output [47:0]                     tap_rdata,
+     output                            tap_busy,
+     output [2*`DSC_NUM_TAPS*`DSC_TAP_W-1:0] m_tap,
+     output [32*3-1:0]                 stat_eq,
+     output                            evt_eq_reinit
+   );
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Description
+   * - ``s_cd_*``
+     - the CD bus, the same words as the MIMO input, for the input windows
+   * - ``s_eq_*``
+     - the EQ bus from ``dsc_mimo``
+   * - ``s_ph_*``
+     - the phase bus above, from the frequency and carrier recovery
+   * - ``cfg_eq_*``
+     - committed words 0x1A0 to 0x1B0
+   * - ``tap_*``
+     - tap command interface to the register file; ``tap_wdata`` is
+       {imaginary, real}, ``tap_rdata`` the same for the snapshot
+       (combinational from registers); ``tap_busy`` is registered and set
+       from the cycle after ``tap_cmd_valid`` until the cycle after the
+       executing tick
+   * - ``m_tap``
+     - taps to ``dsc_mimo`` (``s_tap``) and to the monitor
+   * - ``stat_eq``
+     - status words 0x240, 0x244, 0x248 in address order
+   * - ``evt_eq_reinit``
+     - one-cycle pulse for event bit 2
+
+Submodules: ``dsc_adapt_err`` forms the error of one output,
+``dsc_adapt_sincos`` holds the quarter-wave table, ``dsc_adapt_grad`` sums the
+gradient of one tap, ``dsc_adapt_sing`` computes the singularity metric.
+
+Assertions
+----------
+
+``rtl/sva/dsc_adapt_chk.sv`` checks that ``m_tap`` and the status words
+other than ``TAP_BUSY`` change only on ticks, that ``evt_eq_reinit`` is a
+single pulse after a tick and increments ``EQ_REINIT_COUNT``, that a command
+sets ``tap_busy``, that ``tap_busy`` clears after a tick, that no command
+arrives while ``tap_busy`` is set, and that reserved status bits are zero.

@@ -1,0 +1,222 @@
+`include "dsc_defs.vh"
+
+module dsc_adapt_err (
+    input                    clk,
+    input                    tick,
+    input  [2*`DSC_EQ_W-1:0] s_out,
+    // bits below the rounding position are dropped by the rounding
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  [  `DSC_PH_W-1:0] s_phase,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  [           15:0] s_radius,
+    input  [            8:0] s_level,
+    input                    s_dd,
+    output [           23:0] m_err
+);
+
+  localparam YW = `DSC_EQ_W;
+  localparam EW = 12;
+  localparam SQ_W = 2 * YW;
+  localparam TRIG_W = 10;
+  localparam DEC_W = YW + TRIG_W;
+  localparam CMA_W = YW + EW;
+  localparam CAND_W = DEC_W + 1;
+  localparam HALF_W = CAND_W - 9;
+  localparam signed [YW+EW-7:0] ERR_MAX = 2047;
+  localparam signed [YW+EW-7:0] ERR_MIN = -2048;
+
+  wire signed [  YW-1:0] in_re = s_out[YW-1:0];
+  wire signed [  YW-1:0] in_im = s_out[2*YW-1:YW];
+
+  // angle to 256 steps, squares
+  reg         [     7:0] angle_reg;
+  reg signed  [SQ_W-1:0] sq_re_reg;
+  reg signed  [SQ_W-1:0] sq_im_reg;
+  reg signed  [  YW-1:0] y_re_e2_reg;
+  reg signed  [  YW-1:0] y_im_e2_reg;
+  reg         [    15:0] radius_e2_reg;
+  reg         [     8:0] level_e2_reg;
+  reg                    dd_e2_reg;
+
+  always @(posedge clk) begin
+    if (tick) begin
+      angle_reg     <= s_phase[`DSC_PH_W-1:4] + {7'd0, s_phase[3]};
+      sq_re_reg     <= in_re * in_re;
+      sq_im_reg     <= in_im * in_im;
+      y_re_e2_reg   <= in_re;
+      y_im_e2_reg   <= in_im;
+      radius_e2_reg <= s_radius;
+      level_e2_reg  <= s_level;
+      dd_e2_reg     <= s_dd;
+    end
+  end
+
+  // table lookup, modulus error
+  wire [TRIG_W-1:0] cos_value;
+  wire [TRIG_W-1:0] sin_value;
+
+  dsc_adapt_sincos u_sincos (
+      .s_angle(angle_reg),
+      .m_cos  (cos_value),
+      .m_sin  (sin_value)
+  );
+
+  // the low bits of the shifted sums are dropped on purpose
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [SQ_W:0] modulus = {5'd0, radius_e2_reg} - {sq_re_reg[SQ_W-1], sq_re_reg}
+                               - {sq_im_reg[SQ_W-1], sq_im_reg};
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg signed [TRIG_W-1:0] cos_reg;
+  reg signed [TRIG_W-1:0] sin_reg;
+  reg signed [EW-1:0] dist_reg;
+  reg signed [YW-1:0] y_re_e3_reg;
+  reg signed [YW-1:0] y_im_e3_reg;
+  reg [8:0] level_e3_reg;
+  reg dd_e3_reg;
+
+  always @(posedge clk) begin
+    if (tick) begin
+      cos_reg      <= cos_value;
+      sin_reg      <= sin_value;
+      dist_reg     <= modulus[SQ_W-1:8];
+      y_re_e3_reg  <= y_re_e2_reg;
+      y_im_e3_reg  <= y_im_e2_reg;
+      level_e3_reg <= level_e2_reg;
+      dd_e3_reg    <= dd_e2_reg;
+    end
+  end
+
+  // products
+  wire signed [TRIG_W-1:0] level = {1'b0, level_e3_reg};
+
+  reg signed [DEC_W-1:0] rc_reg;
+  reg signed [DEC_W-1:0] is_reg;
+  reg signed [DEC_W-1:0] ic_reg;
+  reg signed [DEC_W-1:0] rs_reg;
+  reg signed [DEC_W-1:0] ac_reg;
+  reg signed [DEC_W-1:0] as_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed [CMA_W-1:0] cma_re_reg;
+  reg signed [CMA_W-1:0] cma_im_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [YW-1:0] y_re_e4_reg;
+  reg signed [YW-1:0] y_im_e4_reg;
+  reg dd_e4_reg;
+
+  always @(posedge clk) begin
+    if (tick) begin
+      rc_reg      <= y_re_e3_reg * cos_reg;
+      is_reg      <= y_im_e3_reg * sin_reg;
+      ic_reg      <= y_im_e3_reg * cos_reg;
+      rs_reg      <= y_re_e3_reg * sin_reg;
+      ac_reg      <= level * cos_reg;
+      as_reg      <= level * sin_reg;
+      cma_re_reg  <= y_re_e3_reg * dist_reg;
+      cma_im_reg  <= y_im_e3_reg * dist_reg;
+      y_re_e4_reg <= y_re_e3_reg;
+      y_im_e4_reg <= y_im_e3_reg;
+      dd_e4_reg   <= dd_e3_reg;
+    end
+  end
+
+  // decision signs, rounded decision candidates, saturated cma error
+  wire signed [DEC_W:0] rc = {rc_reg[DEC_W-1], rc_reg};
+  wire signed [DEC_W:0] is = {is_reg[DEC_W-1], is_reg};
+  wire signed [DEC_W:0] ic = {ic_reg[DEC_W-1], ic_reg};
+  wire signed [DEC_W:0] rs = {rs_reg[DEC_W-1], rs_reg};
+  wire signed [CAND_W-1:0] ac = {ac_reg[DEC_W-1], ac_reg};
+  wire signed [CAND_W-1:0] as = {as_reg[DEC_W-1], as_reg};
+  localparam signed [CAND_W-1:0] HALF = 256;
+
+  wire signed [DEC_W:0] dec_re = rc + is;
+  wire signed [DEC_W:0] dec_im = ic - rs;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [CAND_W-1:0] cand_mp = ac - as + HALF;
+  wire signed [CAND_W-1:0] cand_pp = ac + as + HALF;
+  wire signed [CAND_W-1:0] cand_nn = HALF - ac - as;
+  wire signed [CAND_W-1:0] cand_pm = as - ac + HALF;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire signed [CMA_W-7:0] cma_re = cma_re_reg[CMA_W-1:6];
+  wire signed [CMA_W-7:0] cma_im = cma_im_reg[CMA_W-1:6];
+
+  reg sign_re_reg;
+  reg sign_im_reg;
+  reg signed [HALF_W-1:0] cand_mp_reg;
+  reg signed [HALF_W-1:0] cand_pp_reg;
+  reg signed [HALF_W-1:0] cand_nn_reg;
+  reg signed [HALF_W-1:0] cand_pm_reg;
+  reg signed [EW-1:0] cma_re_e5_reg;
+  reg signed [EW-1:0] cma_im_e5_reg;
+  reg signed [YW-1:0] y_re_e5_reg;
+  reg signed [YW-1:0] y_im_e5_reg;
+  reg dd_e5_reg;
+
+  always @(posedge clk) begin
+    if (tick) begin
+      sign_re_reg <= ~dec_re[DEC_W];
+      sign_im_reg <= ~dec_im[DEC_W];
+      cand_mp_reg <= cand_mp[CAND_W-1:9];
+      cand_pp_reg <= cand_pp[CAND_W-1:9];
+      cand_nn_reg <= cand_nn[CAND_W-1:9];
+      cand_pm_reg <= cand_pm[CAND_W-1:9];
+
+      if (cma_re > ERR_MAX) cma_re_e5_reg <= ERR_MAX[EW-1:0];
+      else if (cma_re < ERR_MIN) cma_re_e5_reg <= ERR_MIN[EW-1:0];
+      else cma_re_e5_reg <= cma_re[EW-1:0];
+
+      if (cma_im > ERR_MAX) cma_im_e5_reg <= ERR_MAX[EW-1:0];
+      else if (cma_im < ERR_MIN) cma_im_e5_reg <= ERR_MIN[EW-1:0];
+      else cma_im_e5_reg <= cma_im[EW-1:0];
+
+      y_re_e5_reg <= y_re_e4_reg;
+      y_im_e5_reg <= y_im_e4_reg;
+      dd_e5_reg   <= dd_e4_reg;
+    end
+  end
+
+  // decided point rotated back, minus the output
+  reg signed [HALF_W-1:0] point_re;
+  reg signed [HALF_W-1:0] point_im;
+
+  always @* begin
+    case ({
+      sign_re_reg, sign_im_reg
+    })
+      2'b11: begin
+        point_re = cand_mp_reg;
+        point_im = cand_pp_reg;
+      end
+      2'b10: begin
+        point_re = cand_pp_reg;
+        point_im = cand_pm_reg;
+      end
+      2'b01: begin
+        point_re = cand_nn_reg;
+        point_im = cand_mp_reg;
+      end
+      default: begin
+        point_re = cand_pm_reg;
+        point_im = cand_nn_reg;
+      end
+    endcase
+  end
+
+  wire signed [EW-1:0] dd_re = point_re - {{(EW - YW) {y_re_e5_reg[YW-1]}}, y_re_e5_reg};
+  wire signed [EW-1:0] dd_im = point_im - {{(EW - YW) {y_im_e5_reg[YW-1]}}, y_im_e5_reg};
+
+  reg signed  [EW-1:0] err_re_reg;
+  reg signed  [EW-1:0] err_im_reg;
+
+  always @(posedge clk) begin
+    if (tick) begin
+      err_re_reg <= dd_e5_reg ? dd_re : cma_re_e5_reg;
+      err_im_reg <= dd_e5_reg ? dd_im : cma_im_e5_reg;
+    end
+  end
+
+  assign m_err = {err_im_reg, err_re_reg};
+
+endmodule

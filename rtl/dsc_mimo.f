@@ -1,0 +1,2 @@
+dsc_mimo_fir.v
+dsc_mimo.v
