@@ -1,0 +1,285 @@
+`include "dsc_defs.vh"
+
+module dsc_fft_row_stage #(
+    parameter LANES   = 256,
+    parameter RADIX   = 4,
+    parameter GROUP   = 256,
+    parameter SHIFT   = 1,
+    parameter INVERSE = 0,
+    parameter IN_W    = 14,
+    parameter OUT_W   = 14,
+    parameter SIDE_W  = 1
+) (
+    input                          clk,
+    input                          rst,
+    input                          tick,
+    input                          s_valid,
+    input      [              2:0] s_seq,
+    input      [       SIDE_W-1:0] s_side,
+    input      [ 2*LANES*IN_W-1:0] s_data,
+    output                         m_valid,
+    output     [              2:0] m_seq,
+    output     [       SIDE_W-1:0] m_side,
+    output reg [2*LANES*OUT_W-1:0] m_data
+);
+
+  `include "dsc_fft_twiddle.vh"
+
+  localparam QUARTER = GROUP / RADIX;
+  localparam STEP = FFT_TWIDDLE_POINTS / GROUP;
+  localparam BF_W = IN_W + $clog2(RADIX);
+  localparam LAST = (GROUP == RADIX);
+  localparam COEF_W = 12;
+  localparam PROD_W = BF_W + COEF_W;
+  localparam DEPTH = LAST ? 2 : 3;
+
+  // twiddle W_GROUP^(p*m) of element g*GROUP + m*QUARTER + p
+  function [LANES*2*COEF_W-1:0] stage_coefficients;
+    input integer step;
+    integer e;
+    integer t;
+    begin
+      for (e = 0; e < LANES; e = e + 1) begin
+        t = ((e % QUARTER) * ((e % GROUP) / QUARTER) * step) % FFT_TWIDDLE_POINTS;
+        stage_coefficients[e*2*COEF_W+:2*COEF_W] = FFT_TWIDDLE[t*2*COEF_W+:2*COEF_W];
+      end
+    end
+  endfunction
+
+  localparam [LANES*2*COEF_W-1:0] COEFFICIENTS = stage_coefficients(STEP);
+
+  integer d;
+  integer f;
+  integer e;
+  integer base;
+  integer k;
+
+  // sideband, stage d in slot d
+  localparam INFO_W = 3 + SIDE_W;
+
+  reg [       DEPTH-1:0] valid_reg;
+  reg [DEPTH*INFO_W-1:0] info_reg;
+
+  always @(posedge clk) begin
+    if (rst) valid_reg <= {DEPTH{1'b0}};
+    else if (tick) valid_reg <= {valid_reg[DEPTH-2:0], s_valid};
+  end
+
+  always @(posedge clk) begin
+    if (tick && s_valid) info_reg[INFO_W-1:0] <= {s_side, s_seq};
+    for (d = 1; d < DEPTH; d = d + 1) begin
+      if (tick && valid_reg[d-1]) info_reg[d*INFO_W+:INFO_W] <= info_reg[(d-1)*INFO_W+:INFO_W];
+    end
+  end
+
+  assign m_valid = valid_reg[DEPTH-1];
+  assign m_seq   = info_reg[(DEPTH-1)*INFO_W+:3];
+  assign m_side  = info_reg[(DEPTH-1)*INFO_W+3+:SIDE_W];
+
+  // component of a row, sign-extended to the butterfly width
+  function signed [BF_W-1:0] element;
+    input [2*LANES*IN_W-1:0] row;
+    input integer index;
+    begin
+      element = {{(BF_W - IN_W) {row[index*IN_W+IN_W-1]}}, row[index*IN_W+:IN_W]};
+    end
+  endfunction
+
+  // butterflies, element g*GROUP + q*QUARTER + p in, g*GROUP + m*QUARTER + p out
+  reg signed [        BF_W-1:0] a0_re;
+  reg signed [        BF_W-1:0] a0_im;
+  reg signed [        BF_W-1:0] a1_re;
+  reg signed [        BF_W-1:0] a1_im;
+  reg signed [        BF_W-1:0] a2_re;
+  reg signed [        BF_W-1:0] a2_im;
+  reg signed [        BF_W-1:0] a3_re;
+  reg signed [        BF_W-1:0] a3_im;
+  reg signed [        BF_W-1:0] t0_re;
+  reg signed [        BF_W-1:0] t0_im;
+  reg signed [        BF_W-1:0] t1_re;
+  reg signed [        BF_W-1:0] t1_im;
+  reg signed [        BF_W-1:0] t2_re;
+  reg signed [        BF_W-1:0] t2_im;
+  reg signed [        BF_W-1:0] t3_re;
+  reg signed [        BF_W-1:0] t3_im;
+  reg        [2*LANES*BF_W-1:0] bf_next;
+  reg        [2*LANES*BF_W-1:0] bf_reg;
+
+  always @* begin
+    bf_next = {2 * LANES * BF_W{1'b0}};
+    for (f = 0; f < LANES / RADIX; f = f + 1) begin
+      base  = (f / QUARTER) * GROUP + (f % QUARTER);
+      a0_re = element(s_data, 2 * base);
+      a0_im = element(s_data, 2 * base + 1);
+      a1_re = element(s_data, 2 * (base + QUARTER));
+      a1_im = element(s_data, 2 * (base + QUARTER) + 1);
+      a2_re = (RADIX == 4) ? element(s_data, 2 * (base + 2 * QUARTER)) : {BF_W{1'b0}};
+      a2_im = (RADIX == 4) ? element(s_data, 2 * (base + 2 * QUARTER) + 1) : {BF_W{1'b0}};
+      a3_re = (RADIX == 4) ? element(s_data, 2 * (base + 3 * QUARTER)) : {BF_W{1'b0}};
+      a3_im = (RADIX == 4) ? element(s_data, 2 * (base + 3 * QUARTER) + 1) : {BF_W{1'b0}};
+      if (RADIX == 2) begin
+        bf_next[2*base*BF_W+:BF_W]               = a0_re + a1_re;
+        bf_next[(2*base+1)*BF_W+:BF_W]           = a0_im + a1_im;
+        bf_next[2*(base+QUARTER)*BF_W+:BF_W]     = a0_re - a1_re;
+        bf_next[(2*(base+QUARTER)+1)*BF_W+:BF_W] = a0_im - a1_im;
+      end else begin
+        t0_re                                      = a0_re + a2_re;
+        t0_im                                      = a0_im + a2_im;
+        t1_re                                      = a1_re + a3_re;
+        t1_im                                      = a1_im + a3_im;
+        t2_re                                      = a0_re - a2_re;
+        t2_im                                      = a0_im - a2_im;
+        t3_re                                      = a1_re - a3_re;
+        t3_im                                      = a1_im - a3_im;
+        bf_next[2*base*BF_W+:BF_W]                 = t0_re + t1_re;
+        bf_next[(2*base+1)*BF_W+:BF_W]             = t0_im + t1_im;
+        bf_next[2*(base+2*QUARTER)*BF_W+:BF_W]     = t0_re - t1_re;
+        bf_next[(2*(base+2*QUARTER)+1)*BF_W+:BF_W] = t0_im - t1_im;
+
+        // t2 - j t3 goes to m = 1 in the forward and to m = 3 in the inverse
+        if (INVERSE == 0) begin
+          bf_next[2*(base+QUARTER)*BF_W+:BF_W]       = t2_re + t3_im;
+          bf_next[(2*(base+QUARTER)+1)*BF_W+:BF_W]   = t2_im - t3_re;
+          bf_next[2*(base+3*QUARTER)*BF_W+:BF_W]     = t2_re - t3_im;
+          bf_next[(2*(base+3*QUARTER)+1)*BF_W+:BF_W] = t2_im + t3_re;
+        end else begin
+          bf_next[2*(base+3*QUARTER)*BF_W+:BF_W]     = t2_re + t3_im;
+          bf_next[(2*(base+3*QUARTER)+1)*BF_W+:BF_W] = t2_im - t3_re;
+          bf_next[2*(base+QUARTER)*BF_W+:BF_W]       = t2_re - t3_im;
+          bf_next[(2*(base+QUARTER)+1)*BF_W+:BF_W]   = t2_im + t3_re;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tick && s_valid) bf_reg <= bf_next;
+  end
+
+  // twiddle, round and saturate
+  reg  [ LANES*BF_W-1:0] bf_re;
+  reg  [ LANES*BF_W-1:0] bf_im;
+  wire [LANES*OUT_W-1:0] out_re;
+  wire [LANES*OUT_W-1:0] out_im;
+  reg  [LANES*OUT_W-1:0] out_re_reg;
+  reg  [LANES*OUT_W-1:0] out_im_reg;
+
+  always @* begin
+    for (e = 0; e < LANES; e = e + 1) begin
+      bf_re[e*BF_W+:BF_W] = bf_reg[2*e*BF_W+:BF_W];
+      bf_im[e*BF_W+:BF_W] = bf_reg[(2*e+1)*BF_W+:BF_W];
+    end
+  end
+
+  generate
+    if (LAST) begin : g_shift
+      dsc_fft_round #(
+          .COUNT   (LANES),
+          .IN_W    (BF_W),
+          .SHIFT   (SHIFT),
+          .OUT_W   (OUT_W),
+          .SUBTRACT(0)
+      ) u_round_re (
+          .addend_a(bf_re),
+          .addend_b({LANES{{BF_W{1'b0}}}}),
+          .result  (out_re)
+      );
+
+      dsc_fft_round #(
+          .COUNT   (LANES),
+          .IN_W    (BF_W),
+          .SHIFT   (SHIFT),
+          .OUT_W   (OUT_W),
+          .SUBTRACT(0)
+      ) u_round_im (
+          .addend_a(bf_im),
+          .addend_b({LANES{{BF_W{1'b0}}}}),
+          .result  (out_im)
+      );
+
+      always @(posedge clk) begin
+        if (tick && valid_reg[0]) begin
+          out_re_reg <= out_re;
+          out_im_reg <= out_im;
+        end
+      end
+    end else begin : g_twiddle
+      integer                       j;
+      reg signed [        BF_W-1:0] b_re;
+      reg signed [        BF_W-1:0] b_im;
+      reg signed [      COEF_W-1:0] cosine;
+      reg signed [      COEF_W-1:0] sine;
+      reg        [LANES*PROD_W-1:0] re_cos_next;
+      reg        [LANES*PROD_W-1:0] re_sin_next;
+      reg        [LANES*PROD_W-1:0] im_cos_next;
+      reg        [LANES*PROD_W-1:0] im_sin_next;
+      reg        [LANES*PROD_W-1:0] re_cos;
+      reg        [LANES*PROD_W-1:0] re_sin;
+      reg        [LANES*PROD_W-1:0] im_cos;
+      reg        [LANES*PROD_W-1:0] im_sin;
+
+      // constant products
+      always @* begin
+        for (j = 0; j < LANES; j = j + 1) begin
+          b_re = bf_re[j*BF_W+:BF_W];
+          b_im = bf_im[j*BF_W+:BF_W];
+          cosine = COEFFICIENTS[j*2*COEF_W+COEF_W+:COEF_W];
+          sine = COEFFICIENTS[j*2*COEF_W+:COEF_W];
+          re_cos_next[j*PROD_W+:PROD_W] = b_re * cosine;
+          re_sin_next[j*PROD_W+:PROD_W] = b_re * sine;
+          im_cos_next[j*PROD_W+:PROD_W] = b_im * cosine;
+          im_sin_next[j*PROD_W+:PROD_W] = b_im * sine;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (tick && valid_reg[0]) begin
+          re_cos <= re_cos_next;
+          re_sin <= re_sin_next;
+          im_cos <= im_cos_next;
+          im_sin <= im_sin_next;
+        end
+      end
+
+      // sum, round, saturate
+      dsc_fft_round #(
+          .COUNT   (LANES),
+          .IN_W    (PROD_W),
+          .SHIFT   (FFT_TWIDDLE_FRAC + SHIFT),
+          .OUT_W   (OUT_W),
+          .SUBTRACT(INVERSE != 0)
+      ) u_round_re (
+          .addend_a(re_cos),
+          .addend_b(im_sin),
+          .result  (out_re)
+      );
+
+      dsc_fft_round #(
+          .COUNT   (LANES),
+          .IN_W    (PROD_W),
+          .SHIFT   (FFT_TWIDDLE_FRAC + SHIFT),
+          .OUT_W   (OUT_W),
+          .SUBTRACT(INVERSE == 0)
+      ) u_round_im (
+          .addend_a(im_cos),
+          .addend_b(re_sin),
+          .result  (out_im)
+      );
+
+      always @(posedge clk) begin
+        if (tick && valid_reg[1]) begin
+          out_re_reg <= out_re;
+          out_im_reg <= out_im;
+        end
+      end
+    end
+  endgenerate
+
+  always @* begin
+    for (k = 0; k < LANES; k = k + 1) begin
+      m_data[2*k*OUT_W+:OUT_W]     = out_re_reg[k*OUT_W+:OUT_W];
+      m_data[(2*k+1)*OUT_W+:OUT_W] = out_im_reg[k*OUT_W+:OUT_W];
+    end
+  end
+
+endmodule
