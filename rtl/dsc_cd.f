@@ -1,0 +1,7 @@
+-f dsc_fft.f
+dsc_ifft.v
+dsc_cd_framer.v
+dsc_cd_coef.v
+dsc_cd_hmul.v
+dsc_cd_deframer.v
+dsc_cd.v
