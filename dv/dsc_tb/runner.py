@@ -1,5 +1,7 @@
 """Build and run a cocotb test on Verilator from the project's file lists."""
 
+import fcntl
+import hashlib
 import os
 from pathlib import Path
 
@@ -41,7 +43,15 @@ def with_checkers(sources):
         checker = RTL / "sva" / (Path(source).stem + "_chk.sv")
         if checker.exists():
             checkers.append(str(checker))
-    return unique + checkers
+    return list(dict.fromkeys(unique + checkers))
+
+
+def shared_build_dir(toplevel, sources, parameters, defines, args):
+    """One build folder per distinct build, shared by every test that uses it."""
+    key = repr((sources, sorted(parameters.items()), sorted(defines.items()), args))
+    digest = hashlib.sha256(key.encode()).hexdigest()[:10]
+    sizes = "_".join(f"{name}{value}" for name, value in sorted(parameters.items()))
+    return BUILD / "sim" / f"{toplevel}_{sizes}_{digest}"
 
 
 def run(
@@ -59,13 +69,13 @@ def run(
     assertions=True,
     build_args=(),
 ):
-    """Build `toplevel` into build/<build_name> and run `test_module` on it.
+    """Build `toplevel` and run `test_module` on it in build/<build_name>.
 
-    The test module is looked up in the directory of the caller's test file,
-    which must be on sys.path (pytest's rootdir conftest puts dv/ and
-    dv/tests on it).
+    Tests that ask for the same sources, parameters and options share one
+    build under build/sim/, taken under a file lock so parallel workers wait
+    for it instead of compiling it twice.
     """
-    build_dir = BUILD / build_name
+    test_dir = BUILD / build_name
     sources = read_filelist(filelist)
     if assertions:
         sources = with_checkers(sources)
@@ -87,18 +97,25 @@ def run(
     if assertions:
         args.append("--assert")
     args += list(build_args)
+    parameters = parameters or {}
+    defines = defines or {}
+    build_dir = shared_build_dir(toplevel, sources, parameters, defines, args)
+    build_dir.mkdir(parents=True, exist_ok=True)
+    test_dir.mkdir(parents=True, exist_ok=True)
     runner = get_runner("verilator")
-    runner.build(
-        sources=sources,
-        includes=[str(RTL / "include")],
-        hdl_toplevel=toplevel,
-        parameters=parameters or {},
-        defines=defines or {},
-        build_args=args,
-        build_dir=str(build_dir),
-        always=False,
-        timescale=("1ns", "1ps"),
-    )
+    with open(build_dir.with_suffix(".lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        runner.build(
+            sources=sources,
+            includes=[str(RTL / "include")],
+            hdl_toplevel=toplevel,
+            parameters=parameters,
+            defines=defines,
+            build_args=args,
+            build_dir=str(build_dir),
+            always=False,
+            timescale=("1ns", "1ps"),
+        )
     plusargs = ["+verilator+rand+reset+2"] if random_init else []
     env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(ROOT / "dv" / "tests")])}
     env.update(extra_env or {})
@@ -107,7 +124,7 @@ def run(
         test_module=test_module,
         testcase=testcase,
         build_dir=str(build_dir),
-        test_dir=str(build_dir),
+        test_dir=str(test_dir),
         plusargs=plusargs,
         extra_env=env,
         seed=seed,

@@ -1,0 +1,135 @@
+"""CD compensation: overlap-save framer, transforms, H_CD multiply, deframer."""
+
+import numpy as np
+
+from . import fft, fixed
+
+FE_W = 10
+SPEC_W = 14
+CD_W = 10
+COEF_W = 12
+PHASE_W = 16
+
+
+def word_latency(P, N):
+    """Λ: CD word w is loaded on the tick of FE word w + Λ."""
+    stages = len(fft.radices(N // 8))
+    return 41 + 6 * stages - -(-(N // 8 + 1) // P)
+
+
+def row_completion(P, N):
+    """C_j and E_j: the word (minus 10b) on which row j completes and on which it leaves."""
+    ovl = N - 10 * P
+    row = N // 8
+    C = [(-ovl + (j + 1) * row - 1) // P for j in range(8)]
+    E = []
+    for j in range(8):
+        E.append(max(C[j], 0) if j == 0 else max(C[j], E[j - 1] + 1))
+    return C, E
+
+
+def cd_fields(regs):
+    v = fixed.field(regs["CD_VALUE"], 0, 18, signed=True)
+    s = fixed.field(regs["CD_SCALE"], 0, 32)
+    d = fixed.field(regs["CD_DELTA"], 0, 12, signed=True)
+    return v, s, d
+
+
+def coef_phase(N, regs):
+    """ψ for every bin in the row layout (8, N/8): phase in 1/2048 turn."""
+    row = N // 8
+    v, s, d = cd_fields(regs)
+    beta = ((v * s) >> 20) & 0xFFFF_FFFF
+    dh = d >> 3
+    dl = d - 8 * dh
+    ms = -N // 16 - dh
+    k2 = np.arange(row, dtype=np.int64)
+    m = ms + (k2 + N // 16) % row
+    slope16 = ((16 * beta * m) & 0xFFFF_FFFF) >> 16
+    base16 = ((64 * beta * m * m) & 0xFFFF_FFFF) >> 16
+    r = np.arange(8, dtype=np.int64)[:, None] - dl
+    row16 = ((beta * r * r) & 0xFFFF_FFFF) >> 16
+    theta = (base16[None, :] + ((r * slope16[None, :]) & 0xFFFF) + row16 + 16) & 0xFFFF
+    return theta >> 5
+
+
+def coef_rows(N, regs):
+    """Coefficients h (re, im) of every bin in the row layout (8, N/8), 1.0 = 1024."""
+    psi = coef_phase(N, regs)
+    o = psi >> 8
+    f = psi & 0xFF
+    g = np.where(o % 2 == 0, f, 256 - f)
+    c = fft.COS[g]
+    s = fft.SIN[g]
+    cos = np.select([o == 0, o == 1, o == 2, o == 3, o == 4, o == 5, o == 6], [c, s, -s, -c, -c, -s, s], c)
+    sin = np.select([o == 0, o == 1, o == 2, o == 3, o == 4, o == 5, o == 6], [s, c, c, s, -s, -c, -c], -s)
+    return cos, -sin
+
+
+def coef_exact(N, regs):
+    """exp(-j·2π·β·(f_k - δ)²) in double precision, in the row layout."""
+    v, s, d = cd_fields(regs)
+    beta = v * s * 2.0**-52
+    k = np.arange(N)
+    fk = np.where(k < N // 2, k, k - N)
+    return fft.bins_to_rows(np.exp(-2j * np.pi * beta * (fk - d) ** 2.0))
+
+
+def hmul(xr, xi, hr, hi):
+    yr = fft.sat(fft.rnd(xr * hr - xi * hi, 10), SPEC_W)
+    yi = fft.sat(fft.rnd(xr * hi + xi * hr, 10), SPEC_W)
+    return yr, yi
+
+
+class CdComp:
+    def __init__(self, P, N):
+        self.P = P
+        self.N = N
+        self.hop = 10 * P
+        self.ovl = N - self.hop
+        self.row = N // 8
+        self._coef = {}
+
+    def block(self, stream, b):
+        """Samples 10Pb - overlap to 10Pb + 10P - 1 of a polarization; earlier ones are zero."""
+        start = self.hop * b - self.ovl
+        out = np.zeros(self.N, dtype=stream.dtype)
+        lo = max(start, 0)
+        hi = min(start + self.N, len(stream))
+        if hi > lo:
+            out[lo - start : hi - start] = stream[lo:hi]
+        return out
+
+    def kept(self, block_out):
+        """The middle 10P samples of a block, from offset overlap/2."""
+        k0 = self.ovl // 2
+        return block_out[k0 : k0 + self.hop]
+
+    def coefficients(self, regs):
+        key = (regs["CD_VALUE"], regs["CD_SCALE"], regs["CD_DELTA"])
+        if key not in self._coef:
+            self._coef[key] = coef_rows(self.N, regs)
+        return self._coef[key]
+
+    def process_block(self, samples, regs):
+        """One block of N complex samples (FE scale) to N output samples (CD scale)."""
+        xr = np.real(samples).astype(np.int64).reshape(8, self.row)
+        xi = np.imag(samples).astype(np.int64).reshape(8, self.row)
+        fr, fi = fft.forward(xr, xi, self.N, FE_W, SPEC_W)
+        hr, hi = self.coefficients(regs)
+        yr, yi = hmul(fr, fi, hr, hi)
+        tr, ti = fft.inverse(yr, yi, self.N, SPEC_W, CD_W)
+        return (tr + 1j * ti).reshape(self.N)
+
+    def run(self, fe_x, fe_y, sets):
+        """CD words for every complete block: (10·blocks, P) complex per polarization."""
+        blocks = len(sets)
+        outs = []
+        for stream in (fe_x, fe_y):
+            flat = np.asarray(stream).reshape(-1)
+            words = np.zeros((10 * blocks, self.P), dtype=complex)
+            for b in range(blocks):
+                y = self.process_block(self.block(flat, b), sets[b])
+                words[10 * b : 10 * b + 10] = self.kept(y).reshape(10, self.P)
+            outs.append(words)
+        return outs[0], outs[1]

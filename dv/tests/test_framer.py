@@ -1,0 +1,22 @@
+import pytest
+
+from dsc_tb.runner import ROOT, read_filelist, run
+
+HARNESS = ROOT / "dv" / "tests" / "hdl" / "dsc_framer_pair.v"
+
+
+def run_pair(P, N, seed=1):
+    run(
+        toplevel="dsc_framer_pair",
+        filelist="dsc_cd_framer",
+        test_module="tb_framer",
+        build_name=f"framer_{P}_{N}",
+        parameters={"P": P, "N": N},
+        extra_sources=read_filelist("dsc_cd_deframer") + [HARNESS],
+        extra_env={"DSC_P": str(P), "DSC_N": str(N), "DSC_SEED": str(seed)},
+    )
+
+
+@pytest.mark.parametrize("P,N", [(16, 256), (20, 256), (160, 2048)])
+def test_framer(P, N):
+    run_pair(P, N)
