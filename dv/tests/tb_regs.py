@@ -1,0 +1,985 @@
+import os
+import random
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.simtime import get_sim_time
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
+
+from dsc_model import fixed, regs
+from dsc_model.chain import DscModel
+from dsc_tb.apb import ApbMaster
+from dsc_tb.env import BusMonitor
+
+CLOCK_PS = 2500
+NUM_CFG = 64
+
+P = int(os.environ.get("DSC_P", "16"))
+N = int(os.environ.get("DSC_N", "256"))
+MODE = os.environ.get("DSC_REGS_MODE", "top")
+# chain latency in words to the last built unit (CHAIN_LATENCY of architecture.rst)
+CHAIN_LATENCY_TABLE = {(160, 2048): 73, (16, 256): 66, (20, 256): 67}
+CHAIN_LATENCY = CHAIN_LATENCY_TABLE[(P, N)]
+
+ADDR = {r.name: r.addr for r in regs.register_table(P, N)}
+STAT_REGS = [r for r in regs.register_table(P, N) if 0x200 <= r.addr < 0x300]
+STAT_INDEX = {r.name: (r.addr - 0x200) // 4 for r in STAT_REGS}
+# transfers that use the status words or the tap read data
+STAT_ADDRS = {r.addr for r in STAT_REGS} | {ADDR[name] for name in ("EQ_TAP_CMD", "EQ_TAP_RRE", "EQ_TAP_RIM")}
+
+
+def stat_flat(values):
+    word = 0
+    for reg in STAT_REGS:
+        word |= (values[reg.name] & reg.mask) << (32 * STAT_INDEX[reg.name])
+    return word
+
+
+def now_cycle():
+    return get_sim_time("ps") // CLOCK_PS
+
+
+def bits(handle):
+    value = handle.value
+    if not value.is_resolvable:
+        raise AssertionError(f"{handle._path} is unresolved: {value}")
+    return value.to_unsigned() if hasattr(value, "to_unsigned") else int(value)
+
+
+def find_ctrl(dut):
+    if MODE == "ctrl":
+        return dut
+    for name in ("u_ctrl", "u_regs", "ctrl"):
+        try:
+            handle = getattr(dut, name)
+            handle.cfg_committed
+            return handle
+        except AttributeError:
+            pass
+    for handle in dut:
+        try:
+            handle.cfg_committed
+            return handle
+        except (AttributeError, TypeError):
+            continue
+    raise AssertionError("no dsc_ctrl instance with cfg_committed under the top")
+
+
+class RegBench:
+    """Clock, resets, ADC stimulus and a cycle scoreboard of the register file.
+
+    Every cycle the scoreboard feeds what happened at the pins to the
+    register model and compares each completed APB transfer, irq and the
+    committed set with it. In the ctrl harness the bench also stands in for
+    the tick root and the chain: root_tick and root_rst follow the ADC valid
+    and the resets by one cycle, and the done inputs carry the output
+    register of a last unit with latency CHAIN_LATENCY, two cycles after the
+    root tick.
+    """
+
+    def __init__(self, dut, seed=1):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.ctrl = find_ctrl(dut)
+        self.model = regs.RegModel(P, N, CHAIN_LATENCY)
+        self.apb = ApbMaster(dut)
+        self.errors = []
+        self.traffic = "off"
+        self.density = 0.7
+        self.plan = {}
+        self.presented = {}
+        self.events_plan = {}
+        self.commit_log = []
+        self.done_cycles = []
+        self.clashes = {}
+        self.stat_random = False
+        self._setup = None
+        self._tick_word = None
+        self._tick_now = None
+        self._done_pipe = [(0, 0, 0, 0)] * 2
+        self._chain_loaded = False
+        self._compared = None
+        self.fe = None
+        self.cd = None
+        self._prev = dict(rst=1, srst=0, adc=0)
+        self._root_epochs = []
+
+    # setup
+
+    async def start(self, reset_cycles=6):
+        dut = self.dut
+        dut.rst.value = 1
+        if MODE == "top":
+            dut.s_adc_valid.value = 0
+            dut.s_adc_data.value = 0
+        else:
+            dut.stat_words.value = 0
+            dut.tap_rdata.value = 0
+            self._drive_ctrl_inputs(0, 0, (0, 0, 0, 0), 0)
+        # rst must be in place before the first edge, where the checkers start sampling
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
+        cocotb.start_soon(self._driver())
+        cocotb.start_soon(self._scoreboard())
+        if MODE == "top":
+            self._attach_monitors()
+        await self.hw_reset(reset_cycles)
+
+    def _attach_monitors(self):
+        fe = self.dut.u_fe
+        cd = self.dut.u_cd
+        self.fe = BusMonitor(fe.tick, fe.m_fe_valid, fe.m_fe_first, fe.m_fe_epoch, [fe.m_fe_x, fe.m_fe_y], P, 10)
+        self.cd = BusMonitor(cd.tick, cd.m_cd_valid, cd.m_cd_first, cd.m_cd_epoch, [cd.m_cd_x, cd.m_cd_y], P, 10)
+
+    async def hw_reset(self, cycles=6):
+        await RisingEdge(self.dut.clk)
+        self.dut.rst.value = 1
+        await self.cycles(cycles)
+        self.dut.rst.value = 0
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk)
+
+    def check(self):
+        if self.errors:
+            raise AssertionError(f"{len(self.errors)} mismatches, first: " + " | ".join(self.errors[:6]))
+
+    def error(self, text):
+        self.errors.append(f"cycle {now_cycle()}: {text}")
+
+    # adc stimulus
+
+    def _want_word(self, cycle):
+        if cycle in self.plan:
+            return self.plan.pop(cycle)
+        if self.traffic == "full":
+            return True
+        if self.traffic == "random":
+            return self.rng.random() < self.density
+        return False
+
+    async def _driver(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            cycle = now_cycle()
+            valid = self._want_word(cycle)
+            if MODE == "top":
+                dut.s_adc_valid.value = int(valid)
+                if valid:
+                    data = self.rng.getrandbits(4 * P * 8)
+                    dut.s_adc_data.value = data
+                    self.presented[cycle] = data
+            else:
+                self.presented[cycle] = valid
+                self._drive_ctrl_root(cycle)
+
+    def _drive_ctrl_inputs(self, tick, rst, done, events):
+        dut = self.dut
+        dut.root_tick.value = tick
+        dut.root_rst.value = rst
+        dut.done_tick.value, dut.done_valid.value, dut.done_first.value, dut.done_epoch.value = done
+        dut.events.value = events
+        if self.stat_random and self.rng.random() < 0.05:
+            values = {n: self.rng.getrandbits(32) for n in STAT_INDEX}
+        elif not self.stat_random:
+            values = {r.name: r.reset for r in STAT_REGS}
+        else:
+            return
+        dut.stat_words.value = stat_flat(values)
+        dut.tap_rdata.value = self.rng.getrandbits(48) if self.stat_random else 0
+
+    def _drive_ctrl_root(self, cycle):
+        prev = self._prev
+        in_reset = prev["rst"] or prev["srst"]
+        tick = int(prev["adc"] and not in_reset)
+        if in_reset:
+            self._root_epochs = []
+            self._done_pipe = [(0, 0, 0, 0)] * 2
+        done = (0, 0, 0, 0)
+        if tick:
+            word = len(self._root_epochs)
+            self._root_epochs.append(None)
+            self._tick_now = word
+            out = word - 1 - CHAIN_LATENCY
+            if out >= 0:
+                block = out // 10
+                latch = regs.latch_word(block, P, N)
+                epoch = self._root_epochs[latch] if block >= 1 else 0
+                done = (1, 1, int(out % 10 == 0), epoch or 0)
+            else:
+                done = (1, 0, 0, 0)
+        self._done_pipe.append(done)
+        self._drive_ctrl_inputs(tick, int(in_reset), self._done_pipe.pop(0), self.events_plan.pop(cycle, 0))
+
+    # scoreboard
+
+    async def _scoreboard(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            try:
+                self._score_cycle(now_cycle())
+            except AssertionError as exc:
+                self.error(str(exc))
+
+    def _score_cycle(self, cycle):
+        dut = self.dut
+        ctrl = self.ctrl
+        model = self.model
+        adc = self.presented.pop(cycle, None)
+        # root_epoch is valid in the cycle after the root tick
+        if self._tick_word is not None and self._tick_word < len(self._root_epochs):
+            epoch = bits(ctrl.root_epoch)
+            self._root_epochs[self._tick_word] = epoch
+            if not model.srst and not bits(dut.rst):
+                first = bits(ctrl.root_first)
+                if (first, epoch) != (int(self._tick_word % 10 == 0), model.epoch):
+                    self.error(f"root word {self._tick_word}: first {first} epoch {epoch}, model epoch {model.epoch}")
+        self._tick_word, self._tick_now = self._tick_now, None
+
+        if bits(dut.rst):
+            if bits(dut.s_apb_pready):
+                self.error("PREADY high during rst")
+            model.hw_reset()
+            self._setup = None
+            self._prev = dict(rst=1, srst=0, adc=int(bool(adc)))
+            self._sample_monitors()
+            return
+        if model.in_hw_reset:
+            model.hw_release()
+
+        # outputs at the start of the cycle
+        irq = bits(dut.irq)
+        if irq != int(model.irq):
+            state = f"status 0x{model.irq_status:x} enable 0x{model.irq_enable:x}"
+            self.error(f"irq {irq}, model {int(model.irq)} ({state})")
+        srst = bits(ctrl.srst) if MODE == "ctrl" else int(model.srst)
+        if srst != int(model.srst):
+            self.error(f"srst {srst}, CTRL.SRST {int(model.srst)}")
+        # the wide committed bus is compared when the model changes it and every eighth cycle
+        if not model.srst and (model.committed is not self._compared or cycle % 8 == 0):
+            committed = bits(ctrl.cfg_committed)
+            if committed != self._flat(model.committed):
+                self.error("cfg_committed: " + self._diff(committed, model.committed))
+            self._compared = model.committed
+
+        tap_port = (bits(ctrl.tap_addr), bits(ctrl.tap_wdata), bits(ctrl.tap_cmd_valid))
+        direct = model.direct
+        wdata = direct["EQ_TAP_WIM"] << 24 | direct["EQ_TAP_WRE"]
+        tap_model = (direct["EQ_TAP_ADDR"], wdata, int(bool(model.tap_command)))
+        if tap_port != tap_model or (model.tap_command and bits(ctrl.tap_cmd) != model.tap_command):
+            self.error(f"tap port (addr, wdata, cmd_valid) {tap_port}, model {tap_model} command {model.tap_command}")
+
+        access = None
+        psel = bits(dut.s_apb_psel)
+        if psel and bits(dut.s_apb_paddr) in STAT_ADDRS:
+            stat_words = bits(ctrl.stat_words)
+            for name, index in STAT_INDEX.items():
+                model.stat[name] = (stat_words >> (32 * index)) & 0xFFFF_FFFF
+            tap = bits(ctrl.tap_rdata)
+            model.stat["EQ_TAP_RRE"] = tap & 0xFF_FFFF
+            model.stat["EQ_TAP_RIM"] = tap >> 24
+        if psel and not bits(dut.s_apb_penable):
+            self._setup = (bits(dut.s_apb_paddr), model.read_view(bits(dut.s_apb_paddr)))
+        if psel and bits(dut.s_apb_penable):
+            if not bits(dut.s_apb_pready):
+                self.error("wait state outside reset")
+            else:
+                addr = bits(dut.s_apb_paddr)
+                data = bits(dut.s_apb_pwdata) if bits(dut.s_apb_pwrite) else None
+                access = (addr, data)
+
+        loaded = model.busy and bits(ctrl.done_tick) and bits(ctrl.done_valid) and bits(ctrl.done_first)
+        if loaded and bits(ctrl.done_epoch) == model.epoch:
+            self._chain_loaded = True
+        events = bits(ctrl.events) & 0xFE
+
+        pending_before = model.pending is not None
+        words_before = model.words
+        latches_before = len(model.latches)
+        srst_before = model.srst
+        done_before = model.done_count
+        payload = adc if isinstance(adc, int) else None
+        result = model.cycle(access=access, adc_valid=bool(adc), events=events, payload=payload)
+        ticked = model.words > words_before
+        if access and access[1] is not None and access[0] == ADDR["IRQ_STATUS"]:
+            raised = model.last_events & access[1]
+            for bit in range(4):
+                if raised >> bit & 1:
+                    self.clashes[bit] = self.clashes.get(bit, 0) + 1
+        if model.done_count > done_before:
+            self.done_cycles.append(cycle)
+            if not self._chain_loaded:
+                self.error("commit released before the last unit showed the first word of its block")
+            self._chain_loaded = False
+
+        if access is not None:
+            addr, data = access
+            err = bits(dut.s_apb_pslverr)
+            if data is None:
+                rdata = bits(dut.s_apb_prdata)
+                # a read returns the register as it was in its setup cycle
+                if not result[1] and self._setup and self._setup[0] == addr:
+                    result = (self._setup[1], False)
+                if result[0] is None:
+                    # value from outside the register file: reserved bits and error only
+                    result = (rdata & self.model.by_addr[addr].mask, result[1])
+                if (rdata, bool(err)) != result:
+                    self.error(
+                        f"read 0x{addr:03x}: got (0x{rdata:x}, {err}), model (0x{result[0]:x}, {int(result[1])})"
+                    )
+            elif bool(err) != result[1]:
+                self.error(f"write 0x{addr:03x} = 0x{data:x}: PSLVERR {err}, model {int(result[1])}")
+            if data is not None and addr == ADDR["COMMIT"] and data & 1 and not result[1]:
+                self.commit_log.append(dict(cycle=cycle, word=words_before, tick=ticked, pending=pending_before))
+        if len(model.latches) > latches_before and self.commit_log:
+            self.commit_log[-1].setdefault("latch", model.latches[-1])
+
+        self._sample_monitors()
+        self._prev = dict(rst=0, srst=srst, adc=int(bool(adc)))
+
+    def _sample_monitors(self):
+        # a bus restarts when the reset reaches its unit, a few cycles after rst or SRST
+        if self.fe is None:
+            return
+        for monitor, unit in ((self.fe, self.dut.u_fe), (self.cd, self.dut.u_cd)):
+            if bits(unit.rst):
+                monitor.clear()
+            else:
+                monitor.sample()
+
+    @staticmethod
+    def _flat(values):
+        word = 0
+        for name, value in values.items():
+            index = (ADDR[name] - 0x100) // 4
+            word |= (value & 0xFFFF_FFFF) << (32 * index)
+        return word
+
+    @staticmethod
+    def _diff(flat, values):
+        out = []
+        for index in range(NUM_CFG):
+            got = (flat >> (32 * index)) & 0xFFFF_FFFF
+            name = next((n for n in values if ADDR[n] == 0x100 + 4 * index), None)
+            want = values[name] if name else 0
+            if got != want:
+                out.append(f"{name or hex(0x100 + 4 * index)} 0x{got:x} not 0x{want:x}")
+        return ", ".join(out[:4])
+
+    # helpers for tests
+
+    async def read(self, name):
+        return await self.apb.read(ADDR[name] if isinstance(name, str) else name)
+
+    async def write(self, name, value):
+        return await self.apb.write(ADDR[name] if isinstance(name, str) else name, value)
+
+    async def settle(self):
+        """Stop the ADC words and wait until the root has ticked the last one."""
+        self.traffic = "off"
+        self.plan = {}
+        await self.cycles(3)
+
+    async def send_words(self, count):
+        """Send count words back to back from a quiet input."""
+        start = now_cycle() + 1
+        for i in range(count):
+            self.plan[start + i] = True
+        await self.cycles(count + 2)
+
+    async def run_words(self, count, traffic="random"):
+        """Keep the given traffic until count more words have been ticked."""
+        target = self.model.words + count
+        self.traffic = traffic
+        while self.model.words < target:
+            await RisingEdge(self.dut.clk)
+        self.traffic = "off"
+
+    async def wait_idle_tracker(self, limit=4000):
+        """Run traffic until no commit is pending or in flight."""
+        self.traffic = "random"
+        for _ in range(limit):
+            await RisingEdge(self.dut.clk)
+            if not self.model.busy and self.model.pending is None:
+                self.traffic = "off"
+                return
+        raise AssertionError("commit tracker still busy")
+
+    async def commit_at_word(self, word, same_cycle):
+        """Issue COMMIT from a quiet input so that it completes just before the root tick of word.
+
+        With same_cycle the access phase is the cycle of that root tick,
+        otherwise the word arrives in the access cycle and ticks one cycle
+        after it. The words before are sent back to back.
+        """
+        await self.settle()
+        missing = word - self.model.words
+        assert missing >= 0, (word, self.model.words)
+        if missing:
+            await self.send_words(missing)
+        assert self.model.words == word
+        await RisingEdge(self.dut.clk)
+        c1 = now_cycle() + 1
+        if same_cycle:
+            self.plan[c1] = True
+        else:
+            self.plan[c1 + 1] = True
+        await RisingEdge(self.dut.clk)
+        result = await self.apb.write(ADDR["COMMIT"], 1, aligned=True)
+        return result
+
+
+async def make_bench(dut, seed=1):
+    bench = RegBench(dut, seed)
+    await bench.start()
+    return bench
+
+
+def expected_block(word):
+    return max(1, -(-(word + regs.lead(P, N)) // 10))
+
+
+def random_shadow(rng):
+    return {r.name: rng.getrandbits(32) & r.mask for r in regs.register_table(P, N) if r.shadow}
+
+
+async def write_shadow(bench, values):
+    await bench.apb.burst([(ADDR[name], value) for name, value in values.items()])
+
+
+async def wait_latch(bench, count, traffic="random", limit=3000):
+    bench.traffic = traffic
+    for _ in range(limit):
+        if len(bench.model.latches) >= count:
+            break
+        await RisingEdge(bench.dut.clk)
+    bench.traffic = "off"
+    m = bench.model
+    assert len(m.latches) >= count, (
+        f"commit never latched: words {m.words} latches {m.latches} busy {m.busy} pending {m.pending is not None}"
+        f" commits {bench.commit_log[-2:]} dones {bench.done_cycles[-3:]}"
+    )
+
+
+def check_buses(bench):
+    """FE and CD sideband against the commit schedule of the model."""
+    if bench.fe is None:
+        return
+    lead = regs.lead(P, N)
+    latched = sorted(b for b in bench.model.configs if b >= 1)
+    fe = bench.fe.words
+    assert len(fe) <= bench.model.words
+    for w, (first, epoch, _) in enumerate(fe):
+        want_epoch = sum(1 for b in latched if 10 * b - lead <= w) % 4
+        assert first == int(w % 10 == 0), f"FE word {w} first {first}"
+        assert epoch == want_epoch, f"FE word {w} epoch {epoch}, schedule {want_epoch}"
+    for w, (first, epoch, _) in enumerate(bench.cd.words):
+        b = w // 10
+        want_epoch = sum(1 for c in latched if c <= b) % 4
+        assert first == int(w % 10 == 0), f"CD word {w} first {first}"
+        assert epoch == want_epoch, f"CD word {w} (block {b}) epoch {epoch}, schedule {want_epoch}"
+
+
+def check_datapath(bench, min_blocks):
+    """FE and CD words exactly against the chain model, with the committed sets of the register model."""
+    words = bench.model.accepted
+    adc = np.array([fixed.unpack(w, 4 * P, 8).reshape(4, P) for w in words])
+    out = DscModel(P, N).run(adc, configs=bench.model.configs)
+    fe = bench.fe.words
+    cd = bench.cd.words
+    assert fe and len(cd) >= 10 * min_blocks, f"{len(fe)} FE and {len(cd)} CD words"
+    for w, (_, _, (x, y)) in enumerate(fe):
+        assert np.array_equal(x, out.fe_x[w]) and np.array_equal(y, out.fe_y[w]), f"FE word {w} differs"
+    for w, (_, _, (x, y)) in enumerate(cd[: len(out.cd_x)]):
+        assert np.array_equal(x, out.cd_x[w]) and np.array_equal(y, out.cd_y[w]), f"CD word {w} differs"
+
+
+def check_top(bench, min_blocks=0):
+    """Sideband, and on dsc_top the FE and CD data against the chain model."""
+    check_buses(bench)
+    if MODE == "top":
+        check_datapath(bench, min_blocks)
+
+
+# tests
+
+
+@cocotb.test()
+async def reset_values(dut):
+    bench = await make_bench(dut, 11)
+    for reg in regs.register_table(P, N):
+        data, err = await bench.read(reg.name)
+        expected = 0 if reg.access == "WO" else reg.reset
+        if reg.name in regs.EXTERNAL:
+            expected = data & reg.mask
+        assert (data, err) == (expected, False), f"{reg.name} (0x{data:x}, {err}), reset 0x{expected:x}"
+    bench.check()
+
+
+@cocotb.test()
+async def tap_snapshot_reset(dut):
+    bench = await make_bench(dut, 25)
+    for name in regs.EXTERNAL:
+        data, err = await bench.read(name)
+        assert (data, err) == (0, False), f"{name} reads 0x{data:x} after reset"
+    bench.check()
+
+
+@cocotb.test()
+async def access_types(dut):
+    bench = await make_bench(dut, 12)
+    rng = bench.rng
+    for reg in regs.register_table(P, N):
+        if reg.name in ("CTRL", "COMMIT"):
+            continue
+        before = bench.model.value(reg.name)
+        for pattern in (0xFFFF_FFFF, 0, rng.getrandbits(32), rng.getrandbits(32)):
+            _, err = await bench.write(reg.name, pattern)
+            data, rerr = await bench.read(reg.name)
+            assert not rerr, reg.name
+            if reg.access == "RO":
+                assert err, f"write to read-only {reg.name} accepted"
+                if before is not None:
+                    assert data == before & reg.mask, f"{reg.name} changed by a refused write"
+            elif reg.access == "WO":
+                assert not err and data == 0, reg.name
+            elif reg.access == "W1C":
+                assert not err and data == 0, reg.name
+            else:
+                assert not err, reg.name
+                assert data == pattern & reg.mask, f"{reg.name} wrote 0x{pattern:x}, read 0x{data:x}"
+    assert await bench.read("COMMIT") == (0, False)
+    assert (await bench.write("COMMIT", 0)).error is False
+    assert (await bench.read("STATUS")).data & regs.STATUS_PENDING == 0, "COMMIT of 0 requested a commit"
+    assert (await bench.write("CTRL", 0xFFFF_FFFF)).error is False
+    assert (await bench.read("CTRL")).data == 1
+    assert (await bench.read("STATUS")).data & regs.STATUS_SRST_ACTIVE
+    await bench.write("CTRL", 0)
+    assert (await bench.read("STATUS")).data & regs.STATUS_SRST_ACTIVE == 0
+    bench.check()
+
+
+@cocotb.test()
+async def unmapped_and_unaligned(dut):
+    bench = await make_bench(dut, 13)
+    rng = bench.rng
+    mapped = set(ADDR.values())
+    await write_shadow(bench, random_shadow(rng))
+    await bench.write("IRQ_ENABLE", rng.getrandbits(32))
+    snapshot = {r.name: bench.model.value(r.name) for r in regs.register_table(P, N)}
+    refused = 0
+    for addr in range(0, 0x1000, 4):
+        if addr in mapped:
+            continue
+        r = await bench.apb.read(addr)
+        w = await bench.apb.write(addr, rng.getrandbits(32))
+        refused += r == (0, True) and w.error
+    assert refused == 0x400 - len(mapped), f"{0x400 - len(mapped) - refused} unmapped addresses answered"
+    for addr in sorted(mapped):
+        for offset in (1, 2, 3):
+            r = await bench.apb.read(addr + offset)
+            w = await bench.apb.write(addr + offset, 0xFFFF_FFFF)
+            assert r == (0, True) and w.error, f"unaligned 0x{addr + offset:03x} answered"
+    for reg in regs.register_table(P, N):
+        if reg.access != "WO" and snapshot[reg.name] is not None:
+            assert await bench.read(reg.name) == (snapshot[reg.name], False), f"{reg.name} changed"
+    bench.check()
+
+
+@cocotb.test()
+async def pready_during_reset(dut):
+    bench = await make_bench(dut, 14)
+    await bench.write("FE_GAIN_Y", 0x77)
+    bench.traffic = "random"
+    await RisingEdge(dut.clk)
+    dut.rst.value = 1
+    await bench.cycles(2)
+
+    # a transfer started in rst waits and completes in the cycle after release
+    task = cocotb.start_soon(bench.apb.read(ADDR["FE_GAIN_Y"]))
+    await bench.cycles(6)
+    assert not task.done(), "a transfer completed during rst"
+    dut.rst.value = 0
+    released = now_cycle()
+    result = await task
+    assert result == (0x1000, False), "register file kept a value through rst"
+    assert now_cycle() - released == 1, f"completed {now_cycle() - released} cycles after release"
+
+    # an access phase in the first cycle after rst
+    await RisingEdge(dut.clk)
+    dut.rst.value = 1
+    await bench.cycles(4)
+    await RisingEdge(dut.clk)
+    dut.rst.value = 0
+    task = cocotb.start_soon(bench.apb.write(ADDR["FE_GAIN_X"], 0x1234, aligned=True))
+    result = await task
+    assert result.error is False
+    assert (await bench.read("FE_GAIN_X")).data == 0x1234
+    await bench.settle()
+    bench.check()
+    check_buses(bench)
+
+
+@cocotb.test()
+async def read_held_across_reset(dut):
+    bench = await make_bench(dut, 22)
+    for setup_in_reset, back_to_back in ((True, False), (False, False), (False, True)):
+        for name in ("FE_SKEW", "FE_GAIN_X", "IRQ_ENABLE"):
+            await bench.write(name, 0x0A0B_0C0D)
+            if back_to_back:
+                task = cocotb.start_soon(bench.apb.read(ADDR[name]))
+            else:
+                await RisingEdge(dut.clk)
+                task = cocotb.start_soon(bench.apb.read(ADDR[name], aligned=True))
+            if not setup_in_reset:
+                await RisingEdge(dut.clk)
+            dut.rst.value = 1
+            await bench.cycles(3)
+            dut.rst.value = 0
+            data, err = await task
+            reset = bench.model.by_name[name].reset
+            assert (data, err) == (reset, False), f"{name}: read 0x{data:x} after rst, reset value 0x{reset:x}"
+    bench.check()
+
+
+async def hammer_w1c(bench, bit, cycles):
+    for _ in range(cycles // 2):
+        await bench.write("IRQ_STATUS", 1 << bit)
+
+
+@cocotb.test()
+async def interrupt(dut):
+    bench = await make_bench(dut, 15)
+    assert (await bench.write("IRQ_ENABLE", 0xFFFF_FFFF)).error is False
+    assert (await bench.read("IRQ_ENABLE")).data == regs.EVENT_MASK
+
+    # commit-done sets its bit, irq follows the enable
+    await bench.write("COMMIT", 1)
+    await bench.wait_idle_tracker()
+    await bench.cycles(2)
+    assert (await bench.read("IRQ_STATUS")).data & 1
+    assert bits(dut.irq) == 1
+    await bench.write("IRQ_ENABLE", 0xE)
+    await bench.cycles(1)
+    assert bits(dut.irq) == 0
+    await bench.write("IRQ_ENABLE", 1)
+    await bench.write("IRQ_STATUS", 0xE)
+    assert (await bench.read("IRQ_STATUS")).data & 1, "W1C cleared a bit written with 0"
+    await bench.write("IRQ_STATUS", 1)
+    assert (await bench.read("IRQ_STATUS")).data & 1 == 0
+    await bench.cycles(1)
+    assert bits(dut.irq) == 0
+
+    # W1C of commit-done in the cycle of a done, until it has happened twice
+    for _ in range(40):
+        if bench.clashes.get(0, 0) >= 2:
+            break
+        await bench.write("COMMIT", 1)
+        bench.traffic = "full"
+        await hammer_w1c(bench, 0, 120)
+        await bench.wait_idle_tracker()
+    assert bench.clashes.get(0, 0) >= 2, "no W1C met a commit-done"
+
+    # other events
+    if MODE == "ctrl":
+        for bit in (1, 2, 3):
+            for delay in range(4):
+                await RisingEdge(dut.clk)
+                c1 = now_cycle() + 1
+                bench.events_plan[c1 + delay - 1] = 1 << bit
+                await RisingEdge(dut.clk)
+                await bench.apb.write(ADDR["IRQ_STATUS"], 1 << bit, aligned=True)
+                await bench.cycles(3)
+            assert bench.clashes.get(bit, 0) >= 1, f"no W1C met event {bit}"
+    else:
+        # statistics windows of two words give a STAT_DONE every other word
+        await bench.write("FE_STAT_CTRL", 1)
+        await bench.write("COMMIT", 1)
+        await bench.wait_idle_tracker()
+        bench.traffic = "full"
+        await hammer_w1c(bench, regs.EVT_STAT_DONE, 200)
+        bench.traffic = "off"
+        assert bench.clashes.get(regs.EVT_STAT_DONE, 0) >= 1, "no W1C met a STAT_DONE"
+    await bench.settle()
+    bench.check()
+    check_buses(bench)
+
+
+async def commit_sweep(bench, alignments=(True, False), positions=range(10)):
+    rng = bench.rng
+    for same_cycle in alignments:
+        for k in positions:
+            await bench.wait_idle_tracker()
+            await bench.settle()
+            await write_shadow(bench, random_shadow(rng))
+            word = bench.model.words + 1
+            word += (k - word) % 10
+            latches = len(bench.model.latches) + 1
+            result = await bench.commit_at_word(word, same_cycle)
+            assert result.error is False
+            entry = bench.commit_log[-1]
+            assert entry["word"] == word and entry["tick"] == same_cycle, entry
+            await wait_latch(bench, latches)
+            block = expected_block(word)
+            assert bench.model.latches[-1] == (regs.latch_word(block, P, N), block), (word, bench.model.latches[-1])
+            await bench.settle()
+            assert await bench.read("COMMIT_BLOCK") == (block, False)
+            assert (await bench.read("EPOCH")).data == len(bench.model.latches) % 4
+    await bench.wait_idle_tracker()
+    await bench.settle()
+
+
+@cocotb.test()
+async def commit_positions(dut):
+    bench = await make_bench(dut, 16)
+    await commit_sweep(bench)
+    bench.check()
+    check_top(bench, max(bench.model.configs))
+
+
+@cocotb.test()
+async def commit_pending_and_refused(dut):
+    bench = await make_bench(dut, 17)
+    rng = bench.rng
+    set_a, set_b, set_c = (random_shadow(rng) for _ in range(3))
+    await bench.run_words(25)
+
+    # A in flight, B pending, C in the shadow set
+    await write_shadow(bench, set_a)
+    assert (await bench.write("COMMIT", 1)).error is False
+    await wait_latch(bench, 1)
+    assert bench.model.busy
+    await write_shadow(bench, set_b)
+    assert (await bench.write("COMMIT", 1)).error is False
+    status = (await bench.read("STATUS")).data
+    assert status & (regs.STATUS_PENDING | regs.STATUS_BUSY) == regs.STATUS_PENDING | regs.STATUS_BUSY, hex(status)
+    assert (await bench.write("COMMIT", 1)).error, "COMMIT while pending accepted"
+    await write_shadow(bench, set_c)
+    await bench.wait_idle_tracker()
+    await bench.run_words(60)
+    await bench.settle()
+
+    blocks = sorted(b for b in bench.model.configs if b >= 1)
+    assert len(blocks) == 2
+    assert bench.model.configs[blocks[0]] == set_a and bench.model.configs[blocks[1]] == set_b
+    for name, value in set_c.items():
+        assert (await bench.read(name)).data == value
+    bench.check()
+    check_top(bench, blocks[1] + 1)
+
+
+@cocotb.test()
+async def shadow_write_after_commit(dut):
+    bench = await make_bench(dut, 18)
+    rng = bench.rng
+    bench.traffic = "random"
+    for _ in range(6):
+        set_a, set_b = random_shadow(rng), random_shadow(rng)
+        await write_shadow(bench, set_a)
+        ops = [(ADDR["COMMIT"], 1)] + [(ADDR[name], value) for name, value in set_b.items()]
+        results = await bench.apb.burst(ops)
+        assert not any(r.error for r in results)
+        bench.traffic = "random"
+        await bench.wait_idle_tracker()
+        last = max(bench.model.configs)
+        assert bench.model.configs[last] == set_a
+    await bench.run_words(40)
+    await bench.settle()
+    bench.check()
+    check_top(bench, max(bench.model.configs))
+
+
+@cocotb.test()
+async def soft_reset_access_rules(dut):
+    bench = await make_bench(dut, 19)
+    rng = bench.rng
+    await bench.run_words(37)
+    await bench.settle()
+    dp_regs = [r for r in regs.register_table(P, N) if r.datapath]
+
+    # a commit pending at the soft reset is applied
+    pending_set = random_shadow(rng)
+    await write_shadow(bench, pending_set)
+    await bench.write("COMMIT", 1)
+    assert (await bench.read("STATUS")).data & regs.STATUS_PENDING
+    assert (await bench.write("CTRL", 1)).error is False
+    status = (await bench.read("STATUS")).data
+    assert status & 0xF == regs.STATUS_SRST_ACTIVE | regs.STATUS_SRST_APPLIED, hex(status)
+
+    # during the soft reset
+    for reg in dp_regs:
+        assert await bench.read(reg.name) == (0, True), f"{reg.name} read during soft reset"
+        _, err = await bench.write(reg.name, rng.getrandbits(32) | 1)
+        assert err, f"{reg.name} written during soft reset"
+    assert (await bench.write("COMMIT", 1)).error, "COMMIT accepted during soft reset"
+    later = random_shadow(rng)
+    await write_shadow(bench, later)
+    for name, value in later.items():
+        assert await bench.read(name) == (value, False)
+
+    # accesses in the first cycles after release
+    dp_writes = [(r.addr, rng.getrandbits(32) & r.mask) for r in dp_regs if r.access == "RW"]
+    ops = [(ADDR["CTRL"], 0)] + [(r.addr, None) for r in dp_regs] + [(ADDR["COMMIT"], 1), (ADDR["STATUS"], None)]
+    results = await bench.apb.burst(ops + dp_writes + [(a, None) for a, _ in dp_writes])
+    assert not any(r.error for r in results), [r for r in results if r.error]
+    assert [r.data for r in results[-len(dp_writes) :]] == [v for _, v in dp_writes]
+    results = results[: len(ops)]
+    if MODE == "top":
+        for reg, r in zip(dp_regs, results[1:]):
+            if reg.name not in regs.EXTERNAL:
+                assert r.data == reg.reset, f"{reg.name} 0x{r.data:x} after soft reset"
+    assert results[-1].data & 0xF == regs.STATUS_PENDING, hex(results[-1].data)
+
+    await wait_latch(bench, 1)
+    block = 1
+    assert bench.model.latches[-1] == (regs.latch_word(block, P, N), block)
+    assert bench.model.configs[0] == pending_set and bench.model.configs[1] == later
+    await bench.wait_idle_tracker()
+    await bench.run_words(30)
+    await bench.settle()
+    assert await bench.read("COMMIT_BLOCK") == (block, False)
+    bench.check()
+    check_buses(bench)
+
+
+@cocotb.test()
+async def soft_reset_commit_in_flight(dut):
+    bench = await make_bench(dut, 20)
+    rng = bench.rng
+    await bench.run_words(23)
+    for attempt in range(3):
+        await write_shadow(bench, random_shadow(rng))
+        latches = len(bench.model.latches) + 1
+        await bench.write("COMMIT", 1)
+        await wait_latch(bench, latches)
+        # let the new epoch reach the front end output but not the last unit
+        await bench.run_words(regs.lead(P, N) + 11 + 10 * attempt, "full")
+        if bench.fe is not None:
+            new_epoch = bench.model.epoch
+            assert bench.fe.words[-1][1] == new_epoch
+            assert not bench.cd.words or bench.cd.words[-1][1] != new_epoch
+        assert bench.model.busy, (
+            f"commit finished before the soft reset: words {bench.model.words} latches {bench.model.latches}"
+            f" dones {bench.done_cycles[-2:]} now {now_cycle()} commits {bench.commit_log}"
+        )
+        await bench.settle()
+        committed = dict(bench.model.committed)
+        assert (await bench.write("CTRL", 1)).error is False
+        assert (await bench.read("STATUS")).data & 0xF == regs.STATUS_SRST_ACTIVE
+        await bench.cycles(rng.randint(1, 5))
+        next_set = random_shadow(rng)
+        await write_shadow(bench, next_set)
+        results = await bench.apb.burst([(ADDR["CTRL"], 0), (ADDR["COMMIT"], 1)])
+        assert not any(r.error for r in results)
+        assert await bench.read("COMMIT_BLOCK") == (0, False)
+        assert await bench.read("EPOCH") == (0, False)
+        await wait_latch(bench, 1)
+        assert bench.model.latches[-1] == (regs.latch_word(1, P, N), 1)
+        assert bench.model.configs[0] == committed and bench.model.configs[1] == next_set
+        await bench.wait_idle_tracker()
+        await bench.run_words(30)
+        await bench.settle()
+        check_top(bench, 2)
+    bench.check()
+
+
+async def traffic_with_apb(bench, cycles):
+    rng = bench.rng
+    bench.traffic = "random"
+    bench.stat_random = MODE == "ctrl"
+    for _ in range(cycles // 4):
+        name = rng.choice(["STATUS", "HOP_COUNT", "FE_GAIN", "EPOCH", "FE_SKEW", "COMMIT_BLOCK", "EQ_TAP_CMD"])
+        if name == "EQ_TAP_CMD":
+            await bench.write(name, rng.choice([0, 2]))
+        else:
+            await bench.read(name)
+
+
+@cocotb.test()
+async def resets_in_mid_traffic(dut):
+    bench = await make_bench(dut, 21)
+    rng = bench.rng
+    for round_index in range(4):
+        await write_shadow(bench, random_shadow(rng))
+        await bench.write("COMMIT", 1)
+        await traffic_with_apb(bench, rng.randint(60, 200))
+        if round_index % 2:
+            # hardware reset, with a transfer in flight and words arriving
+            bench.traffic = "full"
+            task = cocotb.start_soon(bench.apb.write(ADDR["FE_SKEW"], rng.getrandbits(32)))
+            await RisingEdge(bench.dut.clk)
+            bench.dut.rst.value = 1
+            await bench.cycles(rng.randint(1, 6))
+            bench.dut.rst.value = 0
+            await task
+            first = await bench.apb.read(ADDR["HOP_COUNT"], aligned=True)
+            assert first.error is False
+        else:
+            bench.traffic = "full"
+            await bench.write("CTRL", 1)
+            await bench.cycles(rng.randint(1, 8))
+            results = await bench.apb.burst([(ADDR["CTRL"], 0), (ADDR["HOP_COUNT"], None), (ADDR["COMMIT"], 1)])
+            assert not any(r.error for r in results)
+        await traffic_with_apb(bench, 300)
+        await bench.wait_idle_tracker()
+        await bench.run_words(30)
+        await bench.settle()
+        check_top(bench)
+    bench.check()
+
+
+def fe_cd_set(rng):
+    """A random shadow set with the front end in manual gain, so every word depends on its fields."""
+    values = random_shadow(rng)
+    values["FE_CTRL"] &= ~(1 << 3)
+    return values
+
+
+@cocotb.test()
+async def datapath_after_commits(dut):
+    bench = await make_bench(dut, 23)
+    rng = bench.rng
+    await bench.run_words(rng.randint(5, 25))
+    for _ in range(4):
+        await write_shadow(bench, fe_cd_set(rng))
+        bench.traffic = "random"
+        await bench.write("COMMIT", 1)
+        await bench.wait_idle_tracker()
+        await bench.run_words(rng.randint(0, 12))
+    await bench.run_words(CHAIN_LATENCY + 30)
+    await bench.settle()
+    bench.check()
+    check_top(bench, max(bench.model.configs) + 1)
+
+
+@cocotb.test()
+async def frontend_commit_word(dut):
+    bench = await make_bench(dut, 24)
+    rng = bench.rng
+    await bench.run_words(rng.randint(15, 25), "full")
+    values = {"FE_GAIN_X": 0x0C00, "FE_GAIN_Y": 0x1400}
+    await write_shadow(bench, values)
+    await bench.write("COMMIT", 1)
+    await bench.wait_idle_tracker()
+    await bench.settle()
+    bench.check()
+    check_buses(bench)
+    block = max(bench.model.configs)
+    assert bench.fe.words, "no FE word"
+
+    # the front end output matches the commit at block b and no neighbour
+    adc = np.array([fixed.unpack(w, 4 * P, 8).reshape(4, P) for w in bench.model.accepted])
+    seen = np.array([x for _, _, (x, _) in bench.fe.words])
+    count = len(seen)
+    assert count > 10 * block + 1, f"{count} FE words do not reach word {10 * block}"
+    matches = {}
+    for b in (block - 1, block, block + 1):
+        configs = {0: bench.model.configs[0], b: bench.model.configs[block]}
+        out = DscModel(P, N).run(adc, configs=configs)
+        matches[b] = np.array_equal(seen, out.fe_x[:count])
+    assert matches == {block - 1: False, block: True, block + 1: False}, matches

@@ -1,0 +1,265 @@
+import fcntl
+import re
+import time
+from pathlib import Path
+
+import pytest
+
+from dsc_model import regs
+from dsc_tb.runner import run
+
+
+def _model(p=16, n=256, chain_latency=None):
+    model = regs.RegModel(p, n, chain_latency)
+    model.hw_release()
+    return model
+
+
+def test_table():
+    for p, n in ((16, 256), (160, 2048)):
+        table = regs.register_table(p, n)
+        addrs = [r.addr for r in table]
+        assert len(set(addrs)) == len(addrs)
+        assert all(a % 4 == 0 and a < 0x1000 for a in addrs)
+        assert all(r.reset & ~r.mask == 0 for r in table)
+        by_name = {r.name: r for r in table}
+        assert by_name["CONFIG"].reset == (n.bit_length() - 1) << 16 | p
+        assert by_name["CD_SCALE"].reset == 17_622_703 * (2048 // n) ** 2
+    assert regs.lead(160, 2048) == 3 and regs.lead(16, 256) == 6
+
+
+def _interface_map():
+    """Rows of the register map tables of interface.rst as (address, name, access, reset, description)."""
+    text = (Path(__file__).resolve().parents[2] / "doc" / "interface.rst").read_text()
+    text = text[text.index("\nRegister map\n") :]
+    rows, cells = [], None
+    for line in text.splitlines():
+        if line.startswith("   * - "):
+            if cells and re.fullmatch(r"0x[0-9A-Fa-f]+", cells[0]):
+                rows.append(cells)
+            cells = [line[7:].strip()]
+        elif cells is not None and line.startswith("     - "):
+            cells.append(line[7:].strip())
+        elif cells is not None and line.startswith("       ") and line.strip():
+            cells[-1] += " " + line.strip()
+        elif cells is not None and line.strip() and not line.startswith(" "):
+            if re.fullmatch(r"0x[0-9A-Fa-f]+", cells[0]):
+                rows.append(cells)
+            cells = None
+    return rows
+
+
+def test_table_matches_interface():
+    rows = _interface_map()
+    assert len(rows) > 30, "register map tables not found in interface.rst"
+    table = {r.addr: r for r in regs.register_table(16, 256)}
+    seen = set()
+    for addr_text, name, access, reset, description in rows:
+        addr = int(addr_text, 16)
+        seen.add(addr)
+        reg = table.get(addr)
+        assert reg is not None, f"{name} at {addr_text} is not in the register model"
+        assert reg.name == name.strip("`"), (addr_text, name)
+        kind = access.split()
+        assert reg.access == kind[0], reg.name
+        assert reg.shadow == ("sh" in kind) and reg.datapath == ("dp" in kind), reg.name
+        if re.fullmatch(r"(0x[0-9A-Fa-f_]+|\d+)", reset):
+            assert reg.reset == int(reset.replace("_", ""), 0), reg.name
+        fields = re.findall(r"\[(\d+)(?::(\d+))?\]", description)
+        if fields and reg.name not in ("IRQ_STATUS", "IRQ_ENABLE"):
+            mask = 0
+            for high, low in fields:
+                low = int(low or high)
+                mask |= ((1 << (int(high) - low + 1)) - 1) << low
+            assert reg.mask == mask, f"{reg.name} mask 0x{reg.mask:x}, fields give 0x{mask:x}"
+    assert seen == set(table), f"model registers missing from interface.rst: {sorted(set(table) - seen)}"
+
+
+def test_c_header_matches_table():
+    text = (Path(__file__).resolve().parents[2] / "sw" / "include" / "dsc_regs.h").read_text()
+    defines = dict(re.findall(r"#define\s+DSC_(\w+)\s+UINT32_C\((0x[0-9A-Fa-f]+|\d+)\)", text))
+    for reg in regs.register_table(16, 256):
+        assert int(defines.get(reg.name, "-1"), 0) == reg.addr, f"DSC_{reg.name} in dsc_regs.h"
+        reset = defines.get(f"{reg.name}_RESET")
+        if reset is not None:
+            assert int(reset, 0) == reg.reset, f"DSC_{reg.name}_RESET in dsc_regs.h"
+
+
+def _params_vh(p, n):
+    """Evaluate the localparams of dsc_params.vh at one size."""
+    text = (Path(__file__).resolve().parents[2] / "rtl" / "include" / "dsc_params.vh").read_text()
+    values = {"P": p, "N": n}
+    for name, expr in re.findall(r"localparam\s+(\w+)\s*=\s*([^;]+);", text):
+        expr = re.sub(r"\$clog2\(([^()]*)\)", r"clog2(\1)", expr).replace("/", "//")
+        values[name] = eval(expr, {"clog2": lambda x: (int(x) - 1).bit_length()}, dict(values))
+    return values
+
+
+def test_chain_latency_matches_params():
+    # the bench types CHAIN_LATENCY from the latency table of architecture.rst
+    from tb_regs import CHAIN_LATENCY_TABLE
+
+    for (p, n), latency in CHAIN_LATENCY_TABLE.items():
+        values = _params_vh(p, n)
+        assert values["CHAIN_LATENCY"] == latency, (p, n)
+        assert values["COMMIT_HOLD"] == regs.lead(p, n) + latency + 4
+        assert values["LEAD"] == regs.lead(p, n)
+
+
+@pytest.mark.parametrize("p,n", [(16, 256), (160, 2048)])
+def test_model_commit_block(p, n):
+    lead = regs.lead(p, n)
+    for word in range(0, 45):
+        model = _model(p, n)
+        for _ in range(word):
+            model.cycle(adc_valid=True)
+        model.cycle()
+        # the commit comes one cycle after the tick of word - 1, before that of word
+        model.cycle(access=(0x00C, 1), adc_valid=True)
+        for _ in range(40):
+            model.cycle(adc_valid=True)
+        b = max(1, -(-(word + lead) // 10))
+        assert model.latches == [(10 * b - lead, b)], (word, model.latches)
+        assert model.commit_block == b and model.epoch == 1
+
+
+def test_model_commit_in_latch_cycle():
+    model = _model()
+    lead = regs.lead(16, 256)
+    for _ in range(10 - lead + 1):
+        model.cycle(adc_valid=True)
+    # word 10 - lead arrived in the previous cycle, so its root tick is in the cycle of the write
+    model.cycle(access=(0x00C, 1))
+    assert model.latches == [(10 - lead, 1)]
+
+
+def test_model_pending_and_refused():
+    model = _model(chain_latency=11)
+    model.cycle(access=(0x100, 0x1))
+    model.cycle(access=(0x00C, 1))
+    for _ in range(6):
+        model.cycle(adc_valid=True)
+    assert model.busy and model.latches == [(4, 1)]
+    model.cycle(access=(0x100, 0x2))
+    assert model.cycle(access=(0x00C, 1)) == (None, False)
+    assert model.cycle(access=(0x00C, 1)) == (None, True)
+    assert model.status & 3 == 3
+    model.cycle(access=(0x100, 0x4))
+    for _ in range(80):
+        model.cycle(adc_valid=True)
+    # released at word 10 + 11 + 4 = 25, so the waiting commit takes the latch point of word 34
+    assert [b for _, b in model.latches] == [1, 4]
+    assert model.configs[1]["FE_CTRL"] == 1 and model.configs[4]["FE_CTRL"] == 2
+    assert model.shadow["FE_CTRL"] == 4
+    assert model.irq_status & 1
+
+
+def _two_commits(chain_latency):
+    model = _model(chain_latency=chain_latency)
+    model.cycle(access=(0x00C, 1))
+    for _ in range(6):
+        model.cycle(adc_valid=True)
+    model.cycle(access=(0x00C, 1))
+    for _ in range(60):
+        model.cycle(adc_valid=True)
+    return [b for _, b in model.latches]
+
+
+def test_model_release_word():
+    # release at word 14 + L: a latch point at or after it takes the waiting commit
+    assert _two_commits(11) == [1, 4]
+    assert _two_commits(10) == [1, 3]
+    assert _two_commits(0) == [1, 2]
+
+
+def test_model_soft_reset():
+    model = _model()
+    model.cycle(access=(0x180, 0x55))
+    model.cycle(access=(0x00C, 1))
+    assert model.cycle(access=(0x008, 1)) == (None, False)
+    assert model.status == regs.STATUS_SRST_ACTIVE | regs.STATUS_SRST_APPLIED
+    assert model.committed["CD_VALUE"] == 0x55
+    assert model.cycle(access=(0x01C, None)) == (0, True)
+    assert model.cycle(access=(0x00C, 1)) == (None, True)
+    model.cycle(access=(0x008, 0), adc_valid=True)
+    assert model.words == 0
+    model.cycle(access=(0x00C, 1), adc_valid=True)
+    assert model.status == regs.STATUS_PENDING
+    assert model.configs == {0: model.configs[0]} and model.configs[0]["CD_VALUE"] == 0x55
+
+
+TESTS = [
+    "reset_values",
+    "access_types",
+    "unmapped_and_unaligned",
+    "pready_during_reset",
+    "interrupt",
+    "commit_positions",
+    "commit_pending_and_refused",
+    "shadow_write_after_commit",
+    "soft_reset_access_rules",
+    "soft_reset_commit_in_flight",
+    "resets_in_mid_traffic",
+    "read_held_across_reset",
+]
+TOP_TESTS = TESTS + ["tap_snapshot_reset", "datapath_after_commits"]
+FULL_TESTS = ["reset_values", "commit_positions", "commit_pending_and_refused", "frontend_commit_word"]
+
+CTRL_KNOWN = {}
+TOP_KNOWN = {}
+
+
+def _run(build, mode, p, n, testcase=None):
+    toplevel = "dsc_ctrl" if mode == "ctrl" else "dsc_top"
+    lock_path = Path(__file__).resolve().parents[2] / "build" / f"{build}.lock"
+    lock_path.parent.mkdir(exist_ok=True)
+    start = time.monotonic()
+    # runs that share a test folder wait for each other, so xdist workers never write one results file at once
+    with open(lock_path, "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        run(
+            toplevel=toplevel,
+            filelist=toplevel,
+            test_module="tb_regs",
+            build_name=build,
+            parameters={"P": p, "N": n},
+            extra_env={"DSC_P": str(p), "DSC_N": str(n), "DSC_REGS_MODE": mode},
+            testcase=testcase,
+            seed=1,
+        )
+    return time.monotonic() - start
+
+
+# known failures run apart in the same folder, so that the rest keep a plain pass or fail
+
+
+def test_regs_ctrl():
+    _run("regs_ctrl_16", "ctrl", 16, 256, [t for t in TESTS if t not in CTRL_KNOWN])
+
+
+if CTRL_KNOWN:
+
+    @pytest.mark.parametrize(
+        "testcase", [pytest.param(t, marks=pytest.mark.xfail(strict=True, reason=r)) for t, r in CTRL_KNOWN.items()]
+    )
+    def test_regs_ctrl_known(testcase):
+        _run("regs_ctrl_16", "ctrl", 16, 256, testcase)
+
+
+def test_regs_top():
+    _run("regs_top_16", "top", 16, 256, [t for t in TOP_TESTS if t not in TOP_KNOWN])
+
+
+if TOP_KNOWN:
+
+    @pytest.mark.parametrize(
+        "testcase", [pytest.param(t, marks=pytest.mark.xfail(strict=True, reason=r)) for t, r in TOP_KNOWN.items()]
+    )
+    def test_regs_top_known(testcase):
+        _run("regs_top_16", "top", 16, 256, testcase)
+
+
+@pytest.mark.slow
+def test_regs_top_full():
+    elapsed = _run("regs_top_160", "top", 160, 2048, FULL_TESTS)
+    print(f"full-size register tests took {elapsed:.0f} s")
