@@ -1,0 +1,367 @@
+"""Reference channel: transmitter, fibre, lasers, receiver front end and ADC."""
+
+from dataclasses import dataclass, field, replace
+
+import numpy as np
+
+SPEED_OF_LIGHT = 299_792_458.0
+LANES = ("XI", "XQ", "YI", "YQ")
+
+
+@dataclass
+class ChannelConfig:
+    """Every impairment is off at its zero value."""
+
+    modulation: str = "qpsk"
+    symbol_rate: float = 32e9
+    samples_per_symbol: int = 2
+    rolloff: float = 0.1
+
+    # fibre
+    cd_ps_nm: float = 0.0
+    wavelength: float = 1550e-9
+    dgd_ps: float = 0.0
+    rotation_rad_s: float = 0.0
+    random_polarization: bool = False
+
+    # lasers
+    freq_offset_hz: float = 0.0
+    linewidth_hz: float = 0.0
+
+    # noise, None for a noiseless channel
+    esn0_db: float = None
+
+    # receiver timing in samples, None draws it uniformly over one symbol
+    sampling_phase: float = 0.0
+
+    # receiver front end
+    dc_offset_lsb: tuple = (0.0, 0.0, 0.0, 0.0)
+    skew_samples: tuple = (0.0, 0.0, 0.0, 0.0)
+    iq_gain: tuple = (1.0, 1.0)
+    iq_phase_deg: tuple = (0.0, 0.0)
+
+    # adc, clipping level as a multiple of the nominal rms of one lane
+    adc_bits: int = 8
+    adc_clip_rms: float = 4.0
+    quantize: bool = True
+
+    # symbols generated beyond each end of the record and cut away, so the
+    # record is a linear segment; zero keeps the record exactly periodic
+    guard_symbols: int = 1024
+
+    @property
+    def sample_rate(self):
+        return self.symbol_rate * self.samples_per_symbol
+
+    @property
+    def bits_per_symbol(self):
+        return {"qpsk": 2, "16qam": 4}[self.modulation]
+
+
+def reference_channel(modulation="qpsk", esn0_db=None, **changes):
+    """The reference channel of the targets; keyword arguments override fields."""
+    config = ChannelConfig(
+        modulation=modulation,
+        cd_ps_nm=25_000.0,
+        dgd_ps=20.0,
+        rotation_rad_s=50e3,
+        random_polarization=True,
+        freq_offset_hz=150e6,
+        linewidth_hz=100e3,
+        esn0_db=esn0_db,
+        sampling_phase=None,
+    )
+    return replace(config, **changes)
+
+
+@dataclass
+class ChannelOutput:
+    config: ChannelConfig
+    adc: np.ndarray
+    symbols: np.ndarray
+    bits: np.ndarray
+    transmitted: np.ndarray
+    clean: np.ndarray
+    undispersed: np.ndarray
+    received: np.ndarray
+    lanes: np.ndarray
+    lanes_ideal: np.ndarray
+    phase_tx: np.ndarray
+    phase_lo: np.ndarray
+    sampling_phase: float
+    lsb_per_unit: float
+    jones: dict = field(default_factory=dict)
+
+
+# constellations
+
+
+def map_bits(bits, modulation):
+    """Gray map bits (..., 4) in LLR word order to unit-energy symbols.
+
+    Bit 0 and 1 are the in-phase and quadrature sign bits (0 for a positive
+    component), bit 2 and 3 the amplitude bits of 16QAM (0 for the inner level).
+    """
+    sign_i = 1.0 - 2.0 * bits[..., 0]
+    sign_q = 1.0 - 2.0 * bits[..., 1]
+    if modulation == "qpsk":
+        return (sign_i + 1j * sign_q) / np.sqrt(2.0)
+    level_i = sign_i * (1.0 + 2.0 * bits[..., 2])
+    level_q = sign_q * (1.0 + 2.0 * bits[..., 3])
+    return (level_i + 1j * level_q) / np.sqrt(10.0)
+
+
+def hard_decision(symbols, modulation):
+    """Nearest-point Gray bits (..., 4) of unit-energy symbols."""
+    bits = np.zeros(symbols.shape + (4,), dtype=np.uint8)
+    bits[..., 0] = symbols.real < 0
+    bits[..., 1] = symbols.imag < 0
+    if modulation == "16qam":
+        threshold = 2.0 / np.sqrt(10.0)
+        bits[..., 2] = np.abs(symbols.real) > threshold
+        bits[..., 3] = np.abs(symbols.imag) > threshold
+    return bits
+
+
+def llr_word_bits(bits, symbols_per_word):
+    """Arrange bits (2, K, 4) as LLR words (W, 2 * symbols_per_word, 4), X then Y."""
+    words = bits.shape[1] // symbols_per_word
+    trimmed = bits[:, : words * symbols_per_word]
+    shaped = trimmed.reshape(2, words, symbols_per_word, 4)
+    return np.concatenate([shaped[0], shaped[1]], axis=1)
+
+
+# pulse shaping
+
+
+def raised_cosine(freqs, symbol_rate, rolloff):
+    """Raised-cosine spectrum, 1 in the passband."""
+    f = np.abs(freqs)
+    low = (1.0 - rolloff) * symbol_rate / 2.0
+    high = (1.0 + rolloff) * symbol_rate / 2.0
+    response = np.zeros_like(f)
+    response[f <= low] = 1.0
+    edge = (f > low) & (f < high)
+    response[edge] = 0.5 * (1.0 + np.cos(np.pi / (rolloff * symbol_rate) * (f[edge] - low)))
+    return response
+
+
+def rrc_response(freqs, symbol_rate, rolloff, samples_per_symbol=2):
+    """Transmit RRC filter, scaled so unit-energy symbols give unit sample power."""
+    return samples_per_symbol * np.sqrt(raised_cosine(freqs, symbol_rate, rolloff))
+
+
+def rrc_impulse(t, rolloff):
+    """Closed-form RRC pulse of unit energy per symbol period, t in symbol periods."""
+    t = np.asarray(t, dtype=float)
+    b = rolloff
+    h = np.empty_like(t)
+    zero = np.isclose(t, 0.0)
+    special = np.isclose(np.abs(4.0 * b * t), 1.0)
+    rest = ~(zero | special)
+    tr = t[rest]
+    h[rest] = (np.sin(np.pi * tr * (1 - b)) + 4 * b * tr * np.cos(np.pi * tr * (1 + b))) / (
+        np.pi * tr * (1 - (4 * b * tr) ** 2)
+    )
+    h[zero] = 1 - b + 4 * b / np.pi
+    h[special] = (b / np.sqrt(2)) * (
+        (1 + 2 / np.pi) * np.sin(np.pi / (4 * b)) + (1 - 2 / np.pi) * np.cos(np.pi / (4 * b))
+    )
+    return h
+
+
+# fibre and lasers
+
+
+def cd_response(freqs, cd_ps_nm, wavelength=1550e-9):
+    """Fibre dispersion in numpy.fft's sign convention, exp(+j pi D L lambda^2 f^2 / c)."""
+    dl = cd_ps_nm * 1e-3
+    return np.exp(1j * np.pi * dl * wavelength**2 * freqs**2 / SPEED_OF_LIGHT)
+
+
+def cd_spread_samples(cd_ps_nm, symbol_rate=32e9, rolloff=0.1, sample_rate=64e9, wavelength=1550e-9):
+    """Delay spread of the occupied band (1 + rolloff) Rs, in samples."""
+    bandwidth = (1.0 + rolloff) * symbol_rate
+    return abs(cd_ps_nm) * 1e-3 * wavelength**2 * bandwidth / SPEED_OF_LIGHT * sample_rate
+
+
+def max_cd_for_overlap(overlap, **kwargs):
+    """Largest |D L| in ps/nm whose delay spread fits in the overlap."""
+    return overlap / cd_spread_samples(1.0, **kwargs)
+
+
+def random_unitary(rng):
+    """Haar-distributed 2x2 unitary."""
+    z = (rng.standard_normal((2, 2)) + 1j * rng.standard_normal((2, 2))) / np.sqrt(2.0)
+    q, r = np.linalg.qr(z)
+    d = np.diag(r)
+    return q * (d / np.abs(d))
+
+
+def wiener_phase(rng, samples, linewidth_hz, sample_rate):
+    """Laser phase, a random walk with increment variance 2 pi dv / fs."""
+    if linewidth_hz == 0.0:
+        return np.zeros(samples)
+    steps = rng.standard_normal(samples) * np.sqrt(2.0 * np.pi * linewidth_hz / sample_rate)
+    return np.cumsum(steps) + rng.uniform(-np.pi, np.pi)
+
+
+def rotation_matrix(theta):
+    """Rotating Jones matrices (2, 2, M) for angles theta (M)."""
+    c, s = np.cos(theta), np.sin(theta)
+    return np.array([[c, -s], [s, c]])
+
+
+def apply_jones(matrix, signal):
+    """Apply a fixed (2, 2) or per-sample (2, 2, M) Jones matrix to (2, M)."""
+    if matrix.ndim == 2:
+        return matrix @ signal
+    return np.einsum("ijm,jm->im", matrix, signal)
+
+
+def fractional_delay_real(lanes, delays):
+    """Delay each real row of lanes (L, M) by delays[l] samples, periodically."""
+    freqs = np.fft.rfftfreq(lanes.shape[-1])
+    spectrum = np.fft.rfft(lanes, axis=-1)
+    spectrum *= np.exp(-2j * np.pi * freqs[None, :] * np.asarray(delays, dtype=float)[:, None])
+    return np.fft.irfft(spectrum, n=lanes.shape[-1], axis=-1)
+
+
+def iq_imbalance(field_pol, gain, phase_deg):
+    """Hybrid imbalance: I kept, Q scaled by gain with its axis turned by phase."""
+    phi = np.deg2rad(phase_deg)
+    i = field_pol.real
+    q = gain * (field_pol.imag * np.cos(phi) - field_pol.real * np.sin(phi))
+    return i, q
+
+
+# channel
+
+
+def _fibre(spectrum_in, freqs, config, cd_ps_nm, delay_samples, jones_in, jones_out):
+    spectrum = spectrum_in * cd_response(freqs, cd_ps_nm, config.wavelength)[None, :]
+    spectrum *= np.exp(-2j * np.pi * freqs * delay_samples / config.sample_rate)[None, :]
+    spectrum = jones_in @ spectrum
+    half = np.pi * freqs * config.dgd_ps * 1e-12
+    spectrum = np.array([spectrum[0] * np.exp(-1j * half), spectrum[1] * np.exp(1j * half)])
+    spectrum = jones_out @ spectrum
+    return np.fft.ifft(spectrum, axis=-1)
+
+
+def generate(config, words, samples_per_word, seed=0):
+    """Run the channel for words ADC words of samples_per_word samples per lane.
+
+    Sample n of the record is sample n % samples_per_word of word
+    n // samples_per_word, and symbol k sits at sample 2k + sampling_phase.
+    """
+    rng = np.random.default_rng(seed)
+    sps = config.samples_per_symbol
+    fs = config.sample_rate
+    samples = words * samples_per_word
+    if samples % sps:
+        raise ValueError("record must hold a whole number of symbols")
+    guard = config.guard_symbols
+    kept_symbols = samples // sps
+    total_symbols = kept_symbols + 2 * guard
+    total = total_symbols * sps
+
+    # symbols
+    bits = np.zeros((2, total_symbols, 4), dtype=np.uint8)
+    bits[..., : config.bits_per_symbol] = rng.integers(
+        0, 2, (2, total_symbols, config.bits_per_symbol), dtype=np.uint8
+    )
+    symbols = map_bits(bits, config.modulation)
+
+    # transmitter
+    freqs = np.fft.fftfreq(total, 1.0 / fs)
+    upsampled = np.zeros((2, total), dtype=complex)
+    upsampled[:, ::sps] = symbols
+    shaped = np.fft.fft(upsampled, axis=-1) * rrc_response(freqs, config.symbol_rate, config.rolloff, sps)[None, :]
+    tx_wave = np.fft.ifft(shaped, axis=-1)
+    phase_tx = wiener_phase(rng, total, config.linewidth_hz, fs)
+    tx_spectrum = np.fft.fft(tx_wave * np.exp(1j * phase_tx)[None, :], axis=-1)
+
+    # fibre
+    if config.sampling_phase is None:
+        sampling_phase = float(rng.uniform(0.0, sps))
+    else:
+        sampling_phase = float(config.sampling_phase)
+    delay = sampling_phase
+    if config.random_polarization:
+        jones_in, jones_out = random_unitary(rng), random_unitary(rng)
+    else:
+        jones_in, jones_out = np.eye(2, dtype=complex), np.eye(2, dtype=complex)
+    fibre_out = _fibre(tx_spectrum, freqs, config, config.cd_ps_nm, delay, jones_in, jones_out)
+    fibre_flat = _fibre(tx_spectrum, freqs, config, 0.0, delay, jones_in, jones_out)
+
+    # reference transmit waveform at the receiver's sampling instants
+    transmitted = np.fft.ifft(shaped * np.exp(-2j * np.pi * freqs * delay / fs)[None, :], axis=-1)
+
+    # polarization rotation and local oscillator
+    t = np.arange(total) / fs
+    start = rng.uniform(0.0, 2.0 * np.pi) if config.random_polarization else 0.0
+    rotation = rotation_matrix(start + config.rotation_rad_s * t)
+    phase_lo = wiener_phase(rng, total, config.linewidth_hz, fs)
+    mixer = np.exp(1j * (2.0 * np.pi * config.freq_offset_hz * t - phase_lo))[None, :]
+    clean = apply_jones(rotation, fibre_out) * mixer
+    undispersed = apply_jones(rotation, fibre_flat) * mixer
+
+    # noise, es/n0 per polarization against unit symbol energy
+    received = clean.copy()
+    if config.esn0_db is not None:
+        sigma2 = sps / 10.0 ** (config.esn0_db / 10.0)
+        noise = rng.standard_normal((2, total)) + 1j * rng.standard_normal((2, total))
+        received += noise * np.sqrt(sigma2 / 2.0)
+
+    # receiver front end
+    lanes = np.empty((4, total))
+    for pol in range(2):
+        lanes[2 * pol], lanes[2 * pol + 1] = iq_imbalance(received[pol], config.iq_gain[pol], config.iq_phase_deg[pol])
+    if any(config.skew_samples):
+        lanes = fractional_delay_real(lanes, config.skew_samples)
+    lanes_ideal = np.array([received[0].real, received[0].imag, received[1].real, received[1].imag])
+
+    # cut the guard
+    keep = slice(guard * sps, guard * sps + samples)
+    lanes, lanes_ideal = lanes[:, keep], lanes_ideal[:, keep]
+
+    # adc
+    lsb_per_unit = 2 ** (config.adc_bits - 1) / (config.adc_clip_rms / np.sqrt(2.0))
+    codes = lanes * lsb_per_unit + np.asarray(config.dc_offset_lsb, dtype=float)[:, None]
+    top = 2 ** (config.adc_bits - 1)
+    if config.quantize:
+        codes = np.clip(np.floor(codes + 0.5), -top, top - 1)
+        adc = codes.astype(np.int8).reshape(4, words, samples_per_word).transpose(1, 0, 2)
+    else:
+        adc = codes.reshape(4, words, samples_per_word).transpose(1, 0, 2)
+
+    kept_sym = slice(guard, guard + kept_symbols)
+    return ChannelOutput(
+        config=config,
+        adc=np.ascontiguousarray(adc),
+        symbols=symbols[:, kept_sym],
+        bits=bits[:, kept_sym],
+        transmitted=transmitted[:, keep],
+        clean=clean[:, keep],
+        undispersed=undispersed[:, keep],
+        received=received[:, keep],
+        lanes=lanes,
+        lanes_ideal=lanes_ideal,
+        phase_tx=phase_tx[keep],
+        phase_lo=phase_lo[keep],
+        sampling_phase=sampling_phase,
+        lsb_per_unit=lsb_per_unit,
+        jones={"in": jones_in, "out": jones_out, "rotation": rotation[:, :, keep]},
+    )
+
+
+def adc_to_lanes(adc):
+    """ADC words (W, 4, P) to lanes (4, W * P) in time order."""
+    words, lanes, per_word = adc.shape
+    return adc.transpose(1, 0, 2).reshape(lanes, words * per_word)
+
+
+def pack_adc_word(word):
+    """One ADC word (4, P) of int8 as the integer on s_adc_data."""
+    flat = np.asarray(word, dtype=np.int64).reshape(-1) & 0xFF
+    return int.from_bytes(bytes(flat.astype(np.uint8)), "little")
