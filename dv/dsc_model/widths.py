@@ -1,0 +1,583 @@
+"""Front end and CD compensation with every internal width as a parameter.
+
+At the shipped widths every function here equals its counterpart in
+frontend.py, fft.py and cd.py bit for bit. A width that is varied keeps the
+headroom of its word and moves its LSB, so a word one bit wider has one more
+fraction bit. Words that are not varied keep their shipped format, and the
+value is rounded (half away from zero) or shifted where two formats meet.
+"""
+
+import math
+from dataclasses import dataclass, fields as dc_fields, replace
+
+import numpy as np
+
+from . import fixed
+from . import frontend as fe_unit
+from . import floatchain
+
+SKEW_HALF = fe_unit.SKEW_HALF
+DC_DELAY = fe_unit.DC_DELAY
+
+
+@dataclass(frozen=True)
+class Widths:
+    fe_w: int = 10            # FE bus, DSC_FE_W
+    dc_w: int = 11            # DC-removed sample y
+    skew_w: int = 11          # skew FIR output z, IQ input
+    skew_tap_w: int = 12      # skew taps, 2 integer bits
+    iq_coef_w: int = 16       # a, b, c, 2 integer bits
+    gain_w: int = 16          # manual gain, 4 integer bits
+    fft_int_w: int = None     # forward internal, IN_W + 4 when None
+    fft_out_w: int = 14       # forward output, H multiply input
+    twiddle_w: int = 12       # twiddle table and W_8 constant, 2 integer bits
+    coef_w: int = 12          # H_CD coefficient, 2 integer bits
+    phase_w: int = 16         # coefficient phase terms
+    psi_w: int = 11           # phase address of the sine table
+    spec_w: int = 14          # H multiply output, inverse input and internal
+    cd_w: int = 10            # inverse output, DSC_CD_W
+
+    @property
+    def forward_internal(self):
+        return self.fe_w + 4 if self.fft_int_w is None else self.fft_int_w
+
+    def varied(self, **changes):
+        return replace(self, **changes)
+
+
+SHIPPED = Widths()
+NAMES = [f.name for f in dc_fields(Widths)]
+
+
+def rnd(v, s):
+    """Round half away from zero after a right shift by s; a negative s shifts left exactly."""
+    v = np.asarray(v, dtype=np.int64)
+    if s <= 0:
+        return v << (-s)
+    return (v + (1 << (s - 1)) - (v < 0)) >> s
+
+
+def sat(v, w):
+    return fixed.sat(v, w)
+
+
+def round_up(v, s):
+    """Round half up after a right shift by s; a negative s shifts left exactly."""
+    v = np.asarray(v, dtype=np.int64)
+    if s <= 0:
+        return v << (-s)
+    return (v + (1 << (s - 1))) >> s
+
+
+# front end
+
+
+@dataclass
+class FeSettings:
+    """Constant front-end settings in real units; the fixed path quantizes them."""
+
+    dc_shift: int = 6
+    delays: tuple = (0, 0, 0, 0)
+    iq: tuple = ((1.0, 1.0, 0.0), (1.0, 1.0, 0.0))
+    gain: tuple = (1.0, 1.0)
+    dc_en: bool = True
+    skew_en: bool = True
+    iq_en: bool = True
+
+
+def skew_gains(d):
+    tau = d / 32.0
+    t = np.arange(-SKEW_HALF, SKEW_HALF + 1) - tau
+    g = np.where(np.abs(t) < 4, np.sinc(t) * np.cos(np.pi * t / 8) ** 2, 0.0)
+    return g / g.sum()
+
+
+def skew_taps(d, tap_w):
+    v = (1 << (tap_w - 2)) * skew_gains(d)
+    return (np.sign(v) * np.floor(np.abs(v) + 0.5)).astype(np.int64)
+
+
+def quantize_coef(value, width, integer_bits):
+    return int(math.floor(value * (1 << (width - integer_bits)) + 0.5))
+
+
+def fe_registers(settings, w=SHIPPED):
+    """Integer fields of the settings, as the registers would hold them."""
+    iq = [tuple(quantize_coef(c, w.iq_coef_w, 2) for c in pol) for pol in settings.iq]
+    gain = [quantize_coef(g, w.gain_w, 4) for g in settings.gain]
+    return iq, gain
+
+
+def dc_estimates(x, P, dc_shift):
+    """D after each word's update, in 2^-21 ADC LSB, per lane (W, 4)."""
+    K, R = fe_unit.dc_constants(P)
+    sums = fixed.wrap(x.sum(axis=2), 16)
+    mean = fixed.shift_round(sums * R, K - 6)
+    est = np.zeros(4, dtype=np.int64)
+    after = np.zeros((x.shape[0], 4), dtype=np.int64)
+    for word in range(x.shape[0]):
+        est = est + (mean[word] << (15 - dc_shift)) - (est >> dc_shift)
+        after[word] = est
+    applied = np.zeros_like(after)
+    applied[DC_DELAY:] = after[:-DC_DELAY]
+    return applied
+
+
+def _lanes_flat(v):
+    return v.transpose(1, 0, 2).reshape(4, -1)
+
+
+def _fir(flat, taps):
+    padded = np.concatenate([np.zeros((SKEW_HALF,), flat.dtype), flat, np.zeros((SKEW_HALF,), flat.dtype)])
+    total = len(flat)
+    acc = np.zeros(total, dtype=flat.dtype)
+    for j, k in enumerate(range(-SKEW_HALF, SKEW_HALF + 1)):
+        start = SKEW_HALF - k
+        acc = acc + taps[j] * padded[start : start + total]
+    return acc
+
+
+def frontend_fixed(x, settings, w=SHIPPED):
+    """FE samples (2, W·P) complex in FE LSB of width fe_w, and D as applied."""
+    x = np.asarray(x, dtype=np.int64)
+    W, _, P = x.shape
+    dc_frac = w.dc_w - 9
+    skew_frac = w.skew_w - 9
+    tap_frac = w.skew_tap_w - 2
+    iq_frac = w.iq_coef_w - 2
+    gain_frac = w.gain_w - 4
+    fe_frac = w.fe_w - 9
+
+    applied = dc_estimates(x, P, settings.dc_shift)
+    dq = round_up(applied, 21 - dc_frac) if settings.dc_en else np.zeros_like(applied)
+    y = sat((x << dc_frac) - dq[:, :, None], w.dc_w)
+
+    z = np.zeros((4, W * P), dtype=np.int64)
+    yl = _lanes_flat(y)
+    for lane in range(4):
+        d = settings.delays[lane] if settings.skew_en else 0
+        acc = _fir(yl[lane], skew_taps(d, w.skew_tap_w))
+        z[lane] = sat(round_up(acc, tap_frac + dc_frac - skew_frac), w.skew_w)
+
+    iq, gain = fe_registers(settings, w)
+    one = 1 << iq_frac
+    out = np.zeros((2, W * P), dtype=complex)
+    for pol in range(2):
+        a, b, c = iq[pol] if settings.iq_en else (one, one, 0)
+        i_in, q_in = z[2 * pol], z[2 * pol + 1]
+        i_c = sat(round_up(a * i_in, iq_frac), w.skew_w + 1)
+        q_c = sat(round_up(b * q_in + c * i_in, iq_frac), w.skew_w + 1)
+        shift = gain_frac + skew_frac - fe_frac
+        o_i = sat(round_up(gain[pol] * i_c, shift), w.fe_w)
+        o_q = sat(round_up(gain[pol] * q_c, shift), w.fe_w)
+        out[pol] = o_i + 1j * o_q
+    return out, applied
+
+
+def frontend_float(x, settings, applied):
+    """The same front end in double precision, in FE LSB of the shipped bus (half ADC LSB)."""
+    x = np.asarray(x, dtype=float)
+    W, _, P = x.shape
+    dc = applied / 2.0**21 if settings.dc_en else np.zeros_like(applied, dtype=float)
+    y = _lanes_flat(x - dc[:, :, None])
+    z = np.array(
+        [_fir(y[lane], skew_gains(settings.delays[lane] if settings.skew_en else 0)) for lane in range(4)]
+    )
+    out = np.zeros((2, W * P), dtype=complex)
+    for pol in range(2):
+        a, b, c = settings.iq[pol] if settings.iq_en else (1.0, 1.0, 0.0)
+        i_c = a * z[2 * pol]
+        q_c = b * z[2 * pol + 1] + c * z[2 * pol]
+        out[pol] = 2.0 * settings.gain[pol] * (i_c + 1j * q_c)
+    return out
+
+
+def fe_register_set(settings, P, w=SHIPPED):
+    """Registers that make the shipped front end model run these settings."""
+    iq, gain = fe_registers(settings, w)
+    ctrl = (
+        int(settings.dc_en)
+        | int(settings.skew_en) << 1
+        | int(settings.iq_en) << 2
+        | settings.dc_shift << 8
+        | 8 << 16
+    )
+    skew = 0
+    for lane, d in enumerate(settings.delays):
+        skew |= (d & 0x3F) << (8 * lane)
+    regs = {
+        "FE_CTRL": ctrl,
+        "FE_SKEW": skew,
+        "FE_AGC_TARGET": 0x1000_1000,
+        "FE_GAIN_X": gain[0],
+        "FE_GAIN_Y": gain[1],
+        "FE_STAT_CTRL": 0x0A,
+    }
+    for p, pol in zip("XY", iq):
+        for name, value in zip("ABC", pol):
+            regs[f"FE_IQ_{p}{name}"] = value & 0xFFFF
+    return regs
+
+
+# transforms
+
+
+def radices(M):
+    stages = int(round(math.log2(M)))
+    return [4] * (stages // 2) if stages % 2 == 0 else [2] + [4] * (stages // 2)
+
+
+def digit_reverse(M):
+    rad = radices(M)
+    G = M
+    qs = []
+    for rho in rad:
+        qs.append(G // rho)
+        G //= rho
+    perm = np.zeros(M, dtype=np.int64)
+    for i in range(M):
+        rest = i
+        k = 0
+        weight = 1
+        for rho, Q in zip(rad, qs):
+            m = rest // Q
+            rest -= m * Q
+            k += m * weight
+            weight *= rho
+        perm[k] = i
+    return perm
+
+
+class Twiddles:
+    """Table of 2048 entries and the W_8 constant with `width` bits, 2 of them integer."""
+
+    def __init__(self, width):
+        self.frac = width - 2
+        scale = float(1 << self.frac)
+        t = np.arange(2048)
+        self.cos = np.array([math.floor(scale * math.cos(2 * math.pi * k / 2048) + 0.5) for k in t], np.int64)
+        self.sin = np.array([math.floor(scale * math.sin(2 * math.pi * k / 2048) + 0.5) for k in t], np.int64)
+        self.c8_frac = self.frac - 2
+        self.c8 = math.floor((1 << self.c8_frac) / math.sqrt(2.0) + 0.5)
+
+    def multiply(self, re, im, t, inverse, shift, width):
+        c = self.cos[t % 2048]
+        s = self.sin[t % 2048]
+        if inverse:
+            pr = re * c - im * s
+            pi = re * s + im * c
+        else:
+            pr = re * c + im * s
+            pi = im * c - re * s
+        return sat(rnd(pr, self.frac + shift), width), sat(rnd(pi, self.frac + shift), width)
+
+    def rot8(self, re, im, k, inverse):
+        c, f = self.c8, self.c8_frac
+        if k == 0:
+            return re, im
+        if not inverse:
+            if k == 1:
+                return rnd(c * (re + im), f), rnd(c * (im - re), f)
+            if k == 2:
+                return im, -re
+            return rnd(c * (im - re), f), -rnd(c * (re + im), f)
+        if k == 1:
+            return rnd(c * (re - im), f), rnd(c * (re + im), f)
+        if k == 2:
+            return -im, re
+        return -rnd(c * (re + im), f), rnd(c * (re - im), f)
+
+
+def cmul_j(re, im, k):
+    k %= 4
+    if k == 0:
+        return re, im
+    if k == 1:
+        return -im, re
+    if k == 2:
+        return -re, -im
+    return im, -re
+
+
+def row_transform(re, im, inverse, width, tw):
+    lead = re.shape[:-1]
+    M = re.shape[-1]
+    G = M
+    rad = radices(M)
+    for r, rho in enumerate(rad):
+        Q = G // rho
+        last = r == len(rad) - 1
+        shift = 1 if (rho == 4 or not inverse) else 0
+        zr = re.reshape(lead + (M // G, rho, Q))
+        zi = im.reshape(lead + (M // G, rho, Q))
+        out_r = np.empty_like(zr)
+        out_i = np.empty_like(zi)
+        p = np.arange(Q)
+        for m in range(rho):
+            br = np.zeros(lead + (M // G, Q), dtype=np.int64)
+            bi = np.zeros_like(br)
+            for q in range(rho):
+                k = (q * m) * (1 if inverse else 3) if rho == 4 else 2 * q * m
+                tr, ti = cmul_j(zr[..., q, :], zi[..., q, :], k)
+                br = br + tr
+                bi = bi + ti
+            if last:
+                out_r[..., m, :] = sat(rnd(br, shift), width)
+                out_i[..., m, :] = sat(rnd(bi, shift), width)
+            else:
+                t = (p * m * 2048 // G) % 2048
+                out_r[..., m, :], out_i[..., m, :] = tw.multiply(br, bi, t, inverse, shift, width)
+        re = out_r.reshape(lead + (M,))
+        im = out_i.reshape(lead + (M,))
+        G = Q
+    perm = digit_reverse(M)
+    return re[..., perm], im[..., perm]
+
+
+def general_twiddle(re, im, N, inverse, width, tw):
+    M = N // 8
+    k1 = np.arange(8)[:, None]
+    n2 = np.arange(M)[None, :]
+    t = (n2 * k1 * (2048 // N)) % 2048
+    return tw.multiply(re, im, t, inverse, 0, width)
+
+
+def forward(xr, xi, N, w=SHIPPED, tw=None):
+    """Forward transform of FE rows (..., 8, M) of width fe_w; rows by k1, width fft_out_w."""
+    tw = tw or Twiddles(w.twiddle_w)
+    internal = w.forward_internal
+    lift = (internal - 14) - (w.fe_w - 10)
+    ar = rnd(2 * np.asarray(xr, dtype=np.int64), -lift)
+    ai = rnd(2 * np.asarray(xi, dtype=np.int64), -lift)
+    u = [(ar[..., p, :] + ar[..., p + 4, :], ai[..., p, :] + ai[..., p + 4, :]) for p in range(4)]
+    v = [tw.rot8(ar[..., p, :] - ar[..., p + 4, :], ai[..., p, :] - ai[..., p + 4, :], p, False) for p in range(4)]
+    rows = [None] * 8
+    for h, ks in ((u, (0, 4, 2, 6)), (v, (1, 5, 3, 7))):
+        e0 = (h[0][0] + h[2][0], h[0][1] + h[2][1])
+        e1 = (h[1][0] + h[3][0], h[1][1] + h[3][1])
+        f0 = (h[0][0] - h[2][0], h[0][1] - h[2][1])
+        f1 = cmul_j(h[1][0] - h[3][0], h[1][1] - h[3][1], 3)
+        outs = [
+            (e0[0] + e1[0], e0[1] + e1[1]),
+            (e0[0] - e1[0], e0[1] - e1[1]),
+            (f0[0] + f1[0], f0[1] + f1[1]),
+            (f0[0] - f1[0], f0[1] - f1[1]),
+        ]
+        for k1, val in zip(ks, outs):
+            rows[k1] = val
+    br = np.stack([r[0] for r in rows], axis=-2)
+    bi = np.stack([r[1] for r in rows], axis=-2)
+    br, bi = general_twiddle(br, bi, N, False, internal, tw)
+    br, bi = row_transform(br, bi, False, internal, tw)
+    drop = (internal - 14) - (w.fft_out_w - 14)
+    return sat(rnd(br, drop), w.fft_out_w), sat(rnd(bi, drop), w.fft_out_w)
+
+
+def inverse(Xr, Xi, N, w=SHIPPED, tw=None):
+    """Inverse transform of rows by k1 of width spec_w; rows by n1 of width cd_w."""
+    tw = tw or Twiddles(w.twiddle_w)
+    B = w.spec_w
+    br, bi = row_transform(np.asarray(Xr, np.int64), np.asarray(Xi, np.int64), True, B, tw)
+    br, bi = general_twiddle(br, bi, N, True, B, tw)
+    c = [(br[..., bitrev3(t), :], bi[..., bitrev3(t), :]) for t in range(8)]
+    z = [None] * 8
+    for k in range(4):
+        a, b = c[2 * k], c[2 * k + 1]
+        z[2 * k] = (a[0] + b[0], a[1] + b[1])
+        z[2 * k + 1] = (a[0] - b[0], a[1] - b[1])
+    y = [None] * 8
+    for base in (0, 4):
+        for i in (0, 1):
+            h = z[base + 2 + i]
+            if i == 1:
+                h = cmul_j(h[0], h[1], 1)
+            y[base + i] = (z[base + i][0] + h[0], z[base + i][1] + h[1])
+            y[base + 2 + i] = (z[base + i][0] - h[0], z[base + i][1] - h[1])
+    x = [None] * 8
+    for i in range(4):
+        h = tw.rot8(y[4 + i][0], y[4 + i][1], i, True)
+        x[i] = (y[i][0] + h[0], y[i][1] + h[1])
+        x[i + 4] = (y[i][0] - h[0], y[i][1] - h[1])
+    drop = 4 + (w.spec_w - 14) - (w.cd_w - 10)
+    xr = np.stack([sat(rnd(v[0], drop), w.cd_w) for v in x], axis=-2)
+    xi = np.stack([sat(rnd(v[1], drop), w.cd_w) for v in x], axis=-2)
+    return xr, xi
+
+
+def bitrev3(t):
+    return (0, 4, 2, 6, 1, 5, 3, 7)[t]
+
+
+# coefficients
+
+
+def coef_phase(N, value, scale, delta, w=SHIPPED):
+    """ψ for every bin in the row layout (8, N/8), in 2^-psi_w turn."""
+    T = w.phase_w
+    mask = (1 << T) - 1
+    drop = 32 - T
+    row = N // 8
+    beta = ((value * scale) >> 20) & 0xFFFF_FFFF
+    dh = delta >> 3
+    dl = delta - 8 * dh
+    ms = -N // 16 - dh
+    k2 = np.arange(row, dtype=np.int64)
+    m = ms + (k2 + N // 16) % row
+    slope = ((16 * beta * m) & 0xFFFF_FFFF) >> drop
+    base = ((64 * beta * m * m) & 0xFFFF_FFFF) >> drop
+    r = np.arange(8, dtype=np.int64)[:, None] - dl
+    rowterm = ((beta * r * r) & 0xFFFF_FFFF) >> drop
+    half = 1 << (T - w.psi_w - 1) if T > w.psi_w else 0
+    theta = (base[None, :] + ((r * slope[None, :]) & mask) + rowterm + half) & mask
+    return theta >> (T - w.psi_w) if T >= w.psi_w else theta << (w.psi_w - T)
+
+
+def coef_rows(N, value, scale, delta, w=SHIPPED):
+    """Coefficient (re, im) per bin in the row layout, 1.0 = 2^(coef_w - 2)."""
+    psi = coef_phase(N, value, scale, delta, w)
+    angle = 2 * np.pi * psi / float(1 << w.psi_w)
+    one = float(1 << (w.coef_w - 2))
+    cos = np.floor(one * np.cos(angle) + 0.5).astype(np.int64)
+    sin = np.floor(one * np.sin(angle) + 0.5).astype(np.int64)
+    return cos, -sin
+
+
+def hmul(xr, xi, hr, hi, w=SHIPPED):
+    drop = (w.coef_w - 2) + (w.fft_out_w - 14) - (w.spec_w - 14)
+    yr = sat(rnd(xr * hr - xi * hi, drop), w.spec_w)
+    yi = sat(rnd(xr * hi + xi * hr, drop), w.spec_w)
+    return yr, yi
+
+
+# overlap-save
+
+
+def frames(stream, N, hop):
+    """Blocks (B, N) of hop·b − overlap to hop·b + hop − 1, samples before 0 zero."""
+    overlap = N - hop
+    blocks = len(stream) // hop
+    padded = np.concatenate([np.zeros(overlap, dtype=stream.dtype), stream])
+    index = np.arange(blocks)[:, None] * hop + np.arange(N)[None, :]
+    return padded[index]
+
+
+def cd_fixed(fe, N, P, value, scale, delta=0, w=SHIPPED):
+    """CD output of FE samples (2, S) of width fe_w, in CD LSB of width cd_w."""
+    hop = 10 * P
+    overlap = N - hop
+    row = N // 8
+    tw = Twiddles(w.twiddle_w)
+    hr, hi = coef_rows(N, value, scale, delta, w)
+    out = []
+    for stream in fe:
+        blocks = frames(np.asarray(stream), N, hop)
+        xr = np.real(blocks).astype(np.int64).reshape(-1, 8, row)
+        xi = np.imag(blocks).astype(np.int64).reshape(-1, 8, row)
+        fr, fi = forward(xr, xi, N, w, tw)
+        yr, yi = hmul(fr, fi, hr, hi, w)
+        tr, ti = inverse(yr, yi, N, w, tw)
+        y = (tr + 1j * ti).reshape(-1, N)
+        out.append(y[:, overlap // 2 : overlap // 2 + hop].reshape(-1))
+    return np.array(out)
+
+
+def cd_float(fe, N, P, value, scale, delta=0):
+    beta = value * scale * 2.0**-52
+    return floatchain.cd_compensate(fe, N, N - 10 * P, beta=beta, delta_bins=float(delta))
+
+
+# measurement
+
+
+def penalty_db(snr_err_db, snr_op_db=16.0):
+    """SNR penalty at the operating point of an independent error at snr_err_db."""
+    return 10.0 * math.log10(1.0 + 10.0 ** ((snr_op_db - snr_err_db) / 10.0))
+
+
+def error_snr(measured, reference, sample_rate=64e9, edge=18e9):
+    """Signal to error ratio in dB over the whole band and within ±edge."""
+    full = -floatchain.error_db(measured, reference)
+    band = -floatchain.in_band_error_db(measured, reference, edge=edge)
+    return full, band
+
+
+def run_chain(adc, settings, N, value, scale, w=SHIPPED):
+    """Fixed and float CD outputs of ADC words (W, 4, P), both in shipped FE LSB."""
+    P = adc.shape[2]
+    fe, applied = frontend_fixed(adc, settings, w)
+    fixed_out = cd_fixed(fe, N, P, value, scale, 0, w) / 2.0 ** (w.cd_w - 10)
+    reference = cd_float(frontend_float(adc, settings, applied), N, P, value, scale)
+    fe_scaled = fe / 2.0 ** (w.fe_w - 10)
+    return fixed_out, reference, fe_scaled
+
+
+# study case
+
+SIZES = {"reduced": (16, 256, 2000), "full": (160, 2048, 300)}
+SNR_OP_DB = 16.0
+FE_RMS = 64.0
+
+# share of the 0.5 dB implementation budget held by these units
+SHARE_DB = {"front end": 0.03, "CD compensation": 0.07}
+FRONT_END = ("fe_w", "dc_w", "skew_w", "skew_tap_w", "iq_coef_w", "gain_w")
+
+
+class StudyCase:
+    """16QAM at the largest CD the overlap holds, at the CD stage, and FE settings that exercise every word."""
+
+    def __init__(self, size, seed, fe_rms=FE_RMS, cd=None):
+        from . import channel
+
+        self.P, self.N, words = SIZES[size]
+        self.cd = math.floor(channel.max_cd_for_overlap(self.N - 10 * self.P)) if cd is None else cd
+        config = channel.ChannelConfig(modulation="16qam", cd_ps_nm=float(self.cd))
+        self.channel = channel.generate(config, words, self.P, seed=seed)
+        self.adc = self.channel.adc.astype(np.int64)
+        self.scale = 17_622_703 * (2048 // self.N) ** 2
+        lanes = channel.adc_to_lanes(self.adc).astype(float)
+        rms = [math.sqrt(np.mean(lanes[2 * p] ** 2 + lanes[2 * p + 1] ** 2) / 2.0) for p in range(2)]
+        self.settings = FeSettings(
+            dc_shift=6,
+            delays=(4, -4, 2, -2),
+            iq=((1.0, 1.02, -0.035), (0.99, 1.0, 0.02)),
+            gain=tuple(fe_rms / (2.0 * r) for r in rms),
+        )
+
+    def measure(self, w=SHIPPED):
+        """SNR of the CD output error (full band, in band) in dB, first block left out."""
+        fixed_out, reference, _ = run_chain(self.adc, self.settings, self.N, self.cd, self.scale, w)
+        skip = 10 * self.P
+        return error_snr(fixed_out[:, skip:], reference[:, skip:])
+
+
+def error_power(snr_db):
+    return 10.0 ** (-snr_db / 10.0)
+
+
+def snr_of(power):
+    return -10.0 * math.log10(power) if power > 0 else float("inf")
+
+
+def shipped_value(name):
+    return SHIPPED.forward_internal if name == "fft_int_w" else getattr(SHIPPED, name)
+
+
+def widest():
+    """Every width four bits past its shipped value."""
+    return SHIPPED.varied(**{name: shipped_value(name) + 4 for name in NAMES})
+
+
+def own_error(case, name, value, floor_band):
+    """Error power of one width alone: every other width four bits wider, less that floor."""
+    _, band = case.measure(widest().varied(**{name: value}))
+    return max(error_power(band) - error_power(floor_band), 0.0)
+
+
+def unit_errors(case, w=SHIPPED):
+    """Own error power of the front end and of the CD compensation at widths w, and the floor."""
+    _, floor_band = case.measure(widest())
+    units = {unit: 0.0 for unit in SHARE_DB}
+    for name in NAMES:
+        unit = "front end" if name in FRONT_END else "CD compensation"
+        units[unit] += own_error(case, name, getattr(w, name) if name != "fft_int_w" else w.forward_internal, floor_band)
+    return units, floor_band

@@ -1,0 +1,93 @@
+import numpy as np
+import pytest
+
+from dsc_model import cd as cd_unit
+from dsc_model import chain
+from dsc_model import frontend as fe_unit
+from dsc_model import widths as wd
+
+SIZES = [(16, 256), (160, 2048)]
+SETTINGS = wd.FeSettings(
+    dc_shift=4,
+    delays=(5, -7, 13, -31),
+    iq=((1.02, 0.97, -0.05), (0.99, 1.04, 0.03)),
+    gain=(0.93, 1.07),
+)
+
+
+def random_adc(P, words, seed):
+    rng = np.random.default_rng(seed)
+    return np.clip(np.round(rng.normal(0.0, 32.0, (words, 4, P)) + 3.0), -128, 127).astype(np.int64)
+
+
+def model_frontend(adc, settings):
+    P = adc.shape[2]
+    regs = chain.reset_values(256 if P == 16 else 2048)
+    regs.update(wd.fe_register_set(settings, P))
+    x, y = fe_unit.FrontEnd(P).run(adc, [regs] * adc.shape[0])
+    return np.array([x.reshape(-1), y.reshape(-1)]), (x, y), regs
+
+
+@pytest.fixture(scope="module")
+def case():
+    return wd.StudyCase("reduced", seed=3)
+
+
+@pytest.mark.parametrize("P,N", SIZES)
+@pytest.mark.parametrize("settings", [SETTINGS, wd.FeSettings(dc_en=False, skew_en=False, iq_en=False)])
+def test_frontend_copy_equals_model(P, N, settings):
+    adc = random_adc(P, 40, seed=P)
+    ours, _ = wd.frontend_fixed(adc, settings)
+    expected, _, _ = model_frontend(adc, settings)
+    assert np.array_equal(ours, expected)
+
+
+@pytest.mark.parametrize("P,N,value", [(16, 256, 4_000), (16, 256, -5_317), (160, 2048, -24_814)])
+def test_cd_copy_equals_model(P, N, value):
+    adc = random_adc(P, 60, seed=N)
+    fe, (x, y), regs = model_frontend(adc, SETTINGS)
+    regs["CD_VALUE"] = value & 0x3FFFF
+    cx, cy = cd_unit.CdComp(P, N).run(x, y, [regs] * 6)
+    ours = wd.cd_fixed(fe, N, P, value, regs["CD_SCALE"])
+    assert np.array_equal(ours, np.array([cx.reshape(-1), cy.reshape(-1)]))
+
+
+@pytest.mark.parametrize("N", [256, 2048])
+@pytest.mark.parametrize("delta", [0, 5, -13, 1000])
+def test_coefficients_equal_model(N, delta):
+    regs = chain.reset_values(N)
+    regs.update(CD_VALUE=-12_345 & 0x3FFFF, CD_DELTA=delta & 0xFFF)
+    hr, hi = cd_unit.coef_rows(N, regs)
+    ours = wd.coef_rows(N, -12_345, regs["CD_SCALE"], delta)
+    assert np.array_equal(hr, ours[0]) and np.array_equal(hi, ours[1])
+
+
+def test_float_reference_compensates_dispersion(case):
+    plain = wd.FeSettings(dc_en=False, skew_en=False, iq_en=False)
+    fe = wd.frontend_float(case.adc, plain, np.zeros((case.adc.shape[0], 4)))
+    out = wd.cd_float(fe, case.N, case.P, case.cd, case.scale)
+    shift = (case.N - 10 * case.P) // 2
+    sent = 2.0 * case.channel.lsb_per_unit * case.channel.undispersed
+    skip = 10 * case.P
+    aligned = sent[:, skip - shift : out.shape[1] - shift]
+    _, band = wd.error_snr(out[:, skip:], aligned)
+    assert band > 25.0, f"float chain leaves {band:.1f} dB against the undispersed signal"
+    wrong = wd.cd_float(fe, case.N, case.P, -case.cd, case.scale)
+    _, band = wd.error_snr(wrong[:, skip:], aligned)
+    assert band < 10.0
+
+
+def test_shipped_penalty_within_share(case):
+    _, band = case.measure()
+    assert wd.penalty_db(band) <= sum(wd.SHARE_DB.values()), f"in-band SNR {band:.2f} dB"
+    units, floor_band = wd.unit_errors(case)
+    assert floor_band > band + 10.0
+    for unit, power in units.items():
+        penalty = wd.penalty_db(wd.snr_of(power))
+        assert 0.0 < penalty <= wd.SHARE_DB[unit], f"{unit}: {penalty:.4f} dB"
+
+
+@pytest.mark.parametrize("name,value", [("cd_w", 6), ("fe_w", 6), ("twiddle_w", 8)])
+def test_short_width_exceeds_share(case, name, value):
+    _, band = case.measure(wd.SHIPPED.varied(**{name: value}))
+    assert wd.penalty_db(band) > sum(wd.SHARE_DB.values())

@@ -1,0 +1,131 @@
+#!/usr/bin/env python3
+"""Penalty of each front-end and CD width against the floating-point chain."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "dv"))
+
+from dsc_model import widths as wd  # noqa: E402
+
+SWEEPS = {
+    "fe_w": (8, 9, 10, 11, 12),
+    "dc_w": (9, 10, 11, 12, 13),
+    "skew_w": (9, 10, 11, 12, 13),
+    "skew_tap_w": (8, 9, 10, 11, 12, 14),
+    "iq_coef_w": (10, 12, 14, 16, 18),
+    "gain_w": (10, 12, 14, 16, 18),
+    "fft_int_w": (12, 13, 14, 15, 16),
+    "fft_out_w": (12, 13, 14, 15, 16),
+    "twiddle_w": (9, 10, 11, 12, 13, 14),
+    "coef_w": (9, 10, 11, 12, 13, 14),
+    "phase_w": (12, 13, 14, 15, 16, 18),
+    "psi_w": (8, 9, 10, 11, 12, 13),
+    "spec_w": (12, 13, 14, 15, 16),
+    "cd_w": (8, 9, 10, 11, 12),
+}
+
+LABELS = {
+    "fe_w": "FE output (DSC_FE_W)",
+    "dc_w": "DC-removed sample y",
+    "skew_w": "skew output z",
+    "skew_tap_w": "skew taps",
+    "iq_coef_w": "IQ coefficients a, b, c",
+    "gain_w": "manual gain",
+    "fft_int_w": "forward internal",
+    "fft_out_w": "forward output",
+    "twiddle_w": "twiddle table",
+    "coef_w": "H_CD coefficient",
+    "phase_w": "H_CD phase terms",
+    "psi_w": "H_CD phase address",
+    "spec_w": "H multiply output, inverse in",
+    "cd_w": "inverse output (DSC_CD_W)",
+}
+
+
+def sweep(setup, names):
+    _, floor_band = setup.measure(wd.widest())
+    print(f"floor with every width 4 bits wider: {floor_band:.2f} dB in band")
+    print()
+    header = ("width", "value", "SNR full", "SNR band", "penalty", "own SNR", "own pen")
+    print(f"{header[0]:32s} {header[1]:>5s} {header[2]:>9s} {header[3]:>9s} {header[4]:>8s} {header[5]:>8s} {header[6]:>8s}")
+    for name in names:
+        for value in SWEEPS[name]:
+            full, band = setup.measure(wd.SHIPPED.varied(**{name: value}))
+            own = wd.snr_of(wd.own_error(setup, name, value, floor_band))
+            mark = "*" if value == wd.shipped_value(name) else " "
+            print(
+                f"{LABELS[name]:32s} {value:4d}{mark} {full:9.2f} {band:9.2f} {wd.penalty_db(band, wd.SNR_OP_DB):8.4f}"
+                f" {own:8.2f} {wd.penalty_db(own, wd.SNR_OP_DB):8.4f}"
+            )
+        print()
+
+
+def budget(setup):
+    full, band = setup.measure(wd.SHIPPED)
+    _, wide_band = setup.measure(wd.widest())
+    print(f"P = {setup.P}, N = {setup.N}, CD = {setup.cd} ps/nm, operating point {wd.SNR_OP_DB} dB")
+    print(f"shipped widths: SNR full band {full:.2f} dB, in band {band:.2f} dB, penalty {wd.penalty_db(band):.4f} dB")
+    print(f"every width 4 bits wider: in band {wide_band:.2f} dB, penalty {wd.penalty_db(wide_band):.4f} dB")
+    print()
+    print(f"{'width':32s} {'shipped':>7s} {'own SNR':>8s} {'own penalty':>11s}")
+    groups = {unit: 0.0 for unit in wd.SHARE_DB}
+    for name in wd.NAMES:
+        power = wd.own_error(setup, name, wd.shipped_value(name), wide_band)
+        group = "front end" if name in wd.FRONT_END else "CD compensation"
+        groups[group] += power
+        print(f"{LABELS[name]:32s} {wd.shipped_value(name):7d} {wd.snr_of(power):8.2f} {wd.penalty_db(wd.snr_of(power)):11.4f}")
+    print()
+    print(f"{'unit':16s} {'own SNR':>8s} {'penalty':>8s} {'share':>6s}")
+    for group, power in groups.items():
+        snr = wd.snr_of(power)
+        print(f"{group:16s} {snr:8.2f} {wd.penalty_db(snr):8.4f} {wd.SHARE_DB[group]:6.2f}")
+    print(f"{'total':16s} {band:8.2f} {wd.penalty_db(band):8.4f} {sum(wd.SHARE_DB.values()):6.2f}")
+
+
+# widths whose own penalty one or more bits narrower stays at or below 0.001 dB
+TRIMMED = {"skew_tap_w": 11, "iq_coef_w": 12, "gain_w": 12, "fft_out_w": 13, "coef_w": 10, "phase_w": 14, "psi_w": 10}
+
+
+def trimmed(setup):
+    print(f"P = {setup.P}, N = {setup.N}, CD = {setup.cd} ps/nm, operating point {wd.SNR_OP_DB} dB")
+    print(f"{'widths':10s} {'SNR full':>9s} {'SNR band':>9s} {'penalty':>8s}")
+    for label, w in (("shipped", wd.SHIPPED), ("trimmed", wd.SHIPPED.varied(**TRIMMED))):
+        full, band = setup.measure(w)
+        print(f"{label:10s} {full:9.2f} {band:9.2f} {wd.penalty_db(band):8.4f}")
+    print("trimmed: " + ", ".join(f"{name} = {value}" for name, value in TRIMMED.items()))
+
+
+def loading(size, seed, cd):
+    print(f"{'FE rms':>6s} {'SNR full':>9s} {'SNR band':>9s} {'penalty':>8s}")
+    for rms in (32.0, 45.0, 64.0, 90.0, 128.0, 181.0, 256.0):
+        full, band = wd.StudyCase(size, seed, fe_rms=rms, cd=cd).measure(wd.SHIPPED)
+        print(f"{rms:6.0f} {full:9.2f} {band:9.2f} {wd.penalty_db(band):8.4f}")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--size", choices=sorted(wd.SIZES), default="reduced")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--table", choices=("sweep", "budget", "loading", "trimmed"), default="sweep")
+    parser.add_argument("--cd", type=int, help="dispersion in ps/nm instead of the largest the overlap holds")
+    parser.add_argument("--width", action="append", choices=sorted(SWEEPS), help="sweep only these widths")
+    args = parser.parse_args()
+    if args.table == "loading":
+        loading(args.size, args.seed, args.cd)
+        return
+    setup = wd.StudyCase(args.size, args.seed, cd=args.cd)
+    if args.table == "budget":
+        budget(setup)
+    elif args.table == "trimmed":
+        trimmed(setup)
+    else:
+        print(f"P = {setup.P}, N = {setup.N}, CD = {setup.cd} ps/nm, operating point {wd.SNR_OP_DB} dB")
+        sweep(setup, args.width or list(SWEEPS))
+
+
+if __name__ == "__main__":
+    main()
