@@ -17,8 +17,8 @@ def top_outcomes(p, n):
     """Run every test of tb_top_channel on one size once and return name -> failure text."""
     if (p, n) in _outcomes:
         return _outcomes[(p, n)]
-    name = f"vchan_top_p{p}_n{n}"
-    build = BUILD / "vchan" / name
+    name = f"top_channel_p{p}_n{n}"
+    build = BUILD / "channel" / name
     build.mkdir(parents=True, exist_ok=True)
     # the results of one size are read back from its own folder, so runs of
     # one size take turns
@@ -32,7 +32,7 @@ def top_outcomes(p, n):
                 "dsc_top",
                 "dsc_top",
                 "tb_top_channel",
-                f"vchan/{name}",
+                f"channel/{name}",
                 parameters={"P": p, "N": n},
                 extra_env={"DSC_P": str(p), "DSC_N": str(n)},
                 seed=1,
