@@ -10,25 +10,37 @@ size_n = $(word 2,$(subst _, ,$(1)))
 
 TOP_SOURCES = $(shell $(PYTHON) scripts/filelist.py dsc_top)
 
-.PHONY: all lint lint-verilator lint-slang elab test test-slow clean
+.PHONY: all lint lint-verilator lint-slang elab test test-slow width-study mutants clean
 
 all: lint elab test
 
 lint: lint-verilator lint-slang
 
+# units that are not part of dsc_top yet are linted on their own
+UNIT_LINT := dsc_mimo dsc_adapt
+
 lint-verilator:
 	@set -e; for size in $(SIZES); do \
 	  p=$${size%_*}; n=$${size#*_}; \
-	  echo "verilator lint P=$$p N=$$n"; \
+	  echo "verilator lint dsc_top P=$$p N=$$n"; \
 	  verilator --lint-only -Wall -Irtl/include --top-module dsc_top \
-	    -GP=$$p -GN=$$n rtl/lint.vlt $(TOP_SOURCES); \
+	    -GP=$$p -GN=$$n $(TOP_SOURCES); \
+	  for unit in $(UNIT_LINT); do \
+	    echo "verilator lint $$unit P=$$p"; \
+	    verilator --lint-only -Wall -Irtl/include --top-module $$unit -GP=$$p \
+	      $$($(PYTHON) scripts/filelist.py $$unit); \
+	  done; \
 	done
 
 lint-slang:
 	@set -e; for size in $(SIZES); do \
 	  p=$${size%_*}; n=$${size#*_}; \
-	  echo "slang P=$$p N=$$n"; \
+	  echo "slang dsc_top P=$$p N=$$n"; \
 	  slang --quiet -Irtl/include --top dsc_top -G P=$$p -G N=$$n $(TOP_SOURCES); \
+	  for unit in $(UNIT_LINT); do \
+	    echo "slang $$unit P=$$p"; \
+	    slang --quiet -Irtl/include --top $$unit -G P=$$p $$($(PYTHON) scripts/filelist.py $$unit); \
+	  done; \
 	done
 
 elab:
@@ -44,6 +56,12 @@ test:
 
 test-slow:
 	$(PYTHON) -m pytest -n $(JOBS) -q -m slow dv/tests
+
+width-study:
+	$(PYTHON) scripts/width_study.py --table sweep --size reduced
+	$(PYTHON) scripts/width_study.py --table budget --size full
+	$(PYTHON) scripts/width_study.py --table trimmed --size full
+	$(PYTHON) scripts/width_study.py --table loading --size full
 
 clean:
 	rm -rf $(BUILD)

@@ -253,8 +253,17 @@ and kept apart in synthesis so every unit has its own enable tree.
      input             done_first,
      input  [1:0]      done_epoch,
      input  [2047:0]   stat_words,
-     input  [7:0]      events
+     input  [7:0]      events,
+     output [5:0]      tap_addr,
+     output [47:0]     tap_wdata,
+     output            tap_cmd_valid,
+     output [2:0]      tap_cmd,
+     input  [47:0]     tap_rdata
    );
+
+The tap ports carry the equalizer's tap preload and snapshot registers
+(``adapt.rst``). Until ``dsc_adapt`` is in the build, ``dsc_top`` ties
+``tap_rdata`` to zero.
 
 ``dsc_frontend``:
 
@@ -320,14 +329,36 @@ the deframer are separate modules, described in ``cd.rst``.
 Latency
 -------
 
+A unit's latency L means that its output register holds the word of root word
+w after the unit tick of root word w + L. The constants are in
+``dsc_params.vh``, and each unit's checker compares them with the RTL.
+
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Latency in words
+     - 160/2048
+     - 16/256
+     - 20/256
    * - ``dsc_tick``, ADC port to front-end input
-     - 3 cycles (not word time)
-   * - ``dsc_frontend``
-     - see ``frontend.rst``
-   * - ``dsc_cd``, FE word to CD word
-     - see ``cd.rst``
+     - 3 cycles
+     - 3 cycles
+     - 3 cycles
+   * - ``dsc_frontend`` (``FE_LATENCY``)
+     - 9
+     - 9
+     - 9
+   * - ``dsc_cd`` (``CD_LATENCY``, from the FE output)
+     - 64
+     - 57
+     - 58
+   * - chain to the last built unit (``CHAIN_LATENCY``)
+     - 73
+     - 66
+     - 67
+
+A commit latched at root word 10b − lead stays in flight for ``COMMIT_HOLD`` =
+lead + ``CHAIN_LATENCY`` + 4 root words, until the root tick of word
+10b + ``CHAIN_LATENCY`` + 4. The last unit has loaded block b's fields before
+then whatever the pattern of gaps, so the release, and with it the block at
+which a waiting commit takes effect, is a function of the word sequence alone.

@@ -90,8 +90,9 @@ this tree.
    * - Rows of two blocks complete in the same word, so rows cannot leave as
        soon as complete; at the reduced size a row is exactly two words.
      - medium
-     - One row per tick in order and a two-row queue. The framer is tested at
-       a size where N/P is not an integer.
+     - One row per tick in order, each cut from a window of the last few
+       words, which holds every row that waits. The framer is tested at a
+       size where N/P is not an integer.
      - ``test_framer.py`` at 16/256, 20/256 and 160/2048 with valid gaps
      - see README
    * - The reduced size is several hundred thousand cells, which the flow

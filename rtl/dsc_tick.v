@@ -4,30 +4,30 @@ module dsc_tick #(
     parameter P = 160,
     parameter NUM_UNITS = 2
 ) (
-    input                        clk,
-    input                        rst,
-    input                        srst,
-    input                        s_adc_valid,
-    input      [4*P*`DSC_ADC_W-1:0] s_adc_data,
-    input                        root_first,
-    input      [`DSC_EPOCH_W-1:0] root_epoch,
-    output                       root_tick,
-    output                       root_rst,
-    output     [NUM_UNITS-1:0]   unit_tick,
-    output     [NUM_UNITS-1:0]   unit_rst,
-    output                       m_adc_first,
-    output     [`DSC_EPOCH_W-1:0] m_adc_epoch,
-    output     [4*P*`DSC_ADC_W-1:0] m_adc_data
+    input                       clk,
+    input                       rst,
+    input                       srst,
+    input                       s_adc_valid,
+    input  [4*P*`DSC_ADC_W-1:0] s_adc_data,
+    input                       root_first,
+    input  [  `DSC_EPOCH_W-1:0] root_epoch,
+    output                      root_tick,
+    output                      root_rst,
+    output [     NUM_UNITS-1:0] unit_tick,
+    output [     NUM_UNITS-1:0] unit_rst,
+    output                      m_adc_first,
+    output [  `DSC_EPOCH_W-1:0] m_adc_epoch,
+    output [4*P*`DSC_ADC_W-1:0] m_adc_data
 );
 
   localparam ADC_BITS = 4 * P * `DSC_ADC_W;
 
-  wire                    rst_any = rst | srst;
+  wire                rst_any = rst | srst;
 
   // root stage
-  reg                     root_rst_reg;
-  reg                     adc_valid_reg;
-  reg  [    ADC_BITS-1:0] adc_data_reg;
+  reg                 root_rst_reg;
+  reg                 adc_valid_reg;
+  reg  [ADC_BITS-1:0] adc_data_reg;
 
   always @(posedge clk) begin
     root_rst_reg  <= rst_any;
@@ -39,9 +39,9 @@ module dsc_tick #(
   end
 
   // first fan-out level
-  reg                     tick_mid_reg;
-  reg                     rst_mid_reg;
-  reg  [    ADC_BITS-1:0] data_mid_reg;
+  reg                tick_mid_reg;
+  reg                rst_mid_reg;
+  reg [ADC_BITS-1:0] data_mid_reg;
 
   always @(posedge clk) begin
     tick_mid_reg <= adc_valid_reg;
@@ -53,11 +53,11 @@ module dsc_tick #(
   end
 
   // unit level, one register per unit so the enable trees stay separate
-  (* keep = "true" *) reg [NUM_UNITS-1:0] tick_unit_reg;
-  (* keep = "true" *) reg [NUM_UNITS-1:0] rst_unit_reg;
-  reg                     first_unit_reg;
-  reg  [`DSC_EPOCH_W-1:0] epoch_unit_reg;
-  reg  [    ADC_BITS-1:0] data_unit_reg;
+  (* keep = "true" *)reg [   NUM_UNITS-1:0] tick_unit_reg;
+  (* keep = "true" *)reg [   NUM_UNITS-1:0] rst_unit_reg;
+  reg                    first_unit_reg;
+  reg [`DSC_EPOCH_W-1:0] epoch_unit_reg;
+  reg [    ADC_BITS-1:0] data_unit_reg;
 
   always @(posedge clk) begin
     tick_unit_reg <= {NUM_UNITS{tick_mid_reg}};

@@ -5,24 +5,24 @@ module dsc_top #(
     parameter P = 160,
     parameter N = 2048
 ) (
-    input                                  clk,
-    input                                  rst,
-    input                                  s_adc_valid,
-    input  [           4*P*`DSC_ADC_W-1:0] s_adc_data,
-    output                                 m_llr_valid,
-    output [              `DSC_MODE_W-1:0] m_llr_mode,
+    input                                      clk,
+    input                                      rst,
+    input                                      s_adc_valid,
+    input  [               4*P*`DSC_ADC_W-1:0] s_adc_data,
+    output                                     m_llr_valid,
+    output [                  `DSC_MODE_W-1:0] m_llr_mode,
     output [P*`DSC_LLR_PER_SYM*`DSC_LLR_W-1:0] m_llr_data,
-    output                                 m_clk_step_valid,
-    output                                 m_clk_step_dir,
-    input                                  s_apb_psel,
-    input                                  s_apb_penable,
-    input                                  s_apb_pwrite,
-    input  [              `DSC_APB_AW-1:0] s_apb_paddr,
-    input  [                         31:0] s_apb_pwdata,
-    output [                         31:0] s_apb_prdata,
-    output                                 s_apb_pready,
-    output                                 s_apb_pslverr,
-    output                                 irq
+    output                                     m_clk_step_valid,
+    output                                     m_clk_step_dir,
+    input                                      s_apb_psel,
+    input                                      s_apb_penable,
+    input                                      s_apb_pwrite,
+    input  [                  `DSC_APB_AW-1:0] s_apb_paddr,
+    input  [                             31:0] s_apb_pwdata,
+    output [                             31:0] s_apb_prdata,
+    output                                     s_apb_pready,
+    output                                     s_apb_pslverr,
+    output                                     irq
 );
 
   localparam UNIT_FE = 0;
@@ -33,37 +33,52 @@ module dsc_top #(
   localparam CD_BITS = 2 * P * `DSC_CD_W;
 
   // register file
-  wire                                  srst;
-  wire                                  root_tick;
-  wire                                  root_rst;
-  wire                                  root_first;
-  wire [              `DSC_EPOCH_W-1:0] root_epoch;
-  wire [           32*`DSC_NUM_CFG-1:0] cfg_committed;
-  wire [          32*`DSC_NUM_STAT-1:0] stat_words;
-  wire [             `DSC_NUM_EVT-1:0] events;
+  wire                        srst;
+  wire                        root_tick;
+  wire                        root_rst;
+  wire                        root_first;
+  wire [    `DSC_EPOCH_W-1:0] root_epoch;
+  // words of units that are not built yet are not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ 32*`DSC_NUM_CFG-1:0] cfg_committed;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [32*`DSC_NUM_STAT-1:0] stat_words;
+  wire [    `DSC_NUM_EVT-1:0] events;
+
+  // tap access, for the equalizer, which is not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                 5:0] tap_addr;
+  wire [                47:0] tap_wdata;
+  wire                        tap_cmd_valid;
+  wire [                 2:0] tap_cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [                47:0] tap_rdata;
 
   // tick tree
-  wire [                 NUM_UNITS-1:0] unit_tick;
-  wire [                 NUM_UNITS-1:0] unit_rst;
-  wire                                  adc_first;
-  wire [              `DSC_EPOCH_W-1:0] adc_epoch;
-  wire [           4*P*`DSC_ADC_W-1:0] adc_data;
+  wire [       NUM_UNITS-1:0] unit_tick;
+  wire [       NUM_UNITS-1:0] unit_rst;
+  wire                        adc_first;
+  wire [    `DSC_EPOCH_W-1:0] adc_epoch;
+  wire [  4*P*`DSC_ADC_W-1:0] adc_data;
 
   // front end
-  wire                                  fe_valid;
-  wire                                  fe_first;
-  wire [              `DSC_EPOCH_W-1:0] fe_epoch;
-  wire [                   FE_BITS-1:0] fe_x;
-  wire [                   FE_BITS-1:0] fe_y;
-  wire [                      32*9-1:0] stat_fe;
-  wire                                  evt_stat_done;
+  wire                        fe_valid;
+  wire                        fe_first;
+  wire [    `DSC_EPOCH_W-1:0] fe_epoch;
+  wire [         FE_BITS-1:0] fe_x;
+  wire [         FE_BITS-1:0] fe_y;
+  wire [            32*9-1:0] stat_fe;
+  wire                        evt_stat_done;
 
   // cd compensation
-  wire                                  cd_valid;
-  wire                                  cd_first;
-  wire [              `DSC_EPOCH_W-1:0] cd_epoch;
-  wire [                   CD_BITS-1:0] cd_x;
-  wire [                   CD_BITS-1:0] cd_y;
+  wire                        cd_valid;
+  wire                        cd_first;
+  wire [    `DSC_EPOCH_W-1:0] cd_epoch;
+  // the cd output feeds the equalizer, which is not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [         CD_BITS-1:0] cd_x;
+  wire [         CD_BITS-1:0] cd_y;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   dsc_ctrl #(
       .P(P),
@@ -91,7 +106,12 @@ module dsc_top #(
       .done_first   (cd_first),
       .done_epoch   (cd_epoch),
       .stat_words   (stat_words),
-      .events       (events)
+      .events       (events),
+      .tap_addr     (tap_addr),
+      .tap_wdata    (tap_wdata),
+      .tap_cmd_valid(tap_cmd_valid),
+      .tap_cmd      (tap_cmd),
+      .tap_rdata    (tap_rdata)
   );
 
   dsc_tick #(
@@ -176,6 +196,7 @@ module dsc_top #(
   assign events[`DSC_NUM_EVT-1:`DSC_EVT_STAT_DONE+1] = {(`DSC_NUM_EVT - `DSC_EVT_STAT_DONE - 1) {1'b0}};
 
   // equalizer, carrier recovery, demapper and clock recovery are not built yet
+  assign tap_rdata = 48'd0;
   assign m_llr_valid = 1'b0;
   assign m_llr_mode = `DSC_MODE_QPSK;
   assign m_llr_data = {(P * `DSC_LLR_PER_SYM * `DSC_LLR_W) {1'b0}};
