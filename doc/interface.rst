@@ -224,8 +224,9 @@ register as it was in the setup cycle. A read held through the hardware reset
 returns the value that the register takes at the reset. ``s_apb_paddr`` and
 ``s_apb_pwrite`` must stay stable from the setup cycle to the end of the access
 phase, as APB3 requires. A write takes effect at the end of its access cycle.
-Whether it is refused is decided from the address and, for ``COMMIT``, from
-``PENDING`` and ``SRST`` in the access cycle.
+Whether it is refused is decided from the address and, for ``COMMIT`` and
+``EQ_TAP_CMD``, from ``PENDING``, ``SRST`` and ``TAP_BUSY`` in the access
+cycle.
 
 A transfer completes with ``s_apb_pslverr`` high and changes nothing when it
 
@@ -233,11 +234,13 @@ A transfer completes with ``s_apb_pslverr`` high and changes nothing when it
 - writes a read-only register;
 - reads or writes a register marked *dp* in the register map while the soft
   reset is asserted;
-- writes ``COMMIT`` while a commit is already pending, or while the soft reset
-  is asserted, whatever the value written.
+- writes 1 to ``COMMIT.GO`` while a commit is already pending, or while the
+  soft reset is asserted;
+- writes ``EQ_TAP_CMD`` while ``EQ_STATUS.TAP_BUSY`` is set.
 
 A read with an error returns zero. A write-only register reads as zero
-without an error. Reserved bits read as zero and ignore writes.
+without an error. Reserved bits read as zero and ignore writes. A write of 0 to
+``COMMIT.GO`` completes without error and changes nothing, in every state.
 
 Interrupt
 ---------
@@ -354,14 +357,15 @@ The commit takes effect at block ``b``:
   boundary, at the first LLR word of block ``b``.
 
 The committed set stays frozen until the last unit of the chain has loaded it.
-Let W be the ADC word with which the first word of block ``b`` reaches the
-last unit, so W = 10b + L with L the latency of the chain in words given in
-``architecture.rst``. At the tick of W at that unit, two cycles after the tick
-of W at the root, ``BUSY`` is cleared and ``COMMIT_DONE`` is raised. A commit
-that is pending by then is taken at the first latch point at word W + 3 or
-later. Latch points at words W + 1 and W + 2 are skipped even when gaps place
-their ticks after the done, so the block at which a waiting commit takes effect
-depends only on the sequence of words.
+The commit stays in flight for a fixed number of root words, so its release
+does not depend on gaps between ADC words. A commit latched at the tick of word
+10b − lead is released at the tick of word 10b − lead + hold, where hold is
+lead + L + 4 and L is the latency of the chain in words (``COMMIT_HOLD`` and
+``CHAIN_LATENCY`` in ``dsc_params.vh``, from the latency table of
+``architecture.rst``). At that tick ``BUSY`` is cleared and ``COMMIT_DONE`` is
+raised. When the same tick is a latch point and a commit is pending, the
+pending commit is latched at that tick, so ``BUSY`` stays set and the epoch is
+incremented again.
 
 The epoch counts modulo 4. Because a commit is latched only when none is in
 flight, at most two epochs are in the chain at any time.
@@ -378,8 +382,7 @@ Requests that meet
      - accepted; the pending and committed sets are not changed
    * - ``COMMIT`` while a commit is in flight and none is pending
      - accepted; it becomes pending and is latched at the first latch point
-       at word W + 3 or later, W being the word that completes the commit in
-       flight
+       at or after the tick that releases the commit in flight
    * - ``COMMIT`` while a commit is pending
      - PSLVERR; nothing changes
    * - ``COMMIT`` in the cycle of a latch point
@@ -400,6 +403,8 @@ Requests that meet
      - not accepted (``s_apb_pready`` low)
    * - event and ``IRQ_STATUS`` clear in the same cycle
      - the bit stays set
+   * - ``EQ_TAP_CMD`` while ``TAP_BUSY`` is set
+     - PSLVERR; no command is issued
 
 Register map
 ------------
@@ -579,6 +584,89 @@ CD configuration
 ``CD_SCALE`` holds λ²·fs²/(2·c·N²) per ps/nm. The reset value is that figure
 for λ = 1550 nm, fs = 64 GSa/s and c = 299,792,458 m/s at the built N.
 
+Equalizer configuration
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x1A0
+     - ``EQ_CTRL``
+     - RW sh
+     - 0x1
+     - [1:0] ``MODE``: 0 hold, 1 CMA, 2 DD, 3 acts as hold
+   * - 0x1A4
+     - ``EQ_STEP``
+     - RW sh
+     - 0x0403
+     - [4:0] ``MU_CMA``, [12:8] ``MU_DD``
+   * - 0x1A8
+     - ``EQ_CMA_RADIUS``
+     - RW sh
+     - 0x8000
+     - [15:0] ``R``
+   * - 0x1AC
+     - ``EQ_DD_LEVEL``
+     - RW sh
+     - 0x80
+     - [8:0] ``A``
+   * - 0x1B0
+     - ``EQ_SING``
+     - RW sh
+     - 0x0004_0400
+     - [15:0] ``THRESHOLD``, [23:16] ``PERIOD``
+
+The meaning and scaling of each field are given in ``adapt.rst``.
+
+Carrier path configuration
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x1C0
+     - ``FOE_CTRL``
+     - RW sh
+     - 0x0603
+     - [0] ``TRACK``, [1] ``PRELOAD``, [11:8] ``AVG``
+   * - 0x1C4
+     - ``FOE_NCO``
+     - RW sh
+     - 0
+     - [19:0] ``FREQ``, signed, in 2^−20 turn per symbol
+   * - 0x1D0
+     - ``CPR_CTRL``
+     - RW sh
+     - 0x3
+     - [3:0] ``TRACK_SHIFT``
+   * - 0x1E0
+     - ``DEMAP_CTRL``
+     - RW sh
+     - 0
+     - [0] ``FORMAT``: 0 QPSK, 1 16QAM; [1] ``DIFF``
+   * - 0x1E4
+     - ``DEMAP_SCALE``
+     - RW sh
+     - 0x0040_0040
+     - [11:0] X and [27:16] Y scale, 1.0 = 1024
+   * - 0x1E8
+     - ``DEMAP_LEVEL``
+     - RW sh
+     - 0x40
+     - [8:0] ``D``, inner 16QAM level
+
+The fields are described in ``foe.rst``, ``cpr.rst`` and ``demap.rst``.
+
 Datapath status
 ~~~~~~~~~~~~~~~
 
@@ -636,10 +724,94 @@ Datapath status
      - RO dp
      - 0x1000_1000
      - [15:0] X and [31:16] Y gain in use, in the units of ``FE_GAIN_X``
+   * - 0x240
+     - ``EQ_STATUS``
+     - RO dp
+     - 0
+     - [1:0] mode in effect, [2] ``CMA_FORCED``, [3] ``TAP_BUSY``
+   * - 0x244
+     - ``EQ_REINIT_COUNT``
+     - RO dp
+     - 0
+     - [15:0] re-seeds since reset, wrapping
+   * - 0x248
+     - ``EQ_SING_METRIC``
+     - RO dp
+     - 0
+     - [26:0] singularity metric at the last check
+   * - 0x260
+     - ``FOE_ESTIMATE``
+     - RO dp
+     - 0
+     - [19:0] last frequency estimate, signed; [31] an estimate has been made
+       since reset
+   * - 0x264
+     - ``FOE_FREQ``
+     - RO dp
+     - 0
+     - [19:0] NCO frequency in use, signed; ``FOE_NCO.FREQ`` of the committed
+       set while the datapath is in reset
+   * - 0x270
+     - ``CPR_SLIP_COUNT``
+     - RO dp
+     - 0
+     - [15:0] X and [31:16] Y cycle slips, wrapping
+   * - 0x274
+     - ``CPR_PHASE``
+     - RO dp
+     - 0
+     - [13:0] X and [29:16] Y unwrapped phase of the last group
 
-Every address not listed is unmapped. The equalizer, frequency and carrier
-recovery and demapper registers are added in 0x1A0 to 0x1FC (shadow), 0x240 to
-0x2FC (status) and 0x300 to 0x3FC (direct datapath access) when those units
-are built.
+Direct datapath access
+~~~~~~~~~~~~~~~~~~~~~~
+
+These registers reach the equalizer's tap bank without a commit. The register
+file holds ``EQ_TAP_ADDR``, ``EQ_TAP_WRE`` and ``EQ_TAP_WIM`` and passes them
+to the equalizer. A write of ``EQ_TAP_CMD`` with any of bits [2:0] set issues
+that command once, in the cycle after the write, and a write of 0 issues
+nothing. ``EQ_TAP_RRE`` and ``EQ_TAP_RIM`` read the snapshot of the tap that
+``EQ_TAP_ADDR`` selects, including in the transfer right after a write of
+``EQ_TAP_ADDR``. The commands are described in ``adapt.rst``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x300
+     - ``EQ_TAP_ADDR``
+     - RW dp
+     - 0
+     - [5:0] tap index 15·f + j
+   * - 0x304
+     - ``EQ_TAP_WRE``
+     - RW dp
+     - 0
+     - [23:0] real part to write
+   * - 0x308
+     - ``EQ_TAP_WIM``
+     - RW dp
+     - 0
+     - [23:0] imaginary part to write
+   * - 0x30C
+     - ``EQ_TAP_CMD``
+     - WO dp
+     - 0
+     - [0] ``WRITE``, [1] ``SNAP``, [2] ``INIT``
+   * - 0x310
+     - ``EQ_TAP_RRE``
+     - RO dp
+     - 0
+     - [23:0] snapshot real part, zero for an index of 60 or more
+   * - 0x314
+     - ``EQ_TAP_RIM``
+     - RO dp
+     - 0
+     - [23:0] snapshot imaginary part, zero for an index of 60 or more
+
+Every address not listed is unmapped.
 
 Software sees these registers through ``sw/include/dsc_regs.h``.

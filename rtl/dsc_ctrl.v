@@ -27,7 +27,12 @@ module dsc_ctrl #(
     input                         done_first,
     input  [    `DSC_EPOCH_W-1:0] done_epoch,
     input  [32*`DSC_NUM_STAT-1:0] stat_words,
-    input  [    `DSC_NUM_EVT-1:0] events
+    input  [    `DSC_NUM_EVT-1:0] events,
+    output [                 5:0] tap_addr,
+    output [                47:0] tap_wdata,
+    output                        tap_cmd_valid,
+    output [                 2:0] tap_cmd,
+    input  [                47:0] tap_rdata
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -41,7 +46,8 @@ module dsc_ctrl #(
   localparam POS_W = 4;
   localparam HOP_W = 32;
   localparam WORDS_PER_HOP = 10;
-  localparam [1:0] TICK_DEPTH = 2'd2;
+  localparam HOLD_W = $clog2(COMMIT_HOLD + 1);
+  localparam [HOLD_W-1:0] HOLD_WORDS = COMMIT_HOLD[HOLD_W-1:0];
 
   localparam [POS_W-1:0] LATCH_WORD = LATCH_POS[POS_W-1:0];
   localparam [POS_W-1:0] LAST_WORD = WORDS_PER_HOP - 1;
@@ -66,6 +72,18 @@ module dsc_ctrl #(
   localparam [3:0] WIN_CTRL = 4'h0;
   localparam [3:0] WIN_CFG = 4'h1;
   localparam [3:0] WIN_STAT = 4'h2;
+  localparam [3:0] WIN_DIRECT = 4'h3;
+
+  // direct datapath access word index
+  localparam [5:0] REG_EQ_TAP_ADDR = 6'd0;
+  localparam [5:0] REG_EQ_TAP_WRE = 6'd1;
+  localparam [5:0] REG_EQ_TAP_WIM = 6'd2;
+  localparam [5:0] REG_EQ_TAP_CMD = 6'd3;
+  localparam [5:0] REG_EQ_TAP_RRE = 6'd4;
+  localparam [5:0] REG_EQ_TAP_RIM = 6'd5;
+  localparam TAP_ADDR_W = 6;
+  localparam TAP_HALF_W = 24;
+  localparam TAP_CMD_W = 3;
 
   function [31:0] cfg_mask;
     input integer index;
@@ -86,6 +104,17 @@ module dsc_ctrl #(
         `DSC_CFG_CD_VALUE:      cfg_mask = `DSC_CD_VALUE_MASK;
         `DSC_CFG_CD_SCALE:      cfg_mask = `DSC_CD_SCALE_MASK;
         `DSC_CFG_CD_DELTA:      cfg_mask = `DSC_CD_DELTA_MASK;
+        `DSC_CFG_EQ_CTRL:       cfg_mask = `DSC_EQ_CTRL_MASK;
+        `DSC_CFG_EQ_STEP:       cfg_mask = `DSC_EQ_STEP_MASK;
+        `DSC_CFG_EQ_CMA_RADIUS: cfg_mask = `DSC_EQ_CMA_RADIUS_MASK;
+        `DSC_CFG_EQ_DD_LEVEL:   cfg_mask = `DSC_EQ_DD_LEVEL_MASK;
+        `DSC_CFG_EQ_SING:       cfg_mask = `DSC_EQ_SING_MASK;
+        `DSC_CFG_FOE_CTRL:      cfg_mask = `DSC_FOE_CTRL_MASK;
+        `DSC_CFG_FOE_NCO:       cfg_mask = `DSC_FOE_NCO_MASK;
+        `DSC_CFG_CPR_CTRL:      cfg_mask = `DSC_CPR_CTRL_MASK;
+        `DSC_CFG_DEMAP_CTRL:    cfg_mask = `DSC_DEMAP_CTRL_MASK;
+        `DSC_CFG_DEMAP_SCALE:   cfg_mask = `DSC_DEMAP_SCALE_MASK;
+        `DSC_CFG_DEMAP_LEVEL:   cfg_mask = `DSC_DEMAP_LEVEL_MASK;
         default:                cfg_mask = 32'd0;
       endcase
     end
@@ -110,6 +139,17 @@ module dsc_ctrl #(
         `DSC_CFG_CD_VALUE:      cfg_reset = `DSC_CD_VALUE_RESET;
         `DSC_CFG_CD_SCALE:      cfg_reset = CD_SCALE_RESET;
         `DSC_CFG_CD_DELTA:      cfg_reset = `DSC_CD_DELTA_RESET;
+        `DSC_CFG_EQ_CTRL:       cfg_reset = `DSC_EQ_CTRL_RESET;
+        `DSC_CFG_EQ_STEP:       cfg_reset = `DSC_EQ_STEP_RESET;
+        `DSC_CFG_EQ_CMA_RADIUS: cfg_reset = `DSC_EQ_CMA_RADIUS_RESET;
+        `DSC_CFG_EQ_DD_LEVEL:   cfg_reset = `DSC_EQ_DD_LEVEL_RESET;
+        `DSC_CFG_EQ_SING:       cfg_reset = `DSC_EQ_SING_RESET;
+        `DSC_CFG_FOE_CTRL:      cfg_reset = `DSC_FOE_CTRL_RESET;
+        `DSC_CFG_FOE_NCO:       cfg_reset = `DSC_FOE_NCO_RESET;
+        `DSC_CFG_CPR_CTRL:      cfg_reset = `DSC_CPR_CTRL_RESET;
+        `DSC_CFG_DEMAP_CTRL:    cfg_reset = `DSC_DEMAP_CTRL_RESET;
+        `DSC_CFG_DEMAP_SCALE:   cfg_reset = `DSC_DEMAP_SCALE_RESET;
+        `DSC_CFG_DEMAP_LEVEL:   cfg_reset = `DSC_DEMAP_LEVEL_RESET;
         default:                cfg_reset = 32'd0;
       endcase
     end
@@ -119,16 +159,23 @@ module dsc_ctrl #(
     input integer index;
     begin
       case (index)
-        `DSC_STAT_FE_XII:   stat_mapped = 1'b1;
-        `DSC_STAT_FE_XQQ:   stat_mapped = 1'b1;
-        `DSC_STAT_FE_XIQ:   stat_mapped = 1'b1;
-        `DSC_STAT_FE_YII:   stat_mapped = 1'b1;
-        `DSC_STAT_FE_YQQ:   stat_mapped = 1'b1;
-        `DSC_STAT_FE_YIQ:   stat_mapped = 1'b1;
-        `DSC_STAT_FE_COUNT: stat_mapped = 1'b1;
-        `DSC_STAT_FE_POWER: stat_mapped = 1'b1;
-        `DSC_STAT_FE_GAIN:  stat_mapped = 1'b1;
-        default:            stat_mapped = 1'b0;
+        `DSC_STAT_FE_XII:          stat_mapped = 1'b1;
+        `DSC_STAT_FE_XQQ:          stat_mapped = 1'b1;
+        `DSC_STAT_FE_XIQ:          stat_mapped = 1'b1;
+        `DSC_STAT_FE_YII:          stat_mapped = 1'b1;
+        `DSC_STAT_FE_YQQ:          stat_mapped = 1'b1;
+        `DSC_STAT_FE_YIQ:          stat_mapped = 1'b1;
+        `DSC_STAT_FE_COUNT:        stat_mapped = 1'b1;
+        `DSC_STAT_FE_POWER:        stat_mapped = 1'b1;
+        `DSC_STAT_FE_GAIN:         stat_mapped = 1'b1;
+        `DSC_STAT_EQ_STATUS:       stat_mapped = 1'b1;
+        `DSC_STAT_EQ_REINIT_COUNT: stat_mapped = 1'b1;
+        `DSC_STAT_EQ_SING_METRIC:  stat_mapped = 1'b1;
+        `DSC_STAT_FOE_ESTIMATE:    stat_mapped = 1'b1;
+        `DSC_STAT_FOE_FREQ:        stat_mapped = 1'b1;
+        `DSC_STAT_CPR_SLIP_COUNT:  stat_mapped = 1'b1;
+        `DSC_STAT_CPR_PHASE:       stat_mapped = 1'b1;
+        default:                   stat_mapped = 1'b0;
       endcase
     end
   endfunction
@@ -148,8 +195,12 @@ module dsc_ctrl #(
   reg  [   NUM_EVT-1:0] irq_status_reg;
   reg  [   NUM_EVT-1:0] irq_enable_reg;
   reg                   irq_reg;
-  reg                   root_tick_last_reg;
-  reg  [           1:0] settle_reg;
+  reg  [    HOLD_W-1:0] hold_reg;
+  reg  [TAP_ADDR_W-1:0] tap_addr_reg;
+  reg  [TAP_HALF_W-1:0] tap_wre_reg;
+  reg  [TAP_HALF_W-1:0] tap_wim_reg;
+  reg                   tap_cmd_valid_reg;
+  reg  [ TAP_CMD_W-1:0] tap_cmd_reg;
 
   wire [   NUM_CFG-1:0] cfg_mapped;
   wire [  NUM_STAT-1:0] stat_mapped_bits;
@@ -167,6 +218,7 @@ module dsc_ctrl #(
   wire                  in_ctrl = addr_aligned & (addr_window == WIN_CTRL);
   wire                  in_cfg = addr_aligned & (addr_window == WIN_CFG);
   wire                  in_stat = addr_aligned & (addr_window == WIN_STAT);
+  wire                  in_direct = addr_aligned & (addr_window == WIN_DIRECT);
 
   reg                   ctrl_mapped;
   reg                   ctrl_read_only;
@@ -211,10 +263,40 @@ module dsc_ctrl #(
     end
   end
 
+  reg        direct_mapped;
+  reg        direct_read_only;
+  reg [31:0] direct_read_data;
+
+  always @(*) begin
+    direct_mapped    = 1'b1;
+    direct_read_only = 1'b0;
+    direct_read_data = 32'd0;
+    case (addr_index)
+      REG_EQ_TAP_ADDR: direct_read_data[TAP_ADDR_W-1:0] = tap_addr_reg;
+      REG_EQ_TAP_WRE:  direct_read_data[TAP_HALF_W-1:0] = tap_wre_reg;
+      REG_EQ_TAP_WIM:  direct_read_data[TAP_HALF_W-1:0] = tap_wim_reg;
+      REG_EQ_TAP_CMD:  direct_read_data = 32'd0;
+      REG_EQ_TAP_RRE: begin
+        direct_read_only = 1'b1;
+        direct_read_data[TAP_HALF_W-1:0] = tap_rdata[TAP_HALF_W-1:0];
+      end
+      REG_EQ_TAP_RIM: begin
+        direct_read_only = 1'b1;
+        direct_read_data[TAP_HALF_W-1:0] = tap_rdata[2*TAP_HALF_W-1:TAP_HALF_W];
+      end
+      default:         direct_mapped = 1'b0;
+    endcase
+
+    // registers of the register file read as reset in a reset cycle, as above
+    if (rst && !direct_read_only) begin
+      direct_read_data = 32'd0;
+    end
+  end
+
   wire addr_mapped = (in_ctrl & ctrl_mapped) | (in_cfg & cfg_mapped[addr_index]) |
-      (in_stat & stat_mapped_bits[addr_index]);
-  wire addr_read_only = (in_ctrl & ctrl_read_only) | in_stat;
-  wire addr_datapath = (in_ctrl & (addr_index == REG_HOP_COUNT)) | in_stat;
+      (in_stat & stat_mapped_bits[addr_index]) | (in_direct & direct_mapped);
+  wire addr_read_only = (in_ctrl & ctrl_read_only) | in_stat | (in_direct & direct_read_only);
+  wire addr_datapath = (in_ctrl & (addr_index == REG_HOP_COUNT)) | in_stat | in_direct;
   wire addr_error = ~addr_mapped | (s_apb_pwrite & addr_read_only);
   wire read_refused = addr_error | (addr_datapath & ctrl_srst_reg & ~rst) | s_apb_pwrite;
 
@@ -226,6 +308,7 @@ module dsc_ctrl #(
       case (addr_window)
         WIN_CFG: read_data = rst ? reset_words[32*addr_index+:32] : shadow_words[32*addr_index+:32];
         WIN_STAT: read_data = stat_words[32*addr_index+:32];
+        WIN_DIRECT: read_data = direct_read_data;
         default: read_data = ctrl_read_data;
       endcase
     end
@@ -238,6 +321,7 @@ module dsc_ctrl #(
   reg        dec_irq_status_reg;
   reg        dec_irq_enable_reg;
   reg        dec_cfg_reg;
+  reg        dec_direct_reg;
   reg [ 5:0] dec_index_reg;
   reg [31:0] read_data_reg;
 
@@ -250,6 +334,7 @@ module dsc_ctrl #(
       dec_irq_status_reg <= in_ctrl & (addr_index == REG_IRQ_STATUS);
       dec_irq_enable_reg <= in_ctrl & (addr_index == REG_IRQ_ENABLE);
       dec_cfg_reg        <= in_cfg;
+      dec_direct_reg     <= in_direct;
       dec_index_reg      <= addr_index;
       read_data_reg      <= read_data;
     end else if (rst) begin
@@ -260,21 +345,28 @@ module dsc_ctrl #(
       dec_irq_status_reg <= 1'b0;
       dec_irq_enable_reg <= 1'b0;
       dec_cfg_reg        <= 1'b0;
+      dec_direct_reg     <= 1'b0;
       dec_index_reg      <= 6'd0;
       read_data_reg      <= 32'd0;
     end
   end
 
   // access phase
-  wire commit_refused = dec_commit_reg & s_apb_pwrite & (pending_reg | ctrl_srst_reg);
-  wire access_error = dec_error_reg | (dec_datapath_reg & ctrl_srst_reg) | commit_refused;
+  wire commit_go = s_apb_pwdata[`DSC_COMMIT_GO];
+  wire commit_refused = dec_commit_reg & s_apb_pwrite & commit_go & (pending_reg | ctrl_srst_reg);
+  wire tap_busy = stat_words[32*`DSC_STAT_EQ_STATUS+`DSC_EQ_STATUS_TAP_BUSY];
+  wire tap_cmd_refused = dec_direct_reg & (dec_index_reg == REG_EQ_TAP_CMD) & s_apb_pwrite &
+      tap_busy;
+  wire access_error = dec_error_reg | (dec_datapath_reg & ctrl_srst_reg) | commit_refused |
+      tap_cmd_refused;
   wire apb_write = apb_access & s_apb_pwrite & ~access_error;
 
   wire write_ctrl = apb_write & dec_ctrl_reg;
   wire write_irq_status = apb_write & dec_irq_status_reg;
   wire write_irq_enable = apb_write & dec_irq_enable_reg;
   wire write_cfg = apb_write & dec_cfg_reg;
-  wire commit_accept = apb_write & dec_commit_reg & s_apb_pwdata[`DSC_COMMIT_GO];
+  wire write_direct = apb_write & dec_direct_reg;
+  wire commit_accept = apb_write & dec_commit_reg & commit_go;
 
   assign s_apb_pready  = ~rst;
   assign s_apb_pslverr = apb_access & access_error;
@@ -301,12 +393,11 @@ module dsc_ctrl #(
   wire latch_point = root_tick & ~tracker_clear & (pos_reg == LATCH_WORD);
 
   // commit tracker
-  wire latch_take = latch_point & (pending_reg | commit_accept) & ~busy_reg & (settle_reg == 2'd0);
+  wire release_now = busy_reg & root_tick & ~tracker_clear & (hold_reg == 1);
+  wire latch_take = latch_point & (pending_reg | commit_accept) & (~busy_reg | release_now);
   wire latch_from_shadow = commit_accept;
   wire reset_apply = tracker_clear & pending_reg;
   wire commit_load = latch_take | reset_apply;
-  wire done_hit = done_tick & done_valid & done_first & (done_epoch == epoch_reg) & busy_reg &
-      ~tracker_clear;
   wire [EPOCH_W-1:0] epoch_next = epoch_reg + 1'b1;
 
   always @(posedge clk) begin
@@ -346,7 +437,7 @@ module dsc_ctrl #(
       busy_reg         <= 1'b1;
       epoch_reg        <= epoch_next;
       commit_block_reg <= hop_reg + 1'b1;
-    end else if (done_hit) begin
+    end else if (release_now) begin
       busy_reg <= 1'b0;
     end
   end
@@ -361,23 +452,15 @@ module dsc_ctrl #(
     end
   end
 
-  // done to next latch point
-  // The done arrives TICK_DEPTH cycles after the root tick of its word. Latch points of the next
-  // TICK_DEPTH words are skipped whether their ticks came before the done or after it, so the block
-  // of a waiting commit does not depend on gaps between ADC words.
-  wire [1:0] ticks_since_done_word = {1'b0, root_tick_last_reg} + {1'b0, root_tick};
-
+  // a commit is in flight for a fixed number of root words, counted from its latch point, so
+  // its release does not depend on gaps between ADC words
   always @(posedge clk) begin
     if (rst || tracker_clear) begin
-      root_tick_last_reg <= 1'b0;
-      settle_reg         <= 2'd0;
-    end else begin
-      root_tick_last_reg <= root_tick;
-      if (done_hit) begin
-        settle_reg <= TICK_DEPTH - ticks_since_done_word;
-      end else if (root_tick && settle_reg != 2'd0) begin
-        settle_reg <= settle_reg - 1'b1;
-      end
+      hold_reg <= {HOLD_W{1'b0}};
+    end else if (latch_take) begin
+      hold_reg <= HOLD_WORDS;
+    end else if (busy_reg && root_tick) begin
+      hold_reg <= hold_reg - 1'b1;
     end
   end
 
@@ -442,8 +525,44 @@ module dsc_ctrl #(
     end
   endgenerate
 
+  // equalizer tap access
+  wire tap_cmd_issue = write_direct && dec_index_reg == REG_EQ_TAP_CMD &&
+      s_apb_pwdata[TAP_CMD_W-1:0] != {TAP_CMD_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tap_addr_reg <= {TAP_ADDR_W{1'b0}};
+      tap_wre_reg  <= {TAP_HALF_W{1'b0}};
+      tap_wim_reg  <= {TAP_HALF_W{1'b0}};
+    end else if (write_direct) begin
+      case (dec_index_reg)
+        REG_EQ_TAP_ADDR: tap_addr_reg <= s_apb_pwdata[TAP_ADDR_W-1:0];
+        REG_EQ_TAP_WRE:  tap_wre_reg <= s_apb_pwdata[TAP_HALF_W-1:0];
+        REG_EQ_TAP_WIM:  tap_wim_reg <= s_apb_pwdata[TAP_HALF_W-1:0];
+        default:         ;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tap_cmd_valid_reg <= 1'b0;
+      tap_cmd_reg       <= {TAP_CMD_W{1'b0}};
+    end else begin
+      tap_cmd_valid_reg <= tap_cmd_issue;
+      if (tap_cmd_issue) begin
+        tap_cmd_reg <= s_apb_pwdata[TAP_CMD_W-1:0];
+      end
+    end
+  end
+
+  assign tap_addr      = tap_addr_reg;
+  assign tap_wdata     = {tap_wim_reg, tap_wre_reg};
+  assign tap_cmd_valid = tap_cmd_valid_reg;
+  assign tap_cmd       = tap_cmd_reg;
+
   // interrupt
-  wire [NUM_EVT-1:0] event_bits = {events[NUM_EVT-1:1], done_hit} & EVT_MASK;
+  wire [NUM_EVT-1:0] event_bits = {events[NUM_EVT-1:1], release_now} & EVT_MASK;
   wire [NUM_EVT-1:0] irq_clear = write_irq_status ? s_apb_pwdata[NUM_EVT-1:0] : {NUM_EVT{1'b0}};
   wire [NUM_EVT-1:0] irq_status_next = (irq_status_reg & ~irq_clear) | event_bits;
   wire [NUM_EVT-1:0] irq_enable_next = write_irq_enable ? s_apb_pwdata[NUM_EVT-1:0] & EVT_MASK :
@@ -463,9 +582,10 @@ module dsc_ctrl #(
 
   assign irq = irq_reg;
 
-  // events[0] is raised here by the commit tracker
+  // events[0] is raised by the tracker itself, and the done sideband is read only by the bound
+  // checker, which confirms that the last unit loaded a commit before its release
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_event = events[`DSC_EVT_COMMIT_DONE];
+  wire unused_inputs = &{1'b0, events[`DSC_EVT_COMMIT_DONE], done_tick, done_valid, done_first, done_epoch};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -18,6 +18,15 @@
 // windows
 `define DSC_CFG_BASE          12'h100
 `define DSC_STAT_BASE         12'h200
+`define DSC_DIRECT_BASE       12'h300
+
+// direct datapath access
+`define DSC_ADDR_EQ_TAP_ADDR  12'h300
+`define DSC_ADDR_EQ_TAP_WRE   12'h304
+`define DSC_ADDR_EQ_TAP_WIM   12'h308
+`define DSC_ADDR_EQ_TAP_CMD   12'h30C
+`define DSC_ADDR_EQ_TAP_RRE   12'h310
+`define DSC_ADDR_EQ_TAP_RIM   12'h314
 
 // shadow register index: address = DSC_CFG_BASE + 4 * index
 `define DSC_CFG_FE_CTRL        0
@@ -35,6 +44,17 @@
 `define DSC_CFG_CD_VALUE       32
 `define DSC_CFG_CD_SCALE       33
 `define DSC_CFG_CD_DELTA       34
+`define DSC_CFG_EQ_CTRL        40
+`define DSC_CFG_EQ_STEP        41
+`define DSC_CFG_EQ_CMA_RADIUS  42
+`define DSC_CFG_EQ_DD_LEVEL    43
+`define DSC_CFG_EQ_SING        44
+`define DSC_CFG_FOE_CTRL        48
+`define DSC_CFG_FOE_NCO         49
+`define DSC_CFG_CPR_CTRL        52
+`define DSC_CFG_DEMAP_CTRL      56
+`define DSC_CFG_DEMAP_SCALE     57
+`define DSC_CFG_DEMAP_LEVEL     58
 
 // status index: address = DSC_STAT_BASE + 4 * index
 `define DSC_STAT_FE_XII        0
@@ -46,6 +66,13 @@
 `define DSC_STAT_FE_COUNT      6
 `define DSC_STAT_FE_POWER      7
 `define DSC_STAT_FE_GAIN       8
+`define DSC_STAT_EQ_STATUS     16
+`define DSC_STAT_EQ_REINIT_COUNT 17
+`define DSC_STAT_EQ_SING_METRIC 18
+`define DSC_STAT_FOE_ESTIMATE    24
+`define DSC_STAT_FOE_FREQ        25
+`define DSC_STAT_CPR_SLIP_COUNT  28
+`define DSC_STAT_CPR_PHASE       29
 
 // events
 `define DSC_EVT_COMMIT_DONE    0
@@ -108,18 +135,60 @@
 `define DSC_CD_SCALE_MASK         32'hFFFF_FFFF
 `define DSC_CD_DELTA_MASK         32'h0000_0FFF
 `define DSC_CD_DELTA_RESET        32'h0000_0000
+`define DSC_EQ_CTRL_MASK          32'h0000_0003
+`define DSC_EQ_CTRL_RESET         32'h0000_0001
+`define DSC_EQ_STEP_MASK          32'h0000_1F1F
+`define DSC_EQ_STEP_RESET         32'h0000_0403
+`define DSC_EQ_CMA_RADIUS_MASK    32'h0000_FFFF
+`define DSC_EQ_CMA_RADIUS_RESET   32'h0000_8000
+`define DSC_EQ_DD_LEVEL_MASK      32'h0000_01FF
+`define DSC_EQ_DD_LEVEL_RESET     32'h0000_0080
+`define DSC_EQ_SING_MASK          32'h00FF_FFFF
+`define DSC_EQ_SING_RESET         32'h0004_0400
+`define DSC_FOE_CTRL_MASK          32'h0000_0F03
+`define DSC_FOE_CTRL_RESET         32'h0000_0603
+`define DSC_FOE_NCO_MASK           32'h000F_FFFF
+`define DSC_FOE_NCO_RESET          32'h0000_0000
+`define DSC_CPR_CTRL_MASK          32'h0000_000F
+`define DSC_CPR_CTRL_RESET         32'h0000_0003
+`define DSC_DEMAP_CTRL_MASK        32'h0000_0003
+`define DSC_DEMAP_CTRL_RESET       32'h0000_0000
+`define DSC_DEMAP_SCALE_MASK       32'h0FFF_0FFF
+`define DSC_DEMAP_SCALE_RESET      32'h0040_0040
+`define DSC_DEMAP_LEVEL_MASK       32'h0000_01FF
+`define DSC_DEMAP_LEVEL_RESET      32'h0000_0040
 
 // shadow fields
 `define DSC_FE_SKEW_XI         5:0
 `define DSC_FE_SKEW_XQ         13:8
 `define DSC_FE_SKEW_YI         21:16
 `define DSC_FE_SKEW_YQ         29:24
-`define DSC_FE_IQ_GAIN         15:0
 `define DSC_FE_AGC_TARGET_X    15:0
 `define DSC_FE_AGC_TARGET_Y    31:16
-`define DSC_FE_GAIN_GAIN       15:0
 `define DSC_FE_STAT_CTRL_WINDOW 4:0
 `define DSC_CD_VALUE_VALUE     17:0
 `define DSC_CD_DELTA_DELTA     11:0
+`define DSC_EQ_CTRL_MODE       1:0
+`define DSC_EQ_STEP_MU_CMA     4:0
+`define DSC_EQ_STEP_MU_DD      12:8
+`define DSC_EQ_CMA_RADIUS_R    15:0
+`define DSC_EQ_DD_LEVEL_A      8:0
+`define DSC_EQ_SING_THRESHOLD  15:0
+`define DSC_EQ_SING_PERIOD     23:16
+`define DSC_FOE_CTRL_TRACK     0
+`define DSC_FOE_CTRL_PRELOAD   1
+`define DSC_FOE_CTRL_AVG       11:8
+`define DSC_FOE_NCO_FREQ       19:0
+`define DSC_CPR_CTRL_TRACK_SHIFT 3:0
+`define DSC_DEMAP_CTRL_FORMAT  0
+`define DSC_DEMAP_CTRL_DIFF    1
+`define DSC_DEMAP_SCALE_X      11:0
+`define DSC_DEMAP_SCALE_Y      27:16
+`define DSC_DEMAP_LEVEL_D      8:0
+
+// status fields
+`define DSC_EQ_STATUS_MODE     1:0
+`define DSC_EQ_STATUS_CMA_FORCED 2
+`define DSC_EQ_STATUS_TAP_BUSY 3
 
 `endif

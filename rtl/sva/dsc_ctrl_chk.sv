@@ -8,40 +8,46 @@ module dsc_ctrl_chk #(
     parameter P = 160,
     parameter N = 2048
 ) (
-    input                       clk,
-    input                       rst,
-    input                       s_apb_psel,
-    input                       s_apb_penable,
-    input                       s_apb_pwrite,
-    input [    `DSC_APB_AW-1:0] s_apb_paddr,
-    input [               31:0] s_apb_prdata,
-    input                       s_apb_pready,
-    input                       s_apb_pslverr,
-    input                       irq,
-    input                       srst,
-    input                       root_tick,
-    input                       root_rst,
-    input                       root_first,
-    input [   `DSC_EPOCH_W-1:0] root_epoch,
-    input [32*`DSC_NUM_CFG-1:0] cfg_committed,
-    input [   `DSC_NUM_EVT-1:0] events,
-    input                       ctrl_srst_reg,
-    input                       pending_reg,
-    input                       busy_reg,
-    input                       srst_applied_reg,
-    input [   `DSC_EPOCH_W-1:0] epoch_reg,
-    input [               31:0] commit_block_reg,
-    input [                3:0] pos_reg,
-    input [   `DSC_NUM_EVT-1:0] irq_status_reg,
-    input [   `DSC_NUM_EVT-1:0] irq_enable_reg,
-    input [                1:0] settle_reg,
-    input [   `DSC_NUM_CFG-1:0] cfg_mapped,
-    input [32*`DSC_NUM_CFG-1:0] shadow_words,
-    input                       latch_take,
-    input                       commit_accept,
-    input                       commit_load,
-    input                       tracker_clear,
-    input                       done_hit
+    input                        clk,
+    input                        rst,
+    input                        s_apb_psel,
+    input                        s_apb_penable,
+    input                        s_apb_pwrite,
+    input [     `DSC_APB_AW-1:0] s_apb_paddr,
+    input [                31:0] s_apb_pwdata,
+    input [                31:0] s_apb_prdata,
+    input                        s_apb_pready,
+    input                        s_apb_pslverr,
+    input                        irq,
+    input                        srst,
+    input                        root_tick,
+    input                        root_rst,
+    input                        root_first,
+    input [    `DSC_EPOCH_W-1:0] root_epoch,
+    input [ 32*`DSC_NUM_CFG-1:0] cfg_committed,
+    input [32*`DSC_NUM_STAT-1:0] stat_words,
+    input                        done_tick,
+    input                        done_valid,
+    input                        done_first,
+    input [    `DSC_EPOCH_W-1:0] done_epoch,
+    input [    `DSC_NUM_EVT-1:0] events,
+    input                        tap_cmd_valid,
+    input                        ctrl_srst_reg,
+    input                        pending_reg,
+    input                        busy_reg,
+    input                        srst_applied_reg,
+    input [    `DSC_EPOCH_W-1:0] epoch_reg,
+    input [                31:0] commit_block_reg,
+    input [                 3:0] pos_reg,
+    input [    `DSC_NUM_EVT-1:0] irq_status_reg,
+    input [    `DSC_NUM_EVT-1:0] irq_enable_reg,
+    input [    `DSC_NUM_CFG-1:0] cfg_mapped,
+    input [ 32*`DSC_NUM_CFG-1:0] shadow_words,
+    input                        latch_take,
+    input                        commit_accept,
+    input                        commit_load,
+    input                        tracker_clear,
+    input                        release_now
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -50,179 +56,261 @@ module dsc_ctrl_chk #(
 
   localparam NUM_CFG = `DSC_NUM_CFG;
   localparam NUM_EVT = `DSC_NUM_EVT;
+  localparam NUM_STAT = `DSC_NUM_STAT;
   localparam [3:0] LATCH_WORD = LATCH_POS[3:0];
+  localparam integer LAST_HELD = COMMIT_HOLD - 1;
+  localparam [15:0] LAST_HELD_WORD = LAST_HELD[15:0];
   localparam [NUM_EVT-1:0] EVT_MASK = `DSC_EVT_MASK;
 
-  // bit 0 of events is replaced by the tracker's own done
-  wire [NUM_EVT-1:0] unit_events = events & EVT_MASK & {{(NUM_EVT - 1) {1'b1}}, 1'b0};
+  // properties start after the first reset, because state before it is random
+  /* verilator lint_off PROCASSINIT */
+  reg reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
 
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (rst || !reset_seen);
+
+  // values of the previous cycle
+  reg                     rst_last_reg;
+  reg                     psel_last_reg;
+  reg                     pwrite_last_reg;
+  reg  [ `DSC_APB_AW-1:0] paddr_last_reg;
+  reg  [            31:0] pwdata_last_reg;
+  reg  [  32*NUM_CFG-1:0] shadow_last_reg;
+  reg  [ 32*NUM_STAT-1:0] stat_last_reg;
+  reg  [  32*NUM_CFG-1:0] committed_last_reg;
+  reg                     ctrl_srst_last_reg;
+  reg  [     NUM_EVT-1:0] irq_enable_last_reg;
+  reg  [     NUM_EVT-1:0] unit_events_last_reg;
+  reg  [`DSC_EPOCH_W-1:0] epoch_last_reg;
+  reg  [             3:0] pos_last_reg;
+  reg                     latch_last_reg;
+
+  // bit 0 of events is replaced by the tracker's own release
+  wire [     NUM_EVT-1:0] unit_events = events & EVT_MASK & {{(NUM_EVT - 1) {1'b1}}, 1'b0};
+
+  always @(posedge clk) begin
+    rst_last_reg         <= rst;
+    psel_last_reg        <= s_apb_psel;
+    pwrite_last_reg      <= s_apb_pwrite;
+    paddr_last_reg       <= s_apb_paddr;
+    pwdata_last_reg      <= s_apb_pwdata;
+    shadow_last_reg      <= shadow_words;
+    stat_last_reg        <= stat_words;
+    committed_last_reg   <= cfg_committed;
+    ctrl_srst_last_reg   <= ctrl_srst_reg;
+    irq_enable_last_reg  <= irq_enable_reg;
+    unit_events_last_reg <= unit_events;
+    epoch_last_reg       <= epoch_reg;
+    pos_last_reg         <= pos_reg;
+    latch_last_reg       <= latch_take;
+  end
+
+  wire [31:0] shadow_written = shadow_words[32*paddr_last_reg[7:2]+:32];
+
+  // address classes
   wire access = s_apb_psel & s_apb_penable & s_apb_pready;
+  wire write_done = access & s_apb_pwrite & ~s_apb_pslverr;
+  wire [3:0] window = s_apb_paddr[11:8];
   wire addr_misaligned = s_apb_paddr[1:0] != 2'b00;
+  wire addr_outside = window > 4'h3;
   wire addr_commit = s_apb_paddr == `DSC_ADDR_COMMIT;
-  wire addr_datapath = (s_apb_paddr == `DSC_ADDR_HOP_COUNT) || (s_apb_paddr[11:8] == 4'h2);
-  wire addr_read_only = (s_apb_paddr == `DSC_ADDR_ID) || (s_apb_paddr == `DSC_ADDR_CONFIG) ||
-      (s_apb_paddr == `DSC_ADDR_STATUS) || (s_apb_paddr == `DSC_ADDR_COMMIT_BLOCK) ||
-      (s_apb_paddr == `DSC_ADDR_EPOCH) || addr_datapath;
-  wire addr_outside = s_apb_paddr[11:8] > 4'h2;
+  wire addr_tap_cmd = s_apb_paddr == `DSC_ADDR_EQ_TAP_CMD;
+  wire addr_hop = s_apb_paddr == `DSC_ADDR_HOP_COUNT;
+  wire addr_datapath = addr_hop | (window == 4'h2) | (window == 4'h3);
+  wire addr_read_only = (s_apb_paddr == `DSC_ADDR_ID) | (s_apb_paddr == `DSC_ADDR_CONFIG) |
+      (s_apb_paddr == `DSC_ADDR_STATUS) | (s_apb_paddr == `DSC_ADDR_COMMIT_BLOCK) |
+      (s_apb_paddr == `DSC_ADDR_EPOCH) | addr_hop | (window == 4'h2) |
+      (s_apb_paddr == `DSC_ADDR_EQ_TAP_RRE) | (s_apb_paddr == `DSC_ADDR_EQ_TAP_RIM);
+  wire go = s_apb_pwdata[`DSC_COMMIT_GO];
+  wire tap_busy = stat_words[32*`DSC_STAT_EQ_STATUS+`DSC_EQ_STATUS_TAP_BUSY];
 
   // apb slave
   a_pready_follows_rst :
-  assert property (@(posedge clk) s_apb_pready == !rst);
+  assert property (disable iff (1'b0) s_apb_pready == !rst);
 
   a_pslverr_in_access :
-  assert property (@(posedge clk) s_apb_pslverr |-> access);
-
-  a_error_read_zero :
-  assert property (@(posedge clk) disable iff (rst)
-    access && !s_apb_pwrite && s_apb_pslverr |-> s_apb_prdata == 32'd0);
-
-  a_error_write_no_effect :
-  assert property (@(posedge clk) disable iff (rst)
-    access && s_apb_pwrite && s_apb_pslverr |=>
-      $stable(
-      shadow_words
-  ) && $stable(
-      ctrl_srst_reg
-  ) && $stable(
-      irq_enable_reg
-  ));
-
-  a_error_commit_refused :
-  assert property (@(posedge clk) disable iff (rst)
-    access && s_apb_pwrite && s_apb_pslverr |-> !commit_accept);
-
-  a_error_misaligned :
-  assert property (@(posedge clk) disable iff (rst)
-    access && (addr_misaligned || addr_outside) |-> s_apb_pslverr);
-
-  a_error_read_only :
-  assert property (@(posedge clk) disable iff (rst)
-    access && s_apb_pwrite && addr_read_only |-> s_apb_pslverr);
-
-  a_error_datapath_in_srst :
-  assert property (@(posedge clk) disable iff (rst)
-    access && addr_datapath && ctrl_srst_reg |-> s_apb_pslverr);
-
-  a_error_commit_pending :
-  assert property (@(posedge clk) disable iff (rst)
-    access && s_apb_pwrite && addr_commit && (pending_reg || ctrl_srst_reg) |-> s_apb_pslverr);
+  assert property (disable iff (1'b0) s_apb_pslverr |-> access);
 
   // the read path samples the address in the setup cycle, so it must hold through the access
   a_master_setup_first :
-  assert property (@(posedge clk) disable iff (rst) s_apb_psel && s_apb_penable && !$past(
-      rst
-  ) |-> $past(
-      s_apb_psel
-  ) && $stable(
-      s_apb_paddr
-  ) && $stable(
-      s_apb_pwrite
-  ));
+  assert property (s_apb_psel && s_apb_penable && !rst_last_reg |->
+      psel_last_reg && s_apb_paddr == paddr_last_reg && s_apb_pwrite == pwrite_last_reg);
+
+  // reads return the word as it was in the setup cycle
+  wire read_done = access & ~s_apb_pwrite & ~s_apb_pslverr & ~rst_last_reg;
+  wire [5:0] addr_index = s_apb_paddr[7:2];
+
+  a_read_shadow :
+  assert property (read_done && window == 4'h1 |->
+      s_apb_prdata == shadow_last_reg[32*addr_index+:32]);
+
+  a_read_status :
+  assert property (read_done && window == 4'h2 |-> s_apb_prdata == stat_last_reg[32*addr_index+:32]);
+
+  a_error_read_zero :
+  assert property (access && !s_apb_pwrite && s_apb_pslverr |-> s_apb_prdata == 32'd0);
+
+  a_error_write_shadow :
+  assert property (access && s_apb_pwrite && s_apb_pslverr |=> shadow_words == shadow_last_reg);
+
+  a_error_write_ctrl :
+  assert property (access && s_apb_pwrite && s_apb_pslverr |=> ctrl_srst_reg == ctrl_srst_last_reg);
+
+  a_error_write_enable :
+  assert property (access && s_apb_pwrite && s_apb_pslverr |=>
+      irq_enable_reg == irq_enable_last_reg);
+
+  a_error_write_commit :
+  assert property (access && s_apb_pwrite && s_apb_pslverr |-> !commit_accept);
+
+  a_error_address :
+  assert property (access && (addr_misaligned || addr_outside) |-> s_apb_pslverr);
+
+  a_error_read_only :
+  assert property (access && s_apb_pwrite && addr_read_only |-> s_apb_pslverr);
+
+  a_error_datapath_in_srst :
+  assert property (access && addr_datapath && ctrl_srst_reg |-> s_apb_pslverr);
+
+  a_error_commit_pending :
+  assert property (access && s_apb_pwrite && addr_commit && go && (pending_reg || ctrl_srst_reg) |->
+      s_apb_pslverr);
+
+  a_commit_zero_no_error :
+  assert property (access && s_apb_pwrite && addr_commit && !go |-> !s_apb_pslverr);
+
+  a_shadow_write_masked :
+  assert property (write_done && window == 4'h1 |=> (shadow_written & ~pwdata_last_reg) == 32'd0);
+
+  a_irq_enable_write :
+  assert property (write_done && s_apb_paddr == `DSC_ADDR_IRQ_ENABLE |=>
+      irq_enable_reg == (pwdata_last_reg[NUM_EVT-1:0] & EVT_MASK));
+
+  // equalizer tap commands
+  a_tap_cmd_pulse :
+  assert property (tap_cmd_valid |=> !tap_cmd_valid);
+
+  a_tap_cmd_busy_refused :
+  assert property (access && s_apb_pwrite && addr_tap_cmd && tap_busy |->
+      s_apb_pslverr ##1 !tap_cmd_valid);
+
+  a_tap_cmd_from_write :
+  assert property (!(write_done && addr_tap_cmd && s_apb_pwdata[2:0] != 3'd0) |=> !tap_cmd_valid);
 
   // commit tracker
+  reg         done_seen_reg;
+  reg  [15:0] words_in_flight_reg;
+  wire        done_now = busy_reg & done_tick & done_valid & done_first & (done_epoch == epoch_reg);
+
+  always @(posedge clk) begin
+    if (rst || tracker_clear || latch_take) begin
+      done_seen_reg <= 1'b0;
+    end else if (done_now) begin
+      done_seen_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || tracker_clear || latch_take) begin
+      words_in_flight_reg <= 16'd0;
+    end else if (busy_reg && root_tick) begin
+      words_in_flight_reg <= words_in_flight_reg + 16'd1;
+    end
+  end
+
   a_latch_when_free :
-  assert property (@(posedge clk) disable iff (rst)
-    latch_take |-> root_tick && !busy_reg && settle_reg == 2'd0 && pos_reg == LATCH_WORD);
+  assert property (latch_take |-> root_tick && (!busy_reg || release_now) && pos_reg == LATCH_WORD);
 
   a_busy_set_by_latch :
-  assert property (@(posedge clk) disable iff (rst) !busy_reg && !latch_take |=> !busy_reg);
+  assert property (!busy_reg && !latch_take |=> !busy_reg);
 
-  a_busy_held_until_done :
-  assert property (@(posedge clk) disable iff (rst)
-    busy_reg && !done_hit && !tracker_clear |=> busy_reg);
+  a_busy_held_until_release :
+  assert property (busy_reg && !release_now && !tracker_clear |=> busy_reg);
 
-  a_done_only_busy :
-  assert property (@(posedge clk) disable iff (rst) done_hit |-> busy_reg && !latch_take);
+  a_release_only_busy :
+  assert property (release_now |-> busy_reg && root_tick);
+
+  a_release_after_hold :
+  assert property (busy_reg && root_tick && !tracker_clear |->
+      release_now == (words_in_flight_reg == LAST_HELD_WORD));
+
+  // the release is counted in root words, so the last unit must have loaded the commit by then
+  a_loaded_before_release :
+  assert property (release_now |-> done_seen_reg || done_now);
 
   a_committed_frozen_busy :
-  assert property (@(posedge clk) disable iff (rst) busy_reg && !tracker_clear |=> $stable(
-      cfg_committed
-  ));
+  assert property (busy_reg && !release_now && !tracker_clear |=>
+      cfg_committed == committed_last_reg);
 
   a_committed_by_load :
-  assert property (@(posedge clk) disable iff (rst) !commit_load |=> $stable(cfg_committed));
+  assert property (!commit_load |=> cfg_committed == committed_last_reg);
 
   a_pending_held :
-  assert property (@(posedge clk) disable iff (rst)
-    pending_reg && !latch_take && !tracker_clear |=> pending_reg);
+  assert property (pending_reg && !latch_take && !tracker_clear |=> pending_reg);
 
   a_commit_pends :
-  assert property (@(posedge clk) disable iff (rst)
-    commit_accept && !latch_take |=> pending_reg && !srst_applied_reg);
+  assert property (commit_accept && !latch_take |=> pending_reg && !srst_applied_reg);
 
   a_applied_not_pending :
-  assert property (@(posedge clk) disable iff (rst) !(srst_applied_reg && pending_reg));
+  assert property (!(srst_applied_reg && pending_reg));
 
   a_clear_idles_tracker :
-  assert property (@(posedge clk) disable iff (rst)
-    tracker_clear |=> !busy_reg && epoch_reg == 0 && commit_block_reg == 32'd0 && settle_reg == 2'd0);
+  assert property (tracker_clear |=> !busy_reg && epoch_reg == 0 && commit_block_reg == 32'd0);
 
   a_clear_applies_pending :
-  assert property (@(posedge clk) disable iff (rst)
-    tracker_clear && pending_reg |=> !pending_reg && srst_applied_reg);
+  assert property (tracker_clear && pending_reg |=> !pending_reg && srst_applied_reg);
 
   a_epoch_by_latch :
-  assert property (@(posedge clk) disable iff (rst) !latch_take && !tracker_clear |=> $stable(
-      epoch_reg
-  ));
+  assert property (!latch_take && !tracker_clear |=> epoch_reg == epoch_last_reg);
 
   a_epoch_step :
-  assert property (@(posedge clk) disable iff (rst) latch_take |=> epoch_reg == $past(
-      epoch_reg
-  ) + 1'b1);
-
-  a_settle_range :
-  assert property (@(posedge clk) disable iff (rst) settle_reg <= 2'd2);
+  assert property (latch_take |=> epoch_reg == epoch_last_reg + 1'b1);
 
   // root word counter
   a_position_range :
-  assert property (@(posedge clk) disable iff (rst) pos_reg < 4'd10);
+  assert property (pos_reg < 4'd10);
 
   a_root_reset :
-  assert property (@(posedge clk) disable iff (rst) root_rst |=> pos_reg == 4'd0 && !busy_reg);
+  assert property (root_rst |=> pos_reg == 4'd0 && !busy_reg);
 
   a_position_step :
-  assert property (@(posedge clk) disable iff (rst) root_tick && !root_rst |=> pos_reg == ($past(
-      pos_reg
-  ) == 4'd9 ? 4'd0 : $past(
-      pos_reg
-  ) + 4'd1));
+  assert property (root_tick && !root_rst |=>
+      pos_reg == (pos_last_reg == 4'd9 ? 4'd0 : pos_last_reg + 4'd1));
 
   a_root_sideband :
-  assert property (@(posedge clk) disable iff (rst)
-    root_tick && !tracker_clear |=>
-      root_first == ($past(
-      pos_reg
-  ) == 4'd0) && root_epoch == epoch_reg);
+  assert property (root_tick && !tracker_clear |=>
+      root_first == (pos_last_reg == 4'd0) && root_epoch == epoch_reg);
 
   a_srst_output :
-  assert property (@(posedge clk) srst == ctrl_srst_reg);
+  assert property (disable iff (1'b0) srst == ctrl_srst_reg);
 
   // interrupt
   a_irq_level :
-  assert property (@(posedge clk) disable iff (rst) irq == |(irq_status_reg & irq_enable_reg));
+  assert property (irq == |(irq_status_reg & irq_enable_reg));
 
   a_irq_reserved :
-  assert property (@(posedge clk) disable iff (rst)
-    ((irq_status_reg | irq_enable_reg) & ~EVT_MASK) == {NUM_EVT{1'b0}});
+  assert property (((irq_status_reg | irq_enable_reg) & ~EVT_MASK) == {NUM_EVT{1'b0}});
 
   a_event_sets_status :
-  assert property (@(posedge clk) disable iff (rst) unit_events != 0 |=> (irq_status_reg & $past(
-      unit_events
-  )) == $past(
-      unit_events
-  ));
+  assert property (unit_events != 0 |=>
+      (irq_status_reg & unit_events_last_reg) == unit_events_last_reg);
 
-  a_done_sets_status :
-  assert property (@(posedge clk) disable iff (rst) done_hit |=> irq_status_reg[0] && !busy_reg);
+  a_release_sets_status :
+  assert property (release_now |=> irq_status_reg[0] && busy_reg == latch_last_reg);
 
   // unmapped shadow words stay zero on the committed bus
   genvar word;
   generate
     for (word = 0; word < NUM_CFG; word = word + 1) begin : g_word
       a_unmapped_zero :
-      assert property (@(posedge clk) disable iff (rst)
-        !cfg_mapped[word] |-> cfg_committed[32*word+:32] == 32'd0);
+      assert property (!cfg_mapped[word] |-> cfg_committed[32*word+:32] == 32'd0);
     end
   endgenerate
 

@@ -32,6 +32,19 @@
 #define DSC_CD_SCALE              UINT32_C(0x184)
 #define DSC_CD_DELTA              UINT32_C(0x188)
 
+#define DSC_EQ_CTRL               UINT32_C(0x1A0)
+#define DSC_EQ_STEP               UINT32_C(0x1A4)
+#define DSC_EQ_CMA_RADIUS         UINT32_C(0x1A8)
+#define DSC_EQ_DD_LEVEL           UINT32_C(0x1AC)
+#define DSC_EQ_SING               UINT32_C(0x1B0)
+
+#define DSC_FOE_CTRL              UINT32_C(0x1C0)
+#define DSC_FOE_NCO               UINT32_C(0x1C4)
+#define DSC_CPR_CTRL              UINT32_C(0x1D0)
+#define DSC_DEMAP_CTRL            UINT32_C(0x1E0)
+#define DSC_DEMAP_SCALE           UINT32_C(0x1E4)
+#define DSC_DEMAP_LEVEL           UINT32_C(0x1E8)
+
 #define DSC_FE_STAT_XII           UINT32_C(0x200)
 #define DSC_FE_STAT_XQQ           UINT32_C(0x204)
 #define DSC_FE_STAT_XIQ           UINT32_C(0x208)
@@ -41,12 +54,27 @@
 #define DSC_FE_STAT_COUNT         UINT32_C(0x218)
 #define DSC_FE_POWER              UINT32_C(0x21C)
 #define DSC_FE_GAIN               UINT32_C(0x220)
+#define DSC_EQ_STATUS             UINT32_C(0x240)
+#define DSC_EQ_REINIT_COUNT       UINT32_C(0x244)
+#define DSC_EQ_SING_METRIC        UINT32_C(0x248)
+#define DSC_FOE_ESTIMATE          UINT32_C(0x260)
+#define DSC_FOE_FREQ              UINT32_C(0x264)
+#define DSC_CPR_SLIP_COUNT        UINT32_C(0x270)
+#define DSC_CPR_PHASE             UINT32_C(0x274)
+
+#define DSC_EQ_TAP_ADDR           UINT32_C(0x300)
+#define DSC_EQ_TAP_WRE            UINT32_C(0x304)
+#define DSC_EQ_TAP_WIM            UINT32_C(0x308)
+#define DSC_EQ_TAP_CMD            UINT32_C(0x30C)
+#define DSC_EQ_TAP_RRE            UINT32_C(0x310)
+#define DSC_EQ_TAP_RIM            UINT32_C(0x314)
 
 /* reset values; CONFIG and CD_SCALE depend on the built P and N */
 #define DSC_ID_RESET              UINT32_C(0x44534301)
 #define DSC_CONFIG_RESET(p, n_log2) \
   ((((uint32_t)(n_log2) & UINT32_C(0xF)) << 16) | ((uint32_t)(p) & UINT32_C(0xFFFF)))
 #define DSC_CTRL_RESET            UINT32_C(0)
+#define DSC_COMMIT_RESET          UINT32_C(0)
 #define DSC_STATUS_RESET          UINT32_C(0)
 #define DSC_COMMIT_BLOCK_RESET    UINT32_C(0)
 #define DSC_EPOCH_RESET           UINT32_C(0)
@@ -73,6 +101,19 @@
   (DSC_CD_SCALE_RESET_2048 * (UINT32_C(2048) / (uint32_t)(n)) * (UINT32_C(2048) / (uint32_t)(n)))
 #define DSC_CD_DELTA_RESET        UINT32_C(0)
 
+#define DSC_EQ_CTRL_RESET         UINT32_C(0x00000001)
+#define DSC_EQ_STEP_RESET         UINT32_C(0x00000403)
+#define DSC_EQ_CMA_RADIUS_RESET   UINT32_C(0x00008000)
+#define DSC_EQ_DD_LEVEL_RESET     UINT32_C(0x00000080)
+#define DSC_EQ_SING_RESET         UINT32_C(0x00040400)
+
+#define DSC_FOE_CTRL_RESET        UINT32_C(0x00000603)
+#define DSC_FOE_NCO_RESET         UINT32_C(0x00000000)
+#define DSC_CPR_CTRL_RESET        UINT32_C(0x00000003)
+#define DSC_DEMAP_CTRL_RESET      UINT32_C(0x00000000)
+#define DSC_DEMAP_SCALE_RESET     UINT32_C(0x00400040)
+#define DSC_DEMAP_LEVEL_RESET     UINT32_C(0x00000040)
+
 #define DSC_FE_STAT_XII_RESET     UINT32_C(0)
 #define DSC_FE_STAT_XQQ_RESET     UINT32_C(0)
 #define DSC_FE_STAT_XIQ_RESET     UINT32_C(0)
@@ -82,6 +123,19 @@
 #define DSC_FE_STAT_COUNT_RESET   UINT32_C(0)
 #define DSC_FE_POWER_RESET        UINT32_C(0)
 #define DSC_FE_GAIN_RESET         UINT32_C(0x10001000)
+#define DSC_EQ_STATUS_RESET       UINT32_C(0)
+#define DSC_EQ_REINIT_COUNT_RESET UINT32_C(0)
+#define DSC_EQ_SING_METRIC_RESET  UINT32_C(0)
+#define DSC_FOE_ESTIMATE_RESET    UINT32_C(0)
+#define DSC_FOE_FREQ_RESET        UINT32_C(0)
+#define DSC_CPR_SLIP_COUNT_RESET  UINT32_C(0)
+#define DSC_CPR_PHASE_RESET       UINT32_C(0)
+#define DSC_EQ_TAP_ADDR_RESET     UINT32_C(0)
+#define DSC_EQ_TAP_WRE_RESET      UINT32_C(0)
+#define DSC_EQ_TAP_WIM_RESET      UINT32_C(0)
+#define DSC_EQ_TAP_CMD_RESET      UINT32_C(0)
+#define DSC_EQ_TAP_RRE_RESET      UINT32_C(0)
+#define DSC_EQ_TAP_RIM_RESET      UINT32_C(0)
 
 /* fields: a field is (value & MASK) >> SHIFT, with MASK in place */
 #define DSC_CONFIG_P_SHIFT               0
@@ -141,42 +195,130 @@
 #define DSC_FE_SKEW_YQ_SHIFT             24
 #define DSC_FE_SKEW_YQ_MASK              UINT32_C(0x3F000000)
 
-/* FE_IQ_XA to FE_IQ_YC: signed, 1.0 = 0x4000 */
-#define DSC_FE_IQ_GAIN_SHIFT             0
-#define DSC_FE_IQ_GAIN_MASK              UINT32_C(0x0000FFFF)
+/* single-field registers: the field is the implemented bits, from bit 0 */
+#define DSC_COMMIT_BLOCK_MASK            UINT32_C(0xFFFFFFFF)
+#define DSC_HOP_COUNT_MASK               UINT32_C(0xFFFFFFFF)
+#define DSC_FE_IQ_XA_MASK                UINT32_C(0x0000FFFF)
+#define DSC_FE_IQ_XB_MASK                UINT32_C(0x0000FFFF)
+#define DSC_FE_IQ_XC_MASK                UINT32_C(0x0000FFFF)
+#define DSC_FE_IQ_YA_MASK                UINT32_C(0x0000FFFF)
+#define DSC_FE_IQ_YB_MASK                UINT32_C(0x0000FFFF)
+#define DSC_FE_IQ_YC_MASK                UINT32_C(0x0000FFFF)
+#define DSC_FE_GAIN_X_MASK               UINT32_C(0x0000FFFF)
+#define DSC_FE_GAIN_Y_MASK               UINT32_C(0x0000FFFF)
+#define DSC_CD_VALUE_MASK                UINT32_C(0x0003FFFF)
+#define DSC_CD_SCALE_MASK                UINT32_C(0xFFFFFFFF)
+#define DSC_CD_DELTA_MASK                UINT32_C(0x00000FFF)
+#define DSC_EQ_CMA_RADIUS_MASK           UINT32_C(0x0000FFFF)
+#define DSC_EQ_DD_LEVEL_MASK             UINT32_C(0x000001FF)
+#define DSC_EQ_REINIT_COUNT_MASK         UINT32_C(0x0000FFFF)
+#define DSC_EQ_SING_METRIC_MASK          UINT32_C(0x07FFFFFF)
+#define DSC_EQ_TAP_ADDR_MASK             UINT32_C(0x0000003F)
+#define DSC_EQ_TAP_WRE_MASK              UINT32_C(0x00FFFFFF)
+#define DSC_EQ_TAP_WIM_MASK              UINT32_C(0x00FFFFFF)
+#define DSC_EQ_TAP_RRE_MASK              UINT32_C(0x00FFFFFF)
+#define DSC_EQ_TAP_RIM_MASK              UINT32_C(0x00FFFFFF)
+
+/* signed fields: CD_VALUE 18 bits, CD_DELTA 12 bits, FE_IQ_* 16 bits, read back without sign extension */
+#define DSC_FE_IQ_ONE                    UINT32_C(0x4000)
+#define DSC_FE_GAIN_ONE                  UINT32_C(0x1000)
 
 #define DSC_FE_AGC_TARGET_X_SHIFT        0
 #define DSC_FE_AGC_TARGET_X_MASK         UINT32_C(0x0000FFFF)
 #define DSC_FE_AGC_TARGET_Y_SHIFT        16
 #define DSC_FE_AGC_TARGET_Y_MASK         UINT32_C(0xFFFF0000)
 
-/* FE_GAIN_X and FE_GAIN_Y: unsigned, 1.0 = 0x1000 */
-#define DSC_FE_GAIN_GAIN_SHIFT           0
-#define DSC_FE_GAIN_GAIN_MASK            UINT32_C(0x0000FFFF)
-
 #define DSC_FE_STAT_CTRL_WINDOW_SHIFT    0
 #define DSC_FE_STAT_CTRL_WINDOW_MASK     UINT32_C(0x0000001F)
 
-/* signed 18 bits in ps/nm, read back without sign extension */
-#define DSC_CD_VALUE_VALUE_SHIFT         0
-#define DSC_CD_VALUE_VALUE_MASK          UINT32_C(0x0003FFFF)
-
-#define DSC_CD_SCALE_SCALE_SHIFT         0
-#define DSC_CD_SCALE_SCALE_MASK          UINT32_C(0xFFFFFFFF)
-
-/* signed 12 bits in bins */
-#define DSC_CD_DELTA_DELTA_SHIFT         0
-#define DSC_CD_DELTA_DELTA_MASK          UINT32_C(0x00000FFF)
-
 #define DSC_FE_STAT_COUNT_COUNT_SHIFT    0
 #define DSC_FE_STAT_COUNT_COUNT_MASK     UINT32_C(0x0000FFFF)
+
 #define DSC_FE_POWER_X_SHIFT             0
 #define DSC_FE_POWER_X_MASK              UINT32_C(0x0000FFFF)
 #define DSC_FE_POWER_Y_SHIFT             16
 #define DSC_FE_POWER_Y_MASK              UINT32_C(0xFFFF0000)
-#define DSC_FE_GAIN_X_USED_SHIFT         0
-#define DSC_FE_GAIN_X_USED_MASK          UINT32_C(0x0000FFFF)
-#define DSC_FE_GAIN_Y_USED_SHIFT         16
-#define DSC_FE_GAIN_Y_USED_MASK          UINT32_C(0xFFFF0000)
+
+/* gain in use, in the units of FE_GAIN_X */
+#define DSC_FE_GAIN_USED_X_SHIFT         0
+#define DSC_FE_GAIN_USED_X_MASK          UINT32_C(0x0000FFFF)
+#define DSC_FE_GAIN_USED_Y_SHIFT         16
+#define DSC_FE_GAIN_USED_Y_MASK          UINT32_C(0xFFFF0000)
+
+#define DSC_EQ_CTRL_MODE_SHIFT           0
+#define DSC_EQ_CTRL_MODE_MASK            UINT32_C(0x00000003)
+#define DSC_EQ_MODE_HOLD                 UINT32_C(0)
+#define DSC_EQ_MODE_CMA                  UINT32_C(1)
+#define DSC_EQ_MODE_DD                   UINT32_C(2)
+
+#define DSC_EQ_STEP_MU_CMA_SHIFT         0
+#define DSC_EQ_STEP_MU_CMA_MASK          UINT32_C(0x0000001F)
+#define DSC_EQ_STEP_MU_DD_SHIFT          8
+#define DSC_EQ_STEP_MU_DD_MASK           UINT32_C(0x00001F00)
+
+#define DSC_EQ_SING_THRESHOLD_SHIFT      0
+#define DSC_EQ_SING_THRESHOLD_MASK       UINT32_C(0x0000FFFF)
+#define DSC_EQ_SING_PERIOD_SHIFT         16
+#define DSC_EQ_SING_PERIOD_MASK          UINT32_C(0x00FF0000)
+
+#define DSC_EQ_STATUS_MODE_SHIFT         0
+#define DSC_EQ_STATUS_MODE_MASK          UINT32_C(0x00000003)
+#define DSC_EQ_STATUS_CMA_FORCED_SHIFT   2
+#define DSC_EQ_STATUS_CMA_FORCED_MASK    UINT32_C(0x00000004)
+#define DSC_EQ_STATUS_TAP_BUSY_SHIFT     3
+#define DSC_EQ_STATUS_TAP_BUSY_MASK      UINT32_C(0x00000008)
+
+#define DSC_EQ_TAP_CMD_WRITE_SHIFT       0
+#define DSC_EQ_TAP_CMD_WRITE_MASK        UINT32_C(0x00000001)
+#define DSC_EQ_TAP_CMD_SNAP_SHIFT        1
+#define DSC_EQ_TAP_CMD_SNAP_MASK         UINT32_C(0x00000002)
+#define DSC_EQ_TAP_CMD_INIT_SHIFT        2
+#define DSC_EQ_TAP_CMD_INIT_MASK         UINT32_C(0x00000004)
+
+#define DSC_FOE_CTRL_TRACK_SHIFT         0
+#define DSC_FOE_CTRL_TRACK_MASK          UINT32_C(0x00000001)
+#define DSC_FOE_CTRL_PRELOAD_SHIFT       1
+#define DSC_FOE_CTRL_PRELOAD_MASK        UINT32_C(0x00000002)
+#define DSC_FOE_CTRL_AVG_SHIFT           8
+#define DSC_FOE_CTRL_AVG_MASK            UINT32_C(0x00000F00)
+
+/* signed 20 bits in 2^-20 turn per symbol, read back without sign extension */
+#define DSC_FOE_NCO_FREQ_SHIFT           0
+#define DSC_FOE_NCO_FREQ_MASK            UINT32_C(0x000FFFFF)
+
+#define DSC_FOE_ESTIMATE_VALUE_SHIFT     0
+#define DSC_FOE_ESTIMATE_VALUE_MASK      UINT32_C(0x000FFFFF)
+#define DSC_FOE_ESTIMATE_MADE_SHIFT      31
+#define DSC_FOE_ESTIMATE_MADE_MASK       UINT32_C(0x80000000)
+#define DSC_FOE_FREQ_FREQ_SHIFT          0
+#define DSC_FOE_FREQ_FREQ_MASK           UINT32_C(0x000FFFFF)
+
+#define DSC_CPR_CTRL_TRACK_SHIFT_SHIFT   0
+#define DSC_CPR_CTRL_TRACK_SHIFT_MASK    UINT32_C(0x0000000F)
+
+#define DSC_CPR_SLIP_COUNT_X_SHIFT       0
+#define DSC_CPR_SLIP_COUNT_X_MASK        UINT32_C(0x0000FFFF)
+#define DSC_CPR_SLIP_COUNT_Y_SHIFT       16
+#define DSC_CPR_SLIP_COUNT_Y_MASK        UINT32_C(0xFFFF0000)
+#define DSC_CPR_PHASE_X_SHIFT            0
+#define DSC_CPR_PHASE_X_MASK             UINT32_C(0x00003FFF)
+#define DSC_CPR_PHASE_Y_SHIFT            16
+#define DSC_CPR_PHASE_Y_MASK             UINT32_C(0x3FFF0000)
+
+#define DSC_DEMAP_CTRL_FORMAT_SHIFT      0
+#define DSC_DEMAP_CTRL_FORMAT_MASK       UINT32_C(0x00000001)
+#define DSC_DEMAP_FORMAT_QPSK            UINT32_C(0)
+#define DSC_DEMAP_FORMAT_16QAM           UINT32_C(1)
+#define DSC_DEMAP_CTRL_DIFF_SHIFT        1
+#define DSC_DEMAP_CTRL_DIFF_MASK         UINT32_C(0x00000002)
+
+/* 1.0 = 1024 */
+#define DSC_DEMAP_SCALE_X_SHIFT          0
+#define DSC_DEMAP_SCALE_X_MASK           UINT32_C(0x00000FFF)
+#define DSC_DEMAP_SCALE_Y_SHIFT          16
+#define DSC_DEMAP_SCALE_Y_MASK           UINT32_C(0x0FFF0000)
+
+#define DSC_DEMAP_LEVEL_D_SHIFT          0
+#define DSC_DEMAP_LEVEL_D_MASK           UINT32_C(0x000001FF)
 
 #endif
