@@ -78,8 +78,14 @@ def main():
         type=Path,
         default=Path(__file__).resolve().parents[1] / "rtl" / "include" / "dsc_skew_table.vh",
     )
+    parser.add_argument("--check", action="store_true", help="fail if the file differs from the formula")
     args = parser.parse_args()
-    args.out.write_text(render())
+    text = render()
+    if args.check:
+        if not args.out.exists() or args.out.read_text() != text:
+            raise SystemExit(f"{args.out} does not match scripts/gen_skew_table.py")
+        return
+    args.out.write_text(text)
 
 
 if __name__ == "__main__":

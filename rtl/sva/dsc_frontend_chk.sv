@@ -1,9 +1,15 @@
+`include "dsc_defs.vh"
+
 module dsc_frontend_chk #(
-    parameter P = 160
+    parameter P = 160,
+    parameter N = 2048
 ) (
     input                   clk,
     input                   rst,
     input                   tick,
+    input                   s_adc_valid,
+    input                   s_adc_first,
+    input        [     1:0] s_adc_epoch,
     input                   m_fe_valid,
     input                   m_fe_first,
     input        [     1:0] m_fe_epoch,
@@ -23,53 +29,95 @@ module dsc_frontend_chk #(
 
   wire [15:0] stat_count = stat_fe[6*32+:16];
 
+  // the unit reset comes through a register pipeline that starts at random
+  // values, so state is only checked once a reset has been seen
+  reg reset_seen;
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
+  wire unchecked = rst || !reset_seen;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "dsc_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // expected sideband at the output, FE_LATENCY + 1 register stages
+  localparam STAGES = FE_LATENCY + 1;
+
+  reg [  STAGES-1:0] expect_valid;
+  reg [  STAGES-1:0] expect_first;
+  reg [2*STAGES-1:0] expect_epoch;
+
+  always @(posedge clk) begin
+    if (rst) expect_valid <= {STAGES{1'b0}};
+    else if (tick) expect_valid <= {expect_valid[STAGES-2:0], s_adc_valid};
+  end
+
+  always @(posedge clk) begin
+    if (tick) begin
+      expect_first <= {expect_first[STAGES-2:0], s_adc_first};
+      expect_epoch <= {expect_epoch[2*STAGES-3:0], s_adc_epoch};
+    end
+  end
+
+  // the sideband passes through unchanged with the stated latency
+  fe_latency_valid :
+  assert property (@(posedge clk) disable iff (unchecked) m_fe_valid == expect_valid[STAGES-1]);
+
+  fe_latency_sideband :
+  assert property (@(posedge clk) disable iff (unchecked)
+      m_fe_valid |-> m_fe_first == expect_first[STAGES-1] && m_fe_epoch == expect_epoch[2*STAGES-1-:2]);
+
   // the bus leaves reset empty and moves only on a tick
   fe_valid_cleared_by_reset :
   assert property (@(posedge clk) rst |=> !m_fe_valid);
 
   fe_bus_holds_between_ticks :
-  assert property (@(posedge clk) disable iff (rst) !tick |=> $stable(
+  assert property (@(posedge clk) disable iff (unchecked) !tick |=> $stable(
       {m_fe_valid, m_fe_first, m_fe_epoch, m_fe_x, m_fe_y}
   ));
 
   fe_bus_known_when_valid :
-  assert property (@(posedge clk) disable iff (rst) m_fe_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (unchecked) m_fe_valid |-> !$isunknown(
       {m_fe_first, m_fe_epoch, m_fe_x, m_fe_y}
   ));
 
   // status moves only with a tick, and the count with the event
   stat_holds_between_ticks :
-  assert property (@(posedge clk) disable iff (rst) !tick |=> $stable(stat_fe));
+  assert property (@(posedge clk) disable iff (unchecked) !tick |=> $stable(stat_fe));
 
   stat_event_follows_tick :
-  assert property (@(posedge clk) disable iff (rst) evt_stat_done |-> $past(tick));
+  assert property (@(posedge clk) disable iff (unchecked) evt_stat_done |-> $past(tick));
 
   stat_count_steps_with_event :
-  assert property (@(posedge clk) disable iff (rst) ##1 (stat_count != $past(
+  assert property (@(posedge clk) disable iff (unchecked) ##1 (stat_count != $past(
       stat_count
   )) |-> evt_stat_done && stat_count == $past(
       stat_count
   ) + 16'd1);
 
   stat_event_steps_count :
-  assert property (@(posedge clk) disable iff (rst) ##1 evt_stat_done |-> stat_count == $past(
+  assert property (@(posedge clk) disable iff (unchecked) ##1 evt_stat_done |-> stat_count == $past(
       stat_count
   ) + 16'd1);
 
   // the running mean stays inside the range of the word means
   dc_estimate_in_range :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (unchecked)
       dc_estimate_0 >= -(32'sd1 <<< 28) && dc_estimate_0 <= (32'sd1 <<< 28) &&
       dc_estimate_3 >= -(32'sd1 <<< 28) && dc_estimate_3 <= (32'sd1 <<< 28));
 
   dc_round_in_range :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (unchecked)
       dc_round_0 >= -11'sd512 && dc_round_0 <= 11'sd512 &&
       dc_round_3 >= -11'sd512 && dc_round_3 <= 11'sd512);
 
   // a window never runs past its last word
   window_index_in_range :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (unchecked)
       window_enable && !window_restart |-> window_index <= window_last_index);
 
 endmodule
@@ -80,6 +128,9 @@ bind dsc_frontend dsc_frontend_chk #(
     .clk              (clk),
     .rst              (rst),
     .tick             (tick),
+    .s_adc_valid      (s_adc_valid),
+    .s_adc_first      (s_adc_first),
+    .s_adc_epoch      (s_adc_epoch),
     .m_fe_valid       (m_fe_valid),
     .m_fe_first       (m_fe_first),
     .m_fe_epoch       (m_fe_epoch),
