@@ -57,6 +57,9 @@ test:
 test-slow:
 	$(PYTHON) -m pytest -n $(JOBS) -q -m slow dv/tests
 
+mutants:
+	$(PYTHON) scripts/mutants.py run --jobs 4
+
 width-study:
 	$(PYTHON) scripts/width_study.py --table sweep --size reduced
 	$(PYTHON) scripts/width_study.py --table budget --size full

@@ -220,6 +220,8 @@ def run(args):
         print(f"{row['id']}\t{row['unit']}\t{outcome}{note}\t{row['test']}")
     killed = sum(1 for o in outcomes.values() if o == "killed")
     print(f"mutants: {killed} killed, {failed} not killed, {len(rows)} run")
+    # a killed mutant is a passed check
+    print(f"mutants: {len(rows) - failed} passed, {failed} failed")
     return 1 if failed else 0
 
 
