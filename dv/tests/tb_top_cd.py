@@ -22,6 +22,7 @@ ADDR = {reg.name: reg.addr for reg in register_table(P, N)}
 # after the one that loads it
 FE_LATENCY = 9
 CD_LATENCY = word_latency(P, N)
+FE_W = 10
 
 STATUS_PENDING = 1
 STATUS_BUSY = 2
@@ -366,3 +367,46 @@ async def soft_reset_under_traffic(dut):
     await top.soft_reset_under_traffic(cycles=int(rng.integers(4, 12)), commit_after=cd_config(rng, max_cd()))
     await top.finish()
     top.compare(dut._log)
+
+
+def fe_config_saturating(rng):
+    """Front-end set whose IQ coefficients and gains drive the FE bus into saturation."""
+    regs = fe_config(rng)
+    regs["FE_CTRL"] = (regs["FE_CTRL"] & ~0xF) | 0x7
+    for pol in "XY":
+        regs[f"FE_IQ_{pol}A"] = int(rng.choice([0x7FFF, 0x8000, 0x6000]))
+        regs[f"FE_IQ_{pol}B"] = int(rng.choice([0x7FFF, 0x8000, 0x6000]))
+        regs[f"FE_IQ_{pol}C"] = int(rng.choice([0x7FFF, 0x8000, 0x3000]))
+        regs[f"FE_GAIN_{pol}"] = int(rng.integers(0x3000, 0x8000))
+    return regs
+
+
+def saturated_share(top):
+    """Share of FE components at either end of the FE range, from the model."""
+    seg = top.segments[0]
+    lo = int(np.searchsorted(np.array(top.env.adc.sent_times), seg.start_time, side="left"))
+    out = DscModel(P, N).run(np.array(top.all_words)[lo:], seg.configs)
+    parts = []
+    for bus in (out.fe_x, out.fe_y):
+        bus = np.asarray(bus)
+        parts += [bus.real.ravel(), bus.imag.ravel()] if np.iscomplexobj(bus) else [bus.ravel()]
+    values = np.concatenate(parts)
+    limit = 1 << (FE_W - 1)
+    return float(np.mean((values >= limit - 1) | (values <= -limit)))
+
+
+@cocotb.test()
+async def front_end_saturation(dut):
+    """FE and CD words exact while the IQ correction and gain saturate the FE bus."""
+    rng = np.random.default_rng(SEED + 4)
+    top = TopCd(dut, gaps_for("random"))
+    await top.start()
+    top.add_words(adc_stimulus(rng, 10 * 26))
+    await top.commit_at(2, fe_config_saturating(rng))
+    await top.commit_at(12, fe_config_saturating(rng))
+    await top.env.adc.wait_sent(10 * 24)
+    await top.finish()
+    top.compare(dut._log)
+    share = saturated_share(top)
+    dut._log.info("saturated FE components: %.3f", share)
+    assert share > 0.01, f"only {share:.4f} of FE components saturated, the test does not reach saturation"

@@ -18,7 +18,13 @@ def run_top(P, N, testcase=None, seed=1):
 @pytest.mark.parametrize("seed", [1, 2])
 @pytest.mark.parametrize(
     "testcase",
-    ["commits_under_traffic", "commits_back_to_back", "hard_reset_under_traffic", "soft_reset_under_traffic"],
+    [
+        "commits_under_traffic",
+        "commits_back_to_back",
+        "hard_reset_under_traffic",
+        "soft_reset_under_traffic",
+        "front_end_saturation",
+    ],
 )
 def test_top_cd_reduced(testcase, seed):
     run_top(16, 256, testcase, seed)
