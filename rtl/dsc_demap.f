@@ -1,0 +1,2 @@
+dsc_demap_sym.v
+dsc_demap.v
