@@ -1,0 +1,260 @@
+Equalizer, frequency recovery and demapper verification
+=======================================================
+
+The MIMO equalizer datapath (``dsc_mimo``), the frequency recovery
+(``dsc_foe``) and the demapper (``dsc_demap``) are not yet instantiated in
+``dsc_top``, so each is tested alone through the ports that ``mimo.rst``,
+``foe.rst`` and ``demap.rst`` give. Each testbench compares every output word
+exactly with a bit-accurate NumPy model written from those documents,
+``interface.rst`` and ``architecture.rst``. No expected value is
+taken from the design. Every run starts from random initial state
+(``+verilator+rand+reset+2``) with the bound checkers compiled in
+(``--assert``).
+
+Reference models
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Content
+   * - ``dsc_model/mimo.py``
+     - ``MimoModel``: the four complex 15-tap T/2 FIRs with 2:1 decimation,
+       14 samples of history per polarization that only valid words
+       replace, exact products and sums, ``clamp((acc + 512) >> 10, −512,
+       511)``, and the tap bus layout. ``direct`` is a plain convolution of
+       whole streams used to cross-check the word-by-word model.
+   * - ``dsc_model/foe.py``
+     - ``FoeModel``: the NCO angles and accumulator, the cosine and sine
+       table computed from its formula, the rotation, the fourth-power
+       estimator with its previous symbols, the window of ``2^M`` valid
+       words, the scaling to 16 bits, the vectoring CORDIC, the estimate
+       written to ``FOE_ESTIMATE`` 21 ticks and to ``F`` 22 ticks after the
+       last word of a window, and the loading of ``FOE_CTRL`` and ``FOE_NCO``.
+   * - ``dsc_model/demap.py``
+     - ``DemapModel``: QPSK and 16QAM metrics, differential decoding with the
+       previous symbol carried across words, the per-polarization scale and
+       the clamp to −15 to +15, the LLR word layout, and the loading of
+       ``DEMAP_CTRL``, ``DEMAP_SCALE`` and ``DEMAP_LEVEL`` on a valid first
+       word with a new epoch and continuously in reset.
+
+The models work on one word at a time. The testbenches add the cycle
+behaviour, which is the tick, the pipeline latency, the tap broadcast delay
+and the reset. Field words in the frequency recovery and demapper tests carry
+random bits outside their fields in about a third of the loads.
+
+Testbench method
+----------------
+
+The three testbenches drive the unit once per clock cycle. The outputs are sampled
+on the falling edge, and the inputs for the next rising edge are applied right
+after. A tick is a cycle with ``tick`` high, and ticks are numbered from 0
+after every reset. The tick pattern is random with a stated density, and some
+ticks carry a word with ``valid`` low. ``tick`` is held low while ``rst`` is
+high, as in the chain.
+
+In every cycle the testbenches check the following.
+
+- In the cycle after a reset cycle the output valid is low.
+- After a cycle without a tick no output has changed (``m_eq_*`` for the MIMO,
+  ``m_foe_*`` and ``stat_foe`` for the frequency recovery, ``m_demap_*`` for
+  the demapper, whose ``m_llr_valid`` is then low).
+- ``m_llr_data`` and ``m_llr_mode`` change only in a cycle in which
+  ``m_llr_valid`` is high.
+
+The data of a word is compared only when its valid is set. In the MIMO tests
+``m_eq_first`` and ``m_eq_epoch`` are compared for every word, because
+``mimo.rst`` makes them delayed copies of the input. The other units'
+``first`` and ``epoch`` are compared for valid words only.
+
+MIMO tests
+----------
+
+``dv/tests/test_mimo.py`` runs ``tb_mimo`` on ``dsc_mimo`` at P = 16 with
+seeds 1 and 2. At tick ``t`` the testbench expects on ``m_eq_*`` the word
+taken at tick ``t − 6``, filtered with the taps that were on ``s_tap`` at tick
+``t − 7``, and ``m_eq_valid`` low for ticks 0 to 5 after a reset. ``s_tap``
+is changed at random in cycles with and without a tick, so a design that
+takes the taps outside the tick or with another delay fails. The word taken
+at tick 0 after a reset is filtered with unknown taps, so its data is not
+compared, but its samples enter the history of the words that follow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks beyond the model comparison
+   * - ``center_spike``
+     - unit taps on XX and YY, 40 words at 70 % density
+     - the model output is input sample ``2·k − 7`` and equals the direct
+       convolution of the whole stream
+   * - ``random_taps_and_gaps``
+     - 300 words at 60 % density with 10 % invalid words, then 60 words
+       back to back, random first (also on invalid words) and epoch, tap sets that are small
+       perturbations of a spike, full-range random, or 0.5 on the center
+       (rounding ties), changed before about one cycle in three
+     - at least 300 words compared
+   * - ``saturation``
+     - constant and alternating full-scale samples (−512 and 511) with taps
+       at −2048 or 2047 and full-range random taps, then random samples
+     - both clamp limits are reached
+   * - ``reset_in_traffic``
+     - four resets of 3, 1, 5 and 2 cycles with words in flight, each
+       followed by a tick in the first cycle after the reset. After the
+       resets of odd length that tick carries a valid word. After the others
+       it carries an invalid word, so the next valid word, whose taps are
+       known, is filtered against the zero history.
+     - no word from before a reset appears, and history restarts from zero
+
+A 160-sample build (``test_mimo_160``) runs the same module. Its build and
+run take about four minutes, so it is marked ``slow``.
+
+Frequency recovery tests
+------------------------
+
+``dv/tests/test_foe.py`` runs ``tb_foe`` on ``dsc_foe`` at P = 16 (E = 2)
+with seeds 1 and 2. At tick ``t`` the testbench expects on ``m_foe_*`` the
+word taken at tick ``t − 7`` with the ``A`` and ``F`` that rotated it, and on
+``stat_foe`` the model's ``FOE_ESTIMATE`` and ``F`` after tick ``t − 1``
+(after the reset for tick 0). Blocks, first words and epochs are formed as in
+the demapper tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks beyond the model comparison
+   * - ``nco_rotation``
+     - full-range random symbols, 250 words at 60 % density with 8 %
+       invalid words, ``TRACK`` clear, loads at 60 % of the first words with
+       random ``PRELOAD``, ``AVG`` of 0 to 3 and ``FREQ`` over the whole range
+     - at least ten estimates made
+   * - ``tracking``
+     - QPSK at a frequency offset of 41000 (2^−20 turn per symbol) with
+       Gaussian noise of 4 LSB, ``TRACK`` set, windows of 8 words, no load
+     - at least 20 estimates, and the final ``F`` within 4000 of the offset
+   * - ``reset_in_traffic``
+     - resets of 2 and 4 cycles that load new fields, each followed by a
+       valid word in the first cycle after the reset
+     - NCO, window and previous symbols restart from their reset values
+   * - ``track_with_loads``
+     - windows of 1 to 4 words at an offset of 9000, loads with ``PRELOAD``
+       set on 70 % of the first words, ``TRACK`` set in three loads of four
+     - at least three loads fall on a tick that would write an estimate to
+       ``F``, and ``TRACK`` is taken from the fields held before the load
+   * - ``capture_edge``
+     - QPSK at −98304 and then +98304 (−3 GHz and +3 GHz at 32 Gbaud),
+       with a reset between them, ``TRACK`` set, windows of 8 words
+     - at least ten estimates each, and the final ``F`` within 4000 of the
+       offset
+   * - ``longest_window``
+     - ``AVG`` = 15, 4125 valid words at 90 % density
+     - no estimate after 4095 words, exactly one after 4096, and bit 31 of
+       ``FOE_ESTIMATE`` set at the stated tick
+   * - ``load_meets_estimate``
+     - as ``track_with_loads`` with ``PRELOAD`` clear in every load
+     - a load with ``PRELOAD`` clear does not stop the estimate from being
+       written at that tick, and at least three loads meet an estimate
+
+Demapper tests
+--------------
+
+``dv/tests/test_demap.py`` runs ``tb_demap`` on ``dsc_demap`` at P = 16 with
+seeds 1 and 2. The words are grouped in blocks of ten ticks, and the first
+valid word of a block carries ``first``. At such a word a new epoch is
+started at random, together with new committed words that the model loads at
+that tick. Between loads the committed words are also changed at random
+without a new epoch, and the unit must keep the fields it holds. For the word
+taken at tick ``t`` the testbench expects ``m_llr_valid`` high in the cycle
+after tick ``t + 5`` (and in no other cycle), with ``m_llr_data`` and
+``m_llr_mode`` equal to the model, and ``m_demap_*`` at tick ``t + 6``
+carrying the sideband of that word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks beyond the model comparison
+   * - ``qpsk_llrs``
+     - QPSK without differential decoding, scales below 1500, 200 words
+     - only mode 0 seen
+   * - ``qam16_llrs``
+     - 16QAM with levels of 20 to 199, symbols on the constellation, at
+       ``±2·d`` and ``±2·d ± 1``, at −512 and 511, and full range
+     - mode 1 seen
+   * - ``differential_qpsk``
+     - differential decoding with scales up to 4095 and small symbols (so
+       the rounding of ``w`` reaches the LLR), a 2-cycle reset that loads new
+       fields, and a valid word in the first cycle after it
+     - history across positions, across words and from zero after reset
+   * - ``mode_switch``
+     - 400 words mixing 16QAM, QPSK and differential QPSK, new epochs on 70 %
+       of the first words, field changes without an epoch in 15 % of cycles
+     - both modes seen
+   * - ``port_rule_and_saturation``
+     - 80 words back to back, 80 words at 40 % density, a 3-cycle reset in
+       traffic and a word right after it, then 80 words at 80 %, scales up
+       to 4095
+     - both LLR limits (−15 and +15) are reached, ``m_llr_valid`` is high in
+       consecutive cycles for consecutive words
+
+The 160-sample builds of the frequency recovery and the demapper
+(``test_foe_160`` and ``test_demap_160``, E = 8 for the estimator) run the
+same modules with seed 1 and are marked ``slow``.
+
+Model checks
+------------
+
+``dv/tests/test_eq_models.py`` checks the models against independent
+formulas, without simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Check
+   * - ``test_mimo_words_match_direct_convolution``
+     - twelve words through ``MimoModel`` equal the whole-stream convolution
+   * - ``test_mimo_invalid_word_keeps_history``
+     - an invalid word between two valid ones changes nothing
+   * - ``test_demap_16qam_metric_is_max_log``
+     - ``4·d`` times each 16QAM metric equals the max-log distance
+       difference over the four levels, for every input and six levels
+   * - ``test_demap_differential_follows_phase_step``
+     - the signs of ``wr`` and ``wi`` give the Gray bits of the quarter-turn
+       step
+   * - ``test_demap_llr_never_minus_16``
+     - the clamp keeps every LLR in −15 to +15 for the whole metric range
+   * - ``test_foe_table_has_no_ties_and_matches_quarter_wave``
+     - no table entry is a rounding tie, and the table has quarter-wave
+       symmetry
+   * - ``test_foe_rotation_is_counter_rotation``
+     - the rotation is within 1.6 LSB of ``y·exp(−j·2π·a/1024)·511/512``
+   * - ``test_foe_cordic_angle``
+     - the CORDIC angle is within 64 (2^20 per turn) of ``atan2`` for inputs
+       scaled as the estimator scales them
+   * - ``test_foe_estimate_of_clean_offset``
+     - the estimate of a clean tone is within 8 of its offset
+
+Running
+-------
+
+.. code-block:: text
+
+   python3 -m pytest dv/tests/test_eq_models.py dv/tests/test_mimo.py dv/tests/test_foe.py dv/tests/test_demap.py
+   python3 -m pytest -m slow dv/tests/test_mimo.py dv/tests/test_foe.py dv/tests/test_demap.py
+
+Not yet tested
+--------------
+
+- The carrier recovery and the adaptation have no unit test here.
+- The units are not yet tested in the chain. The check that the demapper
+  loads the fields at the first LLR word of a block after a commit through
+  the register file waits for the top level.
+- The data of the first MIMO word after a reset is not compared, because its
+  taps are unknown.
+- A tick while ``rst`` is high is not driven.

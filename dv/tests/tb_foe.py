@@ -1,0 +1,289 @@
+import os
+import random
+
+import cocotb
+import numpy as np
+from cocotb.triggers import FallingEdge
+
+from dsc_model import fixed, foe
+from dsc_tb.env import start_clock, value_of
+
+P = int(os.environ.get("DSC_P", "16"))
+SEED = int(os.environ.get("DSC_SEED", "1"))
+SYMS = P // 2
+EQ_W = foe.EQ_W
+
+
+def ctrl_word(track, preload, avg):
+    return track | (preload << 1) | (avg << 8)
+
+
+class FoeBench:
+    def __init__(self, dut, seed, ctrl, nco):
+        self.dut = dut
+        self.rng = np.random.default_rng(seed)
+        self.gaps = random.Random(seed)
+        self.model = foe.FoeModel(P)
+        self.cfg = (ctrl, nco)
+        self.expected = []
+        self.status = []
+        self.ticks = 0
+        self.epoch = 0
+        self.previous = None
+        self.previous_tick = False
+        self.previous_rst = True
+        self.compared = 0
+        self.symbol = 0
+        self.offset = 0
+
+    async def start(self):
+        dut = self.dut
+        dut.rst.value = 1
+        dut.tick.value = 0
+        dut.s_eq_valid.value = 0
+        dut.s_eq_first.value = 0
+        dut.s_eq_epoch.value = 0
+        dut.s_eq_x.value = 0
+        dut.s_eq_y.value = 0
+        self.drive_cfg()
+        start_clock(dut.clk)
+        for _ in range(4):
+            await self.cycle(rst=1)
+
+    def drive_cfg(self):
+        self.dut.cfg_foe_ctrl.value = self.cfg[0]
+        self.dut.cfg_foe_nco.value = int(self.cfg[1]) & 0xFFFF_FFFF
+
+    def sample(self):
+        dut = self.dut
+        return (
+            value_of(dut.m_foe_valid),
+            value_of(dut.m_foe_first),
+            value_of(dut.m_foe_epoch),
+            value_of(dut.m_foe_x),
+            value_of(dut.m_foe_y),
+            value_of(dut.m_foe_nco),
+            value_of(dut.m_foe_freq),
+            value_of(dut.stat_foe),
+        )
+
+    def check(self, now, tick):
+        if self.previous is not None:
+            if self.previous_rst:
+                assert now[0] == 0, "m_foe_valid set in the cycle after a reset cycle"
+            elif not self.previous_tick:
+                assert now == self.previous, "m_foe_* or stat_foe changed in a cycle without a tick"
+        if not tick:
+            return
+        estimate, freq = self.status[-1]
+        got_estimate = now[7] & 0xFFFF_FFFF
+        got_freq = now[7] >> 32
+        assert got_estimate == estimate, (
+            f"tick {self.ticks}: FOE_ESTIMATE {got_estimate:#x}, expected {estimate:#x}"
+        )
+        assert got_freq == freq, f"tick {self.ticks}: FOE_FREQ {got_freq:#x}, expected {freq:#x}"
+        index = self.ticks - foe.LATENCY
+        if index < 0:
+            assert now[0] == 0, f"m_foe_valid set on tick {self.ticks} after reset"
+            return
+        valid, first, epoch, result = self.expected[index]
+        assert now[0] == valid, f"tick {self.ticks}: m_foe_valid {now[0]}, expected {valid}"
+        if not valid:
+            return
+        x_out, y_out, phase, frequency = result
+        assert now[1:3] == (first, epoch), f"tick {self.ticks}: first, epoch {now[1:3]}, expected {(first, epoch)}"
+        assert now[5] == phase, f"tick {self.ticks} (word of tick {index}): m_foe_nco {now[5]}, expected {phase}"
+        assert now[6] == fixed.wrap_u(frequency, 20), (
+            f"tick {self.ticks} (word of tick {index}): m_foe_freq {now[6]}, expected {frequency}"
+        )
+        for name, word, (exp_re, exp_im) in (("x", now[3], x_out), ("y", now[4], y_out)):
+            got_re, got_im = fixed.unpack_complex(word, SYMS, EQ_W)
+            bad = np.flatnonzero((got_re != exp_re) | (got_im != exp_im))
+            assert bad.size == 0, (
+                f"tick {self.ticks} (word of tick {index}): m_foe_{name} position {bad[0]} is "
+                f"{got_re[bad[0]]}{got_im[bad[0]]:+d}j, expected {exp_re[bad[0]]}{exp_im[bad[0]]:+d}j"
+            )
+        self.compared += 1
+
+    async def cycle(self, rst=0, tick=0, valid=0, first=0, x=None, y=None, cfg=None):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        now = self.sample()
+        self.check(now, bool(tick and not rst))
+        self.previous = now
+        self.previous_tick = bool(tick and not rst)
+        self.previous_rst = bool(rst)
+
+        if cfg is not None:
+            self.cfg = cfg
+        self.drive_cfg()
+        dut.rst.value = rst
+        dut.tick.value = tick
+        if rst:
+            self.model.reset(*self.cfg)
+            self.expected = []
+            self.status = [self.model.status()]
+            self.ticks = 0
+            self.epoch = 0
+            return
+        if not tick:
+            return
+        zero = np.zeros(SYMS, dtype=np.int64)
+        x = x if x is not None else (zero, zero)
+        y = y if y is not None else (zero, zero)
+        dut.s_eq_valid.value = valid
+        dut.s_eq_first.value = first
+        dut.s_eq_epoch.value = self.epoch
+        dut.s_eq_x.value = fixed.pack_complex(x[0], x[1], EQ_W)
+        dut.s_eq_y.value = fixed.pack_complex(y[0], y[1], EQ_W)
+        result = self.model.step(valid, first, self.epoch, x, y, *self.cfg)
+        self.expected.append((valid, first, self.epoch, result))
+        self.status.append(self.model.status())
+        self.ticks += 1
+
+    def symbols(self, kind):
+        if kind == "offset":
+            n = self.symbol + np.arange(SYMS)
+            phase = 2 * np.pi * self.offset * n / 2 ** 20 + np.pi / 2 * self.rng.integers(0, 4, SYMS) + np.pi / 4
+            z = 220 * np.exp(1j * phase) + self.rng.normal(0, 4, SYMS) + 1j * self.rng.normal(0, 4, SYMS)
+            return np.round(z.real).astype(np.int64), np.round(z.imag).astype(np.int64)
+        return self.rng.integers(-512, 512, SYMS), self.rng.integers(-512, 512, SYMS)
+
+    async def traffic(self, words, density=0.6, kind="random", invalid=0.08, loads=0.0, load_cfg=None):
+        sent = 0
+        while sent < words:
+            if self.gaps.random() >= density:
+                await self.cycle()
+                continue
+            valid = int(self.rng.random() >= invalid)
+            first = int(valid and self.ticks % 10 == 0)
+            cfg = None
+            if first and self.rng.random() < loads:
+                self.epoch = (self.epoch + 1) % 4
+                cfg = load_cfg()
+            x = self.symbols(kind)
+            y = self.symbols(kind) if kind != "offset" else x
+            if valid:
+                self.symbol += SYMS
+            await self.cycle(tick=1, valid=valid, first=first, x=x, y=y, cfg=cfg)
+            sent += 1
+
+    async def flush(self):
+        for _ in range(foe.LATENCY + 1):
+            await self.cycle(tick=1)
+        for _ in range(3):
+            await self.cycle()
+
+
+@cocotb.test()
+async def nco_rotation(dut):
+    """Counter-rotation at preloaded frequencies, loads at new epochs, estimates to FOE_ESTIMATE only."""
+    bench = FoeBench(dut, SEED, ctrl_word(0, 1, 2), 23456)
+
+    def load_cfg():
+        # bits outside the fields must be ignored
+        ctrl = ctrl_word(0, int(bench.rng.integers(0, 2)), int(bench.rng.integers(0, 4)))
+        nco = int(bench.rng.integers(0, 1 << 20))
+        if bench.rng.random() < 0.3:
+            ctrl |= int(bench.rng.integers(0, 1 << 20)) << 12 | int(bench.rng.integers(0, 64)) << 2
+            nco |= int(bench.rng.integers(0, 1 << 12)) << 20
+        return ctrl, nco
+
+    await bench.start()
+    await bench.traffic(250, loads=0.6, load_cfg=load_cfg)
+    await bench.flush()
+    assert bench.compared >= 200
+    assert bench.model.estimates >= 10, f"only {bench.model.estimates} estimates"
+
+
+@cocotb.test()
+async def tracking(dut):
+    """With TRACK set the estimate drives F, and F settles on the applied offset."""
+    bench = FoeBench(dut, SEED + 10, ctrl_word(1, 0, 3), 0)
+    bench.offset = 41000
+    await bench.start()
+    await bench.traffic(200, density=0.7, kind="offset", invalid=0.0)
+    await bench.flush()
+    assert bench.model.estimates >= 20
+    error = abs(bench.model.freq - bench.offset)
+    # the last estimate alone drives F, so allow about four standard deviations of one window
+    assert error < 4000, f"F = {bench.model.freq}, applied offset {bench.offset}"
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """A reset in traffic clears the NCO, the window and the previous symbols."""
+    bench = FoeBench(dut, SEED + 20, ctrl_word(1, 1, 1), -7777)
+    await bench.start()
+    for length in (2, 4):
+        await bench.traffic(40, density=0.7)
+        for _ in range(length):
+            await bench.cycle(rst=1, cfg=(ctrl_word(1, 1, int(bench.rng.integers(0, 3))), int(bench.rng.integers(-9999, 9999))))
+        await bench.traffic(1, density=1.0, invalid=0.0)
+        await bench.traffic(40, density=0.7)
+    await bench.flush()
+    assert bench.compared >= 100
+
+
+@cocotb.test()
+async def track_with_loads(dut):
+    """Short windows keep estimates in flight while loads with PRELOAD change TRACK and F."""
+    bench = FoeBench(dut, SEED + 30, ctrl_word(1, 1, 0), 3000)
+    bench.offset = 9000
+
+    def load_cfg():
+        return ctrl_word(int(bench.rng.random() < 0.75), 1, int(bench.rng.integers(0, 3))), int(
+            bench.rng.integers(-30000, 30000)
+        )
+
+    await bench.start()
+    await bench.traffic(300, density=0.8, kind="offset", invalid=0.05, loads=0.7, load_cfg=load_cfg)
+    await bench.flush()
+    assert bench.compared >= 250
+    assert bench.model.estimates >= 60
+    assert bench.model.met >= 3, f"only {bench.model.met} loads met an estimate"
+
+
+@cocotb.test()
+async def load_meets_estimate(dut):
+    """Loads with PRELOAD clear meet estimates on their way to F, which must still be written."""
+    bench = FoeBench(dut, SEED + 40, ctrl_word(1, 0, 0), 0)
+    bench.offset = 9000
+
+    def load_cfg():
+        return ctrl_word(1, 0, int(bench.rng.integers(0, 2))), 0
+
+    await bench.start()
+    await bench.traffic(300, density=0.8, kind="offset", invalid=0.05, loads=0.7, load_cfg=load_cfg)
+    await bench.flush()
+    assert bench.model.met >= 3, f"only {bench.model.met} loads met an estimate"
+
+
+@cocotb.test()
+async def capture_edge(dut):
+    """Offsets of -3 GHz and +3 GHz at 32 Gbaud are estimated and tracked."""
+    bench = FoeBench(dut, SEED + 50, ctrl_word(1, 0, 3), 0)
+    await bench.start()
+    for offset in (-98304, 98304):
+        for _ in range(3):
+            await bench.cycle(rst=1)
+        bench.offset = offset
+        await bench.traffic(120, density=0.7, kind="offset", invalid=0.0)
+        await bench.flush()
+        assert bench.model.estimates >= 10
+        error = abs(bench.model.freq - offset)
+        assert error < 4000, f"F = {bench.model.freq}, applied offset {offset}"
+
+
+@cocotb.test()
+async def longest_window(dut):
+    """AVG above 12 counts as 12, so the first estimate follows 4096 valid words."""
+    bench = FoeBench(dut, SEED + 60, ctrl_word(0, 0, 15), 1234)
+    bench.offset = 5000
+    await bench.start()
+    await bench.traffic(4095, density=0.9, kind="offset", invalid=0.0)
+    assert bench.model.estimates == 0
+    await bench.traffic(30, density=0.9, kind="offset", invalid=0.0)
+    await bench.flush()
+    assert bench.model.estimates == 1
+    assert bench.model.estimated == 1
