@@ -3,8 +3,9 @@ Design review
 
 The plan was reviewed before design work by working concrete cases through it.
 Each row gives the failing case, its severity, the fix, and the test or run
-that covers it. The status column says whether that test exists and passes in
-this tree.
+that covers it. The status column says whether that test exists and passes.
+Tests named ``tb_regs`` run from ``test_regs.py``, at 16/256 in ``make test``
+and at 160/2048 in ``make test-slow``.
 
 .. list-table::
    :header-rows: 1
@@ -21,9 +22,9 @@ this tree.
      - high
      - The convention is stated once in ``cd.rst``. The receiver multiplies by
        exp(−jπDLλ²f²/c), and the channel generator and both models follow.
-     - ``test_top_channel.py``: provisioned +D cancels a fibre of +D and −D
-       doubles it
-     - see README
+     - ``test_top_channel.py`` (``cd_sign``): provisioned +D cancels a fibre
+       of +D and −D doubles it
+     - passes at 16/256 and 160/2048
    * - At 25,000 ps/nm and 3 GHz offset the clock tone leaves a fixed bin
        range and the CD response shifts by about 38 samples, so clock lock
        and the sweep fail before the FOE runs.
@@ -32,15 +33,16 @@ this tree.
        tone bins and preloads the NCO.
      - coefficient test with δ ≠ 0 (``test_coef.py``); acquisition at ±3 GHz
        needs the tone unit and the coarse estimator
-     - partly built
+     - coefficient test passes; acquisition not built
    * - History (overlap, transform delay lines, FIR history, previous symbols)
        fed stale or unknown values into loop state after reset.
      - high
      - History counts as zero until refilled after reset, and all loop state
        is reset.
-     - top-level tests from random initial state with each reset in
-       mid-traffic, exact against the model
-     - see README
+     - ``test_top_cd.py`` and ``tb_regs`` (``resets_in_mid_traffic``) from
+       random initial state with each reset in mid-traffic, exact against the
+       model; gate-level run from X
+     - passes for the front end and CD; gate-level run not done
    * - A soft reset with a commit in flight left the tracker waiting for a
        block that no longer existed and units split between two
        configurations.
@@ -48,39 +50,40 @@ this tree.
      - The soft reset clears the tracker, copies a pending commit into the
        committed set, and every unit loads the committed set as epoch 0 on
        release.
-     - ``test_regs.py``: soft reset during a commit, then a commit in the
-       first cycle after release
-     - see README
+     - ``tb_regs`` (``soft_reset_commit_in_flight``): soft reset during a
+       commit, then a commit in the first cycle after release
+     - passes
    * - Units loaded from live shadow registers up to several blocks after the
        commit, so a later shadow write leaked into downstream units.
      - medium
      - Shadow, pending and committed sets; the committed set is frozen until
        the last unit has loaded it.
-     - ``test_regs.py``: shadow write right after a commit under traffic
-     - see README
+     - ``tb_regs`` (``shadow_write_after_commit``) under traffic
+     - passes
    * - Tap preload, snapshot, counter and commit accesses were accepted while
        their logic was held in soft reset.
      - medium
      - Such accesses complete with PSLVERR during the soft reset; shadow
        registers stay writable.
-     - ``test_regs.py``: every datapath-backed access during the soft reset
-       and in the first cycle after it
-     - see README
+     - ``tb_regs`` (``soft_reset_access_rules``): every datapath-backed access
+       during the soft reset and in the first cycle after it
+     - passes
    * - A commit latched after rows 0 and 1 of a block had left the framer
        split the block between two epochs.
      - medium
      - The commit is latched on the word that brings the block's first
        sample (word 10b − lead).
-     - ``test_regs.py`` and ``test_top_cd.py``: commits at every word
-       position of a hop at both sizes
-     - see README
+     - ``tb_regs`` (``commit_positions``, ``datapath_after_commits``) and
+       ``test_top_cd.py``: commits at every word position of a hop at both
+       sizes, datapath words exact against the model
+     - passes
    * - A row term shared by all lanes misses the cross term 16·β·m·r, which
        is 56° in lane 100 at 25,000 ps/nm.
      - medium
      - Per-lane base and slope, and a shared row term only for β·r².
      - ``test_coef.py``: every bin against the formula at both sizes, ±25,000
        ps/nm and δ ≠ 0
-     - see README
+     - passes
    * - The LLR port was twice as wide as the chain's output.
      - medium
      - P symbols per word, P/2 per polarization, order fixed in
@@ -93,8 +96,9 @@ this tree.
      - One row per tick in order, each cut from a window of the last few
        words, which holds every row that waits. The framer is tested at a
        size where N/P is not an integer.
-     - ``test_framer.py`` at 16/256, 20/256 and 160/2048 with valid gaps
-     - see README
+     - ``test_framer.py`` at 16/256, 20/256 and 160/2048 with valid gaps;
+       formal proof at a small size
+     - test passes; formal proof not built
    * - The reduced size is several hundred thousand cells, which the flow
        cannot route whole on this machine.
      - high
@@ -136,12 +140,13 @@ this tree.
      - The latch point is decided at the root, before the front end. The
        epoch rides with the words and each front-end stage loads its fields
        when word 10b reaches it.
-     - front-end commit at full size against the model
-     - see README
+     - ``tb_regs`` (``frontend_commit_word``) at 160/2048 against the model
+     - passes
    * - Firmware shadow writes made while a second commit waits leak into
        that commit, because there is only one committed set.
      - medium
      - A ``COMMIT`` write captures the shadow set into a pending set; a
        further ``COMMIT`` while it is occupied completes with PSLVERR.
-     - ``test_regs.py``: commits A, B and a partly written C
-     - see README
+     - ``tb_regs`` (``commit_pending_and_refused``): commits A, B and a
+       partly written C, datapath exactly A then B
+     - passes

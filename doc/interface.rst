@@ -587,6 +587,11 @@ for λ = 1550 nm, fs = 64 GSa/s and c = 299,792,458 m/s at the built N.
 Equalizer configuration
 ~~~~~~~~~~~~~~~~~~~~~~~
 
+The equalizer, frequency recovery, carrier recovery and demapper are not yet
+connected in ``dsc_top``. Their registers below are decoded, written and
+committed as specified, but no unit reads them yet, and their status words
+and the tap read data read 0.
+
 .. list-table::
    :header-rows: 1
 

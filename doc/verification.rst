@@ -1,0 +1,85 @@
+Verification
+============
+
+The block is verified against one transaction-level reference model,
+``dv/dsc_model``, a bit-accurate NumPy model that works on whole words and
+knows nothing of cycles or gaps. The model, the floating-point chain and the
+channel generator are written from the specification. Expected values come
+from them, from ``numpy.fft`` or from a closed formula, never from the design.
+
+Every simulation runs on Verilator through cocotb, from random initial state
+(``--x-initial unique`` and ``+verilator+rand+reset+2``), with the bound
+checkers of ``rtl/sva`` compiled in (``--assert``). ``dv/dsc_tb/runner.py``
+builds each distinct configuration once and shares it among the tests that use
+it. Tests run on fixed seeds.
+
+Test sets
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Document
+     - Content
+   * - ``verification_fe_cd.rst``
+     - reference model of the front end and CD path, FFT and IFFT against
+       numpy.fft, framer and deframer, coefficient generator, FE and CD words
+       of ``dsc_top`` against the model
+   * - ``verification_regs.rst``
+     - APB3 master, register model, register, commit and reset tests
+   * - ``verification_channel.rst``
+     - channel generator, floating-point chain, CD sign, CD output against
+       the floating-point filter, front-end correction from the statistics
+       registers
+   * - ``verification_eq.rst``
+     - models and unit tests of the MIMO equalizer, the demapper and
+       frequency recovery
+   * - ``width_study.rst``
+     - penalty of each width of the front end and CD compensation
+
+``make test`` runs every test not marked slow. ``make test-slow`` runs the
+full-size tests, which take 10 to 20 minutes each because of the Verilator
+build.
+
+Mutants
+-------
+
+``make mutants`` runs one-line faults that are deliberate test bugs. Each row
+of ``dv/mutants/table.tsv`` gives the unit, the file and line, the old and the
+new text and the test that must fail on it. ``scripts/mutants.py draw`` picks
+the lines of a unit with ``shuf`` from a seeded random source and the fault of
+each line from a fixed list of operators. ``scripts/mutants.py run`` applies
+each fault to a copy of ``rtl/`` under ``build/mutants`` and runs the named
+test there. A mutant that fails its test is killed. A mutant whose test passes
+has survived and needs a new test, or a waiver with its reason in
+``dv/mutants/waivers.tsv``. A mutant that does not build is no kill and leaves
+the table, as does one whose line is gone.
+
+The 30 mutants of the block are allocated across the units in
+``dv/mutants/allocation.tsv``, half in control logic. A unit's share is drawn
+when its own tests first pass.
+
+Planned checks
+--------------
+
+The following checks belong to units that are not part of ``dsc_top`` yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Where
+   * - every LLR word of ``dsc_top`` against the model, under random gaps and
+       each reset
+     - top level, once the equalizer and carrier path are wired in
+   * - ``m_llr_valid`` and ``m_clk_step_valid`` asserted for exactly one
+       cycle per word across ADC gaps
+     - top level; the demapper's own test checks the LLR rule at its port
+   * - QPSK BER over AWGN against theory within its confidence interval
+     - top level and model
+   * - CMA locking both outputs on one polarization and the re-seed
+     - top level, with tap preload
+   * - a π/2 slip on a position boundary and on a word boundary
+     - top level and model
+   * - frequency offset at ±3 GHz with δ and the NCO preload
+     - top level and model
