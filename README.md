@@ -130,9 +130,10 @@ its reason.
 - The width study finds several widths wider than needed (IQ coefficients,
   manual gain, H_CD coefficient and phase, forward output); the trims are not
   taken.
-- `make test` builds `dsc_top` at 16/256 in Verilator, which takes 5 to 15
-  minutes, so the per-landing run takes well over the ten minutes aimed at.
-  Full-size runs are in `make test-slow` and take 10 to 20 minutes each.
+- One clean run of `.ci/run` on 8 cores took 19 minutes: lint and elab about
+  4, `make test` 5.5 and `make mutants` 9. On 2 cores the Verilator builds of
+  `dsc_top` take several times longer. Full-size runs are in `make test-slow`
+  and take 10 to 20 minutes each.
 - Tests run on one or two fixed seeds.
 - Mutant M06 (deframer start counter) survives and is waived as equivalent;
   a partitioned eqy run did not finish, so the equivalence is argued, not
