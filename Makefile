@@ -16,20 +16,12 @@ all: lint elab test
 
 lint: lint-verilator lint-slang
 
-# units that are not part of dsc_top yet are linted on their own
-UNIT_LINT := dsc_mimo dsc_adapt dsc_foe dsc_cpr dsc_demap
-
 lint-verilator:
 	@set -e; for size in $(SIZES); do \
 	  p=$${size%_*}; n=$${size#*_}; \
 	  echo "verilator lint dsc_top P=$$p N=$$n"; \
 	  verilator --lint-only -Wall -Irtl/include --top-module dsc_top \
 	    -GP=$$p -GN=$$n $(TOP_SOURCES); \
-	  for unit in $(UNIT_LINT); do \
-	    echo "verilator lint $$unit P=$$p"; \
-	    verilator --lint-only -Wall -Irtl/include --top-module $$unit -GP=$$p \
-	      $$($(PYTHON) scripts/filelist.py $$unit); \
-	  done; \
 	done
 
 lint-slang:
@@ -37,10 +29,6 @@ lint-slang:
 	  p=$${size%_*}; n=$${size#*_}; \
 	  echo "slang dsc_top P=$$p N=$$n"; \
 	  slang --quiet -Irtl/include --top dsc_top -G P=$$p -G N=$$n $(TOP_SOURCES); \
-	  for unit in $(UNIT_LINT); do \
-	    echo "slang $$unit P=$$p"; \
-	    slang --quiet -Irtl/include --top $$unit -G P=$$p $$($(PYTHON) scripts/filelist.py $$unit); \
-	  done; \
 	done
 
 elab:

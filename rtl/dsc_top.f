@@ -2,4 +2,9 @@ dsc_tick.v
 -f dsc_ctrl.f
 -f dsc_frontend.f
 -f dsc_cd.f
+-f dsc_mimo.f
+-f dsc_adapt.f
+-f dsc_foe.f
+-f dsc_cpr.f
+-f dsc_demap.f
 dsc_top.v

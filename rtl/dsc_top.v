@@ -25,12 +25,26 @@ module dsc_top #(
     output                                     irq
 );
 
+  // shared size header, not every size is used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "dsc_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
   localparam UNIT_FE = 0;
   localparam UNIT_CD = 1;
-  localparam NUM_UNITS = 2;
+  localparam UNIT_MIMO = 2;
+  localparam UNIT_ADAPT = 3;
+  localparam UNIT_FOE = 4;
+  localparam UNIT_CPR = 5;
+  localparam UNIT_DEMAP = 6;
+  localparam NUM_UNITS = 7;
 
   localparam FE_BITS = 2 * P * `DSC_FE_W;
   localparam CD_BITS = 2 * P * `DSC_CD_W;
+  localparam EQ_BITS = P * `DSC_EQ_W;
+  localparam PH_BITS = SYMS * `DSC_PH_W;
+  localparam TAP_BITS = 2 * `DSC_NUM_TAPS * `DSC_TAP_W;
+  localparam LLR_BITS = P * `DSC_LLR_PER_SYM * `DSC_LLR_W;
 
   // register file
   wire                        srst;
@@ -38,21 +52,23 @@ module dsc_top #(
   wire                        root_rst;
   wire                        root_first;
   wire [    `DSC_EPOCH_W-1:0] root_epoch;
-  // words of units that are not built yet are not read
+  // words of the tone, timing, monitor and sequencer registers have no reader yet
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ 32*`DSC_NUM_CFG-1:0] cfg_committed;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [32*`DSC_NUM_STAT-1:0] stat_words;
   wire [    `DSC_NUM_EVT-1:0] events;
 
-  // tap access, for the equalizer, which is not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
+  // tap access
   wire [                 5:0] tap_addr;
   wire [                47:0] tap_wdata;
   wire                        tap_cmd_valid;
   wire [                 2:0] tap_cmd;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [                47:0] tap_rdata;
+  // the register file reads TAP_BUSY from the EQ_STATUS word
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                        tap_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // tick tree
   wire [       NUM_UNITS-1:0] unit_tick;
@@ -74,11 +90,48 @@ module dsc_top #(
   wire                        cd_valid;
   wire                        cd_first;
   wire [    `DSC_EPOCH_W-1:0] cd_epoch;
-  // the cd output feeds the equalizer, which is not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [         CD_BITS-1:0] cd_x;
   wire [         CD_BITS-1:0] cd_y;
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  // equalizer
+  wire                        eq_valid;
+  wire                        eq_first;
+  wire [    `DSC_EPOCH_W-1:0] eq_epoch;
+  wire [         EQ_BITS-1:0] eq_x;
+  wire [         EQ_BITS-1:0] eq_y;
+  wire [        TAP_BITS-1:0] taps;
+  wire [            32*3-1:0] stat_eq;
+  wire                        evt_eq_reinit;
+
+  // frequency recovery
+  wire                        foe_valid;
+  wire                        foe_first;
+  wire [    `DSC_EPOCH_W-1:0] foe_epoch;
+  wire [         EQ_BITS-1:0] foe_x;
+  wire [         EQ_BITS-1:0] foe_y;
+  wire [                19:0] foe_nco;
+  wire [                19:0] foe_freq;
+  wire [            32*2-1:0] stat_foe;
+
+  // carrier recovery
+  wire                        cpr_valid;
+  wire                        cpr_first;
+  wire [    `DSC_EPOCH_W-1:0] cpr_epoch;
+  wire [         EQ_BITS-1:0] cpr_x;
+  wire [         EQ_BITS-1:0] cpr_y;
+  wire                        ph_valid;
+  wire [         PH_BITS-1:0] ph_x;
+  wire [         PH_BITS-1:0] ph_y;
+  wire [            32*2-1:0] stat_cpr;
+  wire                        evt_cpr_slip;
+
+  // demapper
+  wire                        demap_valid;
+  wire                        demap_first;
+  wire [    `DSC_EPOCH_W-1:0] demap_epoch;
+  wire                        llr_valid;
+  wire [     `DSC_MODE_W-1:0] llr_mode;
+  wire [        LLR_BITS-1:0] llr_data;
 
   dsc_ctrl #(
       .P(P),
@@ -101,10 +154,10 @@ module dsc_top #(
       .root_first   (root_first),
       .root_epoch   (root_epoch),
       .cfg_committed(cfg_committed),
-      .done_tick    (unit_tick[UNIT_CD]),
-      .done_valid   (cd_valid),
-      .done_first   (cd_first),
-      .done_epoch   (cd_epoch),
+      .done_tick    (unit_tick[UNIT_DEMAP]),
+      .done_valid   (demap_valid),
+      .done_first   (demap_first),
+      .done_epoch   (demap_epoch),
       .stat_words   (stat_words),
       .events       (events),
       .tap_addr     (tap_addr),
@@ -187,19 +240,156 @@ module dsc_top #(
       .m_cd_y      (cd_y)
   );
 
-  // status and events
-  assign stat_words[32*9-1:0] = stat_fe;
-  assign stat_words[32*`DSC_NUM_STAT-1:32*9] = {(32 * (`DSC_NUM_STAT - 9)) {1'b0}};
+  dsc_mimo #(
+      .P(P)
+  ) u_mimo (
+      .clk       (clk),
+      .rst       (unit_rst[UNIT_MIMO]),
+      .tick      (unit_tick[UNIT_MIMO]),
+      .s_cd_valid(cd_valid),
+      .s_cd_first(cd_first),
+      .s_cd_epoch(cd_epoch),
+      .s_cd_x    (cd_x),
+      .s_cd_y    (cd_y),
+      .s_tap     (taps),
+      .m_eq_valid(eq_valid),
+      .m_eq_first(eq_first),
+      .m_eq_epoch(eq_epoch),
+      .m_eq_x    (eq_x),
+      .m_eq_y    (eq_y)
+  );
 
+  dsc_adapt #(
+      .P       (P),
+      .PH_DELAY(PH_DELAY)
+  ) u_adapt (
+      .clk              (clk),
+      .rst              (unit_rst[UNIT_ADAPT]),
+      .tick             (unit_tick[UNIT_ADAPT]),
+      .s_cd_valid       (cd_valid),
+      .s_cd_x           (cd_x),
+      .s_cd_y           (cd_y),
+      .s_eq_valid       (eq_valid),
+      .s_eq_first       (eq_first),
+      .s_eq_epoch       (eq_epoch),
+      .s_eq_x           (eq_x),
+      .s_eq_y           (eq_y),
+      .s_ph_valid       (ph_valid),
+      .s_ph_x           (ph_x),
+      .s_ph_y           (ph_y),
+      .cfg_eq_ctrl      (cfg_committed[32*`DSC_CFG_EQ_CTRL+:32]),
+      .cfg_eq_step      (cfg_committed[32*`DSC_CFG_EQ_STEP+:32]),
+      .cfg_eq_cma_radius(cfg_committed[32*`DSC_CFG_EQ_CMA_RADIUS+:32]),
+      .cfg_eq_dd_level  (cfg_committed[32*`DSC_CFG_EQ_DD_LEVEL+:32]),
+      .cfg_eq_sing      (cfg_committed[32*`DSC_CFG_EQ_SING+:32]),
+      .tap_cmd_valid    (tap_cmd_valid),
+      .tap_cmd          (tap_cmd),
+      .tap_addr         (tap_addr),
+      .tap_wdata        (tap_wdata),
+      .tap_rdata        (tap_rdata),
+      .tap_busy         (tap_busy),
+      .m_tap            (taps),
+      .stat_eq          (stat_eq),
+      .evt_eq_reinit    (evt_eq_reinit)
+  );
+
+  dsc_foe #(
+      .P(P)
+  ) u_foe (
+      .clk         (clk),
+      .rst         (unit_rst[UNIT_FOE]),
+      .tick        (unit_tick[UNIT_FOE]),
+      .s_eq_valid  (eq_valid),
+      .s_eq_first  (eq_first),
+      .s_eq_epoch  (eq_epoch),
+      .s_eq_x      (eq_x),
+      .s_eq_y      (eq_y),
+      .cfg_foe_ctrl(cfg_committed[32*`DSC_CFG_FOE_CTRL+:32]),
+      .cfg_foe_nco (cfg_committed[32*`DSC_CFG_FOE_NCO+:32]),
+      .m_foe_valid (foe_valid),
+      .m_foe_first (foe_first),
+      .m_foe_epoch (foe_epoch),
+      .m_foe_x     (foe_x),
+      .m_foe_y     (foe_y),
+      .m_foe_nco   (foe_nco),
+      .m_foe_freq  (foe_freq),
+      .stat_foe    (stat_foe)
+  );
+
+  dsc_cpr #(
+      .P(P)
+  ) u_cpr (
+      .clk         (clk),
+      .rst         (unit_rst[UNIT_CPR]),
+      .tick        (unit_tick[UNIT_CPR]),
+      .s_foe_valid (foe_valid),
+      .s_foe_first (foe_first),
+      .s_foe_epoch (foe_epoch),
+      .s_foe_x     (foe_x),
+      .s_foe_y     (foe_y),
+      .s_foe_nco   (foe_nco),
+      .s_foe_freq  (foe_freq),
+      .cfg_cpr_ctrl(cfg_committed[32*`DSC_CFG_CPR_CTRL+:32]),
+      .m_cpr_valid (cpr_valid),
+      .m_cpr_first (cpr_first),
+      .m_cpr_epoch (cpr_epoch),
+      .m_cpr_x     (cpr_x),
+      .m_cpr_y     (cpr_y),
+      .m_ph_valid  (ph_valid),
+      .m_ph_x      (ph_x),
+      .m_ph_y      (ph_y),
+      .stat_cpr    (stat_cpr),
+      .evt_cpr_slip(evt_cpr_slip)
+  );
+
+  dsc_demap #(
+      .P(P)
+  ) u_demap (
+      .clk            (clk),
+      .rst            (unit_rst[UNIT_DEMAP]),
+      .tick           (unit_tick[UNIT_DEMAP]),
+      .s_cpr_valid    (cpr_valid),
+      .s_cpr_first    (cpr_first),
+      .s_cpr_epoch    (cpr_epoch),
+      .s_cpr_x        (cpr_x),
+      .s_cpr_y        (cpr_y),
+      .cfg_demap_ctrl (cfg_committed[32*`DSC_CFG_DEMAP_CTRL+:32]),
+      .cfg_demap_scale(cfg_committed[32*`DSC_CFG_DEMAP_SCALE+:32]),
+      .cfg_demap_level(cfg_committed[32*`DSC_CFG_DEMAP_LEVEL+:32]),
+      .m_llr_valid    (llr_valid),
+      .m_llr_mode     (llr_mode),
+      .m_llr_data     (llr_data),
+      .m_demap_valid  (demap_valid),
+      .m_demap_first  (demap_first),
+      .m_demap_epoch  (demap_epoch)
+  );
+
+  // status words
+  reg [32*`DSC_NUM_STAT-1:0] stat_all;
+
+  always @* begin
+    stat_all = {(32 * `DSC_NUM_STAT) {1'b0}};
+    stat_all[32*`DSC_STAT_FE_XII+:32*9] = stat_fe;
+    stat_all[32*`DSC_STAT_EQ_STATUS+:32*3] = stat_eq;
+    stat_all[32*`DSC_STAT_FOE_ESTIMATE+:32*2] = stat_foe;
+    stat_all[32*`DSC_STAT_CPR_SLIP_COUNT+:32*2] = stat_cpr;
+  end
+
+  assign stat_words = stat_all;
+
+  // events; COMMIT_DONE is raised inside the register file
   assign events[`DSC_EVT_COMMIT_DONE] = 1'b0;
   assign events[`DSC_EVT_STAT_DONE] = evt_stat_done;
-  assign events[`DSC_NUM_EVT-1:`DSC_EVT_STAT_DONE+1] = {(`DSC_NUM_EVT - `DSC_EVT_STAT_DONE - 1) {1'b0}};
+  assign events[`DSC_EVT_EQ_REINIT] = evt_eq_reinit;
+  assign events[`DSC_EVT_CPR_SLIP] = evt_cpr_slip;
+  assign events[`DSC_NUM_EVT-1:`DSC_EVT_CPR_SLIP+1] = {(`DSC_NUM_EVT - `DSC_EVT_CPR_SLIP - 1) {1'b0}};
 
-  // equalizer, carrier recovery, demapper and clock recovery are not built yet
-  assign tap_rdata = 48'd0;
-  assign m_llr_valid = 1'b0;
-  assign m_llr_mode = `DSC_MODE_QPSK;
-  assign m_llr_data = {(P * `DSC_LLR_PER_SYM * `DSC_LLR_W) {1'b0}};
+  // llr port
+  assign m_llr_valid = llr_valid;
+  assign m_llr_mode = llr_mode;
+  assign m_llr_data = llr_data;
+
+  // clock recovery is not built yet, so no step is ever issued
   assign m_clk_step_valid = 1'b0;
   assign m_clk_step_dir = 1'b0;
 

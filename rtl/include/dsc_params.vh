@@ -13,7 +13,18 @@ localparam LOG2ROW = $clog2(ROW);
 localparam FE_LATENCY = 9;
 localparam FFT_STAGES = (LOG2ROW + 1) / 2;
 localparam CD_LATENCY = 42 + 6 * FFT_STAGES - (ROW + P) / P;
-localparam CHAIN_LATENCY = FE_LATENCY + CD_LATENCY;
+localparam MIMO_LATENCY = 6;
+localparam FOE_LATENCY = 7;
+localparam CPR_GROUPS = P / 8;
+localparam CPR_AHEAD = (3 + CPR_GROUPS - 1) / CPR_GROUPS;
+localparam CPR_LATENCY = 26 + CPR_AHEAD;
+localparam DEMAP_LATENCY = 6;
+localparam CHAIN_LATENCY = FE_LATENCY + CD_LATENCY + MIMO_LATENCY + FOE_LATENCY + CPR_LATENCY
+    + DEMAP_LATENCY;
+
+// the phase of an EQ word comes back from the carrier recovery after the
+// frequency and carrier recovery latencies (34 words at full size, 35 reduced)
+localparam PH_DELAY = FOE_LATENCY + CPR_LATENCY;
 
 // a commit latched on root word 10b - LEAD is in flight until the root tick of
 // word 10b + CHAIN_LATENCY + 4, by which time the last unit has loaded it
