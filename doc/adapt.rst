@@ -94,8 +94,9 @@ so the symbol they decide on is ``out·exp(−j·2π·phi/4096)``.
 
 The phase word for the EQ word on ``s_eq_*`` at tick ``t`` must be on
 ``s_ph_*`` at tick ``t + PH_DELAY``. ``PH_DELAY`` is a parameter of
-``dsc_adapt`` and is 12 in ``dsc_top``. A producer with a shorter pipeline
-delays its phase to meet it.
+``dsc_adapt``. In ``dsc_top`` it is the latency of the frequency and carrier
+recovery, ``PH_DELAY`` of ``dsc_params.vh``, whose value at each size is
+listed in ``architecture.rst``.
 
 Errors
 ------
@@ -198,8 +199,8 @@ taken on tick ``n − PH_DELAY − 9``, the CD word taken on tick
 which that EQ word was not valid leaves the bank unchanged apart from the
 commands below.
 
-The loop delay is therefore ``PH_DELAY + 18`` = 30 words: the gradient of the
-EQ word taken on tick ``t`` is first seen in the EQ word taken on tick
+The loop delay is therefore ``PH_DELAY + 18`` words: the gradient of the EQ
+word taken on tick ``t`` is first seen in the EQ word taken on tick
 ``t + PH_DELAY + 18``.
 
 The ten stages from the phase to the bank are: capture of the phase with the

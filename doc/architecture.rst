@@ -66,10 +66,11 @@ make no tick. The root tick and the root reset are never asserted in the same
 cycle, so a unit is out of reset in the cycle of the first tick that reaches
 it, and it has spent the cycles before in reset loading the committed set.
 
-The instances in ``dsc_top`` are ``u_tick``, ``u_ctrl``, ``u_fe`` and ``u_cd``,
-and later ``u_mimo``, ``u_adapt``, ``u_foe``, ``u_cpr`` and ``u_demap``. Each
-unit's ``tick`` and ``rst`` ports carry its own copy of the unit tick and
-reset.
+The instances in ``dsc_top`` are ``u_tick``, ``u_ctrl``, ``u_fe``, ``u_cd``,
+``u_mimo``, ``u_adapt``, ``u_foe``, ``u_cpr`` and ``u_demap``. The tick root
+drives seven copies of the unit tick and reset, one per unit in that order from
+``u_fe`` to ``u_demap``, and each unit's ``tick`` and ``rst`` ports carry its
+own copy.
 
 Every datapath register is written only when its unit's ``tick`` is high, by an
 enable. No clock gate is used, so no clock-gate wrapper is needed.
@@ -127,9 +128,39 @@ Complex element ``i`` of a bus of width W per component is
      - ``DSC_CD_W`` = 10
    * - EQ
      - ``dsc_mimo``
-     - ``dsc_foe``
+     - ``dsc_foe``, ``dsc_adapt``
      - P/2 complex symbols
      - ``DSC_EQ_W`` = 10
+   * - FOE
+     - ``dsc_foe``
+     - ``dsc_cpr``
+     - P/2 complex symbols, with the NCO state of the word
+     - ``DSC_EQ_W`` = 10
+   * - CPR
+     - ``dsc_cpr``
+     - ``dsc_demap``
+     - P/2 complex symbols
+     - ``DSC_EQ_W`` = 10
+
+The CD bus also feeds ``dsc_adapt``, which takes the same words as the MIMO
+for its input windows. Two buses run against the flow of the chain and carry
+no sideband other than the valid of the phase word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bus
+     - From
+     - To
+     - Content
+   * - taps (``m_tap``, ``s_tap``)
+     - ``dsc_adapt``
+     - ``dsc_mimo``
+     - the 60 taps at ``DSC_TAP_W`` = 12 bits, registered on the tick
+   * - phase (``m_ph_*``, ``s_ph_*``)
+     - ``dsc_cpr``
+     - ``dsc_adapt``
+     - the total phase of every symbol position, ``DSC_PH_W`` = 12 bits
 
 Widths are defined in ``rtl/include/dsc_defs.vh`` and derived sizes in
 ``rtl/include/dsc_params.vh``. The width study in ``width_study.rst`` records
@@ -193,6 +224,42 @@ Units return their status as 32-bit words, which ``dsc_top`` places on
 one-cycle pulses on ``events``. An event that a unit detects in word time is
 issued as a single-cycle pulse, registered on the free clock and qualified by
 the tick, so it is counted once whatever the gaps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Configuration words
+     - Status words
+     - Event bits
+   * - ``dsc_frontend``
+     - 0 to 11
+     - 0 to 8 (``stat_fe``)
+     - 1 ``STAT_DONE``
+   * - ``dsc_cd``
+     - 32 to 34
+     -
+     -
+   * - ``dsc_adapt``
+     - 40 to 44
+     - 16 to 18 (``stat_eq``)
+     - 2 ``EQ_REINIT``
+   * - ``dsc_foe``
+     - 48, 49
+     - 24, 25 (``stat_foe``)
+     -
+   * - ``dsc_cpr``
+     - 52
+     - 28, 29 (``stat_cpr``)
+     - 3 ``CPR_SLIP``
+   * - ``dsc_demap``
+     - 56 to 58
+     -
+     -
+
+Every other status word and event bit is driven to zero in ``dsc_top``.
+Event bit 0 (``COMMIT_DONE``) is raised inside ``dsc_ctrl`` by the commit
+tracker.
 
 Unit ports
 ----------
@@ -262,8 +329,9 @@ and kept apart in synthesis so every unit has its own enable tree.
    );
 
 The tap ports carry the equalizer's tap preload and snapshot registers
-(``adapt.rst``). Until ``dsc_adapt`` is in the build, ``dsc_top`` ties
-``tap_rdata`` to zero.
+(``adapt.rst``) and connect to the ports of the same names on ``dsc_adapt``.
+The register file reads ``TAP_BUSY`` from the ``EQ_STATUS`` status word, so
+the ``tap_busy`` output of ``dsc_adapt`` has no reader in ``dsc_top``.
 
 ``dsc_frontend``:
 
@@ -330,8 +398,9 @@ Latency
 -------
 
 A unit's latency L means that its output register holds the word of root word
-w after the unit tick of root word w + L. The constants are in
-``dsc_params.vh``, and each unit's checker compares them with the RTL.
+w after the unit tick of root word w + L. From the CD output on, "the word of
+root word w" is word w of the numbering above. The constants are in
+``dsc_params.vh``, and each unit's checker compares its own with the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -339,26 +408,91 @@ w after the unit tick of root word w + L. The constants are in
    * - Unit
      - 160/2048
      - 16/256
-     - 20/256
    * - ``dsc_tick``, ADC port to front-end input
-     - 3 cycles
      - 3 cycles
      - 3 cycles
    * - ``dsc_frontend`` (``FE_LATENCY``)
      - 9
      - 9
-     - 9
-   * - ``dsc_cd`` (``CD_LATENCY``, from the FE output)
+   * - ``dsc_cd`` (``CD_LATENCY``)
      - 64
      - 57
-     - 58
-   * - chain to the last built unit (``CHAIN_LATENCY``)
-     - 73
-     - 66
-     - 67
+   * - ``dsc_mimo`` (``MIMO_LATENCY``)
+     - 6
+     - 6
+   * - ``dsc_foe`` (``FOE_LATENCY``)
+     - 7
+     - 7
+   * - ``dsc_cpr`` (``CPR_LATENCY``, 26 + D)
+     - 27
+     - 28
+   * - ``dsc_demap`` (``DEMAP_LATENCY``)
+     - 6
+     - 6
+   * - chain, ADC word to LLR word (``CHAIN_LATENCY``)
+     - 119
+     - 113
 
-A commit latched at root word 10b − lead stays in flight for ``COMMIT_HOLD`` =
-lead + ``CHAIN_LATENCY`` + 4 root words, until the root tick of word
-10b + ``CHAIN_LATENCY`` + 4. The last unit has loaded block b's fields before
-then whatever the pattern of gaps, so the release, and with it the block at
-which a waiting commit takes effect, is a function of the word sequence alone.
+D is the look-ahead of the carrier recovery window in words, ceil(3/(P/8))
+(``cpr.rst``). The test-only size 20/256 is built up to the CD compensation,
+where ``FE_LATENCY`` is 9 and ``CD_LATENCY`` is 58. The carrier recovery needs
+P/2 to be a multiple of four, so the chain after the CD is not built there.
+
+Because every unit advances on its own copy of the same tick, LLR word w is
+written to the demapper output registers by the tick of ADC word
+w + ``CHAIN_LATENCY``, and ``m_llr_valid`` is high in the next cycle. In
+cycles, an ADC word presented on ``s_adc_data`` in cycle c makes its unit tick
+in cycle c + 3, and the LLR word that this tick completes is on the LLR port
+with ``m_llr_valid`` high in cycle c + 4.
+
+Adaptation loop
+---------------
+
+``dsc_adapt`` takes each EQ word at the same tick as ``dsc_foe`` and needs the
+total phase of that word, which ``dsc_cpr`` returns on ``m_ph_*``. The phase
+of EQ word w is on the phase bus ``FOE_LATENCY`` + ``CPR_LATENCY`` ticks after
+EQ word w is on the EQ bus. ``dsc_top`` sets the ``PH_DELAY`` parameter of
+``dsc_adapt`` to this figure, the derived ``PH_DELAY`` of ``dsc_params.vh``.
+The loop delay follows from the timing in ``adapt.rst``: the gradient of EQ
+word w first changes the taps that filter EQ word w + ``PH_DELAY`` + 18.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Delay, words
+     - 160/2048
+     - 16/256
+   * - ``PH_DELAY``, EQ bus to phase bus
+     - 34
+     - 35
+   * - adaptation loop, ``PH_DELAY`` + 18
+     - 52
+     - 53
+   * - update tick of EQ word w, as root word
+     - w + 123
+     - w + 117
+   * - bank that filters EQ word w, ``B[n]`` of ``adapt.rst``
+     - ``B[w + 71]``
+     - ``B[w + 64]``
+
+The tick numbering of ``adapt.rst`` starts at the first tick after the reset,
+so tick n of ``dsc_adapt`` is the tick of root word n. EQ word w is taken by
+``dsc_adapt`` at the tick of root word w + 80 (full size) or w + 73 (reduced
+size). The MIMO and ``dsc_adapt`` take CD word w six ticks earlier.
+
+Commit release
+--------------
+
+The demapper is the last unit. ``dsc_top`` returns its output sideband
+(``m_demap_valid``, ``m_demap_first`` and ``m_demap_epoch``, with the
+demapper's tick) to the ``done_*`` inputs of ``dsc_ctrl``. The release itself
+does not wait for them. A commit latched at root word 10b − lead stays in
+flight for ``COMMIT_HOLD`` = lead + ``CHAIN_LATENCY`` + 4 root words, until
+the root tick of word 10b + ``CHAIN_LATENCY`` + 4. The demapper has written
+LLR word 10b, the first of block b, by the tick of word
+10b + ``CHAIN_LATENCY``, so it has loaded block b's fields before the release
+whatever the pattern of gaps. The release, and with it the block at which a
+waiting commit takes effect, is therefore a function of the word sequence
+alone. The checker of ``dsc_ctrl``
+asserts that the done sideband has shown the first word of the new epoch by
+the release.

@@ -199,15 +199,54 @@ of the last reset, which is word 0. Hop ``b`` is words 10b to 10b+9. Block
 zero. The first sample of block ``b`` arrives in word 10b − lead, where lead is
 the latch lead in the parameter table.
 
-Latency
-~~~~~~~
+LLR words and latency
+~~~~~~~~~~~~~~~~~~~~~
 
-The LLR word for symbol period ``w`` (the symbols taken from the samples of
-ADC word ``w`` after the CD compensation delay) appears a fixed number of
-words after ADC word ``w``. That latency in words is given in
-``architecture.rst`` for each unit and for the chain. After any reset the first
-LLR words that are valid carry symbols computed with history samples set to
-zero, as stated above.
+LLR words are numbered from 0, like ADC words, from the end of the last
+reset. Every LLR word that leaves the block is valid, and they leave in order
+without a gap in the numbering. LLR word w holds the demapped symbols of
+output word w of the CD compensation, whose numbering is given in
+``architecture.rst``: word 10b + i (i = 0 to 9) is word i of block b. Symbol
+k of each polarization is the equalizer output at CD output sample P·w + 2·k
+(``mimo.rst``), and LLR word w belongs to block floor(w/10).
+
+LLR word w is completed by the tick of ADC word w + L, where L is the chain
+latency (``CHAIN_LATENCY``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - L, words
+     - ``COMMIT_HOLD``, words
+   * - 160/2048
+     - 119
+     - 126
+   * - 16/256
+     - 113
+     - 123
+
+In cycles, when ADC word w + L is presented with ``s_adc_valid`` in cycle c,
+LLR word w is on the port with ``m_llr_valid`` high in cycle c + 4. No other
+cycle has ``m_llr_valid`` high. After k ADC words since the reset, k − L LLR
+words leave (none while k ≤ L), and the last L words stay in the chain until
+later ADC words push them out. The rule also holds when a reset begins
+within those four cycles, because the reset follows the word down the tick
+tree. LLR words completed by words presented before a reset can therefore
+still leave in the first four cycles with ``rst`` high, or in the four cycles
+after the access cycle of the write that sets ``SRST`` (see Resets for which
+words are dropped). The latencies of the units that make up L
+are listed in ``architecture.rst``.
+
+``m_llr_mode`` is ``DEMAP_CTRL.FORMAT`` of the configuration in force for
+block floor(w/10), so it changes only at LLR word 10b of a block b at which a
+commit took effect (``COMMIT_BLOCK``). Every unit after the CD compensation
+uses the fields of that block for the whole block.
+
+The first LLR words after a reset are computed with history that counts as
+zero, as stated under Resets, and with the center-spike taps of the
+equalizer. The delays of the adaptation loop, in words at each size, are
+listed in ``architecture.rst``.
 
 APB3 slave
 ----------
@@ -586,11 +625,6 @@ for λ = 1550 nm, fs = 64 GSa/s and c = 299,792,458 m/s at the built N.
 
 Equalizer configuration
 ~~~~~~~~~~~~~~~~~~~~~~~
-
-The equalizer, frequency recovery, carrier recovery and demapper are not yet
-connected in ``dsc_top``. Their registers below are decoded, written and
-committed as specified, but no unit reads them yet, and their status words
-and the tap read data read 0.
 
 .. list-table::
    :header-rows: 1
