@@ -19,8 +19,8 @@ localparam CPR_GROUPS = P / 8;
 localparam CPR_AHEAD = (3 + CPR_GROUPS - 1) / CPR_GROUPS;
 localparam CPR_LATENCY = 26 + CPR_AHEAD;
 localparam DEMAP_LATENCY = 6;
-localparam CHAIN_LATENCY = FE_LATENCY + CD_LATENCY + MIMO_LATENCY + FOE_LATENCY + CPR_LATENCY
-    + DEMAP_LATENCY;
+localparam FRONT_LATENCY = FE_LATENCY + CD_LATENCY + MIMO_LATENCY;
+localparam CHAIN_LATENCY = FRONT_LATENCY + FOE_LATENCY + CPR_LATENCY + DEMAP_LATENCY;
 
 // the phase of an EQ word comes back from the carrier recovery after the
 // frequency and carrier recovery latencies (34 words at full size, 35 reduced)
