@@ -57,6 +57,8 @@ class Smoke:
         self.errors = []
         self.cycle = 0
         self.last_llr = None
+        self.reset_cycles = 0
+        self.armed = False
 
     async def start(self):
         dut = self.dut
@@ -106,12 +108,17 @@ class Smoke:
                 if bits(dut.s_apb_pwrite) and bits(dut.s_apb_paddr) == ADDR_CTRL:
                     self.srst = bits(dut.s_apb_pwdata) & 1
 
-            if rst:
-                self.expected.pop(self.cycle, None)
-                self.last_llr = None
+            # state before the first reset is random, so checks start once it has cleared the pipelines
+            self.reset_cycles = self.reset_cycles + 1 if rst else 0
+            if self.reset_cycles >= 4:
+                self.armed = True
+            if not self.armed:
                 continue
-            for name in ("m_llr_valid", "m_clk_step_valid", "irq", "s_apb_pready"):
-                bits(getattr(dut, name))
+            if rst:
+                self.last_llr = None
+            else:
+                for name in ("m_llr_valid", "m_clk_step_valid", "irq", "s_apb_pready"):
+                    bits(getattr(dut, name))
 
             valid = bits(dut.m_llr_valid)
             want = self.expected.pop(self.cycle, False)
@@ -197,6 +204,27 @@ async def soft_reset_mid_traffic(dut):
     smoke.sending = False
     after_reset = len(smoke.llr_words)
     dut._log.info("%d LLR words before the soft reset, %d after its start", before, after_reset - before)
+
+    await smoke.send(CHAIN_LATENCY + 20)
+    await smoke.drain()
+    smoke.check()
+    assert len(smoke.llr_words) - after_reset == smoke.words - CHAIN_LATENCY
+
+
+@cocotb.test()
+async def hard_reset_mid_traffic(dut):
+    """Words taken before rst still leave in its first cycles, and none after, until the chain refills."""
+    smoke = Smoke(dut)
+    await smoke.start()
+
+    await smoke.send(CHAIN_LATENCY + 25)
+    smoke.sending = True
+    await RisingEdge(dut.clk)
+    dut.rst.value = 1
+    await smoke.drain(6)
+    dut.rst.value = 0
+    smoke.sending = False
+    after_reset = len(smoke.llr_words)
 
     await smoke.send(CHAIN_LATENCY + 20)
     await smoke.drain()

@@ -1,0 +1,74 @@
+`include "dsc_defs.vh"
+`include "dsc_regs.vh"
+
+// simulation only: the synthesis front end rejects concurrent assertions
+`ifndef SYNTHESIS
+
+module dsc_top_chk #(
+    parameter PH_DELAY = 34
+) (
+    input                        clk,
+    input                        rst,
+    input                        adapt_rst,
+    input                        adapt_tick,
+    input                        demap_tick,
+    input                        eq_valid,
+    input                        ph_valid,
+    input                        tap_busy,
+    input [32*`DSC_NUM_STAT-1:0] stat_words,
+    input                        m_llr_valid,
+    input                        m_clk_step_valid,
+    input                        m_clk_step_dir
+);
+
+  // properties start after the first reset, because state before it is random
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
+  // eq valid delayed by the phase-bus delay in word time
+  logic [PH_DELAY-1:0] eq_line;
+
+  always_ff @(posedge clk) begin
+    if (adapt_rst) eq_line <= '0;
+    else if (adapt_tick) eq_line <= {eq_line[PH_DELAY-2:0], eq_valid};
+  end
+
+  phase_word_at_ph_delay :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen || adapt_rst)
+      adapt_tick |-> ph_valid == eq_line[PH_DELAY-1]);
+
+  tap_busy_in_status :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      tap_busy == stat_words[32*`DSC_STAT_EQ_STATUS+`DSC_EQ_STATUS_TAP_BUSY]);
+
+  llr_after_demap_tick :
+  assert property (@(posedge clk) disable iff (!reset_seen) m_llr_valid |-> $past(demap_tick));
+
+  no_clock_step :
+  assert property (@(posedge clk) disable iff (!reset_seen) !m_clk_step_valid && !m_clk_step_dir);
+
+endmodule
+
+bind dsc_top dsc_top_chk #(
+    .PH_DELAY(PH_DELAY)
+) u_dsc_top_chk (
+    .clk             (clk),
+    .rst             (rst),
+    .adapt_rst       (unit_rst[UNIT_ADAPT]),
+    .adapt_tick      (unit_tick[UNIT_ADAPT]),
+    .demap_tick      (unit_tick[UNIT_DEMAP]),
+    .eq_valid        (eq_valid),
+    .ph_valid        (ph_valid),
+    .tap_busy        (tap_busy),
+    .stat_words      (stat_words),
+    .m_llr_valid     (m_llr_valid),
+    .m_clk_step_valid(m_clk_step_valid),
+    .m_clk_step_dir  (m_clk_step_dir)
+);
+
+`endif
