@@ -1,0 +1,159 @@
+import numpy as np
+
+from dsc_model import adapt, mimo
+
+P = 16
+ZERO = np.zeros(P // 2, dtype=np.int64)
+IDLE_EQ = (0, 0, 0, (ZERO, ZERO), (ZERO, ZERO))
+
+
+def quantize(v):
+    return (np.clip(np.round(v.real), -512, 511).astype(np.int64),
+            np.clip(np.round(v.imag), -512, 511).astype(np.int64))
+
+
+def run_loop(model, ticks, rng, rotation, switch_to_dd=None, cfg=adapt.CFG_RESET):
+    """Closed loop of MimoModel and AdaptModel on rotated QPSK, with the chain's tick delays."""
+    mixer = mimo.MimoModel(P)
+    eq_line = [IDLE_EQ] * mimo.LATENCY
+    ph_line = [0] * model.ph_delay
+    cfg = list(cfg)
+    spread = []
+    for t in range(ticks):
+        sx = np.repeat(rng.choice([-1, 1], P // 2) + 1j * rng.choice([-1, 1], P // 2), 2) * 110
+        sy = np.repeat(rng.choice([-1, 1], P // 2) + 1j * rng.choice([-1, 1], P // 2), 2) * 110
+        x = quantize(rotation[0, 0] * sx + rotation[0, 1] * sy)
+        y = quantize(rotation[1, 0] * sx + rotation[1, 1] * sy)
+        out_x, out_y = mixer.step(1, x, y, model.mimo_taps())
+        eq_line.append((1, 0, 0, out_x, out_y))
+        eq = eq_line.pop(0)
+        if switch_to_dd is not None and t == switch_to_dd:
+            cfg[0] = adapt.MODE_DD
+            eq = (eq[0], 1, 1, eq[3], eq[4])
+        ph_line.append(eq[0])
+        ph = (ph_line.pop(0), ZERO, ZERO)
+        model.step((1, x, y), eq, ph, cfg)
+        if eq[0]:
+            power = np.concatenate([eq[3][0] ** 2 + eq[3][1] ** 2, eq[4][0] ** 2 + eq[4][1] ** 2])
+            spread.append(np.std(power) / np.mean(power))
+    return spread
+
+
+def rotation_matrix(theta, phase):
+    return np.array([
+        [np.cos(theta), -np.sin(theta) * np.exp(-1j * phase)],
+        [np.sin(theta) * np.exp(1j * phase), np.cos(theta)],
+    ])
+
+
+def test_adapt_table_has_no_ties():
+    a = np.arange(256)
+    for values in (511 * np.cos(2 * np.pi * a / 256), 511 * np.sin(2 * np.pi * a / 256)):
+        distance = np.abs(np.abs(values - np.floor(values)) - 0.5)
+        assert distance.min() > 1e-6
+    assert adapt.COS.max() == 511 and adapt.COS.min() == -511
+
+
+def test_adapt_error_ranges():
+    rng = np.random.default_rng(3)
+    edges = np.array([-512, -511, -1, 0, 1, 510, 511])
+    yr = np.concatenate([rng.integers(-512, 512, 200000), np.repeat(edges, len(edges))])
+    yi = np.concatenate([rng.integers(-512, 512, 200000), np.tile(edges, len(edges))])
+    phi = rng.integers(0, 4096, yr.size)
+    for level in (0, 1, 128, 511):
+        er, ei = adapt.dd_error(yr, yi, phi, level)
+        assert er.min() >= -1232 and er.max() <= 1233
+        assert ei.min() >= -1232 and ei.max() <= 1233
+    er, ei = adapt.cma_error(yr, yi, 0xFFFF)
+    assert er.min() == -2048 and er.max() == 2047
+    radius = 100 * 100 + 50 * 50
+    er, ei = adapt.cma_error(np.array([100]), np.array([50]), radius)
+    assert er[0] == 0 and ei[0] == 0
+
+
+def test_adapt_dd_decision_is_nearest_rotated_point():
+    rng = np.random.default_rng(4)
+    yr = rng.integers(-512, 512, 20000)
+    yi = rng.integers(-512, 512, 20000)
+    phi = rng.integers(0, 4096, yr.size)
+    level = 181
+    er, ei = adapt.dd_error(yr, yi, phi, level)
+    a = ((phi + 8) >> 4) % 256
+    angle = np.exp(1j * 2 * np.pi * a / 256)
+    derotated = (yr + 1j * yi) / angle
+    decided = (np.where(derotated.real >= 0, 1, -1) + 1j * np.where(derotated.imag >= 0, 1, -1)) * level
+    target = decided * angle * (511 / 512)
+    # a decision disagrees only where the derotated symbol sits on an axis within table rounding
+    near_axis = (np.abs(derotated.real) < 2) | (np.abs(derotated.imag) < 2)
+    close = np.abs((er + yr + 1j * (ei + yi)) - target) <= 2.5
+    assert np.all(close | near_axis)
+
+
+def test_adapt_gradient_is_error_times_conjugate_input():
+    rng = np.random.default_rng(5)
+    model = adapt.AdaptModel(P)
+    entry = adapt.EqEntry(True, False, model.fields,
+                          (rng.integers(-512, 512, 2), rng.integers(-512, 512, 2)),
+                          (rng.integers(-512, 512, 2), rng.integers(-512, 512, 2)), np.array([0, 4]))
+    windows = tuple((rng.integers(-512, 512, (2, 15)), rng.integers(-512, 512, (2, 15))) for _ in range(2))
+    word = adapt.Captured(entry, adapt.MODE_CMA, np.zeros(2, dtype=np.int64), np.zeros(2, dtype=np.int64), windows)
+    g_re, g_im = model.gradient(word)
+    ex = adapt.cma_error(*entry.out_x, model.fields.radius)
+    ey = adapt.cma_error(*entry.out_y, model.fields.radius)
+    for f, (out, src) in enumerate(((ex, 0), (ex, 1), (ey, 0), (ey, 1))):
+        e = out[0] + 1j * out[1]
+        s = windows[src][0] + 1j * windows[src][1]
+        expected = (e[:, None] * np.conj(s)).sum(axis=0)
+        assert np.array_equal(g_re[f], expected.real.astype(np.int64))
+        assert np.array_equal(g_im[f], expected.imag.astype(np.int64))
+
+
+def test_adapt_step_rounding():
+    g = np.array([-5, -4, -3, -1, 0, 1, 3, 4, 5, (1 << 24) - 1, -(1 << 24)])
+    assert list(adapt.step_update(g, 1)) == [-2, -2, -1, 0, 0, 1, 2, 2, 3, 1 << 23, -(1 << 23)]
+    assert list(adapt.step_update(g, 0)) == list(g)
+    for mu in (25, 26, 31):
+        assert not np.any(adapt.step_update(g, mu))
+    assert list(adapt.step_update(g, 24)) == [0, 0, 0, 0, 0, 0, 0, 0, 0, 1, -1]
+
+
+def test_adapt_reseed_of_singular_bank_is_regular():
+    re, im = adapt.center_spike()
+    re[2, 7] = adapt.BANK_ONE
+    re[3, 7] = 0
+    assert adapt.metric(re, im) == 0
+    seeded = adapt.reseed(re, im)
+    assert adapt.metric(*seeded) == 4096
+    re[1] = adapt.BANK_MIN
+    im[0] = adapt.BANK_MIN
+    seeded_re, seeded_im = adapt.reseed(re, im)
+    assert np.all(seeded_re[2] == adapt.BANK_MAX)
+    assert np.all(seeded_im[3] == adapt.BANK_MAX)
+
+
+def test_adapt_cma_separates_rotated_polarizations():
+    rng = np.random.default_rng(6)
+    model = adapt.AdaptModel(P)
+    spread = run_loop(model, 2500, rng, rotation_matrix(0.6, 0.9), switch_to_dd=1800)
+    assert np.mean(spread[:50]) > 0.2
+    assert np.mean(spread[-300:]) < 0.01
+    assert model.status_mode == adapt.MODE_DD
+    assert model.reinits == 0
+    assert adapt.metric(*model.bank) > 4096
+
+
+def test_adapt_singular_preload_is_reseeded():
+    model = adapt.AdaptModel(P, cfg=(adapt.MODE_CMA, 0x0403, 0x8000, 0x80, (1 << 16) | 0x400))
+    commands = {2: (adapt.CMD_WRITE, 2 * 15 + 7, adapt.BANK_ONE), 4: (adapt.CMD_WRITE, 3 * 15 + 7, 0)}
+    events = []
+    for t in range(120):
+        valid = int(t >= mimo.LATENCY)
+        word = (np.full(P // 2, 90), ZERO)
+        result = model.step((1, (np.zeros(P), np.zeros(P)), (np.zeros(P), np.zeros(P))),
+                            (valid, 0, 0, word, word), (valid, ZERO, ZERO), None, commands.get(t))
+        if result.reinit:
+            events.append(t)
+    # first valid update at 6 + 12 + 9 = 27, check after ten valid updates
+    assert events == [36]
+    assert model.reinit_count == 1 and model.forced
+    assert adapt.metric(*model.bank) > 0
