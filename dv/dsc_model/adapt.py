@@ -219,6 +219,7 @@ class Captured:
     phi_x: np.ndarray
     phi_y: np.ndarray
     windows: tuple
+    forced: bool = False
 
 
 @dataclass
@@ -232,6 +233,9 @@ class Tick:
     updated: bool = False
     command: int = 0
     saturated: bool = False
+    forced: bool = False
+    forced_without_phase: bool = False
+    reseed_meets_load: bool = False
 
 
 class AdaptModel:
@@ -308,12 +312,16 @@ class AdaptModel:
         mode = entry.fields.mode
         if mode == MODE_RESERVED or (mode == MODE_DD and not ph_valid):
             mode = MODE_HOLD
+        forced = False
         if entry.loaded:
             self.forced = False
         elif self.forced and entry.fields.mode in (MODE_CMA, MODE_DD):
             mode = MODE_CMA
+            forced = True
         k = entry.positions
-        return Captured(entry, mode, fixed.as_int(phi_x)[k], fixed.as_int(phi_y)[k], windows)
+        word = Captured(entry, mode, fixed.as_int(phi_x)[k], fixed.as_int(phi_y)[k], windows, forced)
+        self.last_capture = (forced, forced and entry.fields.mode == MODE_DD and not ph_valid, entry.loaded)
+        return word
 
     def _errors(self, word):
         entry = word.entry
@@ -382,7 +390,9 @@ class AdaptModel:
         delayed = self.eq_line.pop(0)
 
         # capture and update stages
+        self.last_capture = (False, False, False)
         captured = self._capture(delayed, cd_windows, *ph)
+        result.forced, result.forced_without_phase, loaded_capture = self.last_capture
         self.capture_line.append(captured)
         word = self.capture_line.pop(0)
 
@@ -412,6 +422,8 @@ class AdaptModel:
 
         if reseeded:
             result.reinit = True
+            # the flag is set even when the word captured at this tick loaded new fields
+            result.reseed_meets_load = loaded_capture
             self.reinits += 1
             self.reinit_count = (self.reinit_count + 1) % (1 << COUNT_W)
             self.discard_until = n + self.ph_delay + 17
