@@ -1,10 +1,10 @@
 Equalizer, frequency recovery and demapper verification
 =======================================================
 
-The MIMO equalizer datapath (``dsc_mimo``), the frequency recovery
-(``dsc_foe``) and the demapper (``dsc_demap``) are not yet instantiated in
-``dsc_top``, so each is tested alone through the ports that ``mimo.rst``,
-``foe.rst`` and ``demap.rst`` give. Each testbench compares every output word
+The MIMO equalizer datapath (``dsc_mimo``), its adaptation (``dsc_adapt``),
+the frequency recovery (``dsc_foe``) and the demapper (``dsc_demap``) are not
+yet instantiated in ``dsc_top``, so each is tested alone through the ports
+that ``mimo.rst``, ``adapt.rst``, ``foe.rst`` and ``demap.rst`` give. Each testbench compares every output word
 exactly with a bit-accurate NumPy model written from those documents,
 ``interface.rst`` and ``architecture.rst``. No expected value is
 taken from the design. Every run starts from random initial state
@@ -25,6 +25,17 @@ Reference models
        replace, exact products and sums, ``clamp((acc + 512) >> 10, −512,
        511)``, and the tap bus layout. ``direct`` is a plain convolution of
        whole streams used to cross-check the word-by-word model.
+   * - ``dsc_model/adapt.py``
+     - ``AdaptModel``: the bank of 60 taps at 24 bits and its broadcast
+       copy, the chosen positions and their input windows with 14 samples
+       of history, the CMA and DD errors with the 256-entry table computed
+       from its formula, the exact gradient sums, the rounded step and the
+       saturating add, the delays from the CD, EQ and phase words to the
+       update, the check counter, the metric of the bank six ticks old, the
+       re-seed with its discard window and CMA forcing, the tap commands and
+       the snapshot, and the loading of the five ``EQ_*`` fields. It is
+       stepped once per tick, and its docstring gives the interface that
+       the chain model uses.
    * - ``dsc_model/foe.py``
      - ``FoeModel``: the NCO angles and accumulator, the cosine and sine
        table computed from its formula, the rotation, the fourth-power
@@ -206,6 +217,116 @@ The 160-sample builds of the frequency recovery and the demapper
 (``test_foe_160`` and ``test_demap_160``, E = 8 for the estimator) run the
 same modules with seed 1 and are marked ``slow``.
 
+Adaptation tests
+----------------
+
+``dv/tests/test_adapt.py`` runs ``tb_adapt`` on ``dsc_adapt`` at P = 16
+(G = 2) with ``PH_DELAY`` = 12 and seeds 1 and 2. Unlike the other
+testbenches it compares every output in every cycle, including cycles
+without a tick, with the model state after the ticks taken so far:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Expected value
+   * - ``m_tap``
+     - ``T(B[n−2])`` in the cycle of tick ``n``, the center-spike setting
+       in the cycles after a reset cycle
+   * - ``stat_eq``
+     - the three status words after the last tick, ``TAP_BUSY`` as below
+   * - ``evt_eq_reinit``
+     - high in exactly the cycle after a tick that re-seeds
+   * - ``tap_busy``
+     - high from the cycle after ``tap_cmd_valid`` to the cycle of the
+       executing tick, both included
+   * - ``tap_rdata``
+     - the snapshot tap selected by ``tap_addr`` in the same cycle, zero at
+       60 to 63
+
+The stimulus follows the chain. The EQ word of tick ``t`` carries the
+valid, first and epoch of the CD word of tick ``t − 6``, and the phase word
+of tick ``t + 12`` is valid when that EQ word is, apart from a dropped
+fraction (5 % unless stated). Every tenth valid word is a first word. A load
+advances the epoch, and the committed words take the new fields at the tick
+at which the EQ word with that epoch is taken. Between loads the committed
+words are also changed at random, and a third of the random loads carry
+random bits outside the fields. In cycles without a tick every data, valid,
+first and epoch input is random, and ``tap_addr``, ``tap_wdata`` and
+``tap_cmd`` are random in every cycle. A command is issued only while
+``tap_busy`` is low, as the register file does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks beyond the model comparison
+   * - ``modes_by_epoch``
+     - 600 ticks at 70 % density with 10 % invalid words, full-range,
+       QPSK-like and small symbols, loads at 70 % of the first words with
+       random mode (0 to 3), step shifts, radius, level, threshold and
+       ``PERIOD`` of 0 to 3
+     - effective modes HOLD, CMA and DD seen, at least 20 loads, 100
+       updates and 3 checks
+   * - ``step_shifts``
+     - each step shift from 0 to 31 loaded once, alternating CMA and DD, 20
+       ticks each, INIT after every eighth
+     - at least 250 updates
+   * - ``bank_saturation``
+     - step shifts of 0 and 1, full-scale CD samples, EQ symbols within ±24
+       and at full scale, INIT between the phases
+     - the clamp acts in at least 10 ticks, and both bank limits are reached
+   * - ``tap_commands``
+     - 300 ticks at 50 % density with a command in 40 % of the cycles in
+       which none is held, every bit pattern of ``tap_cmd``, addresses 0 to
+       63, staged values at both limits, then 100 ticks back to back
+     - each command executed at least 10 times, at least 5 issued in a cycle
+       with a tick, at least 20 reads at addresses 60 to 63
+   * - ``forced_singularity``
+     - WRITE commands set XX equal to YX and XY equal to YY (center 1.0 and
+       −2^23·(1 + j), plus one off-center tap) under HOLD with ``PERIOD`` =
+       1, then a DD load, SNAP and a read of all 64 addresses, a second DD
+       load, INIT and the same preload under DD
+     - no re-seed under HOLD although checks run, a re-seed of each singular
+       preload, ``CMA_FORCED`` set by the re-seed and cleared by the next
+       load, ``EQ_REINIT_COUNT`` equal to the number of re-seeds, and the
+       re-seed negates −2^23 to 2^23 − 1
+   * - ``reseed_storm``
+     - ``THRESHOLD`` of 0xFFFF, above the metric of the center spike, so every
+       check of a CMA or DD word re-seeds, loads at 50 % of the first words,
+       30 % of the phase words dropped
+     - at least 15 re-seeds, at least one at the tick that captures a word
+       that loaded fields, and a forced DD word without a valid phase
+   * - ``reset_in_traffic``
+     - five resets of 3, 1, 5, 2 and 4 cycles with words in flight, a held
+       command before three of them and new committed words during each,
+       then a command in the first cycle after each reset, with a tick in
+       four of those cycles
+     - at least 400 cycles compared
+   * - ``closed_loop``
+     - EQ words computed by ``MimoModel`` with the unit's own ``m_tap`` from
+       QPSK whose polarizations are mixed by a rotation of 0.6 rad with a
+       phase of 0.9 rad, a carrier drift reported on the phase bus and
+       noise of 4 LSB, 1400 ticks of CMA and then 800 of DD
+     - DD words updated, no re-seed, and a final metric above 3000
+
+``test_adapt_160`` runs ``modes_by_epoch``, ``tap_commands``,
+``forced_singularity`` and ``reset_in_traffic`` on a P = 160 build (G = 4)
+with seed 1 and is marked ``slow``.
+
+Where ``adapt.rst`` leaves the order of two events open, the model takes the
+following choices, and the design agrees with them in the tests above.
+
+- A re-seed at the tick that captures a word which loaded new fields leaves
+  ``CMA_FORCED`` set, because the flag is set after the capture has cleared
+  it.
+- A DD word whose phase word is not valid is forced to CMA while
+  ``CMA_FORCED`` is set, because the forcing looks at ``EQ_CTRL.MODE``.
+- With a ``PERIOD`` of 0 the check counter is held at 0 only at ticks at
+  which the update stage holds a valid word. No test tells this apart from
+  holding it at every tick.
+
 Model checks
 ------------
 
@@ -240,18 +361,53 @@ formulas, without simulation.
    * - ``test_foe_estimate_of_clean_offset``
      - the estimate of a clean tone is within 8 of its offset
 
+``dv/tests/test_adapt_model.py`` checks ``AdaptModel`` in the same way.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Check
+   * - ``test_adapt_table_has_no_ties``
+     - no entry of the 256-entry table is a rounding tie
+   * - ``test_adapt_error_ranges``
+     - the DD error stays within −1232 to 1233 for 200,000 random and all
+       extreme symbols at four levels, the CMA error reaches both clamp
+       limits, and a symbol on the radius has no error
+   * - ``test_adapt_dd_decision_is_nearest_rotated_point``
+     - ``y + e`` of the DD error is within 2.5 LSB of the nearest QPSK point
+       rotated by the rounded phase, away from the axes
+   * - ``test_adapt_gradient_is_error_times_conjugate_input``
+     - the gradient equals the complex sum of the error times the conjugate
+       window sample
+   * - ``test_adapt_step_rounding``
+     - rounding half up for shifts of 0, 1 and 24, and no update for 25 and
+       more
+   * - ``test_adapt_reseed_of_singular_bank_is_regular``
+     - a re-seeded singular bank has the metric of 1.0, and negation
+       saturates
+   * - ``test_adapt_cma_separates_rotated_polarizations``
+     - ``MimoModel`` and ``AdaptModel`` in a closed loop with the chain's
+       delays separate mixed polarizations under CMA and keep them under DD
+   * - ``test_adapt_singular_preload_is_reseeded``
+     - a singular preload re-seeds at the first check, at tick 36 after
+       reset with ``PERIOD`` = 1
+
 Running
 -------
 
 .. code-block:: text
 
    python3 -m pytest dv/tests/test_eq_models.py dv/tests/test_mimo.py dv/tests/test_foe.py dv/tests/test_demap.py
-   python3 -m pytest -m slow dv/tests/test_mimo.py dv/tests/test_foe.py dv/tests/test_demap.py
+   python3 -m pytest dv/tests/test_adapt_model.py dv/tests/test_adapt.py
+   python3 -m pytest -m slow dv/tests/test_mimo.py dv/tests/test_foe.py dv/tests/test_demap.py dv/tests/test_adapt.py
 
 Not yet tested
 --------------
 
-- The carrier recovery and the adaptation have no unit test here.
+- The carrier recovery has no unit test here.
+- The adaptation bench drives no tap command during a reset, because the
+  register file refuses them there.
 - The units are not yet tested in the chain. The check that the demapper
   loads the fields at the first LLR word of a block after a commit through
   the register file waits for the top level.

@@ -236,6 +236,7 @@ class Tick:
     forced: bool = False
     forced_without_phase: bool = False
     reseed_meets_load: bool = False
+    negation_saturated: bool = False
 
 
 class AdaptModel:
@@ -416,6 +417,7 @@ class AdaptModel:
                     reseeded = True
             if reseeded:
                 self.bank = reseed(*before)
+                result.negation_saturated = bool(np.any(before[0][1] == BANK_MIN) or np.any(before[1][0] == BANK_MIN))
             elif word.mode in (MODE_CMA, MODE_DD):
                 result.saturated = self._apply(word)
                 result.updated = True

@@ -72,6 +72,7 @@ class AdaptBench:
             "forced": 0,
             "forced_without_phase": 0,
             "reseed_meets_load": 0,
+            "negation_saturated": 0,
         }
 
     async def start(self, cycles=4):
@@ -310,6 +311,7 @@ class AdaptBench:
         self.stats["forced"] += int(result.forced)
         self.stats["forced_without_phase"] += int(result.forced_without_phase)
         self.stats["reseed_meets_load"] += int(result.reseed_meets_load)
+        self.stats["negation_saturated"] += int(result.negation_saturated)
         return result
 
     def set_expected(self, addr, reinit):
@@ -556,6 +558,7 @@ async def forced_singularity(dut):
     await bench.traffic(80, density=0.8, invalid=0.0)
     assert bench.stats["reinit"] > first
     assert bench.model.reinit_count == bench.stats["reinit"]
+    assert bench.stats["negation_saturated"] >= 2
     bench.next_load = cfg_words(mode=adapt.MODE_CMA, period=0)
     await bench.traffic(40, density=0.8, invalid=0.0)
     await bench.flush()
