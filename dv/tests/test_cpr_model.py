@@ -1,0 +1,182 @@
+import numpy as np
+import pytest
+
+from dsc_model import cpr, foe
+
+TURN = 4096
+
+
+def qpsk_words(rng, phase, P, amplitude=200.0, noise=0.0):
+    """Quantized QPSK words at the carrier phase of each symbol (radians)."""
+    syms = P // 2
+    data = rng.integers(0, 4, phase.size)
+    z = amplitude * np.exp(1j * (np.pi / 4 + np.pi / 2 * data + phase))
+    z = z + noise * (rng.standard_normal(z.size) + 1j * rng.standard_normal(z.size))
+    re = np.clip(np.round(z.real), -511, 511).astype(np.int64).reshape(-1, syms)
+    im = np.clip(np.round(z.imag), -511, 511).astype(np.int64).reshape(-1, syms)
+    return data.reshape(-1, syms), list(zip(re, im))
+
+
+def run(model, words, valid=None, ctrl=cpr.CTRL_RESET, flush=True):
+    """Feed words on consecutive ticks and collect the valid outputs in order."""
+    zero = np.zeros(model.syms, dtype=np.int64)
+    outputs = []
+    valid = [1] * len(words) if valid is None else valid
+    for word, v in zip(words, valid):
+        outputs.append(model.step(v, 0, 0, word, word, 0, 0, ctrl))
+    if flush:
+        for _ in range(model.latency):
+            outputs.append(model.step(0, 0, 0, (zero, zero), (zero, zero), 0, 0, ctrl))
+    return [o for o in outputs if o.valid]
+
+
+def decisions(out):
+    re, im = out.x
+    return np.where(re >= 0, np.where(im >= 0, 0, 3), np.where(im >= 0, 1, 2))
+
+
+def test_vector_cordic_matches_scalar():
+    rng = np.random.default_rng(3)
+    x = rng.integers(-2048, 2048, 3000)
+    y = rng.integers(-2048, 2048, 3000)
+    vector = cpr.cordic(x, y)
+    scalar = [foe.cordic(int(a), int(b), cpr.CORDIC_Z, cpr.CORDIC_ITERATIONS) for a, b in zip(x, y)]
+    assert np.array_equal(vector, scalar)
+
+
+@pytest.mark.parametrize("P", [16, 160])
+def test_latency_and_phase_delay(P):
+    assert cpr.lookahead(P) == {16: 2, 160: 1}[P]
+    assert cpr.ph_delay(P) == {16: 35, 160: 34}[P]
+    model = cpr.CprModel(P)
+    rng = np.random.default_rng(1)
+    _, words = qpsk_words(rng, np.zeros(P // 2 * 3), P)
+    zero = np.zeros(P // 2, dtype=np.int64)
+    seen = []
+    for t in range(60):
+        word = words[0] if t == 5 else (zero, zero)
+        seen.append(model.step(int(t == 5), 1, 0, word, word, 0, 0, 3).valid)
+    assert seen.index(1) == 5 + cpr.latency(P) - 1
+    assert sum(seen) == 1
+
+
+@pytest.mark.parametrize("degrees", [-44, -30, -7, 0, 12, 29, 44])
+def test_estimate_of_static_phase(degrees):
+    """theta of a clean window is the carrier phase in 1/4096 turn."""
+    rng = np.random.default_rng(degrees + 100)
+    phase = np.full(8 * 12, np.radians(degrees))
+    _, words = qpsk_words(rng, phase, 16)
+    outputs = run(cpr.CprModel(16), words)
+    expected = degrees / 360 * TURN
+    for out in outputs[3:-3]:
+        for phi in out.unwrapped:
+            error = cpr.fixed.wrap(phi - round(expected), cpr.PHI_W)
+            assert np.all(np.abs(error) <= 3), f"{phi} for {expected:.1f}"
+
+
+@pytest.mark.parametrize("P, degrees_per_group", [(16, 10.0), (16, -11.0), (160, 11.0), (160, -9.5)])
+def test_ramp_unwrapped_continuously(P, degrees_per_group):
+    """A ramp over several quadrants, several inside one word at P = 160, is followed without a quadrant error."""
+    rng = np.random.default_rng(7)
+    words_count = 40 if P == 16 else 8
+    n = np.arange(P // 2 * words_count)
+    phase = np.radians(degrees_per_group) / cpr.GROUP * n
+    data, words = qpsk_words(rng, phase, P)
+    outputs = run(cpr.CprModel(P), words)
+    assert len(outputs) == words_count
+    crossings = 0
+    for index, out in enumerate(outputs):
+        groups = phase[index * P // 2 :][: P // 2].reshape(-1, cpr.GROUP).mean(axis=1)
+        expected = groups / (2 * np.pi) * TURN
+        error = cpr.fixed.wrap(out.unwrapped[0] - np.round(expected).astype(np.int64), cpr.PHI_W)
+        if index >= 2 and index < words_count - 2:
+            assert np.all(np.abs(error) <= 12), f"word {index}: error {error}"
+            assert np.array_equal(decisions(out), data[index])
+        crossings += int(np.count_nonzero(np.diff(np.floor(expected / 1024 + 0.5))))
+    assert crossings >= 4
+
+
+@pytest.mark.parametrize("boundary", ["position", "group", "word"])
+def test_quarter_turn_staircase_on_boundary(boundary):
+    """Steps of 30 degrees to a quarter turn, the 45 degree step on a chosen boundary, give one slip."""
+    P = 16
+    rng = np.random.default_rng(11)
+    edge = {"position": 20 * 8 + 6, "group": 20 * 8 + 4, "word": 20 * 8}[boundary]
+    n = np.arange(8 * 60)
+    phase = np.radians(30.0) * ((n >= edge - 24).astype(int) + (n >= edge) + (n >= edge + 24))
+    data, words = qpsk_words(rng, phase, P, noise=3.0)
+    model = cpr.CprModel(P, ctrl=4)
+    outputs = run(model, words, ctrl=4)
+    for index, out in enumerate(outputs[:-1]):
+        assert np.array_equal(decisions(out), data[index]), f"quadrant error in word {index}"
+    phi = np.concatenate([out.unwrapped[0] for out in outputs])
+    crossing = int(np.argmax((phi >= 512) & (phi < 8192)))
+    assert crossing == edge // cpr.GROUP, f"first quadrant jump at group {crossing}"
+    assert model.slip_count == [1, 1]
+    assert model.slips == 1
+    assert outputs[-1].unwrapped[0][-1] in range(1024 - 20, 1024 + 20)
+
+
+def test_slow_track_follows_without_slip():
+    """A residual offset that the track follows within an eighth of a turn raises no slip."""
+    rng = np.random.default_rng(13)
+    n = np.arange(8 * 200)
+    data, words = qpsk_words(rng, 2 * np.pi * 0.004 / cpr.GROUP * n, 16, noise=4.0)
+    model = cpr.CprModel(16, ctrl=2)
+    run(model, words, ctrl=2)
+    assert model.slip_count == [0, 0]
+
+
+def test_total_phase_is_phase_removed():
+    """The CPR output is the EQ word rotated back by phi, up to the two rotations' rounding."""
+    P = 16
+    rng = np.random.default_rng(17)
+    foe_model = foe.FoeModel(P)
+    foe_model.reset(0x0002, 2345)
+    cpr_model = cpr.CprModel(P)
+    n = np.arange(8 * 30)
+    _, words = qpsk_words(rng, 0.01 * n + 0.5, P, noise=2.0)
+    inputs = []
+    checked = 0
+    for t in range(30 + cpr_model.latency):
+        word = words[t] if t < 30 else (np.zeros(8, np.int64), np.zeros(8, np.int64))
+        inputs.append(word)
+        x, y, nco, freq = foe_model.step(int(t < 30), 0, 0, word, word, 0x0002, 2345)
+        out = cpr_model.step(int(t < 30), 0, 0, x, y, nco, freq, 3)
+        if out.valid:
+            source = inputs[t - cpr_model.latency + 1]
+            z = (source[0] + 1j * source[1]) * np.exp(-2j * np.pi * out.ph_x / TURN) * (511 / 512) ** 2
+            got = out.x[0] + 1j * out.x[1]
+            assert np.max(np.abs(got - z)) < 3.0
+            checked += 1
+    assert checked == 30
+
+
+def test_invalid_words_count_as_zero_in_window():
+    """An invalid word's symbols never reach the estimate of its neighbours."""
+    rng = np.random.default_rng(19)
+    _, words = qpsk_words(rng, np.full(8 * 10, 0.2), 16)
+    junk = [(rng.integers(-512, 512, 8), rng.integers(-512, 512, 8)) for _ in words]
+    zero = [(np.zeros(8, np.int64), np.zeros(8, np.int64)) for _ in words]
+    valid = [1, 1, 1, 0, 1, 1, 0, 0, 1, 1]
+    mixed = [w if v else j for w, j, v in zip(words, junk, valid)]
+    clean = [w if v else z for w, z, v in zip(words, zero, valid)]
+    first = run(cpr.CprModel(16), mixed, valid)
+    second = run(cpr.CprModel(16), clean, valid)
+    for a, b in zip(first, second):
+        assert np.array_equal(a.unwrapped[0], b.unwrapped[0])
+    assert len(first) == sum(valid)
+
+
+def test_reset_restarts_quadrant_and_track():
+    rng = np.random.default_rng(23)
+    n = np.arange(8 * 40)
+    _, words = qpsk_words(rng, np.radians(9.0) / 4 * n, 16)
+    model = cpr.CprModel(16)
+    run(model, words)
+    model.reset(3)
+    again = run(model, words)
+    reference = cpr.CprModel(16)
+    fresh = run(reference, words)
+    assert [o.unwrapped[0].tolist() for o in again] == [o.unwrapped[0].tolist() for o in fresh]
+    assert model.slip_count == reference.slip_count
