@@ -186,9 +186,10 @@ class CprModel:
 
     The word given at tick ``t`` is on m_cpr_* and m_ph_* in the ``Ports``
     returned by the step of tick ``t + latency(P) - 1``, so it is on the bus
-    during tick ``t + latency(P)``. Its slip is counted, and CPR_PHASE takes
-    its last group, in the step of tick ``t + latency(P) - 3``, where
-    ``event`` is also set. ``reset(ctrl)`` is a cycle with ``rst`` high.
+    during tick ``t + latency(P)``. The track takes the word three ticks
+    before the output register does, so its slip is counted, CPR_PHASE takes
+    its last group and ``event`` is set in the step of tick
+    ``t + latency(P) - 4``. ``reset(ctrl)`` is a cycle with ``rst`` high.
     """
 
     def __init__(self, P, ctrl=CTRL_RESET):
@@ -207,7 +208,7 @@ class CprModel:
         self.polarizations = (Polarization(), Polarization())
         self.started = False
         self.out_line = deque([None] * (STAGES - 1))
-        self.track_line = deque([None] * (STAGES - TRACK_TO_OUTPUT))
+        self.track_line = deque([None] * (STAGES - 1 - TRACK_TO_OUTPUT))
         self.slip_count = [0, 0]
         self.phase = [0, 0]
         self.slips = 0

@@ -1,0 +1,326 @@
+import os
+import random
+
+import cocotb
+import numpy as np
+from cocotb.triggers import FallingEdge
+
+from dsc_model import cpr, fixed
+from dsc_tb.env import start_clock, value_of
+
+P = int(os.environ.get("DSC_P", "16"))
+SEED = int(os.environ.get("DSC_SEED", "1"))
+SYMS = P // 2
+EQ_W = cpr.EQ_W
+PH_W = cpr.PH_W
+OUTPUTS = ("m_cpr_valid", "m_cpr_first", "m_cpr_epoch", "m_cpr_x", "m_cpr_y", "m_ph_valid", "m_ph_x", "m_ph_y", "stat_cpr")
+
+
+def ctrl_word(rng, shift):
+    word = shift
+    # bits outside the field must be ignored
+    if rng.random() < 0.3:
+        word |= int(rng.integers(0, 1 << 28)) << 4
+    return word
+
+
+class Carrier:
+    """QPSK symbols on a carrier phase that the tests shape word by word."""
+
+    def __init__(self, rng, amplitude=200.0, noise=3.0):
+        self.rng = rng
+        self.amplitude = amplitude
+        self.noise = noise
+        self.phase = 0.0
+        self.rate = 0.0
+        self.steps = {}
+        self.symbol = 0
+
+    def word(self):
+        n = self.symbol + np.arange(SYMS)
+        phase = self.phase + self.rate * np.arange(SYMS)
+        for at, size in self.steps.items():
+            phase = phase + size * (n >= at)
+        data = self.rng.integers(0, 4, SYMS)
+        z = self.amplitude * np.exp(1j * (np.pi / 4 + np.pi / 2 * data + phase))
+        z = z + self.noise * (self.rng.standard_normal(SYMS) + 1j * self.rng.standard_normal(SYMS))
+        self.phase += self.rate * SYMS
+        self.symbol += SYMS
+        re = np.clip(np.round(z.real), -512, 511).astype(np.int64)
+        im = np.clip(np.round(z.imag), -512, 511).astype(np.int64)
+        return re, im
+
+
+class CprBench:
+    def __init__(self, dut, seed, ctrl=cpr.CTRL_RESET):
+        self.dut = dut
+        self.rng = np.random.default_rng(seed)
+        self.gaps = random.Random(seed)
+        self.model = cpr.CprModel(P, ctrl)
+        self.ctrl = ctrl
+        self.carrier = Carrier(self.rng)
+        self.second = None
+        self.expected = None
+        self.ticks = 0
+        self.epoch = 0
+        self.previous = None
+        self.previous_tick = False
+        self.previous_rst = True
+        self.compared = 0
+        self.events = 0
+        self.event_ticks = []
+
+    async def start(self):
+        dut = self.dut
+        dut.rst.value = 1
+        dut.tick.value = 0
+        dut.s_foe_valid.value = 0
+        dut.s_foe_first.value = 0
+        dut.s_foe_epoch.value = 0
+        dut.s_foe_x.value = 0
+        dut.s_foe_y.value = 0
+        dut.s_foe_nco.value = 0
+        dut.s_foe_freq.value = 0
+        dut.cfg_cpr_ctrl.value = self.ctrl
+        start_clock(dut.clk)
+        for _ in range(4):
+            await self.cycle(rst=1)
+
+    def sample(self):
+        return tuple(value_of(getattr(self.dut, name)) for name in OUTPUTS), value_of(self.dut.evt_cpr_slip)
+
+    def compare(self, now, event):
+        expected = self.expected
+        where = f"after tick {self.ticks - 1}"
+        valid, first, epoch, data_x, data_y, ph_valid, ph_x, ph_y, stat = now
+        count, phase = stat & 0xFFFF_FFFF, stat >> 32
+        assert count == expected.stat & 0xFFFF_FFFF, f"{where}: CPR_SLIP_COUNT {count:#010x}, expected {expected.stat & 0xFFFF_FFFF:#010x}"
+        assert event == expected.event, f"{where}: evt_cpr_slip {event}, expected {expected.event}"
+        assert phase == expected.stat >> 32, f"{where}: CPR_PHASE {phase:#010x}, expected {expected.stat >> 32:#010x}"
+        assert valid == expected.valid, f"{where}: m_cpr_valid {valid}, expected {expected.valid}"
+        assert ph_valid == valid, f"{where}: m_ph_valid {ph_valid} differs from m_cpr_valid {valid}"
+        if not valid:
+            return
+        assert (first, epoch) == (expected.first, expected.epoch), (
+            f"{where}: first, epoch {(first, epoch)}, expected {(expected.first, expected.epoch)}"
+        )
+        for name, word, (exp_re, exp_im) in (("x", data_x, expected.x), ("y", data_y, expected.y)):
+            got_re, got_im = fixed.unpack_complex(word, SYMS, EQ_W)
+            bad = np.flatnonzero((got_re != exp_re) | (got_im != exp_im))
+            assert bad.size == 0, (
+                f"{where}: m_cpr_{name} position {bad[0]} is {got_re[bad[0]]}{got_im[bad[0]]:+d}j, "
+                f"expected {exp_re[bad[0]]}{exp_im[bad[0]]:+d}j"
+            )
+        for name, word, phases in (("x", ph_x, expected.ph_x), ("y", ph_y, expected.ph_y)):
+            got = fixed.unpack(word, SYMS, PH_W, signed=False)
+            bad = np.flatnonzero(got != phases)
+            assert bad.size == 0, f"{where}: m_ph_{name} position {bad[0]} is {got[bad[0]]}, expected {phases[bad[0]]}"
+        self.compared += 1
+
+    def check(self, now, event):
+        if self.previous is None:
+            return
+        if self.previous_rst:
+            assert now[0] == 0 and now[5] == 0, "m_cpr_valid or m_ph_valid set in the cycle after a reset cycle"
+            assert now[8] == 0, f"stat_cpr {now[8]:#x} after a reset cycle"
+            assert event == 0, "evt_cpr_slip set in the cycle after a reset cycle"
+        elif self.previous_tick:
+            self.compare(now, event)
+        else:
+            assert now == self.previous, "m_cpr_*, m_ph_* or stat_cpr changed in a cycle without a tick"
+            assert event == 0, "evt_cpr_slip set in a cycle that does not follow a tick"
+
+    async def cycle(self, rst=0, tick=0, valid=0, first=0, x=None, y=None, nco=0, freq=0, ctrl=None):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        now, event = self.sample()
+        self.check(now, event)
+        self.previous = now
+        self.previous_tick = bool(tick and not rst)
+        self.previous_rst = bool(rst)
+
+        if ctrl is not None:
+            self.ctrl = ctrl
+        dut.cfg_cpr_ctrl.value = self.ctrl
+        dut.rst.value = rst
+        dut.tick.value = tick
+        if rst:
+            self.model.reset(self.ctrl)
+            self.ticks = 0
+            self.epoch = 0
+            return
+        if not tick:
+            return
+        zero = np.zeros(SYMS, dtype=np.int64)
+        x = x if x is not None else (zero, zero)
+        y = y if y is not None else (zero, zero)
+        dut.s_foe_valid.value = valid
+        dut.s_foe_first.value = first
+        dut.s_foe_epoch.value = self.epoch
+        dut.s_foe_x.value = fixed.pack_complex(x[0], x[1], EQ_W)
+        dut.s_foe_y.value = fixed.pack_complex(y[0], y[1], EQ_W)
+        dut.s_foe_nco.value = nco
+        dut.s_foe_freq.value = freq
+        self.expected = self.model.step(valid, first, self.epoch, x, y, nco, freq, self.ctrl)
+        self.events += self.expected.event
+        if self.expected.event:
+            self.event_ticks.append(self.ticks)
+        self.ticks += 1
+
+    def symbols(self, kind):
+        if kind == "carrier":
+            return self.carrier.word()
+        if kind == "small":
+            return self.rng.integers(-24, 25, SYMS), self.rng.integers(-24, 25, SYMS)
+        if kind == "edge":
+            pick = np.array([-512, 511, -511, 510, 0, -1, 1, 362, -362])
+            return self.rng.choice(pick, SYMS), self.rng.choice(pick, SYMS)
+        return self.rng.integers(-512, 512, SYMS), self.rng.integers(-512, 512, SYMS)
+
+    async def word(self, kind, valid=1, loads=0.0, shifts=(0, 15)):
+        """One tick with a word; a first word may start a new epoch with a new CPR_CTRL."""
+        first = int(valid and self.ticks % 10 == 0)
+        ctrl = None
+        if first and self.rng.random() < loads:
+            self.epoch = (self.epoch + 1) % 4
+            ctrl = ctrl_word(self.rng, int(self.rng.integers(shifts[0], shifts[1] + 1)))
+        elif self.rng.random() < 0.1:
+            # committed word changes without an epoch must not be taken
+            ctrl = ctrl_word(self.rng, int(self.rng.integers(0, 16)))
+        x = self.symbols(kind)
+        y = self.carrier_y(kind, x)
+        nco = int(self.rng.integers(0, 1 << 20))
+        freq = int(self.rng.integers(0, 1 << 20))
+        await self.cycle(tick=1, valid=valid, first=first, x=x, y=y, nco=nco, freq=freq, ctrl=ctrl)
+
+    def carrier_y(self, kind, x):
+        if kind != "carrier":
+            return self.symbols(kind)
+        if self.second is not None:
+            return self.second.word()
+        # Y carries the conjugate, so the two polarizations slip in opposite directions
+        return x[0], -x[1]
+
+    async def traffic(self, words, density=0.6, kind="random", invalid=0.1, loads=0.0, shifts=(0, 15)):
+        sent = 0
+        while sent < words:
+            if self.gaps.random() >= density:
+                await self.cycle()
+                continue
+            valid = int(self.rng.random() >= invalid)
+            await self.word(kind, valid, loads, shifts)
+            sent += 1
+
+    async def flush(self):
+        for _ in range(self.model.latency + 1):
+            await self.cycle(tick=1)
+        for _ in range(3):
+            await self.cycle()
+
+
+@cocotb.test()
+async def random_words(dut):
+    """Full-range, edge and small symbols with random gaps, invalid words and loads of CPR_CTRL."""
+    bench = CprBench(dut, SEED)
+    await bench.start()
+    for kind in ("random", "edge", "small", "random"):
+        await bench.traffic(80, density=0.6, kind=kind, invalid=0.15, loads=0.6)
+    await bench.flush()
+    assert bench.compared >= 250
+
+
+@cocotb.test()
+async def ramp_across_quadrants(dut):
+    """A carrier ramp of 10 degrees per group crosses quadrants inside words and on word boundaries."""
+    bench = CprBench(dut, SEED + 10)
+    bench.carrier.rate = np.radians(10.0) / cpr.GROUP * (1 if SEED % 2 else -1)
+    await bench.start()
+    await bench.traffic(200, density=0.7, kind="carrier", invalid=0.0)
+    await bench.flush()
+    assert bench.compared >= 190
+    turns = abs(bench.carrier.phase) / (2 * np.pi)
+    assert turns > 4
+
+
+@cocotb.test()
+async def slips_on_boundaries(dut):
+    """Staircases of 30 degree steps whose quadrant crossing falls inside a group, on a group and on a word boundary."""
+    bench = CprBench(dut, SEED + 20, ctrl=4)
+    await bench.start()
+    for offset in (6, 4, 0, SYMS // 2 if P > 16 else 4):
+        for _ in range(3):
+            await bench.cycle(rst=1)
+        bench.carrier = Carrier(bench.rng)
+        edge = 20 * SYMS + offset
+        for at in (edge - 24, edge, edge + 24):
+            bench.carrier.steps[at] = np.radians(30.0)
+        before = bench.events
+        await bench.traffic(40, density=0.7, kind="carrier", invalid=0.0)
+        await bench.flush()
+        assert bench.events - before == 1, f"{bench.events - before} slip events for the staircase at {edge}"
+        assert bench.model.slip_count == [1, 1]
+
+
+@cocotb.test()
+async def window_edges(dut):
+    """Runs of one to three valid words between invalid ones, so windows end on word boundaries."""
+    bench = CprBench(dut, SEED + 30)
+    bench.carrier.rate = np.radians(3.0) / cpr.GROUP
+    await bench.start()
+    for _ in range(60):
+        for _ in range(bench.gaps.randint(1, 3)):
+            await bench.word("carrier", valid=1, loads=0.3, shifts=(0, 4))
+        for _ in range(bench.gaps.randint(1, 3)):
+            await bench.word("carrier", valid=0)
+        if bench.gaps.random() < 0.3:
+            await bench.cycle()
+    await bench.flush()
+    assert bench.compared >= 100
+
+
+@cocotb.test()
+async def track_shift_in_flight(dut):
+    """New TRACK_SHIFT values at new epochs while a fast ramp keeps the track outside and back."""
+    bench = CprBench(dut, SEED + 40)
+    await bench.start()
+    for degrees in (8.0, -2.0, 12.0, 0.0, -9.0):
+        bench.carrier.rate = np.radians(degrees) / cpr.GROUP
+        await bench.traffic(50, density=0.8, kind="carrier", invalid=0.05, loads=0.8, shifts=(0, 7))
+    await bench.flush()
+    assert bench.events >= 2, f"only {bench.events} slip events"
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """Resets of 1 to 4 cycles with words in flight, each followed by a valid word in the first cycle after it."""
+    bench = CprBench(dut, SEED + 50)
+    bench.carrier.rate = np.radians(7.0) / cpr.GROUP
+    await bench.start()
+    for length in (1, 3, 2, 4):
+        await bench.traffic(40, density=0.7, kind="carrier" if length % 2 else "random", loads=0.5)
+        for _ in range(length):
+            await bench.cycle(rst=1, ctrl=ctrl_word(bench.rng, int(bench.rng.integers(0, 8))))
+        await bench.word("carrier")
+        await bench.traffic(40, density=0.7, kind="carrier")
+    await bench.flush()
+    assert bench.compared >= 150
+
+
+@cocotb.test()
+async def back_to_back_slips(dut):
+    """Slips in X and then in Y on consecutive ticks, so evt_cpr_slip stays high for two cycles."""
+    bench = CprBench(dut, SEED + 60, ctrl=4)
+    await bench.start()
+    for offset in (0, 4):
+        for _ in range(2):
+            await bench.cycle(rst=1)
+        bench.carrier = Carrier(bench.rng)
+        bench.second = Carrier(bench.rng)
+        edge = 20 * SYMS + offset
+        for at in (edge - 24, edge, edge + 24):
+            bench.carrier.steps[at] = np.radians(30.0)
+            bench.second.steps[at + SYMS] = np.radians(30.0)
+        await bench.traffic(40, density=1.0, kind="carrier", invalid=0.0)
+        await bench.flush()
+    pairs = sum(1 for a, b in zip(bench.event_ticks, bench.event_ticks[1:]) if b == a + 1)
+    assert pairs >= 2, f"slip events at ticks {bench.event_ticks}"
