@@ -3,7 +3,7 @@
 import numpy as np
 from scipy import special, stats
 
-from dsc_model.channel import SPEED_OF_LIGHT, raised_cosine
+from dsc_model.channel import SPEED_OF_LIGHT, map_bits, raised_cosine
 
 SAMPLE_RATE = 64e9
 SYMBOL_RATE = 32e9
@@ -137,6 +137,170 @@ def measured_esn0_db(received_symbols, sent_symbols):
     """Es/N0 from the error against the sent unit-energy symbols."""
     error = received_symbols - sent_symbols
     return 10.0 * np.log10(np.mean(np.abs(sent_symbols) ** 2) / np.mean(np.abs(error) ** 2))
+
+
+# adaptive equalizer
+
+
+def qam16_radii():
+    """Squared ring radii of unit-energy 16QAM."""
+    levels = np.array([1.0, 3.0]) / np.sqrt(10.0)
+    return np.unique(np.round((levels[:, None] ** 2 + levels[None, :] ** 2).ravel(), 12))
+
+
+class Equalizer:
+    """2x2 butterfly of T/2 FIRs decimating 2:1, adapted once per symbol.
+
+    Tap h[p, q, j] takes input polarization q to output p. With the centre
+    spike, output symbol n is input sample 2n.
+    """
+
+    def __init__(self, taps=15):
+        self.taps = taps
+        self.centre = taps // 2
+        self.h = np.zeros((2, 2, taps), dtype=complex)
+        self.h[0, 0, self.centre] = 1.0
+        self.h[1, 1, self.centre] = 1.0
+
+    def windows(self, pols):
+        """Input windows (symbols, 2, taps), newest sample first."""
+        pols = np.asarray(pols, dtype=complex)
+        symbols = pols.shape[-1] // 2
+        padded = np.concatenate([np.zeros((2, self.taps), dtype=complex), pols, np.zeros((2, self.taps), dtype=complex)], axis=1)
+        index = self.taps + 2 * np.arange(symbols)[:, None] + self.centre - np.arange(self.taps)[None, :]
+        return np.transpose(padded[:, index], (1, 0, 2))
+
+    def filter(self, pols):
+        return np.einsum("pqj,nqj->pn", self.h, self.windows(pols))
+
+    def adapt(self, pols, mode, mu, radius=1.0, phases=None):
+        """Run the update over a record and return the outputs (2, symbols) before each update.
+
+        mode is "cma", "rde" (16QAM rings) or "dd" (QPSK decisions taken after
+        removing phases (2, symbols), in radians, when given).
+        """
+        windows = self.windows(pols)
+        outputs = np.empty((2, windows.shape[0]), dtype=complex)
+        radii = qam16_radii()
+        for n, window in enumerate(windows):
+            y = np.einsum("pqj,qj->p", self.h, window)
+            outputs[:, n] = y
+            power = np.abs(y) ** 2
+            if mode == "cma":
+                error = y * (radius - power)
+            elif mode == "rde":
+                ring = radii[np.argmin(np.abs(power[:, None] - radii[None, :]), axis=1)]
+                error = y * (ring - power)
+            elif mode == "dd":
+                rotation = np.exp(1j * phases[:, n]) if phases is not None else np.ones(2)
+                derotated = y / rotation
+                decided = (np.sign(derotated.real) + 1j * np.sign(derotated.imag)) / np.sqrt(2.0)
+                error = decided * rotation - y
+            else:
+                raise ValueError(f"unknown mode {mode}")
+            self.h += mu * error[:, None, None] * np.conj(window)[None, :, :]
+        return outputs
+
+    def response(self, channel):
+        """Combined 2x2 response of a memoryless channel matrix and the taps, summed over taps."""
+        return self.h.sum(axis=2) @ channel
+
+
+# carrier recovery
+
+
+def fourth_power_offset(symbols):
+    """Frequency offset in turns per symbol from the fourth power of symbol differences."""
+    symbols = np.atleast_2d(symbols)
+    differences = symbols[:, 1:] * np.conj(symbols[:, :-1])
+    return float(np.angle(np.sum(differences**4)) / (8.0 * np.pi))
+
+
+def nco(symbols, offset, phase=0.0):
+    """Counter-rotate by a phase that advances offset turns per symbol."""
+    n = np.arange(np.shape(symbols)[-1])
+    return symbols * np.exp(-2j * np.pi * (phase + offset * n))
+
+
+def unwrap_quarter(estimates):
+    """Continuous phase from estimates known modulo a quarter turn."""
+    return np.unwrap(4.0 * np.asarray(estimates), axis=-1) / 4.0
+
+
+def sliding_sum(values, window):
+    """Sum over a window centred on every element, zero beyond the ends."""
+    kernel = np.ones(window)
+    return np.apply_along_axis(lambda v: np.convolve(v, kernel, mode="same"), -1, values)
+
+
+def viterbi_viterbi(symbols, window=28):
+    """Carrier phase (radians) of QPSK on pi/4, per symbol, unwrapped."""
+    total = sliding_sum(-(np.asarray(symbols) ** 4), window)
+    return unwrap_quarter(np.angle(total) / 4.0)
+
+
+def nearest_16qam(symbols):
+    scale = np.sqrt(10.0)
+
+    def level(v):
+        return np.clip(2.0 * np.floor(v * scale / 2.0) + 1.0, -3.0, 3.0) / scale
+
+    return level(symbols.real) + 1j * level(symbols.imag)
+
+
+def blind_phase_search(symbols, window=28, coarse=16, fine=8):
+    """Two-stage blind phase search for 16QAM, per symbol, unwrapped.
+
+    The coarse stage tries ``coarse`` phases over a quarter turn, the fine
+    stage ``fine`` phases spread over one coarse step around the coarse winner.
+    """
+    symbols = np.asarray(symbols, dtype=complex)
+    step = np.pi / 2.0 / coarse
+
+    def costs(trials):
+        rotated = symbols[..., None, :] * np.exp(-1j * trials)
+        return sliding_sum(np.abs(rotated - nearest_16qam(rotated)) ** 2, window)
+
+    coarse_trials = (np.arange(coarse) - coarse / 2.0) * step
+    winner = np.argmin(costs(coarse_trials[:, None]), axis=-2)
+
+    # every fine trial is scored over the whole window at the same phase
+    offsets = (np.arange(fine) - (fine - 1) / 2.0) * step / fine
+    fine_trials = (coarse_trials[:, None] + offsets[None, :]).ravel()
+    fine_costs = costs(fine_trials[:, None])
+    candidates = winner[..., None, :] * fine + np.arange(fine)[:, None]
+    pick = np.argmin(np.take_along_axis(fine_costs, candidates, axis=-2), axis=-2)
+    chosen = fine_trials[np.take_along_axis(candidates, pick[..., None, :], axis=-2)]
+    return unwrap_quarter(chosen[..., 0, :])
+
+
+# demapper
+
+
+def constellation(modulation):
+    """Every point of the constellation with its bits (points, 4) in LLR word order."""
+    count = 4 if modulation == "qpsk" else 16
+    bits = ((np.arange(count)[:, None] >> np.arange(4)[None, :]) & 1).astype(np.uint8)
+    return map_bits(bits, modulation), bits
+
+
+def maxlog_llrs(symbols, modulation, noise_var):
+    """Max-log LLRs (..., 4), positive when the bit is more likely 0, zero for unused bits."""
+    points, bits = constellation(modulation)
+    distance = np.abs(np.asarray(symbols)[..., None] - points) ** 2
+    llrs = np.zeros(np.shape(symbols) + (4,))
+    used = 2 if modulation == "qpsk" else 4
+    for bit in range(used):
+        ones = distance[..., bits[:, bit] == 1].min(axis=-1)
+        zeros = distance[..., bits[:, bit] == 0].min(axis=-1)
+        llrs[..., bit] = (ones - zeros) / noise_var
+    return llrs
+
+
+def decided_bits(llrs, modulation):
+    """Hard decisions from LLR signs, 1 for a negative LLR."""
+    used = 2 if modulation == "qpsk" else 4
+    return (np.asarray(llrs)[..., :used] < 0).astype(np.uint8)
 
 
 # theory
