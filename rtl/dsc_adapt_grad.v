@@ -14,44 +14,57 @@ module dsc_adapt_grad #(
 
   localparam EW = 12;
   localparam SW = `DSC_CD_W;
-  localparam PROD_W = EW + SW;
-  localparam TERMS = 2 * G;
-  localparam GROUPS = (TERMS + 3) / 4;
+  // the conjugate of the most negative sample needs one more bit
+  localparam CW = SW + 1;
+  localparam PROD_W = EW + CW + 1;
+  localparam GROUPS = (G + 1) / 2;
   localparam GROUP_W = PROD_W + 2;
 
-
-  // error times conjugate sample
-  reg signed [EW-1:0] err_re[0:G-1];
-  reg signed [EW-1:0] err_im[0:G-1];
-  reg signed [SW-1:0] smp_re[0:G-1];
-  reg signed [SW-1:0] smp_im[0:G-1];
+  // error times conjugate sample, operands pre-added for three products
+  reg signed [  EW-1:0] err_re   [0:G-1];
+  reg signed [  EW-1:0] err_im   [0:G-1];
+  reg signed [  SW-1:0] smp_re   [0:G-1];
+  reg signed [  SW-1:0] smp_im   [0:G-1];
+  reg signed [    EW:0] err_sum  [0:G-1];
+  reg signed [    CW:0] conj_diff[0:G-1];
+  reg signed [    CW:0] conj_sum [0:G-1];
+  reg        [  3*EW:0] err_form [0:G-1];
+  reg        [3*CW+1:0] conj_form[0:G-1];
 
   always @* begin : operand_loop
     integer g;
     for (g = 0; g < G; g = g + 1) begin
-      err_re[g] = s_err[g*24+:EW];
-      err_im[g] = s_err[g*24+EW+:EW];
-      smp_re[g] = s_sample[2*g*SW+:SW];
-      smp_im[g] = s_sample[(2*g+1)*SW+:SW];
+      err_re[g]    = s_err[g*24+:EW];
+      err_im[g]    = s_err[g*24+EW+:EW];
+      smp_re[g]    = s_sample[2*g*SW+:SW];
+      smp_im[g]    = s_sample[(2*g+1)*SW+:SW];
+      err_sum[g]   = {err_re[g][EW-1], err_re[g]} + {err_im[g][EW-1], err_im[g]};
+      conj_diff[g] = -{{2{smp_im[g][SW-1]}}, smp_im[g]} - {{2{smp_re[g][SW-1]}}, smp_re[g]};
+      conj_sum[g]  = {{2{smp_re[g][SW-1]}}, smp_re[g]} - {{2{smp_im[g][SW-1]}}, smp_im[g]};
+      err_form[g]  = {err_sum[g], err_im[g], err_re[g]};
+      conj_form[g] = {conj_sum[g], conj_diff[g], smp_re[g][SW-1], smp_re[g]};
     end
   end
 
-  reg signed [PROD_W-1:0] term_re_reg[0:TERMS-1];
-  reg signed [PROD_W-1:0] term_im_reg[0:TERMS-1];
+  wire [G*3*PROD_W-1:0] products;
 
-  always @(posedge clk) begin : product_loop
-    integer g;
-    if (tick) begin
-      for (g = 0; g < G; g = g + 1) begin
-        term_re_reg[2*g]   <= err_re[g] * smp_re[g];
-        term_re_reg[2*g+1] <= err_im[g] * smp_im[g];
-        term_im_reg[2*g]   <= err_im[g] * smp_re[g];
-        term_im_reg[2*g+1] <= -(err_re[g] * smp_im[g]);
-      end
+  genvar n;
+  generate
+    for (n = 0; n < G; n = n + 1) begin : g_symbol
+      dsc_cmul #(
+          .A_W(EW),
+          .B_W(CW)
+      ) u_cmul (
+          .clk      (clk),
+          .tick     (tick),
+          .s_a      (err_form[n]),
+          .s_b      (conj_form[n]),
+          .m_product(products[n*3*PROD_W+:3*PROD_W])
+      );
     end
-  end
+  endgenerate
 
-  // four-operand sums
+  // two symbols per sum: real part k1 - k3, imaginary part k1 + k2
   reg signed [GROUP_W-1:0] group_re_next[0:GROUPS-1];
   reg signed [GROUP_W-1:0] group_im_next[0:GROUPS-1];
   reg signed [GROUP_W-1:0] group_re_reg [0:GROUPS-1];
@@ -60,13 +73,19 @@ module dsc_adapt_grad #(
   always @* begin : group_sum_loop
     integer g;
     integer t;
+    reg signed [PROD_W-1:0] k1;
+    reg signed [PROD_W-1:0] k2;
+    reg signed [PROD_W-1:0] k3;
     for (g = 0; g < GROUPS; g = g + 1) begin
       group_re_next[g] = 0;
       group_im_next[g] = 0;
-      for (t = 4 * g; t < 4 * g + 4; t = t + 1) begin
-        if (t < TERMS) begin
-          group_re_next[g] = group_re_next[g] + {{2{term_re_reg[t][PROD_W-1]}}, term_re_reg[t]};
-          group_im_next[g] = group_im_next[g] + {{2{term_im_reg[t][PROD_W-1]}}, term_im_reg[t]};
+      for (t = 2 * g; t < 2 * g + 2; t = t + 1) begin
+        if (t < G) begin
+          k1 = products[(3*t+0)*PROD_W+:PROD_W];
+          k2 = products[(3*t+1)*PROD_W+:PROD_W];
+          k3 = products[(3*t+2)*PROD_W+:PROD_W];
+          group_re_next[g] = group_re_next[g] + {{2{k1[PROD_W-1]}}, k1} - {{2{k3[PROD_W-1]}}, k3};
+          group_im_next[g] = group_im_next[g] + {{2{k1[PROD_W-1]}}, k1} + {{2{k2[PROD_W-1]}}, k2};
         end
       end
     end

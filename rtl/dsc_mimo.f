@@ -1,2 +1,3 @@
+dsc_cmul.v
 dsc_mimo_fir.v
 dsc_mimo.v

@@ -28,47 +28,26 @@ module dsc_mimo_fir #(
   localparam signed [ACC_W-1:0] OUT_MAX = (1 << (OW - 1)) - 1;
   localparam signed [ACC_W-1:0] OUT_MIN = -(1 << (OW - 1));
 
-  // operands, x terms first; a sample is {re + im, im, re}, a tap {re + im, im - re, re}
-  reg signed [SW-1:0] sample_re [0:TERMS-1];
-  reg signed [SW-1:0] sample_im [0:TERMS-1];
-  reg signed [  SW:0] sample_sum[0:TERMS-1];
-  reg signed [TW-1:0] tap_re    [0:TERMS-1];
-  reg signed [  TW:0] tap_diff  [0:TERMS-1];
-  reg signed [  TW:0] tap_sum   [0:TERMS-1];
+  // one complex product per term, x terms first
+  wire [2*TAPS*SAMPLE_W-1:0] windows = {s_win_y, s_win_x};
+  wire [   2*TAPS*TAP_W-1:0] taps = {s_tap_y, s_tap_x};
+  wire [ TERMS*3*PROD_W-1:0] products;
 
-  always @* begin : operand_loop
-    integer t;
-    for (t = 0; t < TAPS; t = t + 1) begin
-      sample_re[t]       = s_win_x[t*SAMPLE_W+:SW];
-      sample_im[t]       = s_win_x[t*SAMPLE_W+SW+:SW];
-      sample_sum[t]      = s_win_x[t*SAMPLE_W+2*SW+:SW+1];
-      tap_re[t]          = s_tap_x[t*TAP_W+:TW];
-      tap_diff[t]        = s_tap_x[t*TAP_W+TW+:TW+1];
-      tap_sum[t]         = s_tap_x[t*TAP_W+2*TW+1+:TW+1];
-      sample_re[t+TAPS]  = s_win_y[t*SAMPLE_W+:SW];
-      sample_im[t+TAPS]  = s_win_y[t*SAMPLE_W+SW+:SW];
-      sample_sum[t+TAPS] = s_win_y[t*SAMPLE_W+2*SW+:SW+1];
-      tap_re[t+TAPS]     = s_tap_y[t*TAP_W+:TW];
-      tap_diff[t+TAPS]   = s_tap_y[t*TAP_W+TW+:TW+1];
-      tap_sum[t+TAPS]    = s_tap_y[t*TAP_W+2*TW+1+:TW+1];
+  genvar n;
+  generate
+    for (n = 0; n < TERMS; n = n + 1) begin : g_term
+      dsc_cmul #(
+          .A_W(SW),
+          .B_W(TW)
+      ) u_cmul (
+          .clk      (clk),
+          .tick     (tick),
+          .s_a      (windows[n*SAMPLE_W+:SAMPLE_W]),
+          .s_b      (taps[n*TAP_W+:TAP_W]),
+          .m_product(products[n*3*PROD_W+:3*PROD_W])
+      );
     end
-  end
-
-  // three products per complex term: real part k1 - k3, imaginary part k1 + k2
-  reg signed [PROD_W-1:0] k1_reg[0:TERMS-1];
-  reg signed [PROD_W-1:0] k2_reg[0:TERMS-1];
-  reg signed [PROD_W-1:0] k3_reg[0:TERMS-1];
-
-  always @(posedge clk) begin : product_loop
-    integer t;
-    if (tick) begin
-      for (t = 0; t < TERMS; t = t + 1) begin
-        k1_reg[t] <= sample_sum[t] * tap_re[t];
-        k2_reg[t] <= sample_re[t] * tap_diff[t];
-        k3_reg[t] <= sample_im[t] * tap_sum[t];
-      end
-    end
-  end
+  endgenerate
 
   // two complex terms per four-operand sum
   localparam PAD = PAIR_W - PROD_W;
@@ -81,10 +60,16 @@ module dsc_mimo_fir #(
 
   always @* begin : extend_loop
     integer t;
+    reg [PROD_W-1:0] k1;
+    reg [PROD_W-1:0] k2;
+    reg [PROD_W-1:0] k3;
     for (t = 0; t < TERMS; t = t + 1) begin
-      k1_ext[t] = {{PAD{k1_reg[t][PROD_W-1]}}, k1_reg[t]};
-      k2_ext[t] = {{PAD{k2_reg[t][PROD_W-1]}}, k2_reg[t]};
-      k3_ext[t] = {{PAD{k3_reg[t][PROD_W-1]}}, k3_reg[t]};
+      k1 = products[(3*t+0)*PROD_W+:PROD_W];
+      k2 = products[(3*t+1)*PROD_W+:PROD_W];
+      k3 = products[(3*t+2)*PROD_W+:PROD_W];
+      k1_ext[t] = {{PAD{k1[PROD_W-1]}}, k1};
+      k2_ext[t] = {{PAD{k2[PROD_W-1]}}, k2};
+      k3_ext[t] = {{PAD{k3[PROD_W-1]}}, k3};
     end
   end
 
