@@ -3,6 +3,7 @@
 import fcntl
 import hashlib
 import os
+import re
 from pathlib import Path
 
 from cocotb_tools.check_results import get_results
@@ -36,13 +37,23 @@ def read_filelist(name):
 
 
 def with_checkers(sources):
-    """Drop repeated files and add rtl/sva/<module>_chk.sv for each module that has one."""
+    """Drop repeated files and add rtl/sva/<module>_chk.sv for each module that has one.
+
+    A bind file may instantiate a checker shared by several modules (the forward
+    and inverse transforms share dsc_transform_chk), so the file that defines
+    each bound checker module is added ahead of the bind.
+    """
     unique = list(dict.fromkeys(sources))
     checkers = []
     for source in unique:
         checker = RTL / "sva" / (Path(source).stem + "_chk.sv")
-        if checker.exists():
-            checkers.append(str(checker))
+        if not checker.exists():
+            continue
+        for bound in re.findall(r"^\s*bind\s+\w+\s+(\w+)", checker.read_text(), re.M):
+            shared = RTL / "sva" / f"{bound}.sv"
+            if shared.exists() and shared != checker:
+                checkers.append(str(shared))
+        checkers.append(str(checker))
     return list(dict.fromkeys(unique + checkers))
 
 
