@@ -263,19 +263,21 @@ first and epoch input is random, and ``tap_addr``, ``tap_wdata`` and
      - Stimulus
      - Checks beyond the model comparison
    * - ``modes_by_epoch``
-     - 600 ticks at 70 % density with 10 % invalid words, full-range,
+     - 600 ticks at 70 % density with 10 % invalid words (with random first
+       and epoch), full-range,
        QPSK-like and small symbols, loads at 70 % of the first words with
        random mode (0 to 3), step shifts, radius, level, threshold and
        ``PERIOD`` of 0 to 3
      - effective modes HOLD, CMA and DD seen, at least 20 loads, 100
-       updates and 3 checks
+       updates and 3 checks, and a check with the counter past
+       ``10·PERIOD − 1`` after a load that lowered ``PERIOD``
    * - ``step_shifts``
      - each step shift from 0 to 31 loaded once, alternating CMA and DD, 20
        ticks each, INIT after every eighth
      - at least 250 updates
    * - ``bank_saturation``
      - step shifts of 0 and 1, full-scale CD samples, EQ symbols within ±24
-       and at full scale, INIT between the phases
+       and at full scale, INIT between phases of 60 ticks, up to nine phases
      - the clamp acts in at least 10 ticks, and both bank limits are reached
    * - ``tap_commands``
      - 300 ticks at 50 % density with a command in 40 % of the cycles in
@@ -294,8 +296,9 @@ first and epoch input is random, and ``tap_addr``, ``tap_wdata`` and
        re-seed negates −2^23 to 2^23 − 1
    * - ``reseed_storm``
      - ``THRESHOLD`` of 0xFFFF, above the metric of the center spike, so every
-       check of a CMA or DD word re-seeds, loads at 50 % of the first words,
-       30 % of the phase words dropped
+       check of a CMA or DD word re-seeds, loads at 90 % of the first words,
+       30 % of the phase words dropped, in rounds of 100 ticks until the
+       checks are met (at most 40)
      - at least 15 re-seeds, at least one at the tick that captures a word
        that loaded fields, and a forced DD word without a valid phase
    * - ``reset_in_traffic``

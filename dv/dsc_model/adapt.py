@@ -237,6 +237,7 @@ class Tick:
     forced_without_phase: bool = False
     reseed_meets_load: bool = False
     negation_saturated: bool = False
+    late_check: bool = False
 
 
 class AdaptModel:
@@ -406,6 +407,7 @@ class AdaptModel:
             if period == 0:
                 self.check_count = 0
             elif self.check_count >= 10 * period - 1:
+                result.late_check = self.check_count > 10 * period - 1
                 self.check_count = 0
                 result.check = True
             else:

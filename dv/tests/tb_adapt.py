@@ -73,6 +73,7 @@ class AdaptBench:
             "forced_without_phase": 0,
             "reseed_meets_load": 0,
             "negation_saturated": 0,
+            "late_checks": 0,
         }
 
     async def start(self, cycles=4):
@@ -250,6 +251,10 @@ class AdaptBench:
         if load is not None:
             epoch = (self.epoch + 1) % 4
             self.epoch = epoch
+        if not cd_valid:
+            # an invalid word must not load, whatever its sideband
+            first = int(self.rng.integers(0, 2))
+            epoch = int(self.rng.integers(0, 4))
         self.cd_line.append((cd_valid, first, epoch, load, carrier))
 
         if len(self.cd_line) > mimo.LATENCY:
@@ -312,6 +317,7 @@ class AdaptBench:
         self.stats["forced_without_phase"] += int(result.forced_without_phase)
         self.stats["reseed_meets_load"] += int(result.reseed_meets_load)
         self.stats["negation_saturated"] += int(result.negation_saturated)
+        self.stats["late_checks"] += int(result.late_check)
         return result
 
     def set_expected(self, addr, reinit):
@@ -446,6 +452,7 @@ async def modes_by_epoch(dut):
     assert stats["loads"] >= 20
     assert stats["updates"] >= 100
     assert stats["checks"] >= 3
+    assert stats["late_checks"] >= 1, "no check with the counter past 10·PERIOD − 1"
     assert bench.compared >= 800
 
 
@@ -475,9 +482,11 @@ async def bank_saturation(dut):
     bench = AdaptBench(dut, SEED + 20, cfg_words(mu_cma=0, mu_dd=0, period=0))
     await bench.start()
     limits = set()
-    for kind, cd_kind in (("small", "extreme"), ("extreme", "extreme"), ("random", "random")):
+    for kind, cd_kind in (("small", "extreme"), ("extreme", "extreme"), ("random", "random")) * 3:
         bench.kind = kind
         bench.cd_kind = cd_kind
+        if len(limits) == 2 and bench.stats["saturated"] >= 10 and kind == "random":
+            break
         for _ in range(60):
             await bench.traffic(1, density=0.8, invalid=0.05, loads=0.5,
                                 load_cfg=lambda: cfg_words(mode=int(bench.rng.integers(1, 3)),
@@ -578,10 +587,10 @@ async def reseed_storm(dut):
         return cfg_words(mode=mode, mu_cma=int(bench.rng.integers(6, 12)), mu_dd=int(bench.rng.integers(6, 12)),
                          threshold=int(bench.rng.choice([0xFFFF, 0x1001, 0x0FFF])), period=int(bench.rng.choice([1, 1, 2])))
 
-    for _ in range(12):
-        await bench.traffic(100, density=float(bench.rng.choice([1.0, 0.7])), invalid=0.05, loads=0.5,
+    for _ in range(40):
+        await bench.traffic(100, density=float(bench.rng.choice([1.0, 0.7])), invalid=0.05, loads=0.9,
                             load_cfg=load_cfg, commands=0.05)
-        if bench.stats["reseed_meets_load"] >= 2:
+        if bench.stats["reseed_meets_load"] >= 1 and bench.stats["reinit"] >= 15:
             break
     await bench.flush()
     stats = bench.stats
