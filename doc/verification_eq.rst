@@ -221,7 +221,8 @@ Adaptation tests
 ----------------
 
 ``dv/tests/test_adapt.py`` runs ``tb_adapt`` on ``dsc_adapt`` at P = 16
-(G = 2) with ``PH_DELAY`` = 12 and seeds 1 and 2. Unlike the other
+(G = 2) with seeds 1 and 2 and the ``PH_DELAY`` of 35 that ``dsc_top`` uses
+at this size, and with seed 3 and the module default of 12. Unlike the other
 testbenches it compares every output in every cycle, including cycles
 without a tick, with the model state after the ticks taken so far:
 
@@ -246,7 +247,7 @@ without a tick, with the model state after the ticks taken so far:
 
 The stimulus follows the chain. The EQ word of tick ``t`` carries the
 valid, first and epoch of the CD word of tick ``t − 6``, and the phase word
-of tick ``t + 12`` is valid when that EQ word is, apart from a dropped
+of tick ``t + PH_DELAY`` is valid when that EQ word is, apart from a dropped
 fraction (5 % unless stated). Every tenth valid word is a first word. A load
 advances the epoch, and the committed words take the new fields at the tick
 at which the EQ word with that epoch is taken. Between loads the committed
@@ -296,9 +297,9 @@ first and epoch input is random, and ``tap_addr``, ``tap_wdata`` and
        re-seed negates −2^23 to 2^23 − 1
    * - ``reseed_storm``
      - ``THRESHOLD`` of 0xFFFF, above the metric of the center spike, so every
-       check of a CMA or DD word re-seeds, loads at 90 % of the first words,
-       30 % of the phase words dropped, in rounds of 100 ticks until the
-       checks are met (at most 40)
+       check of a CMA or DD word re-seeds, ``PERIOD`` = 1, 15 % invalid
+       words, loads at 90 % of the first words, 30 % of the phase words
+       dropped, in rounds of 100 ticks until the checks are met (at most 80)
      - at least 15 re-seeds, at least one at the tick that captures a word
        that loaded fields, and a forced DD word without a valid phase
    * - ``reset_in_traffic``
@@ -316,7 +317,7 @@ first and epoch input is random, and ``tap_addr``, ``tap_wdata`` and
 
 ``test_adapt_160`` runs ``modes_by_epoch``, ``tap_commands``,
 ``forced_singularity`` and ``reset_in_traffic`` on a P = 160 build (G = 4)
-with seed 1 and is marked ``slow``.
+with ``PH_DELAY`` = 34 and seed 1 and is marked ``slow``.
 
 Where ``adapt.rst`` leaves the order of two events open, the model takes the
 following choices, and the design agrees with them in the tests above.

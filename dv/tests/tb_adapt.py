@@ -541,13 +541,13 @@ async def forced_singularity(dut):
     ]
     for addr, value in stuck:
         await bench.command(adapt.CMD_WRITE, addr, value)
-    await bench.traffic(60, density=0.8, invalid=0.0)
+    await bench.traffic(60 + PH_DELAY, density=0.8, invalid=0.0)
     assert bench.stats["reinit"] == 0, "a HOLD word re-seeded the bank"
     assert bench.stats["checks"] >= 2
 
     # DD words of the next epoch meet the singular matrix at a check
     bench.next_load = cfg_words(mode=adapt.MODE_DD, mu_cma=18, mu_dd=18, period=1)
-    await bench.traffic(80, density=0.8, invalid=0.0)
+    await bench.traffic(80 + PH_DELAY, density=0.8, invalid=0.0)
     assert bench.stats["reinit"] >= 1, "no re-seed of a singular bank"
     assert bench.model.forced
     await bench.command(adapt.CMD_SNAP)
@@ -556,7 +556,7 @@ async def forced_singularity(dut):
 
     # a new commit of DD releases the forcing
     bench.next_load = cfg_words(mode=adapt.MODE_DD, mu_cma=18, mu_dd=18, period=2)
-    await bench.traffic(60, density=0.8, invalid=0.0)
+    await bench.traffic(60 + PH_DELAY, density=0.8, invalid=0.0)
     assert not bench.model.forced
     first = bench.stats["reinit"]
 
@@ -564,12 +564,12 @@ async def forced_singularity(dut):
     await bench.command(adapt.CMD_INIT)
     for addr, value in stuck:
         await bench.command(adapt.CMD_WRITE, addr, value)
-    await bench.traffic(80, density=0.8, invalid=0.0)
+    await bench.traffic(80 + PH_DELAY, density=0.8, invalid=0.0)
     assert bench.stats["reinit"] > first
     assert bench.model.reinit_count == bench.stats["reinit"]
     assert bench.stats["negation_saturated"] >= 2
     bench.next_load = cfg_words(mode=adapt.MODE_CMA, period=0)
-    await bench.traffic(40, density=0.8, invalid=0.0)
+    await bench.traffic(40 + PH_DELAY, density=0.8, invalid=0.0)
     await bench.flush()
     assert 2 in bench.stats["modes"] and 1 in bench.stats["modes"]
 
@@ -585,10 +585,10 @@ async def reseed_storm(dut):
     def load_cfg():
         mode = int(bench.rng.choice([1, 2, 2, 0]))
         return cfg_words(mode=mode, mu_cma=int(bench.rng.integers(6, 12)), mu_dd=int(bench.rng.integers(6, 12)),
-                         threshold=int(bench.rng.choice([0xFFFF, 0x1001, 0x0FFF])), period=int(bench.rng.choice([1, 1, 2])))
+                         threshold=int(bench.rng.choice([0xFFFF, 0xFFFF, 0x1001, 0x0FFF])), period=1)
 
-    for _ in range(40):
-        await bench.traffic(100, density=float(bench.rng.choice([1.0, 0.7])), invalid=0.05, loads=0.9,
+    for _ in range(80):
+        await bench.traffic(100, density=float(bench.rng.choice([1.0, 0.7])), invalid=0.15, loads=0.9,
                             load_cfg=load_cfg, commands=0.05)
         if bench.stats["reseed_meets_load"] >= 1 and bench.stats["reinit"] >= 15:
             break
