@@ -15,7 +15,6 @@ SYMS = P // 2
 CD_W = adapt.CD_W
 EQ_W = adapt.EQ_W
 PH_W = adapt.PH_W
-ZERO_CD = (np.zeros(P, dtype=np.int64), np.zeros(P, dtype=np.int64))
 ZERO_EQ = (np.zeros(SYMS, dtype=np.int64), np.zeros(SYMS, dtype=np.int64))
 
 
@@ -27,11 +26,6 @@ def tap_word(re, im):
     return (int(re) & 0xFF_FFFF) | ((int(im) & 0xFF_FFFF) << 24)
 
 
-def describe_taps(word):
-    re, im = fixed.unpack_complex(word, adapt.TAP_COUNT, adapt.TAP_W)
-    return re, im
-
-
 class AdaptBench:
     def __init__(self, dut, seed, cfg=None):
         self.dut = dut
@@ -39,12 +33,10 @@ class AdaptBench:
         self.gaps = random.Random(seed)
         self.cfg = tuple(cfg or adapt.CFG_RESET)
         self.model = adapt.AdaptModel(P, PH_DELAY, self.cfg)
-        self.previous = None
         self.expected = None
         self.pending = None
         self.cd_line = []
         self.ph_line = []
-        self.loads = {}
         self.epoch = 0
         self.block = 0
         self.ticks = 0
@@ -124,8 +116,8 @@ class AdaptBench:
         where = f"cycle {self.cycles} (tick {self.ticks} after reset)"
         exp = self.expected
         if now["m_tap"] != exp["m_tap"]:
-            got_re, got_im = describe_taps(now["m_tap"])
-            exp_re, exp_im = describe_taps(exp["m_tap"])
+            got_re, got_im = fixed.unpack_complex(now["m_tap"], adapt.TAP_COUNT, adapt.TAP_W)
+            exp_re, exp_im = fixed.unpack_complex(exp["m_tap"], adapt.TAP_COUNT, adapt.TAP_W)
             bad = int(np.flatnonzero((got_re != exp_re) | (got_im != exp_im))[0])
             raise AssertionError(
                 f"{where}: m_tap tap {bad} is {got_re[bad]}{got_im[bad]:+d}j, "
@@ -174,7 +166,6 @@ class AdaptBench:
         await FallingEdge(dut.clk)
         now = self.sample()
         self.check(now)
-        self.previous = now
         self.cycles += 1
 
         if cfg is not None:
@@ -197,7 +188,6 @@ class AdaptBench:
             self.pending = None
             self.cd_line = []
             self.ph_line = []
-            self.loads = {}
             self.epoch = 0
             self.block = 0
             self.ticks = 0
@@ -335,8 +325,7 @@ class AdaptBench:
         }
 
     def random_command(self):
-        bits = int(self.rng.choice([1, 1, 1, 2, 2, 4, 3, 5, 6, 7]))
-        return bits
+        return int(self.rng.choice([1, 1, 1, 2, 2, 4, 3, 5, 6, 7]))
 
     async def traffic(self, ticks, density=0.7, invalid=0.1, loads=0.0, load_cfg=None,
                       commands=0.0, command_kinds=None, write_values=None):
