@@ -15,7 +15,6 @@ SYMS = P // 2
 CD_W = adapt.CD_W
 EQ_W = adapt.EQ_W
 PH_W = adapt.PH_W
-ZERO_CD = (np.zeros(P, dtype=np.int64), np.zeros(P, dtype=np.int64))
 ZERO_EQ = (np.zeros(SYMS, dtype=np.int64), np.zeros(SYMS, dtype=np.int64))
 
 
@@ -27,11 +26,6 @@ def tap_word(re, im):
     return (int(re) & 0xFF_FFFF) | ((int(im) & 0xFF_FFFF) << 24)
 
 
-def describe_taps(word):
-    re, im = fixed.unpack_complex(word, adapt.TAP_COUNT, adapt.TAP_W)
-    return re, im
-
-
 class AdaptBench:
     def __init__(self, dut, seed, cfg=None):
         self.dut = dut
@@ -39,12 +33,10 @@ class AdaptBench:
         self.gaps = random.Random(seed)
         self.cfg = tuple(cfg or adapt.CFG_RESET)
         self.model = adapt.AdaptModel(P, PH_DELAY, self.cfg)
-        self.previous = None
         self.expected = None
         self.pending = None
         self.cd_line = []
         self.ph_line = []
-        self.loads = {}
         self.epoch = 0
         self.block = 0
         self.ticks = 0
@@ -73,6 +65,7 @@ class AdaptBench:
             "forced_without_phase": 0,
             "reseed_meets_load": 0,
             "negation_saturated": 0,
+            "late_checks": 0,
         }
 
     async def start(self, cycles=4):
@@ -123,8 +116,8 @@ class AdaptBench:
         where = f"cycle {self.cycles} (tick {self.ticks} after reset)"
         exp = self.expected
         if now["m_tap"] != exp["m_tap"]:
-            got_re, got_im = describe_taps(now["m_tap"])
-            exp_re, exp_im = describe_taps(exp["m_tap"])
+            got_re, got_im = fixed.unpack_complex(now["m_tap"], adapt.TAP_COUNT, adapt.TAP_W)
+            exp_re, exp_im = fixed.unpack_complex(exp["m_tap"], adapt.TAP_COUNT, adapt.TAP_W)
             bad = int(np.flatnonzero((got_re != exp_re) | (got_im != exp_im))[0])
             raise AssertionError(
                 f"{where}: m_tap tap {bad} is {got_re[bad]}{got_im[bad]:+d}j, "
@@ -173,7 +166,6 @@ class AdaptBench:
         await FallingEdge(dut.clk)
         now = self.sample()
         self.check(now)
-        self.previous = now
         self.cycles += 1
 
         if cfg is not None:
@@ -196,7 +188,6 @@ class AdaptBench:
             self.pending = None
             self.cd_line = []
             self.ph_line = []
-            self.loads = {}
             self.epoch = 0
             self.block = 0
             self.ticks = 0
@@ -250,6 +241,10 @@ class AdaptBench:
         if load is not None:
             epoch = (self.epoch + 1) % 4
             self.epoch = epoch
+        if not cd_valid:
+            # an invalid word must not load, whatever its sideband
+            first = int(self.rng.integers(0, 2))
+            epoch = int(self.rng.integers(0, 4))
         self.cd_line.append((cd_valid, first, epoch, load, carrier))
 
         if len(self.cd_line) > mimo.LATENCY:
@@ -312,6 +307,7 @@ class AdaptBench:
         self.stats["forced_without_phase"] += int(result.forced_without_phase)
         self.stats["reseed_meets_load"] += int(result.reseed_meets_load)
         self.stats["negation_saturated"] += int(result.negation_saturated)
+        self.stats["late_checks"] += int(result.late_check)
         return result
 
     def set_expected(self, addr, reinit):
@@ -329,8 +325,7 @@ class AdaptBench:
         }
 
     def random_command(self):
-        bits = int(self.rng.choice([1, 1, 1, 2, 2, 4, 3, 5, 6, 7]))
-        return bits
+        return int(self.rng.choice([1, 1, 1, 2, 2, 4, 3, 5, 6, 7]))
 
     async def traffic(self, ticks, density=0.7, invalid=0.1, loads=0.0, load_cfg=None,
                       commands=0.0, command_kinds=None, write_values=None):
@@ -446,6 +441,7 @@ async def modes_by_epoch(dut):
     assert stats["loads"] >= 20
     assert stats["updates"] >= 100
     assert stats["checks"] >= 3
+    assert stats["late_checks"] >= 1, "no check with the counter past 10·PERIOD − 1"
     assert bench.compared >= 800
 
 
@@ -475,9 +471,11 @@ async def bank_saturation(dut):
     bench = AdaptBench(dut, SEED + 20, cfg_words(mu_cma=0, mu_dd=0, period=0))
     await bench.start()
     limits = set()
-    for kind, cd_kind in (("small", "extreme"), ("extreme", "extreme"), ("random", "random")):
+    for kind, cd_kind in (("small", "extreme"), ("extreme", "extreme"), ("random", "random")) * 3:
         bench.kind = kind
         bench.cd_kind = cd_kind
+        if len(limits) == 2 and bench.stats["saturated"] >= 10 and kind == "random":
+            break
         for _ in range(60):
             await bench.traffic(1, density=0.8, invalid=0.05, loads=0.5,
                                 load_cfg=lambda: cfg_words(mode=int(bench.rng.integers(1, 3)),
@@ -532,13 +530,13 @@ async def forced_singularity(dut):
     ]
     for addr, value in stuck:
         await bench.command(adapt.CMD_WRITE, addr, value)
-    await bench.traffic(60, density=0.8, invalid=0.0)
+    await bench.traffic(60 + PH_DELAY, density=0.8, invalid=0.0)
     assert bench.stats["reinit"] == 0, "a HOLD word re-seeded the bank"
     assert bench.stats["checks"] >= 2
 
     # DD words of the next epoch meet the singular matrix at a check
     bench.next_load = cfg_words(mode=adapt.MODE_DD, mu_cma=18, mu_dd=18, period=1)
-    await bench.traffic(80, density=0.8, invalid=0.0)
+    await bench.traffic(80 + PH_DELAY, density=0.8, invalid=0.0)
     assert bench.stats["reinit"] >= 1, "no re-seed of a singular bank"
     assert bench.model.forced
     await bench.command(adapt.CMD_SNAP)
@@ -547,7 +545,7 @@ async def forced_singularity(dut):
 
     # a new commit of DD releases the forcing
     bench.next_load = cfg_words(mode=adapt.MODE_DD, mu_cma=18, mu_dd=18, period=2)
-    await bench.traffic(60, density=0.8, invalid=0.0)
+    await bench.traffic(60 + PH_DELAY, density=0.8, invalid=0.0)
     assert not bench.model.forced
     first = bench.stats["reinit"]
 
@@ -555,12 +553,12 @@ async def forced_singularity(dut):
     await bench.command(adapt.CMD_INIT)
     for addr, value in stuck:
         await bench.command(adapt.CMD_WRITE, addr, value)
-    await bench.traffic(80, density=0.8, invalid=0.0)
+    await bench.traffic(80 + PH_DELAY, density=0.8, invalid=0.0)
     assert bench.stats["reinit"] > first
     assert bench.model.reinit_count == bench.stats["reinit"]
     assert bench.stats["negation_saturated"] >= 2
     bench.next_load = cfg_words(mode=adapt.MODE_CMA, period=0)
-    await bench.traffic(40, density=0.8, invalid=0.0)
+    await bench.traffic(40 + PH_DELAY, density=0.8, invalid=0.0)
     await bench.flush()
     assert 2 in bench.stats["modes"] and 1 in bench.stats["modes"]
 
@@ -576,12 +574,12 @@ async def reseed_storm(dut):
     def load_cfg():
         mode = int(bench.rng.choice([1, 2, 2, 0]))
         return cfg_words(mode=mode, mu_cma=int(bench.rng.integers(6, 12)), mu_dd=int(bench.rng.integers(6, 12)),
-                         threshold=int(bench.rng.choice([0xFFFF, 0x1001, 0x0FFF])), period=int(bench.rng.choice([1, 1, 2])))
+                         threshold=int(bench.rng.choice([0xFFFF, 0xFFFF, 0x1001, 0x0FFF])), period=1)
 
-    for _ in range(12):
-        await bench.traffic(100, density=float(bench.rng.choice([1.0, 0.7])), invalid=0.05, loads=0.5,
+    for _ in range(80):
+        await bench.traffic(100, density=float(bench.rng.choice([1.0, 0.7])), invalid=0.15, loads=0.9,
                             load_cfg=load_cfg, commands=0.05)
-        if bench.stats["reseed_meets_load"] >= 2:
+        if bench.stats["reseed_meets_load"] >= 1 and bench.stats["reinit"] >= 15:
             break
     await bench.flush()
     stats = bench.stats
