@@ -34,6 +34,10 @@ Test sets
    * - ``verification_eq.rst``
      - models and unit tests of the MIMO equalizer, the demapper and
        frequency recovery
+   * - ``verification_cpr.rst``
+     - reference model and unit tests of the carrier recovery, equalizer and
+       carrier algorithms of the floating-point chain, bit error rate of the
+       carrier path against theory and the floating-point chain
    * - ``width_study.rst``
      - penalty of each width of the front end and CD compensation
 

@@ -16,9 +16,16 @@ WINDOW_HALF = 3
 CORDIC_Z = 14
 CORDIC_ITERATIONS = 10
 CTRL_RESET = 0x3
-STAGES = 26
+DEMAP_CTRL_RESET = 0
+DEMAP_LEVEL_RESET = 0x40
+FORMAT_16QAM = 1
+STAGES = 28
 TRACK_TO_OUTPUT = 3
 FOE_LATENCY = 7
+COARSE = 16
+FINE = 8
+COARSE_STEP = 64
+FINE_STEP = 8
 
 
 def groups_per_word(P):
@@ -31,7 +38,7 @@ def lookahead(P):
 
 
 def latency(P):
-    return lookahead(P) + STAGES
+    return 2 * lookahead(P) + STAGES
 
 
 def ph_delay(P):
@@ -95,6 +102,61 @@ def estimate(sum_re, sum_im):
     return np.where(g >= 512, g - 1024, g)
 
 
+def signed_index(index, bits):
+    return index - (1 << bits) if index >= 1 << (bits - 1) else index
+
+
+def trial_table(phases):
+    """Rotation entries (cos, sin) at 1.0 = 1024 for phases in 1/4096 turn."""
+    angle = 2 * np.pi * np.asarray(phases) / 4096
+    return np.round(1024 * np.cos(angle)).astype(np.int64), np.round(1024 * np.sin(angle)).astype(np.int64)
+
+
+COARSE_PHASE = np.array([COARSE_STEP * signed_index(i, 4) for i in range(COARSE)])
+FINE_PHASE = np.array([FINE_STEP * signed_index(j, 3) for j in range(FINE)])
+COARSE_COS, COARSE_SIN = trial_table(COARSE_PHASE)
+FINE_COS, FINE_SIN = trial_table(FINE_PHASE)
+
+
+def trial_rotate(re, im, c, s):
+    """rot(x, c, s) of the blind phase search, not clamped."""
+    return (re * c + im * s + 512) >> 10, (im * c - re * s + 512) >> 10
+
+
+def distance(re, im, level):
+    """delta(w): clamped squared distance to the nearest 16QAM point, scaled by 2^-4."""
+
+    def component(x):
+        x = np.abs(x)
+        a = np.where(x < 2 * level, np.abs(x - level), np.abs(x - 3 * level))
+        return np.minimum(a, 255)
+
+    return (component(re) ** 2 + component(im) ** 2) >> 4
+
+
+def coarse_metrics(re, im, level):
+    """C[m][i] of the groups of a word, shape (groups, 16)."""
+    u_re, u_im = trial_rotate(re[:, None], im[:, None], COARSE_COS[None, :], COARSE_SIN[None, :])
+    return distance(u_re, u_im, level).reshape(-1, GROUP, COARSE).sum(axis=1)
+
+
+def fine_metrics(re, im, level, winners):
+    """F[m][j] of the groups of a word at the fine trials of each group's coarse winner."""
+    b = np.repeat(winners, GROUP)
+    u_re, u_im = trial_rotate(re, im, COARSE_COS[b], COARSE_SIN[b])
+    v_re, v_im = trial_rotate(u_re[:, None], u_im[:, None], FINE_COS[None, :], FINE_SIN[None, :])
+    return distance(v_re, v_im, level).reshape(-1, GROUP, FINE).sum(axis=1)
+
+
+def bps_estimate(coarse, fine):
+    """theta from the coarse winners and fine window metrics of the groups."""
+    return ((COARSE_PHASE[coarse] + FINE_PHASE[fine] + 512) % 1024) - 512
+
+
+def rsh(value, shift):
+    return value if shift == 0 else (value + (1 << (shift - 1))) >> shift
+
+
 def jumps(theta, previous):
     """Quadrant jumps j of a word; previous is the last theta before it, or None."""
     before = np.concatenate([[0 if previous is None else previous], theta[:-1]])
@@ -119,12 +181,15 @@ class Word:
     first: int
     epoch: int
     shift: int
+    format: int
+    level: int
     nco: int
     freq: int
-    x: tuple
-    y: tuple
-    groups_x: tuple
-    groups_y: tuple
+    symbols: tuple
+    sums: tuple
+    coarse: tuple
+    winners: tuple = None
+    fine: tuple = None
 
 
 @dataclass
@@ -158,13 +223,16 @@ class Ports:
 
 
 class Polarization:
-    """Unwrapping and slow track of one polarization."""
+    """Unwrapping and second-order slip track of one polarization."""
 
     def __init__(self):
         self.quadrant = 0
         self.last_theta = None
         self.track = 0
+        self.slope = 0
+        self.error = 0
         self.outside = False
+        self.words = 0
 
     def unwrap(self, theta):
         j = jumps(theta, self.last_theta)
@@ -172,6 +240,30 @@ class Polarization:
         self.quadrant = int(quadrant[-1])
         self.last_theta = int(theta[-1])
         return (theta + 1024 * quadrant) % (1 << PHI_W)
+
+    def follow(self, phi, shift):
+        """Track check and update for a valid word; returns 1 on a slip."""
+        modulus = 1 << TRACK_W
+        last = int(phi[-1]) << 8
+        error = fixed.to_signed(last - self.track, TRACK_W)
+        slip = 0
+        if self.words >= 2:
+            d = fixed.wrap(phi - (self.track >> 8), PHI_W)
+            if np.any((d > 512) | (d < -512)):
+                slip = int(not self.outside)
+                self.outside = True
+            elif np.all((d >= -256) & (d <= 256)):
+                self.outside = False
+        if self.words == 0:
+            self.track, self.slope, self.error = last, 0, 0
+        elif self.words == 1:
+            self.track, self.slope, self.error = (last + error) % modulus, error % modulus, 0
+        else:
+            self.slope = (self.slope + rsh(self.error, 2 * shift + 1)) % modulus
+            self.track = (self.track + self.slope + rsh(self.error, shift)) % modulus
+            self.error = error
+        self.words += 1
+        return slip
 
 
 class CprModel:
@@ -181,32 +273,37 @@ class CprModel:
     ports at that tick: ``valid``, ``first``, ``epoch``, the FOE words ``x``
     and ``y`` as (re, im) arrays of P/2 symbols, ``nco`` and ``freq`` as on
     m_foe_nco and m_foe_freq (20-bit words; ``freq`` may also be a signed
-    int), and ``ctrl``, the committed CPR_CTRL word. It returns ``Ports``, the
-    outputs as they stand after the tick's clock edge and until the next tick.
+    int), and the committed words CPR_CTRL, DEMAP_CTRL and DEMAP_LEVEL. It
+    returns ``Ports``, the outputs as they stand after the tick's clock edge
+    and until the next tick.
 
     The word given at tick ``t`` is on m_cpr_* and m_ph_* in the ``Ports``
     returned by the step of tick ``t + latency(P) - 1``, so it is on the bus
     during tick ``t + latency(P)``. The track takes the word three ticks
     before the output register does, so its slip is counted, CPR_PHASE takes
     its last group and ``event`` is set in the step of tick
-    ``t + latency(P) - 4``. ``reset(ctrl)`` is a cycle with ``rst`` high.
+    ``t + latency(P) - 4``. ``reset(...)`` is a cycle with ``rst`` high, with
+    the committed words of that cycle.
     """
 
-    def __init__(self, P, ctrl=CTRL_RESET):
+    def __init__(self, P, ctrl=CTRL_RESET, demap_ctrl=DEMAP_CTRL_RESET, demap_level=DEMAP_LEVEL_RESET):
         self.P = P
         self.syms = P // 2
         self.groups = groups_per_word(P)
         self.ahead = lookahead(P)
         self.latency = latency(P)
-        self.reset(ctrl)
+        # statistics since construction, kept across resets
+        self.formats = set()
+        self.last_format = None
+        self.switches = 0
+        self.ties = [0, 0]
+        self.reset(ctrl, demap_ctrl, demap_level)
 
-    def reset(self, ctrl=CTRL_RESET):
-        self.shift = fixed.field(ctrl, 0, 4)
+    def reset(self, ctrl=CTRL_RESET, demap_ctrl=DEMAP_CTRL_RESET, demap_level=DEMAP_LEVEL_RESET):
+        self._load(ctrl, demap_ctrl, demap_level)
         self.epoch = 0
-        blank = self._blank()
-        self.words = deque([blank] * (2 * self.ahead + 1))
+        self.words = deque([self._blank() for _ in range(3 * self.ahead + 1)])
         self.polarizations = (Polarization(), Polarization())
-        self.started = False
         self.out_line = deque([None] * (STAGES - 1))
         self.track_line = deque([None] * (STAGES - 1 - TRACK_TO_OUTPUT))
         self.slip_count = [0, 0]
@@ -214,70 +311,113 @@ class CprModel:
         self.slips = 0
         self.output = Ports(0, 0, 0, None, None, None, None, None, (0, 0), (0, 0), 0)
 
+    def _load(self, ctrl, demap_ctrl, demap_level):
+        self.shift = fixed.field(ctrl, 0, 4)
+        self.format = fixed.field(demap_ctrl, 0, 1)
+        self.level = fixed.field(demap_level, 0, 9)
+
     def _blank(self):
         zero = np.zeros(self.groups, dtype=np.int64)
-        return Word(0, 0, 0, 0, 0, 0, None, None, (zero, zero), (zero, zero))
+        coarse = np.zeros((self.groups, COARSE), dtype=np.int64)
+        fine = np.zeros((self.groups, FINE), dtype=np.int64)
+        winners = np.zeros(self.groups, dtype=np.int64)
+        return Word(0, 0, 0, 0, 0, 0, 0, 0, None, ((zero, zero), (zero, zero)), (coarse, coarse), (winners, winners), (fine, fine))
 
-    def _thetas(self, name):
-        sums = [np.concatenate([getattr(w, name)[part] for w in self.words]) for part in (0, 1)]
-        total = [np.convolve(s, np.ones(2 * WINDOW_HALF + 1, dtype=np.int64), mode="same") for s in sums]
+    def _window(self, values, centre):
+        """Seven-group window sums for the groups of word ``centre`` of the buffer."""
+        line = np.concatenate(values)
+        kernel = np.ones(2 * WINDOW_HALF + 1, dtype=np.int64)
+        if line.ndim == 1:
+            total = np.convolve(line, kernel, mode="same")
+        else:
+            total = np.stack([np.convolve(column, kernel, mode="same") for column in line.T], axis=1)
+        start = centre * self.groups
+        return total[start : start + self.groups]
+
+    def _winners(self, index):
+        """Coarse winners of buffer word ``index``, whose coarse window is complete."""
+        word = self.words[index]
+        span = [self.words[k] for k in range(index - self.ahead, index + self.ahead + 1)]
+        winners = []
+        fine = []
+        for pol in range(2):
+            metric = self._window([w.coarse[pol] for w in span], self.ahead)
+            b = np.argmin(metric, axis=1)
+            if word.valid:
+                self.ties[0] += int(np.count_nonzero((metric == metric.min(axis=1, keepdims=True)).sum(axis=1) > 1))
+            winners.append(b)
+            if word.valid:
+                fine.append(fine_metrics(*word.symbols[pol], word.level, b))
+            else:
+                fine.append(np.zeros((self.groups, FINE), dtype=np.int64))
+        word.winners = tuple(winners)
+        word.fine = tuple(fine)
+
+    def _thetas(self, index, pol):
+        """Viterbi-Viterbi and BPS estimates of buffer word ``index``."""
+        span = [self.words[k] for k in range(index - self.ahead, index + self.ahead + 1)]
+        sums = [self._window([w.sums[pol][part] for w in span], self.ahead) for part in (0, 1)]
+        vv = estimate(-sums[0], -sums[1])
+
+        winners = np.concatenate([w.winners[pol] for w in span])
+        fine = np.concatenate([w.fine[pol] for w in span])
         start = self.ahead * self.groups
-        middle = slice(start, start + self.groups)
-        return estimate(-total[0][middle], -total[1][middle])
+        best = np.empty(self.groups, dtype=np.int64)
+        for m in range(self.groups):
+            n = start + m
+            near = np.arange(n - WINDOW_HALF, n + WINDOW_HALF + 1)
+            shared = near[winners[near] == winners[n]]
+            metric = fine[shared].sum(axis=0)
+            best[m] = np.argmin(metric)
+            self.ties[1] += int(np.count_nonzero(metric == metric.min()) > 1)
+        bps = bps_estimate(winners[start : start + self.groups], best)
+        return vv, bps
 
-    def _track(self, polarization, phi, shift):
-        """Slow-track check and update of one valid word; returns 1 on a slip."""
-        last = int(phi[-1])
-        if not self.started:
-            polarization.track = last << 8
-            polarization.outside = False
-            return 0
-        centre = polarization.track >> 8
-        d = fixed.wrap(phi - centre, PHI_W)
-        outside = bool(np.any((d > 512) | (d < -512)))
-        error = fixed.to_signed((last << 8) - polarization.track, TRACK_W)
-        polarization.track = (polarization.track + (error >> shift)) % (1 << TRACK_W)
-        slip = outside and not polarization.outside
-        polarization.outside = outside
-        return int(slip)
-
-    def _process(self, word):
-        """Estimate, unwrap, rotate and track the word whose window is complete."""
+    def _process(self, index):
+        """Estimate, unwrap, rotate and track buffer word ``index``."""
+        word = self.words[index]
         if not word.valid:
             return None, None
-        theta_x = self._thetas("groups_x")
-        theta_y = self._thetas("groups_y")
+        if self.last_format is not None and word.format != self.last_format:
+            self.switches += 1
+        self.formats.add(word.format)
+        self.last_format = word.format
         results = []
         slips = []
-        for polarization, theta, symbols in zip(self.polarizations, (theta_x, theta_y), (word.x, word.y)):
+        for pol, polarization in enumerate(self.polarizations):
+            vv, bps = self._thetas(index, pol)
+            theta = bps if word.format == FORMAT_16QAM else vv
             phi = polarization.unwrap(theta)
-            slips.append(self._track(polarization, phi, word.shift))
+            slips.append(polarization.follow(phi, word.shift))
             r = ((phi + 2) >> 2) % 1024
             per_symbol = np.repeat(r, GROUP)
-            re, im = foe.rotate(fixed.as_int(symbols[0]), fixed.as_int(symbols[1]), per_symbol)
+            re, im = foe.rotate(*word.symbols[pol], per_symbol)
             total = 4 * ((angles(word.nco, word.freq, self.syms) + per_symbol) % 1024)
             results.append(((re, im), total, phi))
-        self.started = True
         (x, ph_x, phi_x), (y, ph_y, phi_y) = results
         out = (word, x, y, ph_x, ph_y, (phi_x, phi_y))
         track = (slips, (int(phi_x[-1]), int(phi_y[-1])))
         return out, track
 
-    def step(self, valid, first, epoch, x, y, nco, freq, ctrl):
+    def step(self, valid, first, epoch, x, y, nco, freq, ctrl, demap_ctrl=DEMAP_CTRL_RESET, demap_level=DEMAP_LEVEL_RESET):
         if valid and first and epoch != self.epoch:
-            self.shift = fixed.field(ctrl, 0, 4)
+            self._load(ctrl, demap_ctrl, demap_level)
             self.epoch = epoch
         if valid:
-            x = (fixed.as_int(x[0]), fixed.as_int(x[1]))
-            y = (fixed.as_int(y[0]), fixed.as_int(y[1]))
-            word = Word(1, first, epoch, self.shift, nco, freq, x, y, group_sums(*x), group_sums(*y))
+            symbols = tuple((fixed.as_int(z[0]), fixed.as_int(z[1])) for z in (x, y))
+            word = Word(
+                1, first, epoch, self.shift, self.format, self.level, nco, freq, symbols,
+                tuple(group_sums(*z) for z in symbols),
+                tuple(coarse_metrics(*z, self.level) for z in symbols),
+            )
         else:
             word = self._blank()
             word.first, word.epoch = first, epoch
         self.words.append(word)
         self.words.popleft()
 
-        out, track = self._process(self.words[self.ahead])
+        self._winners(2 * self.ahead)
+        out, track = self._process(self.ahead)
         self.out_line.append(out)
         self.track_line.append(track)
         out = self.out_line.popleft()

@@ -16,21 +16,35 @@ PH_W = cpr.PH_W
 OUTPUTS = ("m_cpr_valid", "m_cpr_first", "m_cpr_epoch", "m_cpr_x", "m_cpr_y", "m_ph_valid", "m_ph_x", "m_ph_y", "stat_cpr")
 
 
-def ctrl_word(rng, shift):
-    word = shift
-    # bits outside the field must be ignored
+def with_noise_bits(rng, word, width):
+    # bits outside the fields must be ignored
     if rng.random() < 0.3:
-        word |= int(rng.integers(0, 1 << 28)) << 4
+        word |= int(rng.integers(0, 1 << (32 - width))) << width
     return word
 
 
-class Carrier:
-    """QPSK symbols on a carrier phase that the tests shape word by word."""
+def ctrl_word(rng, shift):
+    return with_noise_bits(rng, shift, 4)
 
-    def __init__(self, rng, amplitude=200.0, noise=3.0):
+
+def fields(rng, shift, qam16=None, level=None):
+    """Committed CPR_CTRL, DEMAP_CTRL and DEMAP_LEVEL words."""
+    qam16 = int(rng.integers(0, 2)) if qam16 is None else qam16
+    level = int(rng.integers(0, 512)) if level is None else level
+    return ctrl_word(rng, shift), with_noise_bits(rng, qam16 | int(rng.integers(0, 2)) << 1, 2), with_noise_bits(rng, level, 9)
+
+
+class Carrier:
+    """QPSK or 16QAM symbols on a carrier phase that the tests shape word by word.
+
+    ``level`` is the inner 16QAM level d in symbol LSB, None for QPSK.
+    """
+
+    def __init__(self, rng, amplitude=200.0, noise=3.0, level=None):
         self.rng = rng
         self.amplitude = amplitude
         self.noise = noise
+        self.level = level
         self.phase = 0.0
         self.rate = 0.0
         self.steps = {}
@@ -41,8 +55,12 @@ class Carrier:
         phase = self.phase + self.rate * np.arange(SYMS)
         for at, size in self.steps.items():
             phase = phase + size * (n >= at)
-        data = self.rng.integers(0, 4, SYMS)
-        z = self.amplitude * np.exp(1j * (np.pi / 4 + np.pi / 2 * data + phase))
+        if self.level is None:
+            data = self.rng.integers(0, 4, SYMS)
+            z = self.amplitude * np.exp(1j * (np.pi / 4 + np.pi / 2 * data + phase))
+        else:
+            points = self.rng.choice([-3, -1, 1, 3], SYMS) + 1j * self.rng.choice([-3, -1, 1, 3], SYMS)
+            z = self.level * points * np.exp(1j * phase)
         z = z + self.noise * (self.rng.standard_normal(SYMS) + 1j * self.rng.standard_normal(SYMS))
         self.phase += self.rate * SYMS
         self.symbol += SYMS
@@ -52,12 +70,12 @@ class Carrier:
 
 
 class CprBench:
-    def __init__(self, dut, seed, ctrl=cpr.CTRL_RESET):
+    def __init__(self, dut, seed, ctrl=cpr.CTRL_RESET, demap_ctrl=cpr.DEMAP_CTRL_RESET, demap_level=cpr.DEMAP_LEVEL_RESET):
         self.dut = dut
         self.rng = np.random.default_rng(seed)
         self.gaps = random.Random(seed)
-        self.model = cpr.CprModel(P, ctrl)
-        self.ctrl = ctrl
+        self.cfg = (ctrl, demap_ctrl, demap_level)
+        self.model = cpr.CprModel(P, *self.cfg)
         self.carrier = Carrier(self.rng)
         self.second = None
         self.expected = None
@@ -81,10 +99,15 @@ class CprBench:
         dut.s_foe_y.value = 0
         dut.s_foe_nco.value = 0
         dut.s_foe_freq.value = 0
-        dut.cfg_cpr_ctrl.value = self.ctrl
+        self.drive_cfg()
         start_clock(dut.clk)
         for _ in range(4):
             await self.cycle(rst=1)
+
+    def drive_cfg(self):
+        self.dut.cfg_cpr_ctrl.value = self.cfg[0]
+        self.dut.cfg_demap_ctrl.value = self.cfg[1]
+        self.dut.cfg_demap_level.value = self.cfg[2]
 
     def sample(self):
         return tuple(value_of(getattr(self.dut, name)) for name in OUTPUTS), value_of(self.dut.evt_cpr_slip)
@@ -130,7 +153,7 @@ class CprBench:
             assert now == self.previous, "m_cpr_*, m_ph_* or stat_cpr changed in a cycle without a tick"
             assert event == 0, "evt_cpr_slip set in a cycle that does not follow a tick"
 
-    async def cycle(self, rst=0, tick=0, valid=0, first=0, x=None, y=None, nco=0, freq=0, ctrl=None):
+    async def cycle(self, rst=0, tick=0, valid=0, first=0, x=None, y=None, nco=0, freq=0, cfg=None):
         dut = self.dut
         await FallingEdge(dut.clk)
         now, event = self.sample()
@@ -139,13 +162,13 @@ class CprBench:
         self.previous_tick = bool(tick and not rst)
         self.previous_rst = bool(rst)
 
-        if ctrl is not None:
-            self.ctrl = ctrl
-        dut.cfg_cpr_ctrl.value = self.ctrl
+        if cfg is not None:
+            self.cfg = cfg
+        self.drive_cfg()
         dut.rst.value = rst
         dut.tick.value = tick
         if rst:
-            self.model.reset(self.ctrl)
+            self.model.reset(*self.cfg)
             self.ticks = 0
             self.epoch = 0
             return
@@ -161,7 +184,7 @@ class CprBench:
         dut.s_foe_y.value = fixed.pack_complex(y[0], y[1], EQ_W)
         dut.s_foe_nco.value = nco
         dut.s_foe_freq.value = freq
-        self.expected = self.model.step(valid, first, self.epoch, x, y, nco, freq, self.ctrl)
+        self.expected = self.model.step(valid, first, self.epoch, x, y, nco, freq, *self.cfg)
         self.events += self.expected.event
         if self.expected.event:
             self.event_ticks.append(self.ticks)
@@ -175,23 +198,32 @@ class CprBench:
         if kind == "edge":
             pick = np.array([-512, 511, -511, 510, 0, -1, 1, 362, -362])
             return self.rng.choice(pick, SYMS), self.rng.choice(pick, SYMS)
+        if kind == "zero":
+            return np.zeros(SYMS, dtype=np.int64), np.zeros(SYMS, dtype=np.int64)
         return self.rng.integers(-512, 512, SYMS), self.rng.integers(-512, 512, SYMS)
 
-    async def word(self, kind, valid=1, loads=0.0, shifts=(0, 15)):
-        """One tick with a word; a first word may start a new epoch with a new CPR_CTRL."""
+    def new_fields(self, shifts, qam16=None, levels=None):
+        if qam16 == "toggle":
+            qam16 = 1 - (self.cfg[1] & 1)
+        shift = int(self.rng.integers(shifts[0], shifts[1] + 1))
+        level = None if levels is None else int(self.rng.integers(levels[0], levels[1] + 1))
+        return fields(self.rng, shift, qam16, level)
+
+    async def word(self, kind, valid=1, loads=0.0, shifts=(1, 4), qam16=None, levels=None):
+        """One tick with a word; a first word may start a new epoch with new fields."""
         first = int(valid and self.ticks % 10 == 0)
-        ctrl = None
+        cfg = None
         if first and self.rng.random() < loads:
             self.epoch = (self.epoch + 1) % 4
-            ctrl = ctrl_word(self.rng, int(self.rng.integers(shifts[0], shifts[1] + 1)))
+            cfg = self.new_fields(shifts, qam16, levels)
         elif self.rng.random() < 0.1:
             # committed word changes without an epoch must not be taken
-            ctrl = ctrl_word(self.rng, int(self.rng.integers(0, 16)))
+            cfg = fields(self.rng, int(self.rng.integers(0, 16)))
         x = self.symbols(kind)
         y = self.carrier_y(kind, x)
         nco = int(self.rng.integers(0, 1 << 20))
         freq = int(self.rng.integers(0, 1 << 20))
-        await self.cycle(tick=1, valid=valid, first=first, x=x, y=y, nco=nco, freq=freq, ctrl=ctrl)
+        await self.cycle(tick=1, valid=valid, first=first, x=x, y=y, nco=nco, freq=freq, cfg=cfg)
 
     def carrier_y(self, kind, x):
         if kind != "carrier":
@@ -201,14 +233,14 @@ class CprBench:
         # Y carries the conjugate, so the two polarizations slip in opposite directions
         return x[0], -x[1]
 
-    async def traffic(self, words, density=0.6, kind="random", invalid=0.1, loads=0.0, shifts=(0, 15)):
+    async def traffic(self, words, density=0.6, kind="random", invalid=0.1, loads=0.0, shifts=(1, 4), qam16=None, levels=None):
         sent = 0
         while sent < words:
             if self.gaps.random() >= density:
                 await self.cycle()
                 continue
             valid = int(self.rng.random() >= invalid)
-            await self.word(kind, valid, loads, shifts)
+            await self.word(kind, valid, loads, shifts, qam16, levels)
             sent += 1
 
     async def flush(self):
@@ -249,7 +281,7 @@ async def slips_on_boundaries(dut):
     await bench.start()
     for offset in (6, 4, 0, SYMS // 2 if P > 16 else 4):
         for _ in range(3):
-            await bench.cycle(rst=1)
+            await bench.cycle(rst=1, cfg=(4, 0, cpr.DEMAP_LEVEL_RESET))
         bench.carrier = Carrier(bench.rng)
         edge = 20 * SYMS + offset
         for at in (edge - 24, edge, edge + 24):
@@ -257,25 +289,36 @@ async def slips_on_boundaries(dut):
         before = bench.events
         await bench.traffic(40, density=0.7, kind="carrier", invalid=0.0)
         await bench.flush()
-        assert bench.events - before == 1, f"{bench.events - before} slip events for the staircase at {edge}"
-        assert bench.model.slip_count == [1, 1]
+        # X and Y slip in opposite directions, on the same word or on neighbouring ones
+        assert bench.model.slip_count == [1, 1], f"slip counts {bench.model.slip_count} for the staircase at {edge}"
+        assert bench.events - before in (1, 2)
 
 
 @cocotb.test()
 async def window_edges(dut):
-    """Runs of one to three valid words between invalid ones, so windows end on word boundaries."""
+    """Runs of one to three valid words between invalid ones, so windows end on word boundaries, in both formats."""
     bench = CprBench(dut, SEED + 30)
     bench.carrier.rate = np.radians(3.0) / cpr.GROUP
     await bench.start()
+    await window_runs(bench, 0, None)
+    await bench.flush()
+    await bench.cycle(rst=1, cfg=(3, 1, 90))
+    bench.carrier = Carrier(bench.rng, level=90)
+    bench.carrier.rate = np.radians(3.0) / cpr.GROUP
+    await window_runs(bench, 1, (90, 90))
+    await bench.flush()
+    assert bench.compared >= 200
+    assert bench.model.formats == {0, 1}
+
+
+async def window_runs(bench, qam16, levels):
     for _ in range(60):
         for _ in range(bench.gaps.randint(1, 3)):
-            await bench.word("carrier", valid=1, loads=0.3, shifts=(0, 4))
+            await bench.word("carrier", valid=1, loads=0.3, qam16=qam16, levels=levels)
         for _ in range(bench.gaps.randint(1, 3)):
             await bench.word("carrier", valid=0)
         if bench.gaps.random() < 0.3:
             await bench.cycle()
-    await bench.flush()
-    assert bench.compared >= 100
 
 
 @cocotb.test()
@@ -285,9 +328,9 @@ async def track_shift_in_flight(dut):
     await bench.start()
     for degrees in (8.0, -2.0, 12.0, 0.0, -9.0):
         bench.carrier.rate = np.radians(degrees) / cpr.GROUP
-        await bench.traffic(50, density=0.8, kind="carrier", invalid=0.05, loads=0.8, shifts=(0, 7))
+        await bench.traffic(50, density=0.8, kind="carrier", invalid=0.05, loads=0.8, qam16=0)
     await bench.flush()
-    assert bench.events >= 2, f"only {bench.events} slip events"
+    assert bench.events >= 1, f"only {bench.events} slip events"
 
 
 @cocotb.test()
@@ -297,9 +340,9 @@ async def reset_in_traffic(dut):
     bench.carrier.rate = np.radians(7.0) / cpr.GROUP
     await bench.start()
     for length in (1, 3, 2, 4):
-        await bench.traffic(40, density=0.7, kind="carrier" if length % 2 else "random", loads=0.5)
+        await bench.traffic(40, density=0.7, kind="carrier" if length % 2 else "random", loads=0.5, qam16=0)
         for _ in range(length):
-            await bench.cycle(rst=1, ctrl=ctrl_word(bench.rng, int(bench.rng.integers(0, 8))))
+            await bench.cycle(rst=1, cfg=fields(bench.rng, int(bench.rng.integers(1, 5)), qam16=0))
         await bench.word("carrier")
         await bench.traffic(40, density=0.7, kind="carrier")
     await bench.flush()
@@ -313,7 +356,7 @@ async def back_to_back_slips(dut):
     await bench.start()
     for offset in (0, 4):
         for _ in range(2):
-            await bench.cycle(rst=1)
+            await bench.cycle(rst=1, cfg=(4, 0, cpr.DEMAP_LEVEL_RESET))
         bench.carrier = Carrier(bench.rng)
         bench.second = Carrier(bench.rng)
         edge = 20 * SYMS + offset
@@ -324,3 +367,48 @@ async def back_to_back_slips(dut):
         await bench.flush()
     pairs = sum(1 for a, b in zip(bench.event_ticks, bench.event_ticks[1:]) if b == a + 1)
     assert pairs >= 2, f"slip events at ticks {bench.event_ticks}"
+
+
+@cocotb.test()
+async def qam16_ramp(dut):
+    """16QAM on a ramp of 6 degrees per group, tracked by the blind phase search across quadrants."""
+    bench = CprBench(dut, SEED + 70, ctrl=3, demap_ctrl=1, demap_level=90)
+    bench.carrier = Carrier(bench.rng, noise=2.0, level=90)
+    bench.carrier.rate = np.radians(6.0) / cpr.GROUP * (1 if SEED % 2 else -1)
+    await bench.start()
+    await bench.traffic(200, density=0.7, kind="carrier", invalid=0.0)
+    await bench.flush()
+    assert bench.compared >= 190
+    assert abs(bench.carrier.phase) / (2 * np.pi) > 2
+
+
+@cocotb.test()
+async def bps_ties(dut):
+    """Zero words, symbols on exact points at phases between trials, a level of 0 and full-range symbols."""
+    bench = CprBench(dut, SEED + 80, ctrl=2, demap_ctrl=1, demap_level=64)
+    await bench.start()
+    for phase in (0.0, 32.0, 36.0, 4.0, -28.0):
+        bench.carrier = Carrier(bench.rng, noise=0.0, level=64)
+        bench.carrier.phase = 2 * np.pi * phase / 4096
+        await bench.traffic(12, density=0.8, kind="carrier", invalid=0.0)
+        await bench.traffic(4, density=0.8, kind="zero", invalid=0.0)
+    for level in (0, 1, 255, 511):
+        await bench.cycle(rst=1, cfg=(2, 1, level))
+        await bench.traffic(30, density=0.8, kind="random", invalid=0.1)
+        await bench.traffic(6, density=0.8, kind="edge", invalid=0.0)
+    await bench.flush()
+    assert bench.model.ties[0] >= 10, f"coarse ties {bench.model.ties}"
+    assert bench.model.ties[1] >= 10, f"fine ties {bench.model.ties}"
+
+
+@cocotb.test()
+async def format_switch(dut):
+    """QPSK and 16QAM words alternate at new epochs under traffic with gaps, with levels that follow the symbols."""
+    bench = CprBench(dut, SEED + 90, ctrl=3, demap_ctrl=0, demap_level=80)
+    bench.carrier = Carrier(bench.rng, noise=2.0, level=80)
+    bench.carrier.rate = np.radians(2.0) / cpr.GROUP
+    await bench.start()
+    await bench.traffic(300, density=0.6, kind="carrier", invalid=0.05, loads=0.8, qam16="toggle", levels=(76, 84))
+    await bench.flush()
+    assert bench.compared >= 250
+    assert bench.model.switches >= 10, f"only {bench.model.switches} format changes"

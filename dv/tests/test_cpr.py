@@ -2,8 +2,16 @@ import pytest
 
 from dsc_tb.runner import run
 
-PASSING = ["ramp_across_quadrants", "slips_on_boundaries", "window_edges", "track_shift_in_flight", "reset_in_traffic"]
-CONSECUTIVE_SLIPS = ["random_words", "back_to_back_slips"]
+PASSING = [
+    "random_words",
+    "ramp_across_quadrants",
+    "slips_on_boundaries",
+    "track_shift_in_flight",
+    "qam16_ramp",
+    "bps_ties",
+    "format_switch",
+]
+CONSECUTIVE_SLIPS = ["window_edges", "reset_in_traffic", "back_to_back_slips"]
 CHECKER_ISSUE = "known issue: slip_single_pulse in dsc_cpr_chk fails when slips fall on consecutive ticks"
 
 

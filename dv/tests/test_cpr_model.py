@@ -47,7 +47,7 @@ def test_vector_cordic_matches_scalar():
 @pytest.mark.parametrize("P", [16, 160])
 def test_latency_and_phase_delay(P):
     assert cpr.lookahead(P) == {16: 2, 160: 1}[P]
-    assert cpr.ph_delay(P) == {16: 35, 160: 34}[P]
+    assert cpr.ph_delay(P) == {16: 39, 160: 37}[P]
     model = cpr.CprModel(P)
     rng = np.random.default_rng(1)
     _, words = qpsk_words(rng, np.zeros(P // 2 * 3), P)
@@ -180,3 +180,109 @@ def test_reset_restarts_quadrant_and_track():
     fresh = run(reference, words)
     assert [o.unwrapped[0].tolist() for o in again] == [o.unwrapped[0].tolist() for o in fresh]
     assert model.slip_count == reference.slip_count
+
+
+def qam16_words(rng, phase, P, level, noise=0.0):
+    syms = P // 2
+    points = rng.choice([-3, -1, 1, 3], phase.size) + 1j * rng.choice([-3, -1, 1, 3], phase.size)
+    z = level * points * np.exp(1j * phase)
+    z = z + noise * (rng.standard_normal(z.size) + 1j * rng.standard_normal(z.size))
+    re = np.clip(np.round(z.real), -511, 511).astype(np.int64).reshape(-1, syms)
+    im = np.clip(np.round(z.imag), -511, 511).astype(np.int64).reshape(-1, syms)
+    return points.reshape(-1, syms), list(zip(re, im))
+
+
+def run_16qam(model, words, level):
+    model.reset(3, 1, level)
+    zero = np.zeros(model.syms, dtype=np.int64)
+    outputs = []
+    for word in words + [(zero, zero)] * model.latency:
+        valid = int(len(outputs) < len(words))
+        outputs.append(model.step(valid, 0, 0, word, word, 0, 0, 3, 1, level))
+    return [o for o in outputs if o.valid]
+
+
+def test_bps_tables_match_the_listed_entries():
+    assert cpr.COARSE_COS[:8].tolist() == [1024, 1019, 1004, 980, 946, 903, 851, 792]
+    assert cpr.COARSE_SIN[:8].tolist() == [0, 100, 200, 297, 392, 483, 569, 650]
+    assert (cpr.COARSE_COS[8], cpr.COARSE_SIN[8]) == (724, -724)
+    for i in range(9, 16):
+        assert cpr.COARSE_COS[i] == cpr.COARSE_COS[16 - i]
+        assert cpr.COARSE_SIN[i] == -cpr.COARSE_SIN[16 - i]
+    assert cpr.FINE_COS.tolist() == [1024, 1024, 1024, 1023, 1023, 1023, 1024, 1024]
+    assert cpr.FINE_SIN.tolist() == [0, 13, 25, 38, -50, -38, -25, -13]
+    for phases in (cpr.COARSE_PHASE, cpr.FINE_PHASE):
+        exact = 1024 * np.cos(2 * np.pi * phases / 4096)
+        assert np.all(np.abs(np.abs(exact - np.floor(exact)) - 0.5) > 1e-6), "a table entry is a rounding tie"
+
+
+def test_fine_trials_tile_the_quarter_turn():
+    phases = (cpr.COARSE_PHASE[:, None] + cpr.FINE_PHASE[None, :]).ravel()
+    classes = np.sort((phases + 512) % 1024 - 512)
+    assert np.array_equal(classes, np.arange(-512, 512, 8))
+
+
+def test_distance_is_squared_distance_to_nearest_point():
+    rng = np.random.default_rng(29)
+    for level in (1, 20, 64, 100, 200):
+        re = rng.integers(-724, 725, 2000)
+        im = rng.integers(-724, 725, 2000)
+        levels = np.array([-3, -1, 1, 3]) * level
+        nearest_re = np.min(np.abs(re[:, None] - levels), axis=1)
+        nearest_im = np.min(np.abs(im[:, None] - levels), axis=1)
+        expected = (np.minimum(nearest_re, 255) ** 2 + np.minimum(nearest_im, 255) ** 2) >> 4
+        assert np.array_equal(cpr.distance(re, im, level), expected)
+
+
+@pytest.mark.parametrize("units", [0, 37, -200, 500, -511, 260])
+def test_bps_estimate_of_static_phase(units):
+    """theta of clean 16QAM is the carrier phase within one fine step."""
+    rng = np.random.default_rng(units + 1000)
+    level = 80
+    _, words = qam16_words(rng, np.full(8 * 12, 2 * np.pi * units / 4096), 16, level)
+    for out in run_16qam(cpr.CprModel(16), words, level)[3:-3]:
+        for phi in out.unwrapped:
+            error = cpr.fixed.wrap(phi - units, 10)
+            assert np.all(np.abs(error) <= 8), f"{phi} for {units}"
+
+
+def test_bps_ties_take_the_least_index():
+    """All-zero words tie every trial, so the estimate is coarse 0 with fine 0."""
+    model = cpr.CprModel(16)
+    zero = np.zeros(8, dtype=np.int64)
+    outputs = run_16qam(model, [(zero, zero)] * 10, 64)
+    assert all(np.all(o.unwrapped[0] == 0) for o in outputs)
+    assert model.ties[0] > 0 and model.ties[1] > 0
+
+
+@pytest.mark.parametrize("P, degrees_per_group", [(16, 6.0), (160, -6.0)])
+def test_bps_ramp_unwrapped_continuously(P, degrees_per_group):
+    rng = np.random.default_rng(31)
+    words_count = 40 if P == 16 else 8
+    n = np.arange(P // 2 * words_count)
+    phase = np.radians(degrees_per_group) / cpr.GROUP * n
+    points, words = qam16_words(rng, phase, P, 80, noise=1.5)
+    outputs = run_16qam(cpr.CprModel(P), words, 80)
+    for index, out in enumerate(outputs[2:-2], 2):
+        re, im = out.x
+        decided = np.clip(2 * np.floor(re / (2 * 80 * 511 / 512)) + 1, -3, 3) + 1j * np.clip(
+            2 * np.floor(im / (2 * 80 * 511 / 512)) + 1, -3, 3
+        )
+        assert np.array_equal(decided, points[index]), f"symbol error in word {index}"
+
+
+def test_bps_matches_float_search_on_clean_phase():
+    """The fixed-point and floating-point searches agree on a clean static phase."""
+    from dsc_model import floatchain
+
+    rng = np.random.default_rng(37)
+    level = 80
+    phase = 0.3
+    points, words = qam16_words(rng, np.full(8 * 12, phase), 16, level, noise=2.0)
+    outputs = run_16qam(cpr.CprModel(16), words, level)
+    fixed_phase = np.concatenate([o.unwrapped[0] for o in outputs]) * 2 * np.pi / 4096
+    received = np.concatenate([w[0] + 1j * w[1] for w in words]) / (level * np.sqrt(10))
+    float_phase = floatchain.blind_phase_search(received[None, :])[0].reshape(-1, 4).mean(axis=1)
+    quarter = np.pi / 2
+    difference = (fixed_phase - float_phase + quarter / 2) % quarter - quarter / 2
+    assert np.max(np.abs(difference[6:-6])) < 0.03

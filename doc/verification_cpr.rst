@@ -1,0 +1,365 @@
+Carrier recovery verification
+=============================
+
+The carrier recovery (``dsc_cpr``) is tested alone through the ports of
+``cpr.rst``. Its testbench compares every output word, the status and the
+slip event tick by tick with a bit-accurate NumPy model written from
+``cpr.rst``, ``foe.rst``, ``demap.rst`` and ``interface.rst``. No expected
+value is taken from the design. Every run starts from random initial state
+(``+verilator+rand+reset+2``) with the bound checkers compiled in
+(``--assert``), except where noted below.
+
+Reference model
+---------------
+
+``dv/dsc_model/cpr.py`` holds ``CprModel``, driven once per tick with the
+values on the input ports. It keeps the last ``3·D + 1`` words, so that the
+coarse winners of a word are formed when the word ``D`` words later arrives
+and both estimates of a word when the word ``2·D`` words later arrives, as
+``cpr.rst`` times them. The result of a word then passes through a line of
+27 words to the output and of 24 words to the slip track. The output
+registers take the word taken at tick ``t`` at tick ``t + 2·D + 27``, so it
+is on ``m_cpr_*`` during tick ``t + 2·D + 28``, and the slip track takes it
+at tick ``t + 2·D + 24``, three ticks before the output registers, where the
+count changes and after which the event is raised.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Content
+   * - Viterbi-Viterbi
+     - fourth power with its clamps and roundings, group sums, the negated
+       seven-group window, the scaling to 12 bits, the CORDIC (Z = 14, 10
+       iterations, a vector form of the CORDIC of ``foe.py``) and ``θ``
+   * - blind phase search
+     - coarse and fine tables computed from their formulas, the trial
+       rotation without clamp, the clamped distance to the nearest 16QAM
+       point with the level of the word, the coarse window metric, the fine
+       metric at the winner of each group, the window shared by the groups
+       with the same coarse winner, the least index on ties and ``θ``
+   * - unwrapping
+     - jumps, prefix sum modulo 16, ``Φ`` and the quadrant carried over valid
+       words only
+   * - rotation and phase
+     - ``r`` from ``Φ``, the rotation of ``foe.py``, ``a[k]`` rebuilt from the
+       NCO state of the word and the total phase
+   * - slip track
+     - the second-order track seeded by valid words 0 and 1, the outside
+       flag with its hysteresis, the slip count, ``CPR_PHASE`` and the event
+   * - fields
+     - ``CPR_CTRL``, ``DEMAP_CTRL.FORMAT`` and ``DEMAP_LEVEL.D`` loaded on a
+       valid first word with a new epoch and continuously in reset, and
+       carried with the word
+
+``step`` returns the port values after the tick's clock edge. The model also
+counts, for the tests, the formats it has processed, the changes of format
+and the groups whose coarse or fine minimum was not unique.
+
+``cpr.rst`` does not give the tick at which ``CPR_PHASE`` changes. The model
+and the testbench take it at the tick at which the slip count changes.
+
+Testbench
+---------
+
+``dv/tests/tb_cpr.py`` drives ``dsc_cpr`` once per clock cycle, samples the
+outputs on the falling edge and applies the next inputs right after it. A
+tick is a cycle with ``tick`` high, ticks are numbered from 0 after every
+reset, and the tick pattern is random with a stated density. Every tick
+carries random ``s_foe_nco`` and ``s_foe_freq`` values, and some ticks carry
+a word with ``valid`` low. First words are the valid words on ticks 0, 10,
+20 and so on. New fields are loaded at a stated share of them with a new
+epoch, and the committed words also change at random without an epoch in
+about one tick in ten. A third of the field words carry random bits outside
+their fields.
+
+In the cycle after every tick the testbench compares with the model:
+``CPR_SLIP_COUNT``, ``CPR_PHASE``, ``evt_cpr_slip``, ``m_cpr_valid``, and
+``m_ph_valid`` against ``m_cpr_valid``. For a valid word it also compares
+``m_cpr_first``, ``m_cpr_epoch``, every symbol of ``m_cpr_x`` and
+``m_cpr_y`` and every phase of ``m_ph_x`` and ``m_ph_y``. After a cycle
+without a tick no output may change and ``evt_cpr_slip`` must be low. After
+a reset cycle ``m_cpr_valid``, ``m_ph_valid``, ``stat_cpr`` and
+``evt_cpr_slip`` must be zero.
+
+The carrier stimulus is QPSK at an amplitude of 200 or 16QAM with inner level
+``d``, with Gaussian noise of 2 or 3 LSB, on a phase that a test shapes as a
+ramp or as steps. The Y polarization carries the conjugate of X, so the two
+polarizations move in opposite directions.
+
+Tests
+-----
+
+``dv/tests/test_cpr.py`` runs ``tb_cpr`` on ``dsc_cpr`` at P = 16 with seeds
+1 and 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks beyond the model comparison
+   * - ``random_words``
+     - full-range, edge (−512, 511, 0, ±362) and small symbols, 320 words at
+       60 % density with 15 % invalid words, loads at 60 % of the first words
+       with ``K`` of 1 to 4, random format and level 0 to 511
+     - at least 250 words compared
+   * - ``ramp_across_quadrants``
+     - QPSK on a ramp of 10 degrees per group, 200 words at 70 %
+     - more than four turns, so the quadrant changes inside words and on
+       word boundaries
+   * - ``slips_on_boundaries``
+     - three steps of 30 degrees, 24 symbols apart, whose middle step falls
+       inside a group, on a group boundary inside a word and on a word
+       boundary, each after a reset with ``K`` = 4
+     - each staircase is counted as exactly one slip in each polarization
+   * - ``window_edges``
+     - runs of one to three valid words between one to three invalid words,
+       QPSK and then 16QAM after a reset
+     - both formats processed
+   * - ``track_shift_in_flight``
+     - QPSK ramps of 8, −2, 12, 0 and −9 degrees per group, new ``K`` at 80 %
+       of the first words
+     - at least one slip event
+   * - ``reset_in_traffic``
+     - resets of 1, 3, 2 and 4 cycles in traffic, each followed by a valid
+       word in the first cycle after the reset
+     - nothing from before a reset appears
+   * - ``qam16_ramp``
+     - 16QAM with ``d`` = 90 on a ramp of 6 degrees per group, 200 words
+     - more than two turns
+   * - ``bps_ties``
+     - noiseless 16QAM at phases of 0, 32, 36, 4 and −28 (1/4096 turn),
+       all-zero words, then random and edge symbols at levels 0, 1, 255 and
+       511
+     - at least ten coarse and ten fine minima that are not unique
+   * - ``format_switch``
+     - 16QAM with ``d`` near 80 on a slow ramp, the format toggled at 80 %
+       of the first words, 300 words at 60 % with 5 % invalid words
+     - at least ten changes of format
+   * - ``back_to_back_slips``
+     - staircases in X and, one word later, in Y with a tick in every cycle
+     - at least two pairs of slip events on consecutive ticks
+
+``test_cpr_16`` runs the tests that pass. ``window_edges``,
+``reset_in_traffic`` and ``back_to_back_slips`` raise slip events on
+consecutive ticks, which the checker property ``slip_single_pulse`` rejects
+(see Known issues). They run in ``test_cpr_16_consecutive_slips``, which is
+expected to fail, and again without the bound checkers in
+``test_cpr_16_consecutive_slips_unchecked``, which must pass. The 160-sample
+build (``test_cpr_160`` and its consecutive-slip variant) runs with seed 1 and
+is marked ``slow``.
+
+Model checks
+------------
+
+``dv/tests/test_cpr_model.py`` checks the model without simulation, against
+closed forms, the tables printed in ``cpr.rst`` and the floating-point
+search.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Check
+   * - ``test_vector_cordic_matches_scalar``
+     - the vector CORDIC equals the CORDIC of ``foe.py`` on 3000 inputs
+   * - ``test_latency_and_phase_delay``
+     - the latency and ``PH_DELAY`` of ``cpr.rst`` at both sizes, and a single
+       valid word leaves at that latency
+   * - ``test_estimate_of_static_phase``
+     - Viterbi-Viterbi ``Φ`` within 3 of the carrier phase from −44 to 44
+       degrees
+   * - ``test_ramp_unwrapped_continuously``
+     - ramps of about 10 degrees per group, several quadrant changes inside one
+       word at P = 160, ``Φ`` within 12 of the true phase and no symbol
+       decided in the wrong quadrant
+   * - ``test_quarter_turn_staircase_on_boundary``
+     - the quadrant jump falls on the chosen group, no quadrant error, one
+       slip per polarization
+   * - ``test_slow_track_follows_without_slip``
+     - a residual offset raises no slip
+   * - ``test_total_phase_is_phase_removed``
+     - through ``FoeModel`` and ``CprModel`` the output equals the EQ word
+       rotated by ``−phi`` within 3 LSB
+   * - ``test_invalid_words_count_as_zero_in_window``
+     - the symbols of an invalid word never reach an estimate
+   * - ``test_reset_restarts_quadrant_and_track``
+     - after a reset the model repeats a fresh model
+   * - ``test_bps_tables_match_the_listed_entries``
+     - the tables equal those printed in ``cpr.rst`` and no entry is a tie
+   * - ``test_fine_trials_tile_the_quarter_turn``
+     - the 128 fine phases are the quarter turn in steps of 8
+   * - ``test_distance_is_squared_distance_to_nearest_point``
+     - ``δ`` equals a brute-force search over the four levels
+   * - ``test_bps_estimate_of_static_phase``
+     - BPS ``Φ`` within 8 of the phase of clean 16QAM
+   * - ``test_bps_ties_take_the_least_index``
+     - zero words give coarse and fine index 0
+   * - ``test_bps_ramp_unwrapped_continuously``
+     - 16QAM ramps at both sizes are decided without a symbol error
+   * - ``test_bps_matches_float_search_on_clean_phase``
+     - the fixed-point and floating-point searches agree within 0.03 rad
+
+Floating-point chain
+--------------------
+
+``dv/dsc_model/floatchain.py`` also contains the equalizer and carrier
+algorithms in double precision, per symbol and without the decimations of the
+hardware: the 2x2 butterfly of 15-tap T/2 FIRs with CMA, radius-directed
+(RDE) and decision-directed (DD-LMS) updates once per symbol, the
+fourth-power frequency estimate and NCO, Viterbi-Viterbi over a centred
+window, the two-stage BPS (16 coarse and 8 fine trials, every fine trial
+scored over the whole window at one phase), and max-log LLRs.
+``dv/tests/test_floatchain_eq.py`` checks them against known answers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Check
+   * - ``test_cma_undoes_known_rotation``
+     - for three random Jones matrices, the least-squares mixing from sent
+       symbols to outputs has one term of magnitude 1 ± 0.1 per output, on
+       different polarizations, and cross terms below 0.1
+   * - ``test_dd_lms_reaches_channel_snr``
+     - after CMA, DD-LMS at a known carrier phase reaches a decision SNR
+       within 1 dB of Es/N0 = 16 dB
+   * - ``test_rde_undoes_known_rotation_on_16qam``
+     - as for CMA, on 16QAM after RDE
+   * - ``test_fourth_power_offset``
+     - 150 MHz, −1.1 GHz and ±3 GHz estimated within 2e−4 of a turn per
+       symbol, and nothing left after the NCO
+   * - ``test_viterbi_viterbi_recovers_known_phase``
+     - mean error below 0.005 rad and rms error below 0.05 rad at 15 dB
+   * - ``test_viterbi_viterbi_follows_laser_phase_without_slip``
+     - two 100 kHz lasers and 5 MHz offset over 50,000 symbols, error within
+       π/8 of a fixed quarter turn
+   * - ``test_blind_phase_search_recovers_known_phase``
+     - mean error within half a fine step and rms error below 0.03 rad
+   * - ``test_blind_phase_search_follows_ramp``
+     - 16QAM on a 2 MHz ramp, bit error rate below 1e−3 at 24 dB
+   * - ``test_maxlog_llrs``
+     - QPSK LLRs equal ``4·a·r/σ²``, and the LLR signs of both formats equal
+       the nearest-point decisions
+   * - ``test_float_qpsk_ber_matches_theory``
+     - at 4, 7 and 9 dB, 800,000 bits each, Q(√(Es/N0)) inside the
+       Clopper-Pearson 99 % interval of the measured BER
+
+QPSK bit error rate
+-------------------
+
+``dv/tests/test_ber_qpsk.py`` sends QPSK over pure AWGN through
+``FoeModel`` (F = 0), ``CprModel`` and ``DemapModel`` at P = 160, 2000 words
+of 80 symbols per polarization, at an amplitude of 128 per component and a
+``DEMAP_SCALE`` of 1.0 so that every sign of the symbol reaches the LLR. Bits
+are decided from the LLR signs, a zero LLR by a fair coin, and the first and
+last 400 symbols of each polarization are not counted (636,800 bits). The
+interval is the two-sided Clopper-Pearson 99 % interval of the measured rate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0 (dB)
+     - Errors
+     - Measured BER
+     - 99 % interval
+     - Q(√(Es/N0))
+     - Float chain BER
+   * - 9.0
+     - 1785
+     - 2.803e−3
+     - 2.635e−3 to 2.978e−3
+     - 2.413e−3
+     - 2.817e−3
+   * - 10.0
+     - 546
+     - 8.574e−4
+     - 7.659e−4 to 9.565e−4
+     - 7.827e−4
+     - 8.637e−4
+   * - 11.0
+     - 146
+     - 2.293e−4
+     - 1.834e−4 to 2.828e−4
+     - 1.940e−4
+     - 2.387e−4
+   * - 8.07
+     - 4204
+     - 6.602e−3
+     - 6.343e−3 to 6.868e−3
+     - 5.667e−3
+     - 6.572e−3
+
+``test_carrier_path_qpsk_ber_matches_theory`` fails at 9 dB, where theory
+lies below the interval. The phase noise of the 28-symbol Viterbi-Viterbi
+window raises the BER by 10 to 20 % at these Es/N0, which the float chain
+with the same window shows too, so the test is marked as a known issue.
+``test_carrier_path_qpsk_ber_matches_float_chain`` checks that the float
+chain on the same samples lies inside the interval of the bit-accurate BER,
+and passes at all three points. ``test_carrier_path_qpsk_slips_at_one_db_above_threshold``
+runs at 8.07 dB (1 dB above the QPSK Es/N0 of the 1.2e−2 threshold) and
+found no slip in 320,000 symbols, which cannot show the rate of one per 10^7
+symbols met.
+
+``dv/tests/test_ber_16qam.py`` sends 16QAM with ``d`` = 80 over AWGN through
+``CprModel`` in the 16QAM format and ``DemapModel`` at P = 160, 600 words
+(377,600 bits counted), and checks at 14 and 16 dB that the float chain with
+the two-stage search, on the same samples, lies inside the 99 % interval of
+the bit-accurate BER. Both pass.
+
+The BER on the whole bit-accurate chain and on the RTL LLR port of
+``dsc_top`` is not measured here.
+
+Mutants
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Rows
+     - Killed by
+   * - ``dsc_cpr``
+     - M22, M23
+     - ``test_cpr.py::test_cpr_16``
+   * - ``dsc_foe``
+     - M24
+     - ``test_foe.py::test_foe_16``
+   * - ``dsc_demap``
+     - M25 (M26 is equivalent, see the waivers)
+     - ``test_demap.py::test_demap_16``
+
+The draw labelled M22 as control and M23 as datapath, in draw order. By
+their lines M22 is in the group sums (datapath) and M23 in the quadrant
+register (control).
+
+Known issues
+------------
+
+- ``slip_single_pulse`` in ``rtl/sva/dsc_cpr_chk.sv`` asserts that
+  ``evt_cpr_slip`` is low in the cycle after it is high. Two words with slips
+  on consecutive ticks raise it for two cycles, as ``cpr.rst`` specifies, and
+  the assertion stops the simulation.
+- QPSK BER over AWGN lies above theory by the phase noise of the
+  Viterbi-Viterbi window.
+
+Not tested
+----------
+
+- The slip counts are not driven to their 16-bit wrap.
+- ``TRACK_SHIFT`` values of 0 and above 4, which ``cpr.rst`` excludes, are
+  loaded only through resets and random field words, never with a test of
+  their own.
+- A tick while ``rst`` is high is not driven.
+- The carrier recovery is not yet tested in the chain, and the BER on the
+  RTL LLR port is not measured.
+
+Running
+-------
+
+.. code-block:: text
+
+   python3 -m pytest dv/tests/test_cpr_model.py dv/tests/test_floatchain_eq.py dv/tests/test_ber_qpsk.py dv/tests/test_ber_16qam.py
+   python3 -m pytest -n 2 dv/tests/test_cpr.py
+   python3 -m pytest -m slow dv/tests/test_cpr.py
