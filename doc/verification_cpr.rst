@@ -242,6 +242,12 @@ scored over the whole window at one phase), and max-log LLRs.
    * - ``test_maxlog_llrs``
      - QPSK LLRs equal ``4·a·r/σ²``, and the LLR signs of both formats equal
        the nearest-point decisions
+   * - ``test_viterbi_viterbi_qpsk_slip_rate_at_one_db_above_threshold``
+     - at 8.07 dB, 1.6·10^7 QPSK symbols over pure AWGN through
+       Viterbi-Viterbi with the 28-symbol window of the hardware, the 99 %
+       lower bound of the slip rate must not exceed one per 10^7 symbols. A
+       slip is a lasting change of the quadrant of the median phase of blocks
+       of 256 symbols. It fails with 13 slips (see Known issues).
    * - ``test_float_qpsk_ber_matches_theory``
      - at 4, 7 and 9 dB, 800,000 bits each, Q(√(Es/N0)) inside the
        Clopper-Pearson 99 % interval of the measured BER
@@ -343,6 +349,11 @@ Known issues
   the assertion stops the simulation.
 - QPSK BER over AWGN lies above theory by the phase noise of the
   Viterbi-Viterbi window.
+- In QPSK at 1 dB above the threshold, Viterbi-Viterbi over 28 symbols slips
+  about 8·10^−7 per symbol over pure AWGN (99 % interval 3.5·10^−7 to
+  1.6·10^−6), above the limit of one per 10^7 symbols. The same measurement
+  in 16QAM with the floating-point search found no slip in 10^6 symbols,
+  which does not show the limit met.
 
 Not tested
 ----------

@@ -74,7 +74,7 @@ def error_count(bits, decided):
     return int(np.count_nonzero(bits[:, kept] != decided[:, kept])), bits[:, kept].size
 
 
-@pytest.mark.xfail(strict=False, reason=VV_PENALTY)
+@pytest.mark.xfail(strict=False, raises=AssertionError, reason=VV_PENALTY)
 @pytest.mark.parametrize("esn0_db", ESN0_DB)
 def test_carrier_path_qpsk_ber_matches_theory(esn0_db):
     """Bit-accurate FOE, CPR and demapper against Q(sqrt(Es/N0)), Clopper-Pearson 99 %."""

@@ -174,3 +174,28 @@ def test_float_qpsk_ber_matches_theory(esn0_db):
     theory = float(floatchain.ber_qpsk(esn0_db))
     low, high = floatchain.binomial_interval(errors, trials)
     assert low <= theory <= high, f"{errors} errors in {trials} bits, theory {theory:.3e}, interval {low:.3e} to {high:.3e}"
+
+
+@pytest.mark.xfail(
+    strict=False,
+    raises=AssertionError,
+    reason="known issue: a 28-symbol Viterbi-Viterbi window slips about 8e-7 per symbol in QPSK at 1 dB above the threshold",
+)
+def test_viterbi_viterbi_qpsk_slip_rate_at_one_db_above_threshold():
+    """Slips of the hardware's window length over pure AWGN against one per 10^7 symbols (99 % lower bound).
+
+    A slip is a lasting change of the quadrant of the median phase of blocks
+    of 256 symbols. Pure AWGN is the best case of the reference channel.
+    """
+    rng = np.random.default_rng(7)
+    esn0_db = 20.0 * np.log10(2.2571) + 1.0
+    assert abs(float(floatchain.ber_qpsk(esn0_db - 1.0)) - 1.2e-2) < 1e-4
+    count = 1_000_000
+    slips = 0
+    for _ in range(16):
+        symbols = np.exp(1j * (np.pi / 4 + np.pi / 2 * rng.integers(0, 4, count)))
+        phase = floatchain.viterbi_viterbi(symbols + noise(rng, count, esn0_db), 28)
+        blocks = np.round(np.median(phase[: count // 256 * 256].reshape(-1, 256), axis=1) / (np.pi / 2))
+        slips += int(np.count_nonzero(np.diff(blocks)))
+    low, _ = floatchain.binomial_interval(slips, 16 * count)
+    assert low <= 1e-7, f"{slips} slips in {16 * count} symbols, rate at least {low:.2e}"
