@@ -2,13 +2,14 @@ Equalizer adaptation
 ====================
 
 ``dsc_adapt`` holds the 60 complex taps of the MIMO equalizer and updates all
-of them once per word. It forms a CMA or decision-directed (DD-LMS) error for
-G symbol positions per polarization in every word, multiplies each error by
-the conjugate of the input window that produced the symbol, sums over the G
-positions and adds the scaled sum to the taps. Every few blocks it checks the
-determinant of the tap-sum matrix and re-seeds the Y-output taps orthogonal to
-the X-output taps when the matrix is close to singular. Firmware can preload
-single taps, re-initialize the bank and take a snapshot of it.
+of them once per word. It forms a CMA, radius-directed (RDE, 16QAM) or
+decision-directed (DD-LMS, QPSK) error for G symbol positions per
+polarization in every word, multiplies each error by the conjugate of the
+input window that produced the symbol, sums over the G positions and adds the
+scaled sum to the taps. Every few blocks it checks the determinant of the
+tap-sum matrix and re-seeds the Y-output taps orthogonal to the X-output taps
+when the matrix is close to singular. Firmware can preload single taps,
+re-initialize the bank and take a snapshot of it.
 
 Every register that holds data or loop state changes only on a tick. The
 command interface and the event output run on the free clock.
@@ -138,8 +139,29 @@ by the same angle:
    ei = ((ui + 256) >> 9) − yi
 
 No value of the table is a tie, so ``round`` needs no tie rule. The DD error
-lies within −1232 to 1233 and needs no saturation. Both errors are 12-bit two's
-complement values per component.
+lies within −1232 to 1233 and needs no saturation.
+
+RDE for 16QAM, with ``A`` = ``EQ_DD_LEVEL.A`` as the inner level of the 16QAM
+grid, so the three radii are √2·A, √10·A and √18·A. The target is the radius
+whose square is nearest to ``p``, and a tie goes to the outer radius:
+
+.. code-block:: text
+
+   p  = yr² + yi²                      0 .. 524288
+   q  = A²                             0 .. 261121
+   R3 = 2·q    if p < 6·q
+        10·q   if 6·q ≤ p < 14·q
+        18·q   if p ≥ 14·q
+   d  = clamp12((R3 − p) >> 8)
+   er = clamp12((yr·d) >> 6)
+   ei = clamp12((yi·d) >> 6)
+
+The RDE error needs no phase, so like CMA it runs before carrier lock. All
+three errors are 12-bit two's complement values per component.
+
+For 16QAM the CMA start-up target is ``R`` = 13.2·A² (the ratio of the
+fourth to the second moment of the grid), which fits ``EQ_CMA_RADIUS.R`` for
+``A`` up to 70.
 
 Gradient and update
 -------------------
@@ -157,8 +179,8 @@ and ``win_y`` for XY and YY:
 where ``sr_in + j·si_in = win_q(f)[j]`` of position ``k_g``. Each term is at
 most 2^20 in magnitude and the sum fits 25 bits.
 
-With ``mu`` the step shift of the word's mode (``EQ_STEP.MU_CMA`` or
-``EQ_STEP.MU_DD``), each part of each tap is updated as
+With ``mu`` the step shift of the word's mode (``EQ_STEP.MU_CMA`` for CMA
+and RDE, ``EQ_STEP.MU_DD`` for DD), each part of each tap is updated as
 
 .. code-block:: text
 
@@ -173,8 +195,10 @@ Modes
 -----
 
 ``EQ_CTRL.MODE`` selects the update of each word: 0 HOLD (no update), 1 CMA,
-2 DD. The value 3 is reserved for the radius-directed update of 16QAM and is
-treated as HOLD. A DD word whose phase word is not valid is handled as HOLD.
+2 DD (QPSK), 3 RDE (16QAM). A DD word whose phase word is not valid is handled
+as HOLD. CMA and RDE words are updated whether or not the phase word is valid.
+The sequencer starts 16QAM in CMA and commits RDE once the CMA has converged,
+so the switch takes effect at a block boundary like every field.
 The result of these rules and of the forcing after a re-seed (below) is the
 word's effective mode. It is fixed at the tick that captures the word's phase,
 nine ticks before its update, and selects the error and the step shift.
@@ -228,7 +252,7 @@ update stage holds a valid word. When it reaches ``10·PERIOD − 1`` (or more)
 it returns to 0 and that tick is a check, with ``PERIOD`` =
 ``EQ_SING.PERIOD`` of the word at the update stage. A PERIOD of 0 disables the
 check and holds the counter at 0. At a check the metric is recorded in
-``EQ_SING_METRIC``, and if the word's effective mode is CMA or DD and
+``EQ_SING_METRIC``, and if the word's effective mode is CMA, DD or RDE and
 ``m < EQ_SING.THRESHOLD`` the tick re-seeds the bank instead of updating it.
 Otherwise the word's update is applied as usual.
 
@@ -246,10 +270,10 @@ After a re-seed the unit discards the gradients of words filtered with the
 old taps: at ticks ``n + 1`` to ``n + PH_DELAY + 17`` the update stage counts
 as holding no valid word, so there is no update, no count and no check. The
 re-seed also sets a CMA force flag (``CMA_FORCED``). Every valid word whose
-phase is captured at a later tick and whose mode is CMA or DD gets the
+phase is captured at a later tick and whose mode is CMA, DD or RDE gets the
 effective mode CMA, until a word that loaded new fields is captured. That word
 is not forced and clears the flag. The sequencer therefore commits the mode
-again to return to DD.
+again to return to DD or RDE.
 
 Tap commands
 ------------
@@ -295,7 +319,7 @@ Configuration (shadow, loaded at an epoch as above):
      - ``EQ_CTRL``
      - RW sh
      - 0x1
-     - [1:0] ``MODE``: 0 HOLD, 1 CMA, 2 DD, 3 reserved (HOLD)
+     - [1:0] ``MODE``: 0 HOLD, 1 CMA, 2 DD, 3 RDE
    * - 0x1A4
      - ``EQ_STEP``
      - RW sh
@@ -310,7 +334,8 @@ Configuration (shadow, loaded at an epoch as above):
      - ``EQ_DD_LEVEL``
      - RW sh
      - 0x80
-     - [8:0] ``A``, QPSK decision level in output LSB
+     - [8:0] ``A``, QPSK decision level and inner 16QAM level (RDE) in
+       output LSB
    * - 0x1B0
      - ``EQ_SING``
      - RW sh

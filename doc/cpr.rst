@@ -4,12 +4,15 @@ Carrier recovery
 ``dsc_cpr`` removes the residual carrier phase that the NCO leaves. Symbol
 positions are taken in groups of four, and every group gets one phase
 estimate from a sliding window of seven groups centred on it, so the window
-reaches three groups into the neighbouring words on each side. The estimates
-of a word are unwrapped in parallel by a prefix sum of quarter-turn jumps, and
-the quadrant is carried from word to word. Each symbol is rotated by the
-estimate of its group, and the total phase removed (NCO plus carrier estimate)
-is returned to the adaptation unit. A slip detector compares the unwrapped
-phase with a slow track of itself.
+reaches three groups into the neighbouring words on each side. In QPSK the
+estimate is the Viterbi-Viterbi estimate. In 16QAM it is found by a two-stage
+blind phase search (BPS): 16 coarse trial phases over a quarter turn, then 8
+fine trial phases around the coarse winner of each group. The estimates of a
+word are unwrapped in parallel by a prefix sum of quarter-turn jumps, and the
+quadrant is carried from word to word. Each symbol is rotated by the estimate
+of its group, and the total phase removed (NCO plus carrier estimate) is
+returned to the adaptation unit. A slip detector compares the unwrapped phase
+with a second-order track of itself.
 
 Both polarizations are processed alike and independently. The notation is
 that of ``foe.rst``. Every register changes only on a tick.
@@ -63,14 +66,196 @@ Sr >> e``, ``y = Si >> e``) and its angle is found by the CORDIC of
 
 in units of 1/4096 turn, which is a quarter of the angle of ``S``.
 
+Blind phase search
+------------------
+
+The search uses the inner 16QAM level ``d`` = ``DEMAP_LEVEL.D`` (see
+``demap.rst``), so the levels of a component are ±d and ±3d. Every symbol is
+sliced with the ``d`` of its own word. ``s4(i)`` and ``s3(j)`` read ``i`` as a
+4-bit and ``j`` as a 3-bit two's complement number (``s4(9)`` = −7,
+``s3(5)`` = −3).
+
+Rotation and distance
+~~~~~~~~~~~~~~~~~~~~~
+
+Trial rotations use tables scaled to 1.0 = 1024. For a symbol or rotated
+symbol ``x`` and a table entry ``(c, s)``:
+
+.. code-block:: text
+
+   rot(x, c, s) = ( (xr·c + xi·s + 512) >> 10,  (xi·c − xr·s + 512) >> 10 )
+
+which is ``x·exp(−j·2π·φ/4096)`` for the entry of phase ``φ``. The result is
+not clamped. For a symbol of the FOE output (components within ±511) both
+parts of a coarse rotation lie in −724 to 724, and so do the parts of a fine
+rotation of that result, so 11 bits hold every value.
+
+The distance of a rotated symbol ``w`` to the nearest 16QAM point is formed
+per component from its distance to the nearest of the four levels, clamped:
+
+.. code-block:: text
+
+   a(x)   = | |x| − d |      if |x| < 2·d
+          = | |x| − 3·d |    otherwise
+   e(x)   = min(a(x), 255)
+   δ(w)   = (e(wr)² + e(wi)²) >> 4                 0 .. 8128
+
+A component on a decision boundary (``x`` = 0 or ``|x|`` = 2·d) is equally far
+from both levels, so the slicer needs no tie rule.
+
+Coarse stage
+~~~~~~~~~~~~
+
+Coarse trial ``i`` (0 to 15) has the phase ``φc(i) = 64·s4(i)`` in units of
+1/4096 turn, that is 0, 64, ..., 448, −512, −448, ..., −64, and the table entry
+
+.. code-block:: text
+
+   cc(i) = round(1024·cos(2π·φc(i)/4096))
+   sc(i) = round(1024·sin(2π·φc(i)/4096))
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``i``
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - ``cc``
+     - 1024
+     - 1019
+     - 1004
+     - 980
+     - 946
+     - 903
+     - 851
+     - 792
+   * - ``sc``
+     - 0
+     - 100
+     - 200
+     - 297
+     - 392
+     - 483
+     - 569
+     - 650
+
+Entries 8 to 15 are ``cc(i) = cc(16 − i)`` and ``sc(i) = −sc(16 − i)`` for
+``i`` = 9 to 15, and ``cc(8) = 724``, ``sc(8) = −724``. No entry is a tie.
+
+For every symbol ``z`` of group ``n`` and every ``i``, the coarse trial is
+``u_i = rot(z, cc(i), sc(i))``. The group metric ``C[n][i]`` is the exact sum
+of ``δ(u_i)`` over the four symbols of the group (0 to 32,512), and the window
+metric is
+
+.. code-block:: text
+
+   M[n][i] = C[n−3][i] + C[n−2][i] + ... + C[n+3][i]     0 .. 227,584
+
+``C`` of a word that is not valid is zero, and so is ``C`` of every word before
+the first valid word after reset. The coarse winner ``b[n]`` is the ``i`` with
+the least ``M[n][i]``, and of several equal minima the least ``i``.
+
+Fine stage
+~~~~~~~~~~
+
+Fine trial ``j`` (0 to 7) has the offset ``φf(j) = 8·s3(j)``, that is 0, 8,
+16, 24, −32, −24, −16, −8, and the table entry
+
+.. code-block:: text
+
+   cf(j) = round(1024·cos(2π·φf(j)/4096))
+   sf(j) = round(1024·sin(2π·φf(j)/4096))
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``j``
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - ``cf``
+     - 1024
+     - 1024
+     - 1024
+     - 1023
+     - 1023
+     - 1023
+     - 1024
+     - 1024
+   * - ``sf``
+     - 0
+     - 13
+     - 25
+     - 38
+     - −50
+     - −38
+     - −25
+     - −13
+
+Every symbol is evaluated at the fine trials of its own group's coarse winner
+only. For symbol ``z`` of group ``n``, with ``u = rot(z, cc(b[n]), sc(b[n]))``
+(the coarse trial of the winner), the fine trial is ``v_j = rot(u, cf(j),
+sf(j))``. Trial 0 is ``u`` itself. The fine group metric ``F[n][j]`` is the
+exact sum of ``δ(v_j)`` over the four symbols of the group, zero for a word
+that is not valid or before the first valid word after reset as for ``C``.
+
+The fine phases around the 16 coarse winners tile the quarter turn without
+overlap, so two groups with the same coarse winner have evaluated the same
+eight phases and their metrics can be added. The fine window metric takes
+the groups of the seven-group window that share the coarse winner of group
+``n``:
+
+.. code-block:: text
+
+   FS[n][j] = sum over m = n−3 .. n+3 with b[m] = b[n] of F[m][j]
+
+The fine winner ``f[n]`` is the ``j`` with the least ``FS[n][j]``, and of
+several equal minima the least ``j``. The estimate is
+
+.. code-block:: text
+
+   θ[n] = ((64·s4(b[n]) + 8·s3(f[n]) + 512) mod 1024) − 512      −512 .. 511
+
+in units of 1/4096 turn. The fine trials around ``b`` = 8 reach −544, which
+is the same quarter-turn class as 480.
+
+Cost
+~~~~
+
+Per polarization and word the coarse stage makes 16·P/2 trial rotations
+(constant tables), slicings and distances, and 16·P/8 window metrics. The
+fine stage makes P/2 rotations to the coarse winner (general products with a
+16-entry table), 7·P/2 constant fine rotations, 8·P/2 slicings and distances
+and 8·P/8 window metrics, because every symbol is evaluated once, at its own
+group's winner. At full size and for both polarizations this is 2,560 coarse
+trials against 1,280 fine trials (160 general and 1,120 constant rotations).
+A window shared this way still spans up to seven groups, where a fine window
+bounded to one neighbour on each side would cost the same per symbol but
+average over at most 12 symbols.
+
 Estimator slot
-~~~~~~~~~~~~~~
+--------------
 
 The estimate enters the unwrapping through a slot that takes one ``θ`` per
-group and word, in −512 to 511, at a fixed stage of the pipeline
-(``dsc_cpr_vv`` fills it). Blind phase search for 16QAM will fill the same
-slot, selected by ``DEMAP_CTRL.FORMAT``, with the same range and timing. Until
-it is built the Viterbi-Viterbi estimate is used in both formats.
+group and word, in −512 to 511, at a fixed stage of the pipeline. Both
+estimators run on every word. The slot takes the BPS estimate for a word whose
+``FORMAT`` (``DEMAP_CTRL.FORMAT``, loaded as under Fields) is 1 and the
+Viterbi-Viterbi estimate otherwise. The Viterbi-Viterbi estimate of a word is
+formed ``7 + D`` ticks before the BPS estimate of the same word and waits for
+it, so both reach the slot at the same stage and a change of format under
+traffic neither loses nor repeats a word. Across a change of format the
+windows of both estimators still contain the symbols of both words.
 
 Unwrapping
 ----------
@@ -115,35 +300,66 @@ is ``out·exp(−j·2π·phi/4096)`` up to the rounding of the two rotations.
 Slip detection
 --------------
 
-The slow track ``T`` is 22 bits modulo 2^22 (``Φ`` with 8 fraction bits) and
-is updated once per valid word from the last group of the word, with ``K`` =
-``CPR_CTRL.TRACK_SHIFT``:
+The slip detector follows the unwrapped phase with a second-order track, so
+a constant residual frequency offset leaves no lag between the phase and the
+track. The track ``T`` is 22 bits modulo 2^22 (``Φ`` with 8 fraction bits),
+its slope ``S`` is 22 bits modulo 2^22 per word, and ``E`` holds the error of
+the previous valid word. All three are cleared by reset. With ``K`` =
+``CPR_CTRL.TRACK_SHIFT`` of the word and
 
 .. code-block:: text
 
-   e  = signed22((256·Φ[NG−1] − T) mod 2^22)
-   T <- (T + (e >> K)) mod 2^22
+   rsh(v, s) = (v + 2^(s−1)) >> s   for s ≥ 1,   v for s = 0
 
-The track lags a residual frequency offset by 2^K times the phase step per
-word, so ``K`` must keep that lag well below an eighth of a turn (at
-full size a residual of 1 MHz moves ``Φ`` by about 10 per word).
+every valid word ``k`` (counted from 0 after reset) forms, with ``T`` before
+the word's update, ``e = signed22((256·Φ[NG−1] − T) mod 2^22)`` and updates
+the track:
 
-A group is outside the track when ``d = signed14((Φ[m] − (T >> 8)) mod
-16384)`` is above 512 or below −512, using ``T`` before the word's update. A
-word is outside when any of its groups is. The first valid word after reset
-sets ``T = 256·Φ[NG−1]`` and is not outside. A slip is declared on a valid
-word that is outside when the previous valid word was not. Each slip
-increments the polarization's count in ``CPR_SLIP_COUNT``. A word with a slip
-in either polarization raises ``CPR_SLIP`` (event bit 3) for one clock cycle,
-in the cycle after the tick at which the word reaches the track, three ticks
-before the word reaches ``m_cpr_*``. The count changes at the same tick.
+.. code-block:: text
+
+   k = 0:   T <- 256·Φ[NG−1],                 S <- 0,                E <- 0
+   k = 1:   T <- (256·Φ[NG−1] + e) mod 2^22,  S <- e mod 2^22,       E <- 0
+   k ≥ 2:   S <- (S + rsh(E, 2K+1)) mod 2^22
+            T <- (T + S + rsh(E, K)) mod 2^22   (with the new S)
+            E <- e
+
+The first two words seed the track with the phase and slope they see. From
+then on ``T`` predicts ``256·Φ[NG−1]`` of the next valid word, and the
+correction of a word's error is applied one word later, which keeps the
+update of the track short enough for one clock cycle. The loop is stable
+and damped for ``K`` from 1 to 4. ``K`` = 0 is unstable and must not be used.
+
+From valid word 2 on, group ``m`` has the distance ``dm = signed14((Φ[m] −
+(T >> 8)) mod 16384)`` from the track, with ``T`` before the word's update.
+The detector holds an outside flag ``O``, cleared by reset:
+
+- ``O`` is set at a word with some ``dm`` above 512 or below −512;
+- ``O`` is cleared at a word with every ``dm`` in −256 to 256;
+- otherwise ``O`` keeps its value.
+
+A slip is declared at a valid word that sets ``O`` while it was clear. The
+band between 256 and 512 keeps a single quarter-turn slip, whose distance
+passes the limit once and then decays as the track settles, from being
+counted twice. Each slip increments the polarization's count in
+``CPR_SLIP_COUNT``. A word with a slip in either polarization raises
+``CPR_SLIP`` (event bit 3) for one clock cycle, in the cycle after the tick at
+which the word reaches the track, three ticks before the word reaches
+``m_cpr_*``. The count changes at the same tick.
+
+The groups of a word lie up to (P/2 − 4)/(P/2) of a word before the last
+group that the track predicts, so a residual offset ``Δf`` spreads ``dm`` by
+up to ``4096·(P/2 − 4)·Δf/Rs``: 195 at full size for 20 MHz, against the
+limit of 512.
 
 Fields
 ------
 
-``CPR_CTRL`` is loaded when the unit takes a word with ``valid`` and ``first``
-whose epoch differs from its own, and continuously in reset. The loaded
-``K`` travels with the word and is used when the word reaches the track.
+``CPR_CTRL``, ``DEMAP_CTRL.FORMAT`` and ``DEMAP_LEVEL.D`` are loaded when
+the unit takes a word with ``valid`` and ``first`` whose epoch differs from
+its own, and continuously in reset. The loaded fields travel with the word:
+``d`` is used when the word's symbols are sliced in either BPS stage,
+``FORMAT`` when the word's estimates reach the slot and ``K`` when the word
+reaches the track.
 
 Registers
 ---------
@@ -160,8 +376,7 @@ Registers
      - ``CPR_CTRL``
      - RW sh
      - 0x3
-     - [3:0] ``TRACK_SHIFT``, the slow track moves by 2^−K of its error per
-       word
+     - [3:0] ``TRACK_SHIFT``, gain shift ``K`` of the slip track, 1 to 4
    * - 0x270
      - ``CPR_SLIP_COUNT``
      - RO dp
@@ -178,18 +393,34 @@ Timing
 ------
 
 The word taken at tick ``t`` is on ``m_cpr_*`` and ``m_ph_*`` at tick
-``t + D + 26``, so the latency is 27 words at full size and 28 at the reduced
-size. The stages are: input, squares, clamp, squares, fourth power, group
-sums (the newest word of the group-sum line), the window sum in two stages,
-the leading-bit search, the shift, the CORDIC fold, five CORDIC stages of two
-iterations, the rounding to ``θ``, the jumps, three prefix stages of two levels
-each, the quadrant and ``Φ`` with the products ``k·F``, the angles ``a[k]``
-with the track check and the table, the rotation products, the rotation sums,
-and the clamp with the total phase.
+``t + 2·D + 33``, so the latency is 35 words at full size and 37 at the
+reduced size, in both formats.
+
+The BPS stages are: input, coarse trial products, trial sums, slicing,
+squares, distances, coarse group metrics (the newest word of the coarse line),
+the window metric in two stages, the minimum search in two stages of two
+levels each, the table entry of the winner, its rotation products, rotation
+sums, fine trial products, fine trial sums, slicing, squares, distances, fine
+group metrics (the newest word of the fine line), the shared window metric in
+two stages, and the minimum search in two stages with ``θ`` formed in the
+second. The coarse winners of a word are known when the word ``D`` words
+later enters the coarse line, and the fine window of a word is complete when
+the word ``D`` words later enters the fine line.
+
+The Viterbi-Viterbi stages are: input, squares, clamp, squares, fourth power,
+group sums (the newest word of the group-sum line), the window sum in two
+stages, the leading-bit search, the shift, the CORDIC fold, five CORDIC stages
+of two iterations and the rounding to ``θ``, followed by ``7 + D`` delay
+stages.
+
+After the slot come the jumps, three prefix stages of two levels each, the
+quadrant and ``Φ`` with the products ``k·F``, the angles ``a[k]`` with the
+track check and the table, the rotation products, the rotation sums, and the
+clamp with the total phase.
 
 The phase word of EQ word ``w`` is therefore on the phase bus
-``7 + D + 26`` ticks after the EQ word was on the EQ bus: ``PH_DELAY`` of
-``dsc_adapt`` is 34 at full size and 35 at the reduced size.
+``7 + 2·D + 33`` ticks after the EQ word was on the EQ bus: ``PH_DELAY`` of
+``dsc_adapt`` is 42 at full size and 44 at the reduced size.
 
 Ports
 -----
@@ -208,6 +439,8 @@ Ports
      input  [19:0]               s_foe_nco,
      input  [19:0]               s_foe_freq,
      input  [31:0]               cfg_cpr_ctrl,
+     input  [31:0]               cfg_demap_ctrl,
+     input  [31:0]               cfg_demap_level,
      output                      m_cpr_valid,
      output                      m_cpr_first,
      output [1:0]                m_cpr_epoch,
@@ -229,6 +462,9 @@ Ports
      - output of ``dsc_foe``
    * - ``cfg_cpr_ctrl``
      - committed word 0x1D0
+   * - ``cfg_demap_ctrl``, ``cfg_demap_level``
+     - committed words 0x1E0 and 0x1E8, the same words that reach
+       ``dsc_demap``
    * - ``m_cpr_*``
      - carrier-corrected symbols at ``DSC_EQ_W`` bits, EQ bus layout
    * - ``m_ph_*``
@@ -240,6 +476,9 @@ Ports
      - one-cycle pulse for event bit 3
 
 Submodules: ``dsc_cpr_vv`` forms the group sums, windows and estimates,
+``dsc_cpr_bps`` the BPS estimates with ``dsc_cpr_bps_rot`` (table rotation),
+``dsc_cpr_bps_dist`` (slicing and distance), ``dsc_cpr_bps_min`` (minimum
+search) and the tables ``dsc_cpr_bps_table``,
 ``dsc_cpr_unwrap`` the jumps, prefix sums and quadrant, ``dsc_cpr_slip`` the
 track and the slip count, and ``dsc_cpr_atan`` is the CORDIC.
 
@@ -247,6 +486,6 @@ Assertions
 ----------
 
 ``rtl/sva/dsc_cpr_chk.sv`` checks that outputs change only on ticks, that the
-sideband follows the input ``D + 26`` ticks later, that ``evt_cpr_slip`` is a
+sideband follows the input ``2·D + 33`` ticks later, that ``evt_cpr_slip`` is a
 single pulse after a tick that increments a slip count, and that reset clears
 ``m_cpr_valid``.

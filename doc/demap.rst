@@ -36,7 +36,8 @@ QPSK, without differential decoding:
    Damp  = 2·d − |r|
 
 These are the exact max-log expressions for the levels ±d and ±3d, divided by
-``4·d/σ²``.
+``4·d/σ²``. With ``r`` in −511 to 511 and ``d`` in 0 to 511, ``Dsign`` lies in
+−1022 to 1022 and ``Damp`` in −511 to 1022.
 
 Differential decoding
 ~~~~~~~~~~~~~~~~~~~~~
@@ -78,7 +79,8 @@ specifies. In QPSK, LLR 0 comes from the in-phase ``D`` and LLR 1 from the
 quadrature ``D``, and LLRs 2 and 3 are zero. In 16QAM, LLRs 0 and 1 are the
 in-phase and quadrature ``Dsign`` and LLRs 2 and 3 the in-phase and
 quadrature ``Damp``. ``m_llr_mode`` is ``DEMAP_CTRL.FORMAT`` of the fields
-with which the word was demapped (0 QPSK, 1 16QAM).
+with which the word was demapped (0 QPSK, 1 16QAM), so bit 1 of the tag is
+always 0.
 
 The output registers are written only at a tick that brings a valid word to
 the last stage, so ``m_llr_data`` and ``m_llr_mode`` hold between LLR words.

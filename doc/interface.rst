@@ -151,6 +151,12 @@ and symbols P/2 to P−1 the Y polarization in time order. An LLR is two's
 complement in −15 to +15 (−16 never occurs) and is positive when the bit is
 more likely 0.
 
+``m_llr_mode`` is 0 for a QPSK word and 1 for a 16QAM word, and 2 and 3 never
+occur. It is the format with which the word was demapped, so after a commit
+that changes ``DEMAP_CTRL.FORMAT`` it changes at the first LLR word of the
+block at which the commit takes effect, and every symbol of a word has the
+same format.
+
 .. list-table::
    :header-rows: 1
 
@@ -170,8 +176,18 @@ more likely 0.
      - 0
      - quadrature amplitude bit
 
-The mapping of bits to levels is Gray: a sign bit is 0 for a positive
-component and an amplitude bit is 0 for an inner level (±1 of ±1, ±3).
+The mapping of bits to levels is Gray and separate per component. A sign bit
+is 0 for a positive component. In 16QAM an amplitude bit is 0 for an inner
+level, so the levels −3, −1, +1, +3 carry the bits (sign, amplitude) 11, 10,
+00, 01. With differential decoding in QPSK the two bits are those of the
+quarter-turn step from the previous symbol of the same polarization. The
+arithmetic of each LLR is given in ``demap.rst``.
+
+The carrier recovery does not resolve the absolute quadrant of the
+constellation. Except with differential decoding in QPSK, the FEC decoder (or
+its frame alignment) must therefore resolve a rotation by a multiple of a
+quarter turn, which can change at a cycle slip.
+
 ``m_llr_mode`` and ``m_llr_data`` are valid only while ``m_llr_valid`` is
 asserted.
 
@@ -604,7 +620,7 @@ and the tap read data read 0.
      - ``EQ_CTRL``
      - RW sh
      - 0x1
-     - [1:0] ``MODE``: 0 hold, 1 CMA, 2 DD, 3 acts as hold
+     - [1:0] ``MODE``: 0 hold, 1 CMA, 2 DD, 3 RDE
    * - 0x1A4
      - ``EQ_STEP``
      - RW sh
