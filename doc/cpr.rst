@@ -252,7 +252,7 @@ group and word, in −512 to 511, at a fixed stage of the pipeline. Both
 estimators run on every word. The slot takes the BPS estimate for a word whose
 ``FORMAT`` (``DEMAP_CTRL.FORMAT``, loaded as under Fields) is 1 and the
 Viterbi-Viterbi estimate otherwise. The Viterbi-Viterbi estimate of a word is
-formed ``7 + D`` ticks before the BPS estimate of the same word and waits for
+formed ``2 + D`` ticks before the BPS estimate of the same word and waits for
 it, so both reach the slot at the same stage and a change of format under
 traffic neither loses nor repeats a word. Across a change of format the
 windows of both estimators still contain the symbols of both words.
@@ -393,24 +393,23 @@ Timing
 ------
 
 The word taken at tick ``t`` is on ``m_cpr_*`` and ``m_ph_*`` at tick
-``t + 2·D + 33``, so the latency is 35 words at full size and 37 at the
+``t + 2·D + 28``, so the latency is 30 words at full size and 32 at the
 reduced size, in both formats.
 
-The BPS stages are: input, coarse trial products, trial sums, slicing,
-squares, distances, coarse group metrics (the newest word of the coarse line),
-the window metric in two stages, the minimum search in two stages of two
-levels each, the table entry of the winner, its rotation products, rotation
-sums, fine trial products, fine trial sums, slicing, squares, distances, fine
-group metrics (the newest word of the fine line), the shared window metric in
-two stages, and the minimum search in two stages with ``θ`` formed in the
-second. The coarse winners of a word are known when the word ``D`` words
-later enters the coarse line, and the fine window of a word is complete when
-the word ``D`` words later enters the fine line.
+The BPS stages are: input, coarse trials, slicing, distances, coarse group
+metrics (the newest word of the coarse line), the window metric in two
+stages, the minimum search in two stages of two levels each, the products of
+the rotation to the winner (with the table lookup), its sums, fine trials,
+slicing, distances, fine group metrics (the newest word of the fine line),
+the shared window metric in two stages, and the minimum search in two stages
+with ``θ`` formed in the second. The coarse winners of a word are known when
+the word ``D`` words later enters the coarse line, and the fine window of a
+word is complete when the word ``D`` words later enters the fine line.
 
 The Viterbi-Viterbi stages are: input, squares, clamp, squares, fourth power,
 group sums (the newest word of the group-sum line), the window sum in two
 stages, the leading-bit search, the shift, the CORDIC fold, five CORDIC stages
-of two iterations and the rounding to ``θ``, followed by ``7 + D`` delay
+of two iterations and the rounding to ``θ``, followed by ``2 + D`` delay
 stages.
 
 After the slot come the jumps, three prefix stages of two levels each, the
@@ -419,8 +418,8 @@ track check and the table, the rotation products, the rotation sums, and the
 clamp with the total phase.
 
 The phase word of EQ word ``w`` is therefore on the phase bus
-``7 + 2·D + 33`` ticks after the EQ word was on the EQ bus: ``PH_DELAY`` of
-``dsc_adapt`` is 42 at full size and 44 at the reduced size.
+``7 + 2·D + 28`` ticks after the EQ word was on the EQ bus: ``PH_DELAY`` of
+``dsc_adapt`` is 37 at full size and 39 at the reduced size.
 
 Ports
 -----
@@ -486,6 +485,6 @@ Assertions
 ----------
 
 ``rtl/sva/dsc_cpr_chk.sv`` checks that outputs change only on ticks, that the
-sideband follows the input ``2·D + 33`` ticks later, that ``evt_cpr_slip`` is a
+sideband follows the input ``2·D + 28`` ticks later, that ``evt_cpr_slip`` is a
 single pulse after a tick that increments a slip count, and that reset clears
 ``m_cpr_valid``.

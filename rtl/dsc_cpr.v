@@ -14,6 +14,8 @@ module dsc_cpr #(
     input  [             19:0] s_foe_nco,
     input  [             19:0] s_foe_freq,
     input  [             31:0] cfg_cpr_ctrl,
+    input  [             31:0] cfg_demap_ctrl,
+    input  [             31:0] cfg_demap_level,
     output                     m_cpr_valid,
     output                     m_cpr_first,
     output [              1:0] m_cpr_epoch,
@@ -30,39 +32,53 @@ module dsc_cpr #(
   localparam NG = SYMS / 4;
   localparam EW = `DSC_EQ_W;
   localparam AHEAD = (3 + NG - 1) / NG;
-  localparam LATENCY = 26 + AHEAD;
+  localparam LATENCY = 28 + 2 * AHEAD;
 
   // slots of the word along the pipeline, counted from the input register
-  localparam THETA_SLOT = 17 + AHEAD;
-  localparam NCO_SLOT = 21 + AHEAD;
-  localparam PHASE_SLOT = 22 + AHEAD;
-  localparam TABLE_SLOT = 23 + AHEAD;
+  localparam VV_SLOT = 17 + AHEAD;
+  localparam FINE_SLOT = 9 + AHEAD;
+  localparam THETA_SLOT = 19 + 2 * AHEAD;
+  localparam NCO_SLOT = THETA_SLOT + 4;
+  localparam PHASE_SLOT = THETA_SLOT + 5;
+  localparam TABLE_SLOT = THETA_SLOT + 6;
 
-  // fields; the other bits of the word are reserved
+  // fields; the other bits of the words are reserved
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] ctrl_word = cfg_cpr_ctrl;
+  wire [31:0] format_word = cfg_demap_ctrl;
+  wire [31:0] level_word = cfg_demap_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg [1:0] epoch_reg;
   reg [3:0] shift_reg;
+  reg format_reg;
+  reg [8:0] level_reg;
 
   wire load = s_foe_valid && s_foe_first && s_foe_epoch != epoch_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      epoch_reg <= 2'd0;
-      shift_reg <= ctrl_word[3:0];
+      epoch_reg  <= 2'd0;
+      shift_reg  <= ctrl_word[3:0];
+      format_reg <= format_word[0];
+      level_reg  <= level_word[8:0];
     end else if (tick && load) begin
-      epoch_reg <= s_foe_epoch;
-      shift_reg <= ctrl_word[3:0];
+      epoch_reg  <= s_foe_epoch;
+      shift_reg  <= ctrl_word[3:0];
+      format_reg <= format_word[0];
+      level_reg  <= level_word[8:0];
     end
   end
+
+  wire [8:0] level_in = load ? level_word[8:0] : level_reg;
 
   // sideband and fields follow the word
   reg [LATENCY:1] valid_reg;
   reg [LATENCY:1] first_reg;
   reg [1:0] epoch_d_reg[1:LATENCY];
   reg [3:0] shift_d_reg[1:PHASE_SLOT];
+  reg [THETA_SLOT:1] format_d_reg;
+  reg [8:0] level_d_reg[1:FINE_SLOT];
   reg [19:0] nco_d_reg[1:NCO_SLOT];
   reg [19:0] freq_d_reg[1:NCO_SLOT];
   integer s;
@@ -77,6 +93,9 @@ module dsc_cpr #(
       first_reg <= {first_reg[LATENCY-1:1], s_foe_first};
       epoch_d_reg[1] <= s_foe_epoch;
       shift_d_reg[1] <= load ? ctrl_word[3:0] : shift_reg;
+      format_d_reg <= {format_d_reg[THETA_SLOT-1:1], load ? format_word[0] : format_reg};
+      level_d_reg[1] <= level_in;
+      for (s = 2; s <= FINE_SLOT; s = s + 1) level_d_reg[s] <= level_d_reg[s-1];
       nco_d_reg[1] <= s_foe_nco;
       freq_d_reg[1] <= s_foe_freq;
       for (s = 2; s <= LATENCY; s = s + 1) epoch_d_reg[s] <= epoch_d_reg[s-1];
@@ -103,9 +122,11 @@ module dsc_cpr #(
     end
   end
 
-  // estimator slot
-  wire [NG*10-1:0] theta_x;
-  wire [NG*10-1:0] theta_y;
+  // viterbi-viterbi estimates, delayed to the slot
+  wire [NG*10-1:0] vv_x;
+  wire [NG*10-1:0] vv_y;
+  reg [NG*10-1:0] vv_x_d_reg[VV_SLOT+1:THETA_SLOT];
+  reg [NG*10-1:0] vv_y_d_reg[VV_SLOT+1:THETA_SLOT];
 
   dsc_cpr_vv #(
       .SYMS(SYMS)
@@ -115,7 +136,7 @@ module dsc_cpr #(
       .tick   (tick),
       .s_valid(valid_reg[1]),
       .s_z    (x_d_reg[1]),
-      .m_theta(theta_x)
+      .m_theta(vv_x)
   );
 
   dsc_cpr_vv #(
@@ -126,8 +147,57 @@ module dsc_cpr #(
       .tick   (tick),
       .s_valid(valid_reg[1]),
       .s_z    (y_d_reg[1]),
-      .m_theta(theta_y)
+      .m_theta(vv_y)
   );
+
+  always @(posedge clk) begin
+    if (tick) begin
+      vv_x_d_reg[VV_SLOT+1] <= vv_x;
+      vv_y_d_reg[VV_SLOT+1] <= vv_y;
+      for (s = VV_SLOT + 2; s <= THETA_SLOT; s = s + 1) begin
+        vv_x_d_reg[s] <= vv_x_d_reg[s-1];
+        vv_y_d_reg[s] <= vv_y_d_reg[s-1];
+      end
+    end
+  end
+
+  // blind phase search estimates
+  wire [NG*10-1:0] bps_x;
+  wire [NG*10-1:0] bps_y;
+
+  dsc_cpr_bps #(
+      .SYMS(SYMS)
+  ) u_bps_x (
+      .clk         (clk),
+      .rst         (rst),
+      .tick        (tick),
+      .s_valid     (valid_reg[1]),
+      .s_z         (x_d_reg[1]),
+      .s_level     (level_d_reg[1]),
+      .s_fine_valid(valid_reg[FINE_SLOT]),
+      .s_fine_z    (x_d_reg[FINE_SLOT]),
+      .s_fine_level(level_d_reg[FINE_SLOT]),
+      .m_theta     (bps_x)
+  );
+
+  dsc_cpr_bps #(
+      .SYMS(SYMS)
+  ) u_bps_y (
+      .clk         (clk),
+      .rst         (rst),
+      .tick        (tick),
+      .s_valid     (valid_reg[1]),
+      .s_z         (y_d_reg[1]),
+      .s_level     (level_d_reg[1]),
+      .s_fine_valid(valid_reg[FINE_SLOT]),
+      .s_fine_z    (y_d_reg[FINE_SLOT]),
+      .s_fine_level(level_d_reg[FINE_SLOT]),
+      .m_theta     (bps_y)
+  );
+
+  // estimator slot, selected by the format of the word
+  wire [NG*10-1:0] theta_x = format_d_reg[THETA_SLOT] ? bps_x : vv_x_d_reg[THETA_SLOT];
+  wire [NG*10-1:0] theta_y = format_d_reg[THETA_SLOT] ? bps_y : vv_y_d_reg[THETA_SLOT];
 
   // unwrapping
   wire [NG*14-1:0] phase_x;

@@ -15,42 +15,87 @@ module dsc_cpr_slip #(
 );
 
   localparam signed [13:0] LIMIT = 14'sd512;
+  localparam signed [13:0] RETURN = 14'sd256;
+  localparam [1:0] SEED_PHASE = 2'd0;
+  localparam [1:0] SEED_SLOPE = 2'd1;
+  localparam [1:0] TRACKING = 2'd2;
 
-  reg         [  21:0] track_reg;
-  reg                  track_seen_reg;
-  reg                  outside_reg;
-  reg         [  15:0] count_reg;
-  reg         [  13:0] phase_reg;
+  reg  [ 1:0] state_reg;
+  reg  [21:0] track_reg;
+  reg  [21:0] slope_reg;
+  reg  [21:0] error_reg;
+  reg         outside_reg;
+  reg  [15:0] count_reg;
+  reg  [13:0] phase_reg;
 
-  wire        [  13:0] last = s_phase[(NG-1)*14+:14];
-  wire signed [  21:0] error = {last, 8'd0} - track_reg;
-  wire signed [  21:0] step = error >>> s_shift;
+  wire [13:0] last = s_phase[(NG-1)*14+:14];
+  wire [21:0] error = {last, 8'd0} - track_reg;
+
+  // rounded shifts of the previous error; the rounding bit enters as a carry
+  wire signed [31:0] previous = {{10{error_reg[21]}}, error_reg};
+  wire [4:0] slope_shift = {s_shift, 1'b1};
+  // the steps are taken modulo 2^22 like the track
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [31:0] slope_step = previous >>> slope_shift;
+  wire signed [31:0] track_step = previous >>> s_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire slope_round = previous[slope_shift-5'd1];
+  wire track_round = (s_shift != 4'd0) && previous[{1'b0, s_shift}-5'd1];
+
+  wire [21:0] slope_next = slope_reg + slope_step[21:0] + {21'd0, slope_round};
+  wire [21:0] track_next = track_reg + slope_next + track_step[21:0] + {21'd0, track_round};
 
   // distance of each group from the track
-  wire        [NG-1:0] group_outside;
+  wire [NG-1:0] group_far;
+  wire [NG-1:0] group_near;
 
   genvar m;
   generate
     for (m = 0; m < NG; m = m + 1) begin : g_group
       wire signed [13:0] distance = s_phase[m*14+:14] - track_reg[21:8];
-      assign group_outside[m] = distance > LIMIT || distance < -LIMIT;
+      assign group_far[m]  = distance > LIMIT || distance < -LIMIT;
+      assign group_near[m] = distance <= RETURN && distance >= -RETURN;
     end
   endgenerate
 
-  wire outside = track_seen_reg && |group_outside;
-  wire slip = tick && s_valid && outside && !outside_reg;
+  wire tracking = state_reg == TRACKING;
+  wire enter = tracking && |group_far;
+  wire leave = tracking && &group_near;
+  wire slip = tick && s_valid && enter && !outside_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      track_reg <= 22'd0;
-      track_seen_reg <= 1'b0;
+      state_reg   <= SEED_PHASE;
+      track_reg   <= 22'd0;
+      slope_reg   <= 22'd0;
+      error_reg   <= 22'd0;
       outside_reg <= 1'b0;
-      count_reg <= 16'd0;
-      phase_reg <= 14'd0;
+      count_reg   <= 16'd0;
+      phase_reg   <= 14'd0;
     end else if (tick && s_valid) begin
-      track_reg <= track_seen_reg ? track_reg + step : {last, 8'd0};
-      track_seen_reg <= 1'b1;
-      outside_reg <= outside;
+      case (state_reg)
+        SEED_PHASE: begin
+          track_reg <= {last, 8'd0};
+          slope_reg <= 22'd0;
+          error_reg <= 22'd0;
+          state_reg <= SEED_SLOPE;
+        end
+        SEED_SLOPE: begin
+          track_reg <= {last, 8'd0} + error;
+          slope_reg <= error;
+          error_reg <= 22'd0;
+          state_reg <= TRACKING;
+        end
+        default: begin
+          track_reg <= track_next;
+          slope_reg <= slope_next;
+          error_reg <= error;
+        end
+      endcase
+
+      if (enter) outside_reg <= 1'b1;
+      else if (leave) outside_reg <= 1'b0;
+
       count_reg <= count_reg + {15'd0, slip};
       phase_reg <= last;
     end

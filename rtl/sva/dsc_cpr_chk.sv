@@ -25,7 +25,7 @@ module dsc_cpr_chk #(
 );
 
   localparam NG = P / 8;
-  localparam LATENCY = 26 + (3 + NG - 1) / NG;
+  localparam LATENCY = 28 + 2 * ((3 + NG - 1) / NG);
 
   // properties start after the first reset, because state before it is random
   /* verilator lint_off PROCASSINIT */

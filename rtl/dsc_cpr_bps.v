@@ -1,0 +1,323 @@
+`include "dsc_defs.vh"
+
+module dsc_cpr_bps #(
+    parameter SYMS = 80
+) (
+    input                         clk,
+    input                         rst,
+    input                         tick,
+    input                         s_valid,
+    input  [SYMS*2*`DSC_EQ_W-1:0] s_z,
+    input  [                 8:0] s_level,
+    input                         s_fine_valid,
+    input  [SYMS*2*`DSC_EQ_W-1:0] s_fine_z,
+    input  [                 8:0] s_fine_level,
+    output [       SYMS/4*10-1:0] m_theta
+);
+
+  `include "dsc_cpr_bps_table.vh"
+
+  localparam EW = `DSC_EQ_W;
+  localparam NG = SYMS / 4;
+  localparam HALF = 3;
+  localparam AHEAD = (HALF + NG - 1) / NG;
+  localparam WORDS = 2 * AHEAD + 1;
+  localparam COARSE = 16;
+  localparam FINE = 8;
+  localparam DIST_W = 13;
+  localparam GROUP_W = 15;
+  localparam WINDOW_W = 18;
+
+  // levels of the word at the slicing stages
+  reg [8:0] coarse_level_reg;
+  reg [10:0] coarse_level3_reg;
+  reg [8:0] fine_level_reg[1:3];
+  reg [10:0] fine_level3_reg;
+
+  always @(posedge clk) begin
+    if (tick) begin
+      coarse_level_reg  <= s_level;
+      coarse_level3_reg <= {2'b00, s_level} + {1'b0, s_level, 1'b0};
+      fine_level_reg[1] <= s_fine_level;
+      fine_level_reg[2] <= fine_level_reg[1];
+      fine_level_reg[3] <= fine_level_reg[2];
+      fine_level3_reg   <= {2'b00, fine_level_reg[2]} + {1'b0, fine_level_reg[2], 1'b0};
+    end
+  end
+
+  // valid of the word at the trials, slicing and distances of both stages
+  reg [3:1] coarse_valid_reg;
+  reg [5:1] fine_valid_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      coarse_valid_reg <= 3'd0;
+      fine_valid_reg   <= 5'd0;
+    end else if (tick) begin
+      coarse_valid_reg <= {coarse_valid_reg[2:1], s_valid};
+      fine_valid_reg   <= {fine_valid_reg[4:1], s_fine_valid};
+    end
+  end
+
+  // coarse trials of every symbol
+  wire [DIST_W-1:0] coarse_dist[0:SYMS-1][0:COARSE-1];
+
+  genvar k;
+  genvar i;
+  generate
+    for (k = 0; k < SYMS; k = k + 1) begin : g_coarse_sym
+      for (i = 0; i < COARSE; i = i + 1) begin : g_trial
+        localparam [23:0] ENTRY = dsc_cpr_bps_coarse(i);
+        dsc_cpr_bps_trial #(
+            .IN_W(EW),
+            .COS (ENTRY[23:12]),
+            .SIN (ENTRY[11:0])
+        ) u_trial (
+            .clk     (clk),
+            .tick    (tick),
+            .s_re    (s_z[2*k*EW+:EW]),
+            .s_im    (s_z[(2*k+1)*EW+:EW]),
+            .s_level (coarse_level_reg),
+            .s_level3(coarse_level3_reg),
+            .m_dist  (coarse_dist[k][i])
+        );
+      end
+    end
+  endgenerate
+
+  // coarse group metrics, newest word first in the line
+  reg [GROUP_W-1:0] coarse_line_reg[0:WORDS-1][0:NG-1][0:COARSE-1];
+  reg [WORDS-1:0] coarse_line_valid_reg;
+  integer p;
+  integer m;
+  integer t;
+
+  always @(posedge clk) begin
+    if (rst) coarse_line_valid_reg <= {WORDS{1'b0}};
+    else if (tick) coarse_line_valid_reg <= {coarse_line_valid_reg[WORDS-2:0], coarse_valid_reg[3]};
+  end
+
+  always @(posedge clk) begin
+    if (tick) begin
+      for (m = 0; m < NG; m = m + 1) begin
+        for (t = 0; t < COARSE; t = t + 1) begin
+          coarse_line_reg[0][m][t] <= {2'b00, coarse_dist[4*m][t]} + {2'b00, coarse_dist[4*m+1][t]}
+              + {2'b00, coarse_dist[4*m+2][t]} + {2'b00, coarse_dist[4*m+3][t]};
+        end
+      end
+      for (p = 1; p < WORDS; p = p + 1) begin
+        for (m = 0; m < NG; m = m + 1) begin
+          for (t = 0; t < COARSE; t = t + 1) coarse_line_reg[p][m][t] <= coarse_line_reg[p-1][m][t];
+        end
+      end
+    end
+  end
+
+  // coarse window and winner of each group of the middle word
+  wire [3:0] winner[0:NG-1];
+
+  generate
+    for (k = 0; k < NG; k = k + 1) begin : g_coarse_group
+      localparam CENTER = AHEAD * NG + k;
+      wire [COARSE*WINDOW_W-1:0] window;
+
+      for (i = 0; i < COARSE; i = i + 1) begin : g_trial
+        wire [WINDOW_W-1:0] term[0:2*HALF];
+        genvar n;
+        for (n = 0; n <= 2 * HALF; n = n + 1) begin : g_term
+          localparam INDEX = CENTER - HALF + n;
+          localparam WORD = WORDS - 1 - INDEX / NG;
+          localparam GROUP = INDEX % NG;
+          assign term[n] = coarse_line_valid_reg[WORD] ? {3'b000, coarse_line_reg[WORD][GROUP][i]} : {WINDOW_W{1'b0}};
+        end
+
+        reg [WINDOW_W-1:0] early_reg;
+        reg [WINDOW_W-1:0] late_reg;
+        reg [WINDOW_W-1:0] sum_reg;
+
+        always @(posedge clk) begin
+          if (tick) begin
+            early_reg <= term[0] + term[1] + term[2] + term[3];
+            late_reg  <= term[4] + term[5] + term[6];
+            sum_reg   <= early_reg + late_reg;
+          end
+        end
+
+        assign window[i*WINDOW_W+:WINDOW_W] = sum_reg;
+      end
+
+      wire [3:0] best;
+      reg  [3:0] winner_reg;
+
+      dsc_cpr_bps_min #(
+          .COUNT(COARSE),
+          .W    (WINDOW_W)
+      ) u_min (
+          .clk     (clk),
+          .tick    (tick),
+          .s_metric(window),
+          .m_index (best)
+      );
+
+      always @(posedge clk) begin
+        if (tick) winner_reg <= best;
+      end
+
+      assign winner[k] = winner_reg;
+    end
+  endgenerate
+
+  // rotation to the winner, then the fine trials
+  wire [DIST_W-1:0] fine_dist[0:SYMS-1][0:FINE-1];
+  reg [3:0] winner_d_reg[1:5][0:NG-1];
+  integer s;
+
+  always @(posedge clk) begin
+    if (tick) begin
+      for (m = 0; m < NG; m = m + 1) begin
+        winner_d_reg[1][m] <= winner[m];
+        for (s = 2; s <= 5; s = s + 1) winner_d_reg[s][m] <= winner_d_reg[s-1][m];
+      end
+    end
+  end
+
+  generate
+    for (k = 0; k < SYMS; k = k + 1) begin : g_fine_sym
+      wire [23:0] entry = dsc_cpr_bps_coarse(winner[k/4]);
+      wire signed [10:0] turned_re;
+      wire signed [10:0] turned_im;
+
+      dsc_cpr_bps_rot u_rot (
+          .clk  (clk),
+          .tick (tick),
+          .s_re (s_fine_z[2*k*EW+:EW]),
+          .s_im (s_fine_z[(2*k+1)*EW+:EW]),
+          .s_cos(entry[23:12]),
+          .s_sin(entry[11:0]),
+          .m_re (turned_re),
+          .m_im (turned_im)
+      );
+
+      for (i = 0; i < FINE; i = i + 1) begin : g_trial
+        localparam [23:0] ENTRY = dsc_cpr_bps_fine(i);
+        dsc_cpr_bps_trial #(
+            .IN_W(11),
+            .COS (ENTRY[23:12]),
+            .SIN (ENTRY[11:0])
+        ) u_trial (
+            .clk     (clk),
+            .tick    (tick),
+            .s_re    (turned_re),
+            .s_im    (turned_im),
+            .s_level (fine_level_reg[3]),
+            .s_level3(fine_level3_reg),
+            .m_dist  (fine_dist[k][i])
+        );
+      end
+    end
+  endgenerate
+
+  // fine group metrics and winners, newest word first in the line
+  reg [GROUP_W-1:0] fine_line_reg[0:WORDS-1][0:NG-1][0:FINE-1];
+  reg [3:0] fine_winner_reg[0:WORDS-1][0:NG-1];
+  reg [WORDS-1:0] fine_line_valid_reg;
+
+  always @(posedge clk) begin
+    if (rst) fine_line_valid_reg <= {WORDS{1'b0}};
+    else if (tick) fine_line_valid_reg <= {fine_line_valid_reg[WORDS-2:0], fine_valid_reg[5]};
+  end
+
+  always @(posedge clk) begin
+    if (tick) begin
+      for (m = 0; m < NG; m = m + 1) begin
+        fine_winner_reg[0][m] <= winner_d_reg[5][m];
+        for (t = 0; t < FINE; t = t + 1) begin
+          fine_line_reg[0][m][t] <= {2'b00, fine_dist[4*m][t]} + {2'b00, fine_dist[4*m+1][t]}
+              + {2'b00, fine_dist[4*m+2][t]} + {2'b00, fine_dist[4*m+3][t]};
+        end
+      end
+      for (p = 1; p < WORDS; p = p + 1) begin
+        for (m = 0; m < NG; m = m + 1) begin
+          fine_winner_reg[p][m] <= fine_winner_reg[p-1][m];
+          for (t = 0; t < FINE; t = t + 1) fine_line_reg[p][m][t] <= fine_line_reg[p-1][m][t];
+        end
+      end
+    end
+  end
+
+  // fine window over the groups that share the coarse winner
+  generate
+    for (k = 0; k < NG; k = k + 1) begin : g_fine_group
+      localparam CENTER = AHEAD * NG + k;
+      localparam CENTER_WORD = WORDS - 1 - CENTER / NG;
+      localparam CENTER_GROUP = CENTER % NG;
+      wire [3:0] center = fine_winner_reg[CENTER_WORD][CENTER_GROUP];
+      wire [FINE*WINDOW_W-1:0] window;
+      wire [6:0] shared;
+
+      genvar n;
+      for (n = 0; n <= 2 * HALF; n = n + 1) begin : g_share
+        localparam INDEX = CENTER - HALF + n;
+        localparam WORD = WORDS - 1 - INDEX / NG;
+        localparam GROUP = INDEX % NG;
+        assign shared[n] = fine_line_valid_reg[WORD] && fine_winner_reg[WORD][GROUP] == center;
+      end
+
+      for (i = 0; i < FINE; i = i + 1) begin : g_trial
+        wire [WINDOW_W-1:0] term[0:2*HALF];
+        for (n = 0; n <= 2 * HALF; n = n + 1) begin : g_term
+          localparam INDEX = CENTER - HALF + n;
+          localparam WORD = WORDS - 1 - INDEX / NG;
+          localparam GROUP = INDEX % NG;
+          assign term[n] = shared[n] ? {3'b000, fine_line_reg[WORD][GROUP][i]} : {WINDOW_W{1'b0}};
+        end
+
+        reg [WINDOW_W-1:0] early_reg;
+        reg [WINDOW_W-1:0] late_reg;
+        reg [WINDOW_W-1:0] sum_reg;
+
+        always @(posedge clk) begin
+          if (tick) begin
+            early_reg <= term[0] + term[1] + term[2] + term[3];
+            late_reg  <= term[4] + term[5] + term[6];
+            sum_reg   <= early_reg + late_reg;
+          end
+        end
+
+        assign window[i*WINDOW_W+:WINDOW_W] = sum_reg;
+      end
+
+      // coarse winner of the group and the one below it, for the fine offsets below zero
+      reg [3:0] center_reg[1:3];
+      reg [3:0] below_reg;
+      reg [9:0] theta_reg;
+      wire [2:0] best;
+
+      always @(posedge clk) begin
+        if (tick) begin
+          center_reg[1] <= center;
+          center_reg[2] <= center_reg[1];
+          center_reg[3] <= center_reg[2];
+          below_reg     <= center_reg[2] - 4'd1;
+        end
+      end
+
+      dsc_cpr_bps_min #(
+          .COUNT(FINE),
+          .W    (WINDOW_W)
+      ) u_min (
+          .clk     (clk),
+          .tick    (tick),
+          .s_metric(window),
+          .m_index (best)
+      );
+
+      always @(posedge clk) begin
+        if (tick) theta_reg <= {best[2] ? below_reg : center_reg[3], best, 3'b000};
+      end
+
+      assign m_theta[k*10+:10] = theta_reg;
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,83 @@
+`include "dsc_defs.vh"
+
+module dsc_cpr_bps_trial #(
+    parameter               IN_W = 10,
+    parameter signed [11:0] COS  = 12'sd1024,
+    parameter signed [11:0] SIN  = 12'sd0
+) (
+    input                    clk,
+    input                    tick,
+    input  signed [IN_W-1:0] s_re,
+    input  signed [IN_W-1:0] s_im,
+    input         [     8:0] s_level,
+    input         [    10:0] s_level3,
+    output        [    12:0] m_dist
+);
+
+  localparam SUM_W = IN_W + 13;
+  localparam signed [SUM_W-1:0] COS_W = {{(SUM_W - 12) {COS[11]}}, COS};
+  localparam signed [SUM_W-1:0] SIN_W = {{(SUM_W - 12) {SIN[11]}}, SIN};
+  localparam signed [SUM_W-1:0] HALF = 512;
+
+  // rotation by the constant entry
+  wire signed [SUM_W-1:0] re_wide = {{(SUM_W - IN_W) {s_re[IN_W-1]}}, s_re};
+  wire signed [SUM_W-1:0] im_wide = {{(SUM_W - IN_W) {s_im[IN_W-1]}}, s_im};
+
+  // the rounded sums stay within 11 bits after the shift
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [SUM_W-1:0] rot_re = re_wide * COS_W + im_wide * SIN_W + HALF;
+  wire signed [SUM_W-1:0] rot_im = im_wide * COS_W - re_wide * SIN_W + HALF;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg signed [10:0] trial_re_reg;
+  reg signed [10:0] trial_im_reg;
+
+  always @(posedge clk) begin
+    if (tick) begin
+      trial_re_reg <= rot_re[20:10];
+      trial_im_reg <= rot_im[20:10];
+    end
+  end
+
+  // distance of each component to the nearest level
+  function [7:0] deviation;
+    input signed [10:0] value;
+    input [8:0] level;
+    input [10:0] level3;
+    reg [10:0] magnitude;
+    reg signed [12:0] offset;
+    reg [12:0] absolute;
+    begin
+      magnitude = value[10] ? -value : value;
+      if ({2'b00, magnitude} < {3'b000, level, 1'b0}) offset = {2'b00, magnitude} - {4'b0000, level};
+      else offset = {2'b00, magnitude} - {2'b00, level3};
+      absolute = offset[12] ? -offset : offset;
+      deviation = (absolute > 13'd255) ? 8'd255 : absolute[7:0];
+    end
+  endfunction
+
+  reg [7:0] dev_re_reg;
+  reg [7:0] dev_im_reg;
+
+  always @(posedge clk) begin
+    if (tick) begin
+      dev_re_reg <= deviation(trial_re_reg, s_level, s_level3);
+      dev_im_reg <= deviation(trial_im_reg, s_level, s_level3);
+    end
+  end
+
+  // squared distance, four fraction bits dropped
+  wire [15:0] square_re = dev_re_reg * dev_re_reg;
+  wire [15:0] square_im = dev_im_reg * dev_im_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [16:0] square_sum = {1'b0, square_re} + {1'b0, square_im};
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [12:0] dist_reg;
+
+  always @(posedge clk) begin
+    if (tick) dist_reg <= square_sum[16:4];
+  end
+
+  assign m_dist = dist_reg;
+
+endmodule
