@@ -66,6 +66,7 @@ module dsc_adapt #(
   localparam [1:0] MODE_HOLD = 2'd0;
   localparam [1:0] MODE_CMA = 2'd1;
   localparam [1:0] MODE_DD = 2'd2;
+  localparam [1:0] MODE_RDE = 2'd3;
 
   localparam [2:0] OP_WRITE = 3'b001;
   localparam [2:0] OP_SNAP = 3'b010;
@@ -240,7 +241,7 @@ module dsc_adapt #(
   // effective mode, forced to cma after a re-seed until the next load
   reg force_cma_reg;
 
-  wire [1:0] base_mode = (line_mode == 2'd3) ? MODE_HOLD : line_mode;
+  wire [1:0] base_mode = line_mode;
   wire forced = force_cma_reg && !line_loaded && (base_mode != MODE_HOLD);
   wire [1:0] entry_mode = forced ? MODE_CMA :
                           (base_mode == MODE_DD && !s_ph_valid) ? MODE_HOLD : base_mode;
@@ -252,6 +253,7 @@ module dsc_adapt #(
   reg [15:0] radius_e1_reg;
   reg [8:0] level_e1_reg;
   reg dd_e1_reg;
+  reg rde_e1_reg;
 
   always @(posedge clk) begin
     if (tick) begin
@@ -260,6 +262,7 @@ module dsc_adapt #(
       radius_e1_reg <= line_radius;
       level_e1_reg  <= line_level;
       dd_e1_reg     <= (entry_mode == MODE_DD);
+      rde_e1_reg    <= (entry_mode == MODE_RDE);
     end
   end
 
@@ -303,6 +306,7 @@ module dsc_adapt #(
             .s_radius(radius_e1_reg),
             .s_level (level_e1_reg),
             .s_dd    (dd_e1_reg),
+            .s_rde   (rde_e1_reg),
             .m_err   (err_e6[(2*gv+pv)*24+:24])
         );
       end
@@ -361,11 +365,10 @@ module dsc_adapt #(
   wire [26:0] metric;
 
   wire upd_valid = side_valid_reg[8] && (holdoff_reg == {HOLD_W{1'b0}});
-  wire upd_adapt = upd_valid && (upd_mode == MODE_CMA || upd_mode == MODE_DD);
+  wire upd_adapt = upd_valid && (upd_mode != MODE_HOLD);
   wire [11:0] check_last = {1'b0, upd_period, 3'd0} + {3'd0, upd_period, 1'b0} - 12'd1;
   wire check = upd_valid && (upd_period != 8'd0) && (check_count_reg >= check_last);
-  wire reseed = tick && check && (upd_mode == MODE_CMA || upd_mode == MODE_DD) &&
-                (metric < {11'd0, upd_threshold});
+  wire reseed = tick && check && (upd_mode != MODE_HOLD) && (metric < {11'd0, upd_threshold});
 
   always @(posedge clk) begin
     if (rst) check_count_reg <= 12'd0;

@@ -11,6 +11,7 @@ module dsc_adapt_err (
     input  [           15:0] s_radius,
     input  [            8:0] s_level,
     input                    s_dd,
+    input                    s_rde,
     output [           23:0] m_err
 );
 
@@ -24,6 +25,9 @@ module dsc_adapt_err (
   localparam HALF_W = CAND_W - 9;
   localparam signed [YW+EW-7:0] ERR_MAX = 2047;
   localparam signed [YW+EW-7:0] ERR_MIN = -2048;
+  localparam LQ_W = 18;
+  localparam R3_W = LQ_W + 5;
+  localparam DIFF_W = R3_W + 1;
 
   wire signed [  YW-1:0] in_re = s_out[YW-1:0];
   wire signed [  YW-1:0] in_im = s_out[2*YW-1:YW];
@@ -37,17 +41,21 @@ module dsc_adapt_err (
   reg         [    15:0] radius_e2_reg;
   reg         [     8:0] level_e2_reg;
   reg                    dd_e2_reg;
+  reg         [LQ_W-1:0] level_sq_e2_reg;
+  reg                    rde_e2_reg;
 
   always @(posedge clk) begin
     if (tick) begin
-      angle_reg     <= s_phase[`DSC_PH_W-1:4] + {7'd0, s_phase[3]};
-      sq_re_reg     <= in_re * in_re;
-      sq_im_reg     <= in_im * in_im;
-      y_re_e2_reg   <= in_re;
-      y_im_e2_reg   <= in_im;
-      radius_e2_reg <= s_radius;
-      level_e2_reg  <= s_level;
-      dd_e2_reg     <= s_dd;
+      angle_reg       <= s_phase[`DSC_PH_W-1:4] + {7'd0, s_phase[3]};
+      sq_re_reg       <= in_re * in_re;
+      sq_im_reg       <= in_im * in_im;
+      level_sq_e2_reg <= s_level * s_level;
+      rde_e2_reg      <= s_rde;
+      y_re_e2_reg     <= in_re;
+      y_im_e2_reg     <= in_im;
+      radius_e2_reg   <= s_radius;
+      level_e2_reg    <= s_level;
+      dd_e2_reg       <= s_dd;
     end
   end
 
@@ -75,6 +83,28 @@ module dsc_adapt_err (
   reg signed [YW-1:0] y_im_e3_reg;
   reg [8:0] level_e3_reg;
   reg dd_e3_reg;
+
+  // rde radii and their midpoints, multiples of the squared level
+  wire [R3_W-1:0] level_sq = {5'd0, level_sq_e2_reg};
+  reg [SQ_W-1:0] power_e3_reg;
+  reg [R3_W-1:0] inner_e3_reg;
+  reg [R3_W-1:0] low_e3_reg;
+  reg [R3_W-1:0] middle_e3_reg;
+  reg [R3_W-1:0] high_e3_reg;
+  reg [R3_W-1:0] outer_e3_reg;
+  reg rde_e3_reg;
+
+  always @(posedge clk) begin
+    if (tick) begin
+      power_e3_reg  <= sq_re_reg + sq_im_reg;
+      inner_e3_reg  <= level_sq << 1;
+      low_e3_reg    <= (level_sq << 2) + (level_sq << 1);
+      middle_e3_reg <= (level_sq << 3) + (level_sq << 1);
+      high_e3_reg   <= (level_sq << 4) - (level_sq << 1);
+      outer_e3_reg  <= (level_sq << 4) + (level_sq << 1);
+      rde_e3_reg    <= rde_e2_reg;
+    end
+  end
 
   always @(posedge clk) begin
     if (tick) begin
@@ -104,6 +134,27 @@ module dsc_adapt_err (
   reg signed [YW-1:0] y_re_e4_reg;
   reg signed [YW-1:0] y_im_e4_reg;
   reg dd_e4_reg;
+
+  // nearest rde radius, ties to the outer one
+  wire [R3_W-1:0] power = {{(R3_W - SQ_W) {1'b0}}, power_e3_reg};
+  wire [R3_W-1:0] target = (power < low_e3_reg) ? inner_e3_reg :
+                           (power < high_e3_reg) ? middle_e3_reg : outer_e3_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [DIFF_W-1:0] rde_diff = {1'b0, target} - {1'b0, power};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [DIFF_W-9:0] rde_shifted = rde_diff[DIFF_W-1:8];
+
+  reg signed [EW-1:0] rde_dist_e4_reg;
+  reg rde_e4_reg;
+
+  always @(posedge clk) begin
+    if (tick) begin
+      if (rde_shifted > 2047) rde_dist_e4_reg <= 12'sd2047;
+      else if (rde_shifted < -2048) rde_dist_e4_reg <= -12'sd2048;
+      else rde_dist_e4_reg <= rde_shifted[EW-1:0];
+      rde_e4_reg <= rde_e3_reg;
+    end
+  end
 
   always @(posedge clk) begin
     if (tick) begin
@@ -153,6 +204,19 @@ module dsc_adapt_err (
   reg signed [YW-1:0] y_re_e5_reg;
   reg signed [YW-1:0] y_im_e5_reg;
   reg dd_e5_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed [CMA_W-1:0] rde_re_e5_reg;
+  reg signed [CMA_W-1:0] rde_im_e5_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg rde_e5_reg;
+
+  always @(posedge clk) begin
+    if (tick) begin
+      rde_re_e5_reg <= y_re_e4_reg * rde_dist_e4_reg;
+      rde_im_e5_reg <= y_im_e4_reg * rde_dist_e4_reg;
+      rde_e5_reg    <= rde_e4_reg;
+    end
+  end
 
   always @(posedge clk) begin
     if (tick) begin
@@ -207,13 +271,30 @@ module dsc_adapt_err (
   wire signed [EW-1:0] dd_re = point_re - {{(EW - YW) {y_re_e5_reg[YW-1]}}, y_re_e5_reg};
   wire signed [EW-1:0] dd_im = point_im - {{(EW - YW) {y_im_e5_reg[YW-1]}}, y_im_e5_reg};
 
-  reg signed  [EW-1:0] err_re_reg;
-  reg signed  [EW-1:0] err_im_reg;
+  function signed [EW-1:0] clamp_err;
+    input signed [CMA_W-7:0] value;
+    begin
+      if (value > ERR_MAX) clamp_err = ERR_MAX[EW-1:0];
+      else if (value < ERR_MIN) clamp_err = ERR_MIN[EW-1:0];
+      else clamp_err = value[EW-1:0];
+    end
+  endfunction
+
+  reg signed [EW-1:0] err_re_reg;
+  reg signed [EW-1:0] err_im_reg;
 
   always @(posedge clk) begin
     if (tick) begin
-      err_re_reg <= dd_e5_reg ? dd_re : cma_re_e5_reg;
-      err_im_reg <= dd_e5_reg ? dd_im : cma_im_e5_reg;
+      if (rde_e5_reg) begin
+        err_re_reg <= clamp_err(rde_re_e5_reg[CMA_W-1:6]);
+        err_im_reg <= clamp_err(rde_im_e5_reg[CMA_W-1:6]);
+      end else if (dd_e5_reg) begin
+        err_re_reg <= dd_re;
+        err_im_reg <= dd_im;
+      end else begin
+        err_re_reg <= cma_re_e5_reg;
+        err_im_reg <= cma_im_e5_reg;
+      end
     end
   end
 

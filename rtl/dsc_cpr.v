@@ -96,7 +96,7 @@ module dsc_cpr #(
       format_d_reg <= {format_d_reg[THETA_SLOT-1:1], load ? format_word[0] : format_reg};
       level_d_reg[1] <= level_in;
       for (s = 2; s <= FINE_SLOT; s = s + 1) level_d_reg[s] <= level_d_reg[s-1];
-      nco_d_reg[1] <= s_foe_nco;
+      nco_d_reg[1]  <= s_foe_nco;
       freq_d_reg[1] <= s_foe_freq;
       for (s = 2; s <= LATENCY; s = s + 1) epoch_d_reg[s] <= epoch_d_reg[s-1];
       for (s = 2; s <= PHASE_SLOT; s = s + 1) shift_d_reg[s] <= shift_d_reg[s-1];
@@ -125,8 +125,8 @@ module dsc_cpr #(
   // viterbi-viterbi estimates, delayed to the slot
   wire [NG*10-1:0] vv_x;
   wire [NG*10-1:0] vv_y;
-  reg [NG*10-1:0] vv_x_d_reg[VV_SLOT+1:THETA_SLOT];
-  reg [NG*10-1:0] vv_y_d_reg[VV_SLOT+1:THETA_SLOT];
+  reg  [NG*10-1:0] vv_x_d_reg[VV_SLOT+1:THETA_SLOT];
+  reg  [NG*10-1:0] vv_y_d_reg[VV_SLOT+1:THETA_SLOT];
 
   dsc_cpr_vv #(
       .SYMS(SYMS)

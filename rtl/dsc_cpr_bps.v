@@ -288,9 +288,9 @@ module dsc_cpr_bps #(
       end
 
       // coarse winner of the group and the one below it, for the fine offsets below zero
-      reg [3:0] center_reg[1:3];
-      reg [3:0] below_reg;
-      reg [9:0] theta_reg;
+      reg  [3:0] center_reg[1:3];
+      reg  [3:0] below_reg;
+      reg  [9:0] theta_reg;
       wire [2:0] best;
 
       always @(posedge clk) begin

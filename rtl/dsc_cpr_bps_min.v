@@ -4,17 +4,17 @@ module dsc_cpr_bps_min #(
     parameter COUNT = 16,
     parameter W     = 18
 ) (
-    input                          clk,
-    input                          tick,
-    input  [            COUNT*W-1:0] s_metric,
-    output [$clog2(COUNT)-1:0]     m_index
+    input                      clk,
+    input                      tick,
+    input  [      COUNT*W-1:0] s_metric,
+    output [$clog2(COUNT)-1:0] m_index
 );
 
   localparam IW = $clog2(COUNT);
   localparam QUARTERS = COUNT / 4;
 
   // two levels of pairwise minima, the lower index wins a tie
-  reg [W-1:0] best_reg[0:QUARTERS-1];
+  reg [ W-1:0] best_reg [0:QUARTERS-1];
   reg [IW-1:0] index_reg[0:QUARTERS-1];
 
   genvar q;

@@ -49,9 +49,10 @@ module dsc_cpr_bps_trial #(
     reg [12:0] absolute;
     begin
       magnitude = value[10] ? -value : value;
-      if ({2'b00, magnitude} < {3'b000, level, 1'b0}) offset = {2'b00, magnitude} - {4'b0000, level};
+      if ({2'b00, magnitude} < {3'b000, level, 1'b0})
+        offset = {2'b00, magnitude} - {4'b0000, level};
       else offset = {2'b00, magnitude} - {2'b00, level3};
-      absolute = offset[12] ? -offset : offset;
+      absolute  = offset[12] ? -offset : offset;
       deviation = (absolute > 13'd255) ? 8'd255 : absolute[7:0];
     end
   endfunction

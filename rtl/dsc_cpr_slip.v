@@ -20,13 +20,13 @@ module dsc_cpr_slip #(
   localparam [1:0] SEED_SLOPE = 2'd1;
   localparam [1:0] TRACKING = 2'd2;
 
-  reg  [ 1:0] state_reg;
-  reg  [21:0] track_reg;
-  reg  [21:0] slope_reg;
-  reg  [21:0] error_reg;
-  reg         outside_reg;
-  reg  [15:0] count_reg;
-  reg  [13:0] phase_reg;
+  reg [1:0] state_reg;
+  reg [21:0] track_reg;
+  reg [21:0] slope_reg;
+  reg [21:0] error_reg;
+  reg outside_reg;
+  reg [15:0] count_reg;
+  reg [13:0] phase_reg;
 
   wire [13:0] last = s_phase[(NG-1)*14+:14];
   wire [21:0] error = {last, 8'd0} - track_reg;
