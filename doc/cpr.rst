@@ -326,8 +326,9 @@ the track:
 The first two words seed the track with the phase and slope they see. From
 then on ``T`` predicts ``256·Φ[NG−1]`` of the next valid word, and the
 correction of a word's error is applied one word later, which keeps the
-update of the track short enough for one clock cycle. The loop is stable
-and damped for ``K`` from 1 to 4. ``K`` = 0 is unstable and must not be used.
+update of the track short enough for one clock cycle. ``K`` should be 2 to 4.
+With ``K`` = 1 the track is so fast that a slip spread over a few words can be
+counted twice, and with ``K`` = 0 the loop is unstable.
 
 From valid word 2 on, group ``m`` has the distance ``dm = signed14((Φ[m] −
 (T >> 8)) mod 16384)`` from the track, with ``T`` before the word's update.
@@ -376,7 +377,7 @@ Registers
      - ``CPR_CTRL``
      - RW sh
      - 0x3
-     - [3:0] ``TRACK_SHIFT``, gain shift ``K`` of the slip track, 1 to 4
+     - [3:0] ``TRACK_SHIFT``, gain shift ``K`` of the slip track, 2 to 4
    * - 0x270
      - ``CPR_SLIP_COUNT``
      - RO dp
@@ -474,17 +475,23 @@ Ports
    * - ``evt_cpr_slip``
      - one-cycle pulse for event bit 3
 
-Submodules: ``dsc_cpr_vv`` forms the group sums, windows and estimates,
-``dsc_cpr_bps`` the BPS estimates with ``dsc_cpr_bps_rot`` (table rotation),
-``dsc_cpr_bps_dist`` (slicing and distance), ``dsc_cpr_bps_min`` (minimum
-search) and the tables ``dsc_cpr_bps_table``,
+Submodules: ``dsc_cpr_vv`` forms the Viterbi-Viterbi group sums, windows and
+estimates, ``dsc_cpr_bps`` the BPS estimates, ``dsc_cpr_bps_trial`` one
+constant trial rotation with its slicing and distance, ``dsc_cpr_bps_rot`` the
+rotation to a coarse winner, ``dsc_cpr_bps_min`` the minimum search,
 ``dsc_cpr_unwrap`` the jumps, prefix sums and quadrant, ``dsc_cpr_slip`` the
-track and the slip count, and ``dsc_cpr_atan`` is the CORDIC.
+track and the slip count, and ``dsc_cpr_atan`` is the CORDIC. The trial
+tables are the functions of ``rtl/include/dsc_cpr_bps_table.vh``, generated
+by ``scripts/gen_car_tables.py``.
 
 Assertions
 ----------
 
 ``rtl/sva/dsc_cpr_chk.sv`` checks that outputs change only on ticks, that the
-sideband follows the input ``2·D + 28`` ticks later, that ``evt_cpr_slip`` is a
-single pulse after a tick that increments a slip count, and that reset clears
-``m_cpr_valid``.
+sideband follows the input ``2·D + 28`` ticks later, that ``evt_cpr_slip`` is
+a single pulse after a tick that increments a slip count, and that reset
+clears ``m_cpr_valid``. ``rtl/sva/dsc_cpr_bps_chk.sv`` checks that every BPS
+estimate is a multiple of 8 and changes only on ticks.
+``rtl/sva/dsc_cpr_slip_chk.sv`` checks that a slip count never advances by
+more than one per tick and only with a slip, and that no slip is declared
+while the track is being seeded.

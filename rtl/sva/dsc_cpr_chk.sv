@@ -91,8 +91,10 @@ module dsc_cpr_chk #(
   slip_after_tick :
   assert property (@(posedge clk) disable iff (rst || !reset_seen) evt_cpr_slip |-> $past(tick));
 
+  // words with slips can follow each other, so only a cycle without a tick ends the pulse
   slip_single_pulse :
-  assert property (@(posedge clk) disable iff (rst || !reset_seen) evt_cpr_slip |=> !evt_cpr_slip);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      evt_cpr_slip && !tick |=> !evt_cpr_slip);
 
   slip_counted :
   assert property (@(posedge clk) disable iff (rst || !reset_seen)

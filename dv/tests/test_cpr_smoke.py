@@ -1,0 +1,29 @@
+import pytest
+
+from dsc_tb.runner import run
+
+
+def run_cpr(P, testcase, env, build_name):
+    run(
+        toplevel="dsc_cpr",
+        filelist="dsc_cpr",
+        test_module="tb_cpr_smoke",
+        build_name=build_name,
+        parameters={"P": P},
+        testcase=testcase,
+        extra_env={"DSC_P": str(P), **env},
+    )
+
+
+# 160 MHz at P = 16 moves the phase per word as much as 16 MHz at P = 160
+@pytest.mark.parametrize("fmt, offset", [(0, "16e6"), (0, "160e6"), (1, "16e6"), (1, "40e6")])
+def test_cpr_offset_no_false_slip(fmt, offset):
+    run_cpr(16, "offset_no_false_slip", {"DSC_FORMAT": str(fmt), "DSC_OFFSET": offset},
+            f"cpr_smoke_offset_{fmt}_{offset}")
+
+
+@pytest.mark.parametrize("fmt", [0, 1])
+@pytest.mark.parametrize("start", [2404, 2400])
+def test_cpr_quarter_turn_counted_once(fmt, start):
+    run_cpr(16, "quarter_turn_counted_once", {"DSC_FORMAT": str(fmt), "DSC_EXCURSION_AT": str(start)},
+            f"cpr_smoke_slip_{fmt}_{start}")
