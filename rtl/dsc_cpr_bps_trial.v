@@ -40,20 +40,31 @@ module dsc_cpr_bps_trial #(
   end
 
   // distance of each component to the nearest level
+  // the magnitude is kept in one's complement and its sign bit enters the
+  // subtractions as a carry, which keeps the slicer to two adder delays
   function [7:0] deviation;
     input signed [10:0] value;
     input [8:0] level;
     input [10:0] level3;
-    reg [10:0] magnitude;
+    reg [10:0] folded;
+    reg [12:0] carry;
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg signed [12:0] boundary;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg signed [12:0] inner;
+    reg signed [12:0] outer;
     reg signed [12:0] offset;
-    reg [12:0] absolute;
+    reg [12:0] flipped;
     begin
-      magnitude = value[10] ? -value : value;
-      if ({2'b00, magnitude} < {3'b000, level, 1'b0})
-        offset = {2'b00, magnitude} - {4'b0000, level};
-      else offset = {2'b00, magnitude} - {2'b00, level3};
-      absolute  = offset[12] ? -offset : offset;
-      deviation = (absolute > 13'd255) ? 8'd255 : absolute[7:0];
+      folded = value[10] ? ~value : value;
+      carry = {12'd0, value[10]};
+      boundary = {2'b00, folded} + carry - {3'b000, level, 1'b0};
+      inner = {2'b00, folded} + carry - {4'b0000, level};
+      outer = {2'b00, folded} + carry - {2'b00, level3};
+      offset = boundary[12] ? inner : outer;
+      flipped = offset[12] ? ~offset : offset;
+      if (offset[12] ? (flipped > 13'd254) : (flipped > 13'd255)) deviation = 8'd255;
+      else deviation = flipped[7:0] + {7'd0, offset[12]};
     end
   endfunction
 
