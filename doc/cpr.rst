@@ -280,7 +280,9 @@ the jumps are added by a prefix sum:
 
 The sum is built as a tree of log2 depth over the groups of the word. Only
 ``Qc`` is carried from word to word, so no serial chain runs across the
-positions.
+positions. The unwrapping is the same in both formats and does not
+restart at a change of format, so ``Qc`` and the last estimate carry across
+it.
 
 Rotation and total phase
 ------------------------
