@@ -364,7 +364,9 @@ that cycle is word 0.
 The soft reset takes effect on the datapath in the cycle after the write that
 sets or clears it. An access in the first cycle after either reset ends
 completes normally. A register marked *dp* reads its reset value until the
-datapath produces a new one.
+datapath produces a new one. The exception is ``FOE_FREQ``, which reads
+``FOE_NCO.FREQ`` of the committed set during a reset and after it until the
+NCO frequency changes.
 
 Configuration and commits
 -------------------------
@@ -826,7 +828,11 @@ to the equalizer. A write of ``EQ_TAP_CMD`` with any of bits [2:0] set issues
 that command once, in the cycle after the write, and a write of 0 issues
 nothing. ``EQ_TAP_RRE`` and ``EQ_TAP_RIM`` read the snapshot of the tap that
 ``EQ_TAP_ADDR`` selects, including in the transfer right after a write of
-``EQ_TAP_ADDR``. The commands are described in ``adapt.rst``.
+``EQ_TAP_ADDR``. The commands are described in ``adapt.rst``. A command is
+executed at the first tick after the write, and ``EQ_STATUS.TAP_BUSY`` is set
+from the cycle after the write until the cycle after that tick. While no ADC
+words arrive ``TAP_BUSY`` stays set, so every further write of
+``EQ_TAP_CMD`` completes with PSLVERR.
 
 .. list-table::
    :header-rows: 1
