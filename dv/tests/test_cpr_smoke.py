@@ -27,3 +27,10 @@ def test_cpr_offset_no_false_slip(fmt, offset):
 def test_cpr_quarter_turn_counted_once(fmt, start):
     run_cpr(16, "quarter_turn_counted_once", {"DSC_FORMAT": str(fmt), "DSC_EXCURSION_AT": str(start)},
             f"cpr_smoke_slip_{fmt}_{start}")
+
+
+@pytest.mark.slow
+@pytest.mark.parametrize("fmt", [0, 1])
+def test_cpr_160_offset_no_false_slip(fmt):
+    run_cpr(160, "offset_no_false_slip", {"DSC_FORMAT": str(fmt), "DSC_OFFSET": "16e6"},
+            f"cpr_smoke_160_offset_{fmt}")
