@@ -401,8 +401,9 @@ reduced size, in both formats.
 
 The BPS stages are: input, coarse trials, slicing, distances, coarse group
 metrics (the newest word of the coarse line), the window metric in two
-stages, the minimum search in two stages of two levels each, the products of
-the rotation to the winner (with the table lookup), its sums, fine trials,
+stages, the minimum search in two stages of two levels each (the second also
+looks up the table entry of the winner), the products of the rotation to the
+winner, its sums, fine trials,
 slicing, distances, fine group metrics (the newest word of the fine line),
 the shared window metric in two stages, and the minimum search in two stages
 with ``θ`` formed in the second. The coarse winners of a word are known when

@@ -115,6 +115,7 @@ module dsc_cpr_bps #(
 
   // coarse window and winner of each group of the middle word
   wire [3:0] winner[0:NG-1];
+  wire [23:0] winner_entry[0:NG-1];
 
   generate
     for (k = 0; k < NG; k = k + 1) begin : g_coarse_group
@@ -146,8 +147,9 @@ module dsc_cpr_bps #(
         assign window[i*WINDOW_W+:WINDOW_W] = sum_reg;
       end
 
-      wire [3:0] best;
-      reg  [3:0] winner_reg;
+      wire [ 3:0] best;
+      reg  [ 3:0] winner_reg;
+      reg  [23:0] entry_reg;
 
       dsc_cpr_bps_min #(
           .COUNT(COARSE),
@@ -159,11 +161,16 @@ module dsc_cpr_bps #(
           .m_index (best)
       );
 
+      // the table entry is registered here so that the rotation stage sees no lookup
       always @(posedge clk) begin
-        if (tick) winner_reg <= best;
+        if (tick) begin
+          winner_reg <= best;
+          entry_reg  <= dsc_cpr_bps_coarse(best);
+        end
       end
 
       assign winner[k] = winner_reg;
+      assign winner_entry[k] = entry_reg;
     end
   endgenerate
 
@@ -183,7 +190,7 @@ module dsc_cpr_bps #(
 
   generate
     for (k = 0; k < SYMS; k = k + 1) begin : g_fine_sym
-      wire [23:0] entry = dsc_cpr_bps_coarse(winner[k/4]);
+      wire [23:0] entry = winner_entry[k/4];
       wire signed [10:0] turned_re;
       wire signed [10:0] turned_im;
 
