@@ -1,0 +1,236 @@
+"""Closed-loop word-level model of the chain from the ADC words to the LLR words.
+
+The front end and the CD compensation do not depend on anything later in the
+chain, so their words come from ``DscModel``. The equalizer, the frequency and
+carrier recovery and the demapper form a loop through the taps and the phase
+bus, so they are stepped together once per tick with the delays of their
+documents.
+"""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import adapt as adapt_unit
+from . import cd as cd_unit
+from . import cpr as cpr_unit
+from . import demap as demap_unit
+from . import foe as foe_unit
+from . import mimo as mimo_unit
+from .chain import DscModel, Schedule, Sizes
+
+FE_LATENCY = 9
+EQ_SIDEBAND_NONE = (0, 0, 0, -1)
+EVENT_BITS = {"EQ_REINIT": 1 << 2, "CPR_SLIP": 1 << 3}
+
+
+class Timing:
+    """Ticks at which each unit takes the word of CD word c, counted from reset."""
+
+    def __init__(self, P, N):
+        self.P = P
+        self.N = N
+        # the MIMO takes a CD word one tick after the CD output register loads it
+        self.cd_take = FE_LATENCY + 1 + cd_unit.word_latency(P, N) + 1
+        self.eq_take = self.cd_take + mimo_unit.LATENCY
+        self.cpr_take = self.eq_take + foe_unit.LATENCY
+        self.ph_delay = cpr_unit.ph_delay(P)
+        self.demap_take = self.eq_take + self.ph_delay
+        # the demapper output registers load on this tick and m_llr_valid is
+        # high in the next cycle
+        self.llr_tick = self.demap_take + demap_unit.LATENCY - 1
+        self.llr_offset = self.llr_tick
+        self.loop_delay = self.ph_delay + 18
+
+    def llr_words(self, ticks):
+        """LLR words that leave the block after `ticks` ticks from reset."""
+        return max(0, ticks - self.llr_tick)
+
+
+@dataclass
+class TraceRecord:
+    tick: int
+    eq: tuple
+    phase: tuple
+    symbols: tuple
+
+
+@dataclass
+class ChainOutput:
+    llr: np.ndarray
+    mode: np.ndarray
+    first: np.ndarray
+    epoch: np.ndarray
+    status: list
+    events: list
+    trace: list = field(default_factory=list)
+
+    def status_after(self, words, since=0):
+        """Loop status registers after `words` ticks, with IRQ_STATUS holding
+        the loop events of ticks `since` to `words` - 1."""
+        values = dict(self.status[words][1])
+        bits = 0
+        for tick, name in self.events:
+            if since <= tick < words:
+                bits |= EVENT_BITS[name]
+        values["IRQ_STATUS"] = bits
+        return values
+
+
+def cfg_words(regs, names):
+    return tuple(int(regs[name]) for name in names)
+
+
+class ChainModel:
+    """Steps the MIMO, adaptation, FOE, CPR and demapper models tick by tick.
+
+    ``run`` takes the ADC words of one segment (from the end of a reset to the
+    next reset), the commits by block as ``Schedule`` takes them, and tap
+    commands as (tick, bits, addr, (re, im)), each executing at its tick.
+    It returns every LLR word that leaves the block within those ticks, in
+    order, with its mode tag, and the status after every tick.
+    """
+
+    def __init__(self, P, N):
+        self.P = P
+        self.N = N
+        self.sizes = Sizes(P, N)
+        self.timing = Timing(P, N)
+
+    def run(self, adc_words, configs=None, commands=(), trace=False):
+        """With trace set, every LLR word also keeps a record of the EQ word,
+        the phase word returned to the adaptation with it and the symbols that
+        the demapper took."""
+        t = self.timing
+        P = self.P
+        adc = np.asarray(adc_words, dtype=np.int64)
+        ticks = adc.shape[0]
+        sched = Schedule(self.sizes, configs)
+        front = DscModel(P, self.N).run(adc, configs)
+        cd_count = min(len(front.cd_x), max(0, ticks - t.cd_take))
+        base = sched.for_block(0)
+
+        mimo = mimo_unit.MimoModel(P)
+        adapt = adapt_unit.AdaptModel(P, ph_delay=t.ph_delay, cfg=cfg_words(base, adapt_unit.CFG_NAMES))
+        foe = foe_unit.FoeModel(P)
+        foe.reset(base["FOE_CTRL"], base["FOE_NCO"])
+        cpr = cpr_unit.CprModel(P, base["CPR_CTRL"])
+        demap = demap_unit.DemapModel(P)
+        demap.reset(base["DEMAP_CTRL"], base["DEMAP_SCALE"], base["DEMAP_LEVEL"])
+        by_tick = {}
+        for tick, bits, addr, (re, im) in commands:
+            word = (int(re) & 0xFF_FFFF) | ((int(im) & 0xFF_FFFF) << 24)
+            by_tick[tick] = (bits, addr, word)
+
+        zeros = np.zeros(P, dtype=np.int64)
+        half = np.zeros(P // 2, dtype=np.int64)
+        empty_cd = ((zeros, zeros), (zeros, zeros))
+        empty_eq = ((half, half), (half, half))
+        eq_line = [(EQ_SIDEBAND_NONE, empty_eq)] * mimo_unit.LATENCY
+        foe_line = [(EQ_SIDEBAND_NONE, empty_eq, 0, 0)] * foe_unit.LATENCY
+        cpr_ports = cpr.output
+        cpr_index = []
+        llr, modes, firsts, epochs = [], [], [], []
+        status = [(0, self._status(adapt, foe, cpr_ports))]
+        events = []
+        records = []
+        eq_seen = [None] * (t.ph_delay + 1)
+
+        for n in range(ticks):
+            # cd bus
+            c = n - t.cd_take
+            if 0 <= c < cd_count:
+                side = (1, int(front.cd_first[c]), int(front.cd_epoch[c]), c)
+                split = lambda z: (np.real(z).astype(np.int64), np.imag(z).astype(np.int64))
+                cd_word = (split(front.cd_x[c]), split(front.cd_y[c]))
+            else:
+                side = EQ_SIDEBAND_NONE
+                cd_word = empty_cd
+
+            # eq bus, phase bus and carrier output as they stand at this tick
+            eq_side, eq_word = eq_line[0]
+            foe_side, foe_word, foe_nco, foe_freq = foe_line[0]
+            ph = cpr_ports
+
+            # mimo with the taps of B[n - 3]
+            taps_now = adapt.mimo_taps()
+            out_x, out_y = mimo.step(side[0], cd_word[0], cd_word[1], taps_now)
+            eq_line = eq_line[1:] + [(side, (out_x, out_y))]
+
+            # adaptation
+            eq_seen = eq_seen[1:] + [(eq_side, eq_word)]
+            eq_regs = sched.for_block(eq_side[3] // 10) if eq_side[0] else base
+            ph_x = ph.ph_x if ph.valid else half
+            ph_y = ph.ph_y if ph.valid else half
+            result = adapt.step(
+                (side[0], cd_word[0], cd_word[1]),
+                (eq_side[0], eq_side[1], eq_side[2], eq_word[0], eq_word[1]),
+                (ph.valid, ph_x, ph_y),
+                cfg_words(eq_regs, adapt_unit.CFG_NAMES),
+                by_tick.get(n),
+            )
+            if result.reinit:
+                events.append((n, "EQ_REINIT"))
+
+            # frequency recovery
+            x_rot, y_rot, nco, freq = foe.step(
+                eq_side[0], eq_side[1], eq_side[2], eq_word[0], eq_word[1],
+                eq_regs["FOE_CTRL"], eq_regs["FOE_NCO"],
+            )
+            foe_line = foe_line[1:] + [(eq_side, (x_rot, y_rot), nco, freq)]
+
+            # carrier recovery
+            cpr_regs = sched.for_block(foe_side[3] // 10) if foe_side[0] else base
+            if foe_side[0]:
+                cpr_index.append(foe_side[3])
+            cpr_ports = cpr.step(
+                foe_side[0], foe_side[1], foe_side[2], foe_word[0], foe_word[1],
+                foe_nco, foe_freq, cpr_regs["CPR_CTRL"],
+            )
+            if cpr_ports.event:
+                events.append((n, "CPR_SLIP"))
+
+            # demapper, whose output registers load five ticks later
+            if ph.valid:
+                word_index = cpr_index.pop(0)
+                regs = sched.for_block(word_index // 10)
+                mode, word_llr = demap.step(
+                    1, ph.first, ph.epoch, ph.x, ph.y,
+                    regs["DEMAP_CTRL"], regs["DEMAP_SCALE"], regs["DEMAP_LEVEL"],
+                )
+                if n + demap_unit.LATENCY - 1 < ticks:
+                    llr.append(word_llr)
+                    modes.append(mode)
+                    firsts.append(ph.first)
+                    epochs.append(ph.epoch)
+                    if trace:
+                        records.append(TraceRecord(n, eq_seen[0], (ph.ph_x, ph.ph_y), (ph.x, ph.y)))
+            else:
+                demap.step(0, ph.first, ph.epoch, None, None, 0, 0, 0)
+
+            status.append((n + 1, self._status(adapt, foe, cpr_ports)))
+
+        return ChainOutput(
+            llr=np.array(llr, dtype=np.int64).reshape(-1, P, demap_unit.LLR_PER_SYM),
+            mode=np.array(modes, dtype=np.int64),
+            first=np.array(firsts, dtype=np.int64),
+            epoch=np.array(epochs, dtype=np.int64),
+            status=status,
+            events=events,
+            trace=records,
+        )
+
+    @staticmethod
+    def _status(adapt, foe, cpr_ports):
+        eq_status, reinit_count, sing_metric = adapt.status()
+        estimate, freq = foe.status()
+        stat = cpr_ports.stat
+        return {
+            "EQ_STATUS": int(eq_status),
+            "EQ_REINIT_COUNT": int(reinit_count),
+            "EQ_SING_METRIC": int(sing_metric),
+            "FOE_ESTIMATE": int(estimate),
+            "FOE_FREQ": int(freq),
+            "CPR_SLIP_COUNT": int(stat & 0xFFFF_FFFF),
+            "CPR_PHASE": int(stat >> 32),
+        }

@@ -1,0 +1,141 @@
+import numpy as np
+import pytest
+
+from dsc_model import adapt, eqchain, foe
+from dsc_model import channel as ch
+from dsc_model.chain import reset_values
+
+P = 16
+N = 256
+CD = 5300
+OFFSET_HZ = 150e6
+
+
+def regs(**changes):
+    values = reset_values(N)
+    values.update(
+        {
+            "CD_VALUE": CD,
+            "CD_DELTA": round(OFFSET_HZ * N / 64e9) & 0xFFF,
+            "FOE_NCO": round(OFFSET_HZ * 2**20 / 32e9) & 0xF_FFFF,
+            "FOE_CTRL": 0x0602,
+            "FE_GAIN_X": 0x2000,
+            "FE_GAIN_Y": 0x2000,
+        }
+    )
+    values.update(changes)
+    return values
+
+
+def aligned_channel(words, seed, **changes):
+    """Reference impairments without polarization mixing, symbols on the centre tap."""
+    config = ch.reference_channel(
+        "qpsk", esn0_db=16.0, cd_ps_nm=CD, random_polarization=False, dgd_ps=0.0, sampling_phase=1.0
+    )
+    for name, value in changes.items():
+        setattr(config, name, value)
+    return ch.generate(config, words, P, seed=seed)
+
+
+def evm(symbols):
+    z = np.asarray(symbols)
+    d = 128 * (np.sign(z.real) + 1j * np.sign(z.imag))
+    return float(np.sqrt(np.mean(np.abs(z - d) ** 2) / (2 * 128**2)))
+
+
+def record_symbols(records, pol):
+    return np.concatenate([r.symbols[pol][0] + 1j * r.symbols[pol][1] for r in records])
+
+
+def test_timing_matches_unit_latencies():
+    # chain latency to the CD output of architecture.rst, then MIMO 6, FOE 7,
+    # CPR D + 26 and demapper 6
+    reduced = eqchain.Timing(16, 256)
+    assert reduced.cd_take == 66 + 1
+    assert reduced.ph_delay == 7 + 2 + 26 == 35
+    assert reduced.llr_tick == 66 + 6 + 7 + 28 + 6
+    full = eqchain.Timing(160, 2048)
+    assert full.cd_take == 73 + 1
+    assert full.ph_delay == 7 + 1 + 26 == 34
+    assert full.llr_tick == 73 + 6 + 7 + 27 + 6
+
+
+def test_llr_count_follows_ticks():
+    out = aligned_channel(300, seed=1)
+    result = eqchain.ChainModel(P, N).run(out.adc, {0: regs()})
+    assert len(result.llr) == eqchain.Timing(P, N).llr_words(300) == 300 - 113
+    assert np.array_equal(np.flatnonzero(result.first), np.arange(0, len(result.llr), 10))
+    assert np.all(result.llr[:, :, 2:] == 0) and np.all(result.mode == 0)
+
+
+def test_phase_word_belongs_to_its_eq_word():
+    """The phase returned with a word is the rotation between its EQ and carrier output symbols."""
+    out = aligned_channel(400, seed=2)
+    result = eqchain.ChainModel(P, N).run(out.adc, {0: regs(EQ_CTRL=0)}, trace=True)
+    worst = 0.0
+    for record in result.trace:
+        side, (eq_x, eq_y) = record.eq
+        assert side[0] == 1
+        for pol, eq in enumerate((eq_x, eq_y)):
+            phi = record.phase[pol]
+            decided = (eq[0] + 1j * eq[1]) * np.exp(-2j * np.pi * phi / 4096) * (511 / 512) ** 2
+            seen = record.symbols[pol][0] + 1j * record.symbols[pol][1]
+            worst = max(worst, float(np.max(np.abs(decided - seen))))
+    # two rotations by 10-bit angles of symbols near 180 LSB round to 1.5 LSB
+    # per component; a word off by one would be off by the carrier step
+    assert worst < 3.0, worst
+
+
+def test_tap_write_reaches_the_equalizer_three_ticks_later():
+    out = aligned_channel(220, seed=3)
+    model = eqchain.ChainModel(P, N)
+    timing = model.timing
+    hold = {0: regs(EQ_CTRL=0)}
+    base = model.run(out.adc, hold, trace=True)
+    tick = timing.cd_take + 40
+    half = (adapt.BANK_ONE // 2, 0)
+    changed = model.run(out.adc, hold, commands=[(tick, adapt.CMD_WRITE, 7, half)], trace=True)
+    differs = [
+        record.eq[0][3]
+        for record, other in zip(base.trace, changed.trace)
+        if not np.array_equal(record.eq[1][0][0], other.eq[1][0][0])
+    ]
+    assert differs and differs[0] == tick + 3 - timing.cd_take
+
+    # the carrier window reaches three groups ahead, so the LLRs change two
+    # words earlier at this size
+    llr_differs = np.flatnonzero(np.any(base.llr != changed.llr, axis=(1, 2)))
+    assert llr_differs[0] == differs[0] - 2
+
+
+def test_cma_then_dd_converge_on_aligned_channel():
+    out = aligned_channel(1200, seed=4)
+    configs = {0: regs(), 60: regs(EQ_CTRL=2, FOE_CTRL=0x0A01)}
+    result = eqchain.ChainModel(P, N).run(out.adc, configs, trace=True)
+    late = result.trace[-200:]
+    for pol in range(2):
+        assert evm(record_symbols(late, pol)) < 0.3
+    status = result.status_after(1200)
+    assert status["EQ_STATUS"] & 3 == 2 and status["EQ_REINIT_COUNT"] == 0
+
+
+def test_singular_preload_reseeds_and_recovers():
+    """Both outputs on X by tap preload: the check re-seeds Y orthogonal to X."""
+    out = aligned_channel(900, seed=5)
+    model = eqchain.ChainModel(P, N)
+    timing = model.timing
+    one = (adapt.BANK_ONE, 0)
+    commands = [(0, adapt.CMD_WRITE, 2 * 15 + 7, one), (1, adapt.CMD_WRITE, 3 * 15 + 7, (0, 0))]
+    result = model.run(out.adc, {0: regs()}, commands=commands, trace=True)
+    reinit = [tick for tick, name in result.events if name == "EQ_REINIT"]
+    first_update = timing.eq_take + timing.ph_delay + adapt.CAPTURE_TO_UPDATE
+    period = 4
+    assert reinit and reinit[0] == first_update + 10 * period - 1, reinit
+    early = [r for r in result.trace if r.tick < reinit[0]]
+    x_early, y_early = record_symbols(early[-40:], 0), record_symbols(early[-40:], 1)
+    assert np.allclose(x_early, y_early, atol=2), "both outputs should follow X before the re-seed"
+    recovered = [r for r in result.trace if r.tick > reinit[0] + timing.loop_delay + 300]
+    x_late, y_late = record_symbols(recovered, 0), record_symbols(recovered, 1)
+    correlation = abs(np.vdot(x_late, y_late)) / np.sqrt(np.vdot(x_late, x_late).real * np.vdot(y_late, y_late).real)
+    assert correlation < 0.2, correlation
+    assert evm(y_late) < 0.35 and evm(x_late) < 0.35
