@@ -218,6 +218,15 @@ closed forms. It runs in pure Python in about 20 s.
    * - ``test_cd_beta_matches_scale_register``
      - β per ps/nm against the ``CD_SCALE`` reset value
      - rounding
+   * - ``test_sampling_phase_places_symbols``
+     - symbols recovered at samples 2k + τ_s by the matched filter and an
+       advance of τ_s, from ``transmitted`` and from ``clean``, for τ_s of
+       0, 0.6, 1.3 and 1.95
+     - 10^−9
+   * - ``test_random_sampling_phase_is_uniform``
+     - 400 drawn sampling phases lie in [0, 2) and pass a Kolmogorov-Smirnov
+       test for the uniform distribution
+     - p > 10^−3
    * - ``test_dgd_delays_principal_states``, ``test_polarization_rotation_is_unitary_and_turns``
      - DGD as ±τ/2 delays, unitary Jones matrices, rotation rate
      - 10^−9
@@ -352,7 +361,7 @@ polarization.
 Results
 -------
 
-The self-tests pass (``python3 -m pytest dv/tests/test_channel.py``, 29
+The self-tests pass (``python3 -m pytest dv/tests/test_channel.py``, 34
 tests, about 20 s). The top-level tests gave these figures with seed 1 and
 assertions compiled in:
 

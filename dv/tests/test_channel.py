@@ -95,6 +95,22 @@ def test_rrc_waveform_is_closed_form_pulse_train():
     assert np.max(np.abs(expected - out.transmitted)) < 1e-3
 
 
+@pytest.mark.parametrize("tau", [0.0, 0.6, 1.3, 1.95])
+def test_sampling_phase_places_symbols(tau):
+    """Symbol k sits at sample 2k + tau of the received field, through the fibre and the mixer."""
+    out = ch.generate(periodic(sampling_phase=tau, dgd_ps=0.0), 32, 256, seed=15)
+    for signal in (out.transmitted, out.clean):
+        aligned = fc.fractional_advance(fc.matched_filter(signal), tau)[:, ::2]
+        assert np.max(np.abs(aligned - out.symbols)) < 1e-9, tau
+    assert out.sampling_phase == tau
+
+
+def test_random_sampling_phase_is_uniform():
+    draws = [ch.generate(periodic(sampling_phase=None), 1, 16, seed=seed).sampling_phase for seed in range(400)]
+    assert min(draws) >= 0.0 and max(draws) < 2.0
+    assert stats.kstest(np.asarray(draws) / 2.0, "uniform").pvalue > 1e-3
+
+
 def test_rrc_spectrum():
     out = ch.generate(periodic(), 1024, 256, seed=6)
     samples = out.transmitted.shape[1]
