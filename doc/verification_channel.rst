@@ -78,6 +78,11 @@ off at its zero value.
        process of the same linewidth
      - ``freq_offset_hz`` (Δf)
      - 150 MHz, up to ±3 GHz
+   * - phase steps
+     - the received phase steps by a given angle from a given sample on, as
+       in a cycle slip of the carrier recovery
+     - ``phase_steps``
+     - none
    * - noise
      - circular complex Gaussian per polarization of variance
        σ² = 2/(Es/N0) per sample, against unit symbol energy
@@ -233,6 +238,10 @@ closed forms. It runs in pure Python in about 20 s.
    * - ``test_frequency_offset``
      - phase slope of ``clean`` against ``transmitted`` at 3 GHz
      - 1 kHz
+   * - ``test_phase_step``
+     - phase of ``clean`` against ``transmitted`` after steps of +π/2 and
+       −π/4
+     - 10^−9
    * - ``test_phase_noise_variance_growth``
      - variance of phase increments at lags 1, 16 and 256 against
        2π·Δν·lag/fs per laser and twice that for the received field
@@ -361,7 +370,7 @@ polarization.
 Results
 -------
 
-The self-tests pass (``python3 -m pytest dv/tests/test_channel.py``, 34
+The self-tests pass (``python3 -m pytest dv/tests/test_channel.py``, 35
 tests, about 20 s). The top-level tests gave these figures with seed 1 and
 assertions compiled in:
 

@@ -27,6 +27,9 @@ class ChannelConfig:
     # lasers
     freq_offset_hz: float = 0.0
     linewidth_hz: float = 0.0
+    # (record sample, radians): the received phase steps by that much from
+    # that sample on, as a cycle slip of the carrier would
+    phase_steps: tuple = ()
 
     # noise, None for a noiseless channel
     esn0_db: float = None
@@ -302,6 +305,8 @@ def generate(config, words, samples_per_word, seed=0):
     start = rng.uniform(0.0, 2.0 * np.pi) if config.random_polarization else 0.0
     rotation = rotation_matrix(start + config.rotation_rad_s * t)
     phase_lo = wiener_phase(rng, total, config.linewidth_hz, fs)
+    for sample, radians in config.phase_steps:
+        phase_lo[guard * sps + int(sample) :] -= radians
     mixer = np.exp(1j * (2.0 * np.pi * config.freq_offset_hz * t - phase_lo))[None, :]
     clean = apply_jones(rotation, fibre_out) * mixer
     undispersed = apply_jones(rotation, fibre_flat) * mixer

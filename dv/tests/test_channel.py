@@ -250,6 +250,14 @@ def test_frequency_offset():
     assert abs(slope * FS / (2 * np.pi) - 3e9) < 1e3
 
 
+def test_phase_step():
+    out = ch.generate(periodic(phase_steps=((1000, np.pi / 2), (3001, -np.pi / 4))), 16, 256, seed=16)
+    phase = np.angle(out.clean[0] * np.conj(out.transmitted[0]))
+    expected = np.where(np.arange(phase.size) >= 1000, np.pi / 2, 0.0)
+    expected -= np.where(np.arange(phase.size) >= 3001, np.pi / 4, 0.0)
+    assert np.max(np.abs(np.angle(np.exp(1j * (phase - expected))))) < 1e-9
+
+
 def test_phase_noise_variance_growth():
     linewidth = 100e3
     out = ch.generate(periodic(linewidth_hz=linewidth), 4096, 256, seed=14)
