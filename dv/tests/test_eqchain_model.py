@@ -139,3 +139,38 @@ def test_singular_preload_reseeds_and_recovers():
     correlation = abs(np.vdot(x_late, y_late)) / np.sqrt(np.vdot(x_late, x_late).real * np.vdot(y_late, y_late).real)
     assert correlation < 0.2, correlation
     assert evm(y_late) < 0.35 and evm(x_late) < 0.35
+
+
+def decoded_bits(llr, pol):
+    syms = llr.shape[1] // 2
+    return (llr[:, pol * syms : (pol + 1) * syms, :2] < 0).astype(np.int64).reshape(-1, 2)
+
+
+def symbol_bits(symbols):
+    return np.stack([symbols.real < 0, symbols.imag < 0], axis=1).astype(np.int64)
+
+
+def test_pi_half_slip_confined_by_differential_decoding():
+    """Quarter-turn steps of the carrier cost symbols next to them only, with differential decoding."""
+    words = 900
+    syms = P // 2
+    lag = 28
+    # steps at position 4 of word 500 (a group boundary) and position 0 of word 650
+    steps = (500 * syms + 4, 650 * syms)
+    samples = tuple((2 * (m - lag), np.pi / 2) for m in steps)
+    out = aligned_channel(words, seed=7, esn0_db=20.0, phase_steps=samples)
+    configs = {0: regs(DEMAP_CTRL=2), 40: regs(EQ_CTRL=2, FOE_CTRL=0x0A01, DEMAP_CTRL=2)}
+    result = eqchain.ChainModel(P, N).run(out.adc, configs)
+    start = 300 * syms
+    near = np.zeros(words * syms, dtype=bool)
+    for m in steps:
+        near[m - 32 : m + 32] = True
+    disturbed = 0
+    for pol in range(2):
+        sym = out.symbols[pol]
+        m = np.arange(start, len(result.llr) * syms)
+        step = sym[m - lag] * np.conj(sym[m - lag - 1]) * (1 + 1j)
+        errors = np.any(decoded_bits(result.llr, pol)[m] != symbol_bits(step), axis=1)
+        assert not np.any(errors & ~near[m]), np.flatnonzero(errors & ~near[m])[:10] + start
+        disturbed += int(np.sum(errors & near[m]))
+    assert disturbed > 0, "the steps did not reach the decisions"
