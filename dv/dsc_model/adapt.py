@@ -236,6 +236,8 @@ class Tick:
     forced: bool = False
     forced_without_phase: bool = False
     reseed_meets_load: bool = False
+    negation_saturated: bool = False
+    late_check: bool = False
 
 
 class AdaptModel:
@@ -405,6 +407,7 @@ class AdaptModel:
             if period == 0:
                 self.check_count = 0
             elif self.check_count >= 10 * period - 1:
+                result.late_check = self.check_count > 10 * period - 1
                 self.check_count = 0
                 result.check = True
             else:
@@ -416,6 +419,7 @@ class AdaptModel:
                     reseeded = True
             if reseeded:
                 self.bank = reseed(*before)
+                result.negation_saturated = bool(np.any(before[0][1] == BANK_MIN) or np.any(before[1][0] == BANK_MIN))
             elif word.mode in (MODE_CMA, MODE_DD):
                 result.saturated = self._apply(word)
                 result.updated = True
