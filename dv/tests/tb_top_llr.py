@@ -530,7 +530,12 @@ def seen_llrs(top, segment):
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def frequency_offset_edge(dut):
-    """+3 GHz, then -3 GHz after a soft reset, with CD_DELTA and the NCO preload set by firmware."""
+    """+3 GHz, then -3 GHz after a soft reset, with CD_DELTA and a coarse NCO preload set by firmware.
+
+    The preload is 20 MHz off the offset and TRACK is clear, so the carrier
+    recovery takes the residual while the estimator, which works on the
+    equalizer output ahead of the NCO, measures the whole offset.
+    """
     rng = np.random.default_rng(SEED + 40)
     words = 10 * 90
     top = TopLlr(dut, gaps_for("random", SEED + 40))
@@ -541,13 +546,17 @@ async def frequency_offset_edge(dut):
         out = channel_words(aligned_config(freq_offset_hz=offset), words, int(rng.integers(1 << 30)))
         records.append(out)
         top.add_words(out.adc)
-        await top.provision(aligned_provision(offset))
-        await top.commit_at(40, {"EQ_CTRL": 2, "FOE_CTRL": 0x0701})
+        preload = nco_word(offset + 20e6)
+        await top.provision({**aligned_provision(offset), "FOE_NCO": preload})
+        await top.commit_at(40, {"EQ_CTRL": 2, "FOE_CTRL": 0x0700})
         await top.hold_at(words)
         status = await top.read_loop_status()
-        freq = fixed.to_signed(status["FOE_FREQ"], 20)
-        dut._log.info("offset %+.0f GHz: FOE_FREQ %d, expected near %d", offset / 1e9, freq, fixed.to_signed(nco_word(offset), 20))
-        assert abs(freq - fixed.to_signed(nco_word(offset), 20)) < 4000, freq
+        estimate = fixed.to_signed(status["FOE_ESTIMATE"] & 0xF_FFFF, 20)
+        target = fixed.to_signed(nco_word(offset), 20)
+        dut._log.info("offset %+.0f GHz: FOE_ESTIMATE %d, expected near %d", offset / 1e9, estimate, target)
+        assert status["FOE_ESTIMATE"] >> 31, "no frequency estimate"
+        assert abs(estimate - target) < 4000, estimate
+        assert status["FOE_FREQ"] == preload, f"FOE_FREQ 0x{status['FOE_FREQ']:05x}, preloaded 0x{preload:05x}"
     await top.finish()
     top.compare(dut._log)
     for segment, out in zip((1, 2), records):

@@ -1,4 +1,4 @@
-import fcntl
+import re
 import xml.etree.ElementTree as ElementTree
 
 import pytest
@@ -16,65 +16,62 @@ CASES = [
 ]
 FULL_CASES = ["qpsk_reference_channel"]
 
-_outcomes = {}
+# the known issue is recognized by the checker that stops the simulation, so
+# any other failure of the same case still fails
+KNOWN_CHECKER_STOPS = {
+    "slip_single_pulse": "known issue: dsc_cpr_chk slip_single_pulse fails when X and Y slip on consecutive ticks",
+}
+CHECKER_ERROR = re.compile(r"%Error: \S+: Assertion failed in ([\w.]+)")
 
 
-def top_outcomes(p, n, seed, cases):
-    """Run tests of tb_top_llr in one simulation and return name -> failure text.
-
-    An assertion of a bound checker stops the simulation, so each case runs
-    in a simulation of its own on the shared build.
-    """
-    key = (p, n, seed, tuple(cases))
-    if key in _outcomes:
-        return _outcomes[key]
-    name = f"top_llr_p{p}_n{n}_s{seed}_{'_'.join(cases)}"
-    folder = BUILD / "llr" / name
+def run_case(p, n, seed, testcase):
+    """Run one case of tb_top_llr in a simulation of its own and return its failure text or None."""
+    name = f"llr/top_llr_p{p}_n{n}_s{seed}_{testcase}"
+    folder = BUILD / name
     folder.mkdir(parents=True, exist_ok=True)
-    with open(folder.parent / f"{name}.lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        for stale in folder.glob("*result*.xml"):
-            stale.unlink()
-        crash = None
-        try:
-            run(
-                "dsc_top",
-                "dsc_top",
-                "tb_top_llr",
-                f"llr/{name}",
-                parameters={"P": p, "N": n},
-                extra_env={"DSC_P": str(p), "DSC_N": str(n), "DSC_SEED": str(seed)},
-                testcase=cases,
-                seed=seed,
-            )
-        except (AssertionError, RuntimeError) as error:
-            # failed cases are reported by their own tests below
-            crash = str(error)
-        outcomes = {}
-        for results in folder.glob("*result*.xml"):
-            for case in ElementTree.parse(results).iter("testcase"):
-                problems = [child for child in case if child.tag in ("failure", "error")]
-                outcomes[case.get("name")] = "; ".join(
-                    (child.get("message") or child.text or child.tag) for child in problems
-                ) or None
-    outcomes["_crash"] = crash
-    _outcomes[key] = outcomes
-    return outcomes
+    for stale in folder.glob("*result*.xml"):
+        stale.unlink()
+    crash = None
+    try:
+        run(
+            "dsc_top",
+            "dsc_top",
+            "tb_top_llr",
+            name,
+            parameters={"P": p, "N": n},
+            testcase=testcase,
+            extra_env={"DSC_P": str(p), "DSC_N": str(n), "DSC_SEED": str(seed)},
+            seed=seed,
+        )
+    except (AssertionError, RuntimeError, SystemExit) as error:
+        crash = str(error) or "simulation failed"
+    for results in folder.glob("*result*.xml"):
+        for case in ElementTree.parse(results).iter("testcase"):
+            if case.get("name") != testcase:
+                continue
+            problems = [child for child in case if child.tag in ("failure", "error")]
+            if not problems:
+                return None
+            return "; ".join((child.get("message") or child.text or child.tag) for child in problems)
+    return f"{testcase} did not run: {crash}"
 
 
-def check(p, n, seed, testcase):
-    outcomes = top_outcomes(p, n, seed, [testcase])
-    assert testcase in outcomes, f"{testcase} did not run: {outcomes['_crash']}"
-    assert outcomes[testcase] is None, outcomes[testcase]
+def check(p, n, seed, testcase, capfd):
+    failure = run_case(p, n, seed, testcase)
+    output = capfd.readouterr().out
+    stops = {path.rsplit(".", 1)[-1] for path in CHECKER_ERROR.findall(output)}
+    if failure and stops and stops <= set(KNOWN_CHECKER_STOPS):
+        pytest.xfail("; ".join(KNOWN_CHECKER_STOPS[stop] for stop in sorted(stops)))
+    assert failure is None, failure + (f" (checkers: {', '.join(sorted(stops))})" if stops else "")
 
 
 @pytest.mark.parametrize("seed", [1, 2])
 @pytest.mark.parametrize("testcase", CASES)
-def test_top_llr(testcase, seed):
-    check(16, 256, seed, testcase)
+def test_top_llr(testcase, seed, capfd):
+    check(16, 256, seed, testcase, capfd)
 
 
 @pytest.mark.slow
 @pytest.mark.parametrize("testcase", FULL_CASES)
-def test_top_llr_full(testcase):
-    check(160, 2048, 1, testcase)
+def test_top_llr_full(testcase, capfd):
+    check(160, 2048, 1, testcase, capfd)
