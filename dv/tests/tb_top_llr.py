@@ -393,7 +393,7 @@ def channel_words(config, words, seed):
     return ch.generate(config, words, P, seed=seed)
 
 
-async def qpsk_run(dut, seed, gaps, words, dd_block):
+async def qpsk_run(dut, seed, gaps, words, dd_block, format_block=None):
     rng = np.random.default_rng(seed)
     config = ch.reference_channel("qpsk", esn0_db=14.0, cd_ps_nm=TEST_CD)
     out = channel_words(config, words, int(rng.integers(1 << 30)))
@@ -410,8 +410,16 @@ async def qpsk_run(dut, seed, gaps, words, dd_block):
     await top.hold_at(10 * dd_block + TIMING.llr_offset + 20)
     status = await top.read_loop_status()
     assert status["EQ_STATUS"] & 0x3 == 2, f"EQ_STATUS 0x{status['EQ_STATUS']:x} after the DD commit"
+    if format_block is not None:
+        await top.commit_at(format_block, {"DEMAP_CTRL": 1})
     await top.finish()
     top.compare(dut._log)
+    if format_block is not None:
+        modes = np.array([mode for mode, _ in top.llr.words])
+        switch = int(np.flatnonzero(modes)[0]) if np.any(modes) else None
+        assert switch == 10 * format_block and np.all(modes[switch:] == 1), (
+            f"mode tag changes at LLR word {switch}, expected at {10 * format_block}"
+        )
     return top, out
 
 
@@ -424,8 +432,8 @@ async def qpsk_reference_channel(dut):
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def cma_to_dd_burst_gaps(dut):
-    """The CMA to DD commit under burst gaps, mode in EQ_STATUS and every LLR word exact."""
-    top, _ = await qpsk_run(dut, SEED + 10, gaps_for("burst", SEED + 10), words=10 * 50, dd_block=20)
+    """The CMA to DD commit under burst gaps, then a format commit that changes the mode tag at its block."""
+    top, _ = await qpsk_run(dut, SEED + 10, gaps_for("burst", SEED + 10), words=10 * 50, dd_block=20, format_block=35)
     assert top.compared >= 300, top.compared
 
 

@@ -60,9 +60,13 @@ def check(p, n, seed, testcase, capfd):
     failure = run_case(p, n, seed, testcase)
     output = capfd.readouterr().out
     stops = {path.rsplit(".", 1)[-1] for path in CHECKER_ERROR.findall(output)}
-    if failure and stops and stops <= set(KNOWN_CHECKER_STOPS):
+    unknown = stops - set(KNOWN_CHECKER_STOPS)
+    assert not unknown, f"checker errors: {', '.join(sorted(unknown))}; {failure}"
+    stopped = failure is not None and "ended prematurely" in failure
+    assert stopped or failure is None, failure
+    if stops:
         pytest.xfail("; ".join(KNOWN_CHECKER_STOPS[stop] for stop in sorted(stops)))
-    assert failure is None, failure + (f" (checkers: {', '.join(sorted(stops))})" if stops else "")
+    assert failure is None, failure
 
 
 @pytest.mark.parametrize("seed", [1, 2])
