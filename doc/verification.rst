@@ -34,6 +34,10 @@ Test sets
    * - ``verification_eq.rst``
      - models and unit tests of the MIMO equalizer, the demapper and
        frequency recovery
+   * - ``verification_top.rst``
+     - closed-loop model of the chain to the LLR words, every LLR word and
+       mode tag of ``dsc_top`` against it under gaps, commits, each reset and
+       the corner cases of the equalizer and carrier path
    * - ``width_study.rst``
      - penalty of each width of the front end and CD compensation
 
@@ -62,24 +66,15 @@ when its own tests first pass.
 Planned checks
 --------------
 
-The following checks belong to units that are not part of ``dsc_top`` yet.
+The following checks are not yet made at the top level.
 
 .. list-table::
    :header-rows: 1
 
    * - Check
      - Where
-   * - every LLR word of ``dsc_top`` against the model, under random gaps and
-       each reset
-     - top level, once the equalizer and carrier path are wired in
-   * - ``m_llr_valid`` and ``m_clk_step_valid`` asserted for exactly one
-       cycle per word across ADC gaps
-     - top level; the demapper's own test checks the LLR rule at its port
+   * - ``m_clk_step_valid`` asserted for exactly one cycle per step across
+       ADC gaps
+     - top level, once clock recovery is wired in
    * - QPSK BER over AWGN against theory within its confidence interval
-     - top level and model
-   * - CMA locking both outputs on one polarization and the re-seed
-     - top level, with tap preload
-   * - a π/2 slip on a position boundary and on a word boundary
-     - top level and model
-   * - frequency offset at ±3 GHz with δ and the NCO preload
      - top level and model
