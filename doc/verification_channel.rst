@@ -78,6 +78,11 @@ off at its zero value.
        process of the same linewidth
      - ``freq_offset_hz`` (Δf)
      - 150 MHz, up to ±3 GHz
+   * - phase steps
+     - the received phase steps by a given angle from a given sample on, as
+       in a cycle slip of the carrier recovery
+     - ``phase_steps``
+     - none
    * - noise
      - circular complex Gaussian per polarization of variance
        σ² = 2/(Es/N0) per sample, against unit symbol energy
@@ -218,12 +223,25 @@ closed forms. It runs in pure Python in about 20 s.
    * - ``test_cd_beta_matches_scale_register``
      - β per ps/nm against the ``CD_SCALE`` reset value
      - rounding
+   * - ``test_sampling_phase_places_symbols``
+     - symbols recovered at samples 2k + τ_s by the matched filter and an
+       advance of τ_s, from ``transmitted`` and from ``clean``, for τ_s of
+       0, 0.6, 1.3 and 1.95
+     - 10^−9
+   * - ``test_random_sampling_phase_is_uniform``
+     - 400 drawn sampling phases lie in [0, 2) and pass a Kolmogorov-Smirnov
+       test for the uniform distribution
+     - p > 10^−3
    * - ``test_dgd_delays_principal_states``, ``test_polarization_rotation_is_unitary_and_turns``
      - DGD as ±τ/2 delays, unitary Jones matrices, rotation rate
      - 10^−9
    * - ``test_frequency_offset``
      - phase slope of ``clean`` against ``transmitted`` at 3 GHz
      - 1 kHz
+   * - ``test_phase_step``
+     - phase of ``clean`` against ``transmitted`` after steps of +π/2 and
+       −π/4
+     - 10^−9
    * - ``test_phase_noise_variance_growth``
      - variance of phase increments at lags 1, 16 and 256 against
        2π·Δν·lag/fs per laser and twice that for the received field
@@ -352,7 +370,7 @@ polarization.
 Results
 -------
 
-The self-tests pass (``python3 -m pytest dv/tests/test_channel.py``, 29
+The self-tests pass (``python3 -m pytest dv/tests/test_channel.py``, 35
 tests, about 20 s). The top-level tests gave these figures with seed 1 and
 assertions compiled in:
 
