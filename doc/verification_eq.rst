@@ -28,8 +28,8 @@ Reference models
    * - ``dsc_model/adapt.py``
      - ``AdaptModel``: the bank of 60 taps at 24 bits and its broadcast
        copy, the chosen positions and their input windows with 14 samples
-       of history, the CMA and DD errors with the 256-entry table computed
-       from its formula, the exact gradient sums, the rounded step and the
+       of history, the CMA, RDE and DD errors with the 256-entry table
+       computed from its formula, the exact gradient sums, the rounded step and the
        saturating add, the delays from the CD, EQ and phase words to the
        update, the check counter, the metric of the bank six ticks old, the
        re-seed with its discard window and CMA forcing, the tap commands and
@@ -264,12 +264,11 @@ first and epoch input is random, and ``tap_addr``, ``tap_wdata`` and
      - Stimulus
      - Checks beyond the model comparison
    * - ``modes_by_epoch``
-     - 600 ticks at 70 % density with 10 % invalid words (with random first
-       and epoch), full-range,
-       QPSK-like and small symbols, loads at 70 % of the first words with
+     - 720 ticks at 70 % density with 10 % invalid words (with random first
+       and epoch), full-range, QPSK-like, 16QAM-like and small symbols, loads at 70 % of the first words with
        random mode (0 to 3), step shifts, radius, level, threshold and
        ``PERIOD`` of 0 to 3
-     - effective modes HOLD, CMA and DD seen, at least 20 loads, 100
+     - effective modes HOLD, CMA, DD and RDE seen, at least 20 loads, 100
        updates and 3 checks, and a check with the counter past
        ``10·PERIOD − 1`` after a load that lowered ``PERIOD``
    * - ``step_shifts``
@@ -302,6 +301,12 @@ first and epoch input is random, and ``tap_addr``, ``tap_wdata`` and
        dropped, in rounds of 100 ticks until the checks are met (at most 80)
      - at least 15 re-seeds, at least one at the tick that captures a word
        that loaded fields, and a forced DD word without a valid phase
+   * - ``rde_levels``
+     - eight loads of RDE (two in three) or CMA with inner levels of 40, 1,
+       70, 128, 0, 170, 511 and 23 and step shifts of 4 to 13, 50 ticks
+       each, 16QAM symbols of the loaded level with uniform noise of up to
+       one level
+     - RDE words updated, at least 250 updates
    * - ``reset_in_traffic``
      - five resets of 3, 1, 5, 2 and 4 cycles with words in flight, a held
        command before three of them and new committed words during each,
@@ -316,8 +321,38 @@ first and epoch input is random, and ``tap_addr``, ``tap_wdata`` and
      - DD words updated, no re-seed, and a final metric above 3000
 
 ``test_adapt_160`` runs ``modes_by_epoch``, ``tap_commands``,
-``forced_singularity`` and ``reset_in_traffic`` on a P = 160 build (G = 4)
+``forced_singularity``, ``rde_levels`` and ``reset_in_traffic`` on a P = 160
+build (G = 4)
 with ``PH_DELAY`` = 34 and seed 1 and is marked ``slow``.
+
+The mutants of the adaptation and the MIMO equalizer (``dv/mutants/table.tsv``)
+were run with ``scripts/mutants.py run``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Fault
+     - Test
+     - Result
+   * - M18
+     - reset of ``hist_x_reg`` to ones instead of zeros (``dsc_adapt.v``)
+     - ``test_adapt_16[1]``
+     - killed
+   * - M19
+     - ``value <= SUM_MIN`` instead of ``value < SUM_MIN`` in the clamp of
+       the tap update (``dsc_adapt.v``)
+     - ``test_adapt_16[1]``
+     - survived, proved equivalent by ``dv/mutants/M19.ys`` and waived
+   * - M20
+     - ``k1 + k3`` instead of ``k1 − k3`` in the first real pair sum
+       (``dsc_mimo_fir.v``)
+     - ``test_mimo_16[1]``
+     - killed
+   * - M21
+     - ``t <= PAIRS`` instead of ``t < PAIRS`` (``dsc_mimo_fir.v``)
+     - ``test_mimo_16[1]``
+     - killed
 
 Where ``adapt.rst`` leaves the order of two events open, the model takes the
 following choices, and the design agrees with them in the tests above.
@@ -381,6 +416,9 @@ formulas, without simulation.
    * - ``test_adapt_dd_decision_is_nearest_rotated_point``
      - ``y + e`` of the DD error is within 2.5 LSB of the nearest QPSK point
        rotated by the rounded phase, away from the axes
+   * - ``test_adapt_rde_target_is_nearest_radius``
+     - the RDE error equals the CMA form with the ring whose square is
+       nearest to ``p``, for six levels, and a symbol on a ring has no error
    * - ``test_adapt_gradient_is_error_times_conjugate_input``
      - the gradient equals the complex sum of the error times the conjugate
        window sample

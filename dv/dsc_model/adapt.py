@@ -66,7 +66,8 @@ FILTER_INPUT = (0, 1, 0, 1)
 MODE_HOLD = 0
 MODE_CMA = 1
 MODE_DD = 2
-MODE_RESERVED = 3
+MODE_RDE = 3
+UPDATING = (MODE_CMA, MODE_DD, MODE_RDE)
 
 CMD_WRITE = 1
 CMD_SNAP = 2
@@ -106,6 +107,18 @@ def cma_error(yr, yi, radius):
     yi = fixed.as_int(yi)
     power = yr * yr + yi * yi
     d = (radius - power) >> 8
+    er = fixed.sat((yr * d) >> 6, ERROR_W)
+    ei = fixed.sat((yi * d) >> 6, ERROR_W)
+    return er, ei
+
+
+def rde_error(yr, yi, level):
+    yr = fixed.as_int(yr)
+    yi = fixed.as_int(yi)
+    power = yr * yr + yi * yi
+    q = level * level
+    target = np.where(power < 6 * q, 2 * q, np.where(power < 14 * q, 10 * q, 18 * q))
+    d = fixed.sat((target - power) >> 8, ERROR_W)
     er = fixed.sat((yr * d) >> 6, ERROR_W)
     ei = fixed.sat((yi * d) >> 6, ERROR_W)
     return er, ei
@@ -312,12 +325,12 @@ class AdaptModel:
         if entry is None or not entry.valid:
             return None
         mode = entry.fields.mode
-        if mode == MODE_RESERVED or (mode == MODE_DD and not ph_valid):
+        if mode == MODE_DD and not ph_valid:
             mode = MODE_HOLD
         forced = False
         if entry.loaded:
             self.forced = False
-        elif self.forced and entry.fields.mode in (MODE_CMA, MODE_DD):
+        elif self.forced and entry.fields.mode in UPDATING:
             mode = MODE_CMA
             forced = True
         k = entry.positions
@@ -330,6 +343,9 @@ class AdaptModel:
         if word.mode == MODE_CMA:
             ex = cma_error(*entry.out_x, entry.fields.radius)
             ey = cma_error(*entry.out_y, entry.fields.radius)
+        elif word.mode == MODE_RDE:
+            ex = rde_error(*entry.out_x, entry.fields.level)
+            ey = rde_error(*entry.out_y, entry.fields.level)
         else:
             ex = dd_error(*entry.out_x, word.phi_x, entry.fields.level)
             ey = dd_error(*entry.out_y, word.phi_y, entry.fields.level)
@@ -348,7 +364,7 @@ class AdaptModel:
         return g_re, g_im
 
     def _apply(self, word):
-        mu = word.entry.fields.mu_cma if word.mode == MODE_CMA else word.entry.fields.mu_dd
+        mu = word.entry.fields.mu_dd if word.mode == MODE_DD else word.entry.fields.mu_cma
         g_re, g_im = self.gradient(word)
         sum_re = self.bank[0] + step_update(g_re, mu)
         sum_im = self.bank[1] + step_update(g_im, mu)
@@ -415,12 +431,12 @@ class AdaptModel:
             if result.check:
                 self.checks += 1
                 self.sing_metric = metric(*self.past[-METRIC_AGE])
-                if word.mode in (MODE_CMA, MODE_DD) and self.sing_metric < word.entry.fields.threshold:
+                if word.mode in UPDATING and self.sing_metric < word.entry.fields.threshold:
                     reseeded = True
             if reseeded:
                 self.bank = reseed(*before)
                 result.negation_saturated = bool(np.any(before[0][1] == BANK_MIN) or np.any(before[1][0] == BANK_MIN))
-            elif word.mode in (MODE_CMA, MODE_DD):
+            elif word.mode in UPDATING:
                 result.saturated = self._apply(word)
                 result.updated = True
 

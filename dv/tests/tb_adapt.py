@@ -146,6 +146,10 @@ class AdaptBench:
         if kind == "qpsk":
             base = self.rng.choice([-128, 128], (2, SYMS))
             return tuple(base + self.rng.integers(-40, 41, (2, SYMS)))
+        if kind == "qam16":
+            level = self.model.fields.level
+            base = self.rng.choice([-3, -1, 1, 3], (2, SYMS)) * level
+            return tuple(np.clip(base + self.rng.integers(-level, level + 1, (2, SYMS)), -512, 511))
         if kind == "extreme":
             return tuple(self.rng.choice([-512, 511], (2, SYMS)))
         if kind == "small":
@@ -431,13 +435,13 @@ async def modes_by_epoch(dut):
     """HOLD, CMA, DD and the reserved mode loaded at new epochs, random steps and fields, random data."""
     bench = AdaptBench(dut, SEED, cfg_words())
     await bench.start()
-    for kind in ("random", "qpsk", "small", "random", "qpsk"):
+    for kind in ("random", "qpsk", "small", "qam16", "random", "qpsk"):
         bench.kind = kind
         await bench.traffic(120, density=0.7, invalid=0.1, loads=0.7,
                             load_cfg=lambda: random_fields(bench.rng))
     await bench.flush()
     stats = bench.stats
-    assert stats["modes"] >= {0, 1, 2}, f"effective modes seen {stats['modes']}"
+    assert stats["modes"] == {0, 1, 2, 3}, f"effective modes seen {stats['modes']}"
     assert stats["loads"] >= 20
     assert stats["updates"] >= 100
     assert stats["checks"] >= 3
@@ -586,6 +590,22 @@ async def reseed_storm(dut):
     assert stats["reinit"] >= 15
     assert stats["reseed_meets_load"] >= 1, "no re-seed met a word that loaded fields"
     assert stats["forced_without_phase"] >= 1
+
+
+@cocotb.test()
+async def rde_levels(dut):
+    """RDE words on a 16QAM grid for inner levels across the range, CMA and RDE steps."""
+    bench = AdaptBench(dut, SEED + 80, cfg_words(mode=adapt.MODE_RDE, mu_cma=9, level=40, period=0))
+    await bench.start()
+    bench.kind = "qam16"
+    for level in (40, 1, 70, 128, 0, 170, 511, 23):
+        fields = cfg_words(mode=int(bench.rng.choice([adapt.MODE_RDE, adapt.MODE_RDE, adapt.MODE_CMA])),
+                           mu_cma=int(bench.rng.integers(4, 14)), level=level, period=0)
+        bench.next_load = fields
+        await bench.traffic(50, density=0.7, invalid=0.05)
+    await bench.flush()
+    assert adapt.MODE_RDE in bench.stats["modes"]
+    assert bench.stats["updates"] >= 250
 
 
 @cocotb.test()

@@ -157,3 +157,21 @@ def test_adapt_singular_preload_is_reseeded():
     assert events == [36]
     assert model.reinit_count == 1 and model.forced
     assert adapt.metric(*model.bank) > 0
+
+
+def test_adapt_rde_target_is_nearest_radius():
+    rng = np.random.default_rng(7)
+    yr = rng.integers(-512, 512, 50000)
+    yi = rng.integers(-512, 512, 50000)
+    power = yr * yr + yi * yi
+    for level in (1, 23, 40, 70, 128, 511):
+        q = level * level
+        radii = np.array([2 * q, 10 * q, 18 * q])
+        nearest = radii[np.argmin(np.abs(power[:, None] - radii[None, :]), axis=1)]
+        d = np.clip((nearest - power) >> 8, -2048, 2047)
+        er, ei = adapt.rde_error(yr, yi, level)
+        assert np.array_equal(er, np.clip((yr * d) >> 6, -2048, 2047))
+        assert np.array_equal(ei, np.clip((yi * d) >> 6, -2048, 2047))
+    # a symbol on a ring has no error
+    er, ei = adapt.rde_error(np.array([30, 90, 90]), np.array([30, 30, 90]), 30)
+    assert not np.any(er) and not np.any(ei)
