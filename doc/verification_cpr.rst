@@ -140,15 +140,21 @@ Tests
    * - ``back_to_back_slips``
      - staircases in X and, one word later, in Y with a tick in every cycle
      - at least two pairs of slip events on consecutive ticks
+   * - ``one_cycle_reset_after_slip``
+     - a staircase that is counted as a slip, a reset of one cycle, a valid
+       word in the next cycle and 40 more words
+     - the counts and the outputs restart from their reset values
 
-``test_cpr_16`` runs the tests that pass. ``window_edges``,
-``reset_in_traffic`` and ``back_to_back_slips`` raise slip events on
-consecutive ticks, which the checker property ``slip_single_pulse`` rejects
-(see Known issues). They run in ``test_cpr_16_consecutive_slips``, which is
-expected to fail, and again without the bound checkers in
-``test_cpr_16_consecutive_slips_unchecked``, which must pass. The 160-sample
-build (``test_cpr_160`` and its consecutive-slip variant) runs with seed 1 and
-is marked ``slow``.
+``test_cpr_16`` runs the tests that pass in one simulation per seed.
+``window_edges``, ``reset_in_traffic``, ``bps_ties`` and
+``one_cycle_reset_after_slip`` contain a reset of one cycle while a slip
+count is not zero, which the checker property ``count_follows_slip`` rejects
+(see Known issues). ``test_cpr_16_checked`` runs each of them in a
+simulation of its own and marks it as an expected failure only when that
+checker is the one that stopped it. Any other checker stop or mismatch fails.
+``test_cpr_16_unchecked`` runs the same cases without the bound checkers,
+and they must pass. The 160-sample builds (``test_cpr_160`` and its checked
+and unchecked variants) run with seed 1 and are marked ``slow``.
 
 Model checks
 ------------
@@ -343,10 +349,10 @@ register (control).
 Known issues
 ------------
 
-- ``slip_single_pulse`` in ``rtl/sva/dsc_cpr_chk.sv`` asserts that
-  ``evt_cpr_slip`` is low in the cycle after it is high. Two words with slips
-  on consecutive ticks raise it for two cycles, as ``cpr.rst`` specifies, and
-  the assertion stops the simulation.
+- ``count_follows_slip`` in ``rtl/sva/dsc_cpr_slip_chk.sv`` compares the
+  count with its value in the previous cycle. After a reset of one cycle that
+  value is the count from before the reset, so the property fails although
+  the count is cleared as specified, and the simulation stops.
 - QPSK BER over AWGN lies above theory by the phase noise of the
   Viterbi-Viterbi window.
 - In QPSK at 1 dB above the threshold, Viterbi-Viterbi over 28 symbols slips

@@ -412,3 +412,22 @@ async def format_switch(dut):
     await bench.flush()
     assert bench.compared >= 250
     assert bench.model.switches >= 10, f"only {bench.model.switches} format changes"
+
+
+@cocotb.test()
+async def one_cycle_reset_after_slip(dut):
+    """A reset of one cycle while the slip counts are not zero, then traffic."""
+    bench = CprBench(dut, SEED + 100, ctrl=4)
+    await bench.start()
+    edge = 20 * SYMS
+    for at in (edge - 24, edge, edge + 24):
+        bench.carrier.steps[at] = np.radians(30.0)
+    await bench.traffic(40, density=0.8, kind="carrier", invalid=0.0)
+    await bench.flush()
+    assert bench.model.slip_count == [1, 1]
+    await bench.cycle(rst=1, cfg=(4, 0, cpr.DEMAP_LEVEL_RESET))
+    bench.carrier = Carrier(bench.rng)
+    await bench.word("carrier")
+    await bench.traffic(40, density=0.8, kind="carrier", invalid=0.0)
+    await bench.flush()
+    assert bench.compared >= 70

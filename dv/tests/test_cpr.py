@@ -1,3 +1,5 @@
+import re
+
 import pytest
 
 from dsc_tb.runner import run
@@ -8,20 +10,24 @@ PASSING = [
     "slips_on_boundaries",
     "track_shift_in_flight",
     "qam16_ramp",
-    "bps_ties",
     "format_switch",
+    "back_to_back_slips",
 ]
-CONSECUTIVE_SLIPS = ["window_edges", "reset_in_traffic", "back_to_back_slips"]
-CHECKER_ISSUE = "known issue: slip_single_pulse in dsc_cpr_chk fails when slips fall on consecutive ticks"
+# cases that a checker of rtl/sva stops although the outputs match the model
+CHECKER_STOPPED = ["window_edges", "reset_in_traffic", "bps_ties", "one_cycle_reset_after_slip"]
+KNOWN_CHECKER_STOPS = {
+    "count_follows_slip": "known issue: count_follows_slip in dsc_cpr_slip_chk fails after a one-cycle reset with a slip count",
+}
+CHECKER_ERROR = re.compile(r"%Error: \S+: Assertion failed in ([\w.]+)")
 
 
-def run_cpr(P, seed=1, testcase=None, assertions=True):
+def run_cpr(P, seed=1, testcase=None, assertions=True, build_name=None):
     checked = "" if assertions else "_unchecked"
     run(
         toplevel="dsc_cpr",
         filelist="dsc_cpr",
         test_module="tb_cpr",
-        build_name=f"cpr_{P}_seed{seed}{checked}",
+        build_name=build_name or f"cpr_{P}_seed{seed}{checked}",
         parameters={"P": P},
         testcase=testcase,
         extra_env={"DSC_P": str(P), "DSC_SEED": str(seed)},
@@ -29,21 +35,33 @@ def run_cpr(P, seed=1, testcase=None, assertions=True):
     )
 
 
+def run_stopped_case(P, seed, testcase, capfd):
+    """One case in a simulation of its own; a stop by a known checker is an expected failure, anything else fails."""
+    try:
+        run_cpr(P, seed, testcase=testcase, build_name=f"cpr_{P}_seed{seed}_{testcase}")
+    except (AssertionError, RuntimeError, SystemExit) as error:
+        output = capfd.readouterr().out
+        stops = {path.rsplit(".", 1)[-1] for path in CHECKER_ERROR.findall(output)}
+        unknown = stops - set(KNOWN_CHECKER_STOPS)
+        assert stops and not unknown, f"{testcase}: {error}; checker errors {sorted(stops)}"
+        pytest.xfail("; ".join(KNOWN_CHECKER_STOPS[stop] for stop in sorted(stops)))
+
+
 @pytest.mark.parametrize("seed", [1, 2])
 def test_cpr_16(seed):
     run_cpr(16, seed, testcase=PASSING)
 
 
-@pytest.mark.xfail(strict=False, reason=CHECKER_ISSUE)
 @pytest.mark.parametrize("seed", [1, 2])
-def test_cpr_16_consecutive_slips(seed):
-    run_cpr(16, seed, testcase=CONSECUTIVE_SLIPS)
+@pytest.mark.parametrize("testcase", CHECKER_STOPPED)
+def test_cpr_16_checked(testcase, seed, capfd):
+    run_stopped_case(16, seed, testcase, capfd)
 
 
 @pytest.mark.parametrize("seed", [1, 2])
-def test_cpr_16_consecutive_slips_unchecked(seed):
-    # same cases without the bound checker, so the model comparison still runs
-    run_cpr(16, seed, testcase=CONSECUTIVE_SLIPS, assertions=False)
+def test_cpr_16_unchecked(seed):
+    # the same cases without the bound checkers, so the model comparison still runs to the end
+    run_cpr(16, seed, testcase=CHECKER_STOPPED, assertions=False)
 
 
 @pytest.mark.slow
@@ -52,6 +70,11 @@ def test_cpr_160():
 
 
 @pytest.mark.slow
-@pytest.mark.xfail(strict=False, reason=CHECKER_ISSUE)
-def test_cpr_160_consecutive_slips():
-    run_cpr(160, testcase=CONSECUTIVE_SLIPS)
+@pytest.mark.parametrize("testcase", CHECKER_STOPPED)
+def test_cpr_160_checked(testcase, capfd):
+    run_stopped_case(160, 1, testcase, capfd)
+
+
+@pytest.mark.slow
+def test_cpr_160_unchecked():
+    run_cpr(160, testcase=CHECKER_STOPPED, assertions=False)
