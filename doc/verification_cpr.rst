@@ -320,8 +320,22 @@ symbols met.
 the two-stage search, on the same samples, lies inside the 99 % interval of
 the bit-accurate BER. Both pass.
 
-The BER on the whole bit-accurate chain and on the RTL LLR port of
-``dsc_top`` is not measured here.
+``dv/tests/test_ber_chain.py`` sends QPSK over pure AWGN (no dispersion,
+DGD, rotation, offset or linewidth, 8-bit ADC) through the whole bit-accurate
+chain model (``eqchain.ChainModel``) at P = 16 and N = 256, with CMA from
+reset and DD-LMS with frequency tracking from block 60, 2500 words at
+10 dB. Bits are decided from the LLR signs and counted from word 1200, at the
+symbol lag and quarter-turn rotation with the fewest errors (28 symbols in
+both polarizations, with X unrotated and Y turned by half a turn). It
+counted 212 errors in 37,856 bits (5.6·10^−3, 99 % interval 4.7·10^−3 to
+6.7·10^−3) against 7.8·10^−4 from theory, so it is marked as a known issue.
+With the same set-up at 12 dB the decision SNR is 10.2 dB at the equalizer
+output and the same at the carrier recovery output, while a matched filter
+on the channel output gives 12.0 dB, so the loss arises before the carrier
+recovery.
+
+The BER on the RTL LLR port of ``dsc_top`` is not measured here. The
+top-level LLR tests compare that port exactly with the chain model.
 
 Mutants
 -------
@@ -355,6 +369,8 @@ Known issues
   the count is cleared as specified, and the simulation stops.
 - QPSK BER over AWGN lies above theory by the phase noise of the
   Viterbi-Viterbi window.
+- QPSK BER over pure AWGN through the whole chain model lies about 1.8 dB
+  from theory at P = 16, and the loss arises before the carrier recovery.
 - In QPSK at 1 dB above the threshold, Viterbi-Viterbi over 28 symbols slips
   about 8·10^−7 per symbol over pure AWGN (99 % interval 3.5·10^−7 to
   1.6·10^−6), above the limit of one per 10^7 symbols. The same measurement
@@ -369,14 +385,13 @@ Not tested
   loaded only through resets and random field words, never with a test of
   their own.
 - A tick while ``rst`` is high is not driven.
-- The carrier recovery is not yet tested in the chain, and the BER on the
-  RTL LLR port is not measured.
+- The BER on the RTL LLR port is not measured.
 
 Running
 -------
 
 .. code-block:: text
 
-   python3 -m pytest dv/tests/test_cpr_model.py dv/tests/test_floatchain_eq.py dv/tests/test_ber_qpsk.py dv/tests/test_ber_16qam.py
+   python3 -m pytest dv/tests/test_cpr_model.py dv/tests/test_floatchain_eq.py dv/tests/test_ber_qpsk.py dv/tests/test_ber_16qam.py dv/tests/test_ber_chain.py
    python3 -m pytest -n 2 dv/tests/test_cpr.py
    python3 -m pytest -m slow dv/tests/test_cpr.py
