@@ -111,7 +111,11 @@ class LlrMonitor:
             srst = value_of(dut.u_ctrl.srst)
             self.reset_cycles = self.reset_cycles + 1 if rst else 0
             self.srst_cycles = self.srst_cycles + 1 if srst else 0
+            if rst or srst:
+                self.idle = 0
             if rst:
+                if self.reset_cycles > PORT_TO_LLR_CYCLES and value_of(dut.m_llr_valid):
+                    self.fail("LLR word during the hardware reset")
                 self.adc_history.append(0)
                 self.adc_history.pop(0)
                 self.previous = None
@@ -150,7 +154,6 @@ class TopLlr:
         self.all_words = []
         self.segments = []
         self.compared = 0
-        self.results = []
 
     async def start(self):
         self.dut.rst.value = 1
@@ -266,8 +269,8 @@ class TopLlr:
         start = get_sim_time("ns")
         for _ in range(cycles - 1):
             await RisingEdge(self.dut.clk)
-        # the setup phase is driven in the last reset cycle, so the access
-        # phase falls in the first cycle after the release
+        # the access waits for the same edge that releases rst, so its setup
+        # phase is the first cycle after the reset
         task = cocotb.start_soon(access(self))
         await RisingEdge(self.dut.clk)
         self.dut.rst.value = 0
@@ -369,7 +372,6 @@ class TopLlr:
                 since = word
             assert not problems, f"segment {k}: {len(problems)} status reads differ: " + "; ".join(problems[:6])
             self.compared += len(seen)
-            self.results.append(out)
             log.info("segment %d: commits at blocks %s, %d status reads exact", k, sorted(seg.configs), len(seg.reads))
         assert self.compared > 0, "no LLR word was compared"
 
@@ -379,12 +381,12 @@ def gaps_for(kind, seed):
 
 
 def provision_config(offset_hz=150e6, cd=TEST_CD):
-    """What firmware sets before traffic: CD, the NCO preload and the demapper scale."""
+    """What firmware sets before traffic: the CD, CD_DELTA and the NCO preload for the offset, CMA."""
     return {
         "CD_VALUE": int(cd) & 0x3FFFF,
         "CD_DELTA": delta_word(offset_hz),
         "FOE_NCO": nco_word(offset_hz),
-        "FOE_CTRL": 0x0603,
+        "FOE_CTRL": 0x0602,
         "EQ_CTRL": 1,
     }
 
@@ -403,7 +405,7 @@ async def qpsk_run(dut, seed, gaps, words, dd_block, format_block=None):
     await top.provision(provision_config())
     await top.hold_at(10 * 4)
     await top.read_loop_status()
-    await top.commit_at(dd_block, {"EQ_CTRL": 2})
+    await top.commit_at(dd_block, {"EQ_CTRL": 2, "FOE_CTRL": 0x0801})
     for word in range(10 * dd_block + 7, 10 * dd_block + TIMING.llr_offset, 23):
         await top.hold_at(word)
         await top.read_loop_status()
@@ -497,7 +499,7 @@ SYMBOL_LAG = (OVL // 2 + 7 + 1) // 2
 
 
 def aligned_provision(offset_hz=150e6, **changes):
-    regs = {**provision_config(offset_hz), "FE_GAIN_X": 0x2000, "FE_GAIN_Y": 0x2000, "FOE_CTRL": 0x0602}
+    regs = {**provision_config(offset_hz), "FE_GAIN_X": 0x2000, "FE_GAIN_Y": 0x2000}
     regs.update(changes)
     return regs
 
