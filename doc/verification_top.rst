@@ -166,7 +166,8 @@ to 0.24 in about 2,500 words with the reset step sizes).
      - Checks beyond the exact comparison
    * - ``qpsk_reference_channel``
      - reference channel, 600 words at 60 % random density; CD, ``CD_DELTA``
-       and the NCO preload for 150 MHz provisioned; CMA, then DD committed at
+       and the NCO preload for 150 MHz provisioned; CMA with ``TRACK``
+       clear, then DD with ``TRACK`` set (windows of 256 words) committed at
        block 30; status read every 23 words after the commit
      - ``EQ_STATUS`` mode 2 after the commit; at least 400 LLR words
    * - ``cma_to_dd_burst_gaps``
@@ -227,8 +228,8 @@ Results
 -------
 
 The model checks pass (7 tests, about 10 s). At 16/256 the fourteen cases
-take about 65 s on two workers once the build exists, and the build takes
-about six minutes.
+take one to four minutes on two workers once the build exists, depending on
+the load of the machine, and the build takes about six minutes.
 
 .. list-table::
    :header-rows: 1
@@ -237,17 +238,17 @@ about six minutes.
      - Seed 1
      - Seed 2
    * - ``qpsk_reference_channel``
-     - xfail (checker)
+     - pass
      - pass
    * - ``cma_to_dd_burst_gaps``
-     - xfail (checker)
-     - xfail (checker)
+     - pass
+     - pass
    * - ``hard_reset_in_traffic``
      - xfail (checker)
-     - xfail (checker)
+     - pass
    * - ``soft_reset_in_traffic``
      - xfail (checker)
-     - pass
+     - xfail (checker)
    * - ``frequency_offset_edge``
      - pass
      - pass
