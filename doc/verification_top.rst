@@ -203,9 +203,9 @@ to 0.24 in about 2,500 words with the reset step sizes).
    * - ``slip_differential``
      - Es/N0 = 20 dB, quarter-turn carrier steps at position 4 of LLR word
        500 (a group boundary) and position 0 of LLR word 650 (a word
-       boundary), ``DIFF`` set, DD at block 40
+       boundary), ``DIFF`` set, DD at block 40, words back to back
      - from word 300 on, no symbol error lies more than 32 symbols from a
-       step
+       step; more than 500 LLR words leave in consecutive cycles
 
 ``test_top_llr_full`` runs ``qpsk_reference_channel`` at 160/2048 and
 25,000 ps/nm, with seed 1, and is marked slow.

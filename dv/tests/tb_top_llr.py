@@ -96,6 +96,8 @@ class LlrMonitor:
         self.error = None
         self.cycles = 0
         self.idle = 0
+        self.back_to_back = 0
+        self.last_valid = False
 
     def fail(self, text):
         if self.error is None:
@@ -119,6 +121,7 @@ class LlrMonitor:
                 self.adc_history.append(0)
                 self.adc_history.pop(0)
                 self.previous = None
+                self.last_valid = False
                 continue
             valid = value_of(dut.m_llr_valid)
             mode = value_of(dut.m_llr_mode)
@@ -130,6 +133,7 @@ class LlrMonitor:
                     self.fail("LLR word during the soft reset")
                 self.words.append((mode, data))
                 self.times.append(get_sim_time("ns"))
+                self.back_to_back += int(self.last_valid)
                 self.idle = 0
             else:
                 if self.previous is not None and (mode, data) != self.previous:
@@ -139,6 +143,7 @@ class LlrMonitor:
                 if self.idle > WATCHDOG_CYCLES and self.srst_cycles == 0:
                     self.fail(f"watchdog: no LLR word for {self.idle} cycles while ADC words are offered")
             self.previous = (mode, data)
+            self.last_valid = bool(valid)
             self.adc_history.append(adc)
             self.adc_history.pop(0)
 
@@ -626,19 +631,23 @@ async def cma_singular_reseed(dut):
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def slip_differential(dut):
-    """Quarter-turn carrier steps on a group and a word boundary cost nearby symbols only with DIFF set."""
+    """Quarter-turn carrier steps on a group and a word boundary cost nearby symbols only with DIFF set.
+
+    The words arrive back to back, so LLR words leave in consecutive cycles.
+    """
     rng = np.random.default_rng(SEED + 60)
     words = 10 * 80
     steps = (500 * SYMS + 4, 650 * SYMS) if not FULL_SIZE else (500 * SYMS + 4 * int(rng.integers(1, SYMS // 4)), 650 * SYMS)
     samples = tuple((2 * (m - SYMBOL_LAG), np.pi / 2) for m in steps)
     out = channel_words(aligned_config(esn0_db=20.0, phase_steps=samples), words, int(rng.integers(1 << 30)))
-    top = TopLlr(dut, gaps_for("random", SEED + 60))
+    top = TopLlr(dut, GapPattern("none"))
     await top.start()
     top.add_words(out.adc)
     await top.provision(aligned_provision(DEMAP_CTRL=2))
     await top.commit_at(40, {"EQ_CTRL": 2, "FOE_CTRL": 0x0A01, "DEMAP_CTRL": 2})
     await top.finish()
     top.compare(dut._log)
+    assert top.llr.back_to_back > 500, f"only {top.llr.back_to_back} LLR words in consecutive cycles"
 
     llrs = seen_llrs(top, 1)
     near = np.zeros(words * SYMS, dtype=bool)
