@@ -1,6 +1,5 @@
 Verification
-============
-
+=====
 The block is verified against one transaction-level reference model,
 ``dv/dsc_model``, a bit-accurate NumPy model that works on whole words and
 knows nothing of cycles or gaps. The model, the floating-point chain and the
@@ -34,6 +33,10 @@ Test sets
    * - ``verification_eq.rst``
      - models and unit tests of the MIMO equalizer, the demapper and
        frequency recovery
+   * - ``verification_cpr.rst``
+     - reference model and unit tests of the carrier recovery, equalizer and
+       carrier algorithms of the floating-point chain, bit error rate of the
+       carrier path against theory and the floating-point chain
    * - ``verification_top.rst``
      - closed-loop model of the chain to the LLR words, every LLR word and
        mode tag of ``dsc_top`` against it under gaps, commits, each reset and
