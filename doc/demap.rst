@@ -124,7 +124,8 @@ Registers
      - ``DEMAP_LEVEL``
      - RW sh
      - 0x40
-     - [8:0] ``D``, inner 16QAM level in symbol LSB
+     - [8:0] ``D``, inner 16QAM level in symbol LSB, also the slicing level
+       of the blind phase search (``cpr.rst``)
 
 The reset scale of 1/16 maps a QPSK component of 128 to an LLR of 8.
 
