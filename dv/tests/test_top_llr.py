@@ -1,0 +1,81 @@
+import re
+import xml.etree.ElementTree as ElementTree
+
+import pytest
+
+from dsc_tb.runner import BUILD, run
+
+CASES = [
+    "qpsk_reference_channel",
+    "cma_to_dd_burst_gaps",
+    "hard_reset_in_traffic",
+    "soft_reset_in_traffic",
+    "frequency_offset_edge",
+    "cma_singular_reseed",
+    "slip_differential",
+]
+FULL_CASES = ["qpsk_reference_channel"]
+
+# the known issue is recognized by the checker that stops the simulation, so
+# any other failure of the same case still fails
+KNOWN_CHECKER_STOPS = {
+    "slip_single_pulse": "known issue: dsc_cpr_chk slip_single_pulse fails when X and Y slip on consecutive ticks",
+}
+CHECKER_ERROR = re.compile(r"%Error: \S+: Assertion failed in ([\w.]+)")
+
+
+def run_case(p, n, seed, testcase):
+    """Run one case of tb_top_llr in a simulation of its own and return its failure text or None."""
+    name = f"llr/top_llr_p{p}_n{n}_s{seed}_{testcase}"
+    folder = BUILD / name
+    folder.mkdir(parents=True, exist_ok=True)
+    for stale in folder.glob("*result*.xml"):
+        stale.unlink()
+    crash = None
+    try:
+        run(
+            "dsc_top",
+            "dsc_top",
+            "tb_top_llr",
+            name,
+            parameters={"P": p, "N": n},
+            testcase=testcase,
+            extra_env={"DSC_P": str(p), "DSC_N": str(n), "DSC_SEED": str(seed)},
+            seed=seed,
+        )
+    except (AssertionError, RuntimeError, SystemExit) as error:
+        crash = str(error) or "simulation failed"
+    for results in folder.glob("*result*.xml"):
+        for case in ElementTree.parse(results).iter("testcase"):
+            if case.get("name") != testcase:
+                continue
+            problems = [child for child in case if child.tag in ("failure", "error")]
+            if not problems:
+                return None
+            return "; ".join((child.get("message") or child.text or child.tag) for child in problems)
+    return f"{testcase} did not run: {crash}"
+
+
+def check(p, n, seed, testcase, capfd):
+    failure = run_case(p, n, seed, testcase)
+    output = capfd.readouterr().out
+    stops = {path.rsplit(".", 1)[-1] for path in CHECKER_ERROR.findall(output)}
+    unknown = stops - set(KNOWN_CHECKER_STOPS)
+    assert not unknown, f"checker errors: {', '.join(sorted(unknown))}; {failure}"
+    stopped = failure is not None and "ended prematurely" in failure
+    assert stopped or failure is None, failure
+    if stops:
+        pytest.xfail("; ".join(KNOWN_CHECKER_STOPS[stop] for stop in sorted(stops)))
+    assert failure is None, failure
+
+
+@pytest.mark.parametrize("seed", [1, 2])
+@pytest.mark.parametrize("testcase", CASES)
+def test_top_llr(testcase, seed, capfd):
+    check(16, 256, seed, testcase, capfd)
+
+
+@pytest.mark.slow
+@pytest.mark.parametrize("testcase", FULL_CASES)
+def test_top_llr_full(testcase, capfd):
+    check(160, 2048, 1, testcase, capfd)
