@@ -265,6 +265,10 @@ registers are reserved.
      - ``EQ_REINIT``: the equalizer detected a singularity and re-seeded
    * - 3
      - ``CPR_SLIP``: carrier recovery declared a cycle slip
+   * - 4
+     - ``TIMING_LOCK``: the clock recovery declared lock
+   * - 5
+     - ``CDEST_DONE``: the CD sweep ended with a result
 
 Resets
 ------
@@ -584,6 +588,59 @@ CD configuration
 ``CD_SCALE`` holds λ²·fs²/(2·c·N²) per ps/nm. The reset value is that figure
 for λ = 1550 nm, fs = 64 GSa/s and c = 299,792,458 m/s at the built N.
 
+Acquisition configuration
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Where two reset values are given, the first applies at N = 2048 and the
+second at every smaller N.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x130
+     - ``TONE_CTRL``
+     - RW sh
+     - 0x0004_3308, 0x0004_0601
+     - [5:0] ``NARROW``, [13:8] ``WIDE``, [19:16] ``AVG``
+   * - 0x134
+     - ``TIMING_CTRL``
+     - RW sh
+     - 0x0000_B501
+     - [0] ``ENABLE``, [11:8] ``KP``, [15:12] ``KI``
+   * - 0x138
+     - ``TIMING_LOCK``
+     - RW sh
+     - 0x0010_1000
+     - [15:0] ``THRESHOLD``, [23:16] ``COUNT``
+   * - 0x13C
+     - ``CDEST_CTRL``
+     - RW sh
+     - 0x0603_7702, 0x0300_7702
+     - [5:0] ``FLUSH``, [10:8] ``COARSE_ACC``, [14:12] ``FINE_ACC``,
+       [20:16] ``COARSE_SHIFT``, [28:24] ``FINE_SHIFT``
+   * - 0x140
+     - ``CDEST_COARSE``
+     - RW sh
+     - 0x0005_1388, 0x0002_09C4
+     - [15:0] ``STEP``, [23:16] ``HALF``
+   * - 0x144
+     - ``CDEST_FINE``
+     - RW sh
+     - 0x000C_00FA
+     - [15:0] ``STEP``, [23:16] ``HALF``
+   * - 0x148
+     - ``CDEST_CENTER``
+     - RW sh
+     - 0
+     - [17:0] ``CENTER``, signed
+
+The fields are described in ``tone.rst``, ``timing.rst`` and ``cd_est.rst``.
+
 Equalizer configuration
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -766,6 +823,48 @@ Datapath status
      - RO dp
      - 0
      - [13:0] X and [29:16] Y unwrapped phase of the last group
+   * - 0x280
+     - ``TONE_DELTA``
+     - RO dp
+     - 0
+     - [11:0] coarse offset estimate in bins, signed; [31] an estimate has
+       been made since reset
+   * - 0x284
+     - ``TONE_POWER``
+     - RO dp
+     - 0
+     - [31:0] power sum of the last centroid window
+   * - 0x288
+     - ``TIMING_STATUS``
+     - RO dp
+     - 0
+     - [0] ``LOCK``, [1] ``HOLD``, [31:16] last phase error, signed
+   * - 0x28C
+     - ``TIMING_FREQ``
+     - RO dp
+     - 0
+     - [31:0] loop integrator, signed
+   * - 0x290
+     - ``TIMING_STEPS``
+     - RO dp
+     - 0
+     - [15:0] advances and [31:16] delays, wrapping
+   * - 0x294
+     - ``CDEST_STATUS``
+     - RO dp
+     - 0
+     - [0] ``BUSY``, [1] ``DONE``, [2] ``ABORTED``, [3] ``FINE``,
+       [15:8] ``INDEX``
+   * - 0x298
+     - ``CDEST_RESULT``
+     - RO dp
+     - 0
+     - [17:0] best candidate, signed
+   * - 0x29C
+     - ``CDEST_COST``
+     - RO dp
+     - 0
+     - [31:0] bits 40 to 9 of the best energy
 
 Direct datapath access
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -9,6 +9,8 @@ EVT_COMMIT_DONE = 0
 EVT_STAT_DONE = 1
 EVT_EQ_REINIT = 2
 EVT_CPR_SLIP = 3
+EVT_TIMING_LOCK = 4
+EVT_CDEST_DONE = 5
 EVENT_MASK = 0xF
 
 STATUS_PENDING = 1 << 0
@@ -41,6 +43,7 @@ def latch_word(b, p, n):
 
 def register_table(p, n):
     log2n = n.bit_length() - 1
+    full = n == 2048
     regs = [
         Reg(0x000, "ID", "RO", ID_VALUE, 0xFFFF_FFFF),
         Reg(0x004, "CONFIG", "RO", (log2n << 16) | p, 0x000F_FFFF),
@@ -66,6 +69,13 @@ def register_table(p, n):
         (0x124, "FE_GAIN_X", 0x1000, 0xFFFF),
         (0x128, "FE_GAIN_Y", 0x1000, 0xFFFF),
         (0x12C, "FE_STAT_CTRL", 0x0A, 0x1F),
+        (0x130, "TONE_CTRL", 0x0004_3308 if full else 0x0004_0601, 0x000F_3F3F),
+        (0x134, "TIMING_CTRL", 0x0000_B501, 0x0000_FF01),
+        (0x138, "TIMING_LOCK", 0x0010_1000, 0x00FF_FFFF),
+        (0x13C, "CDEST_CTRL", 0x0603_7702 if full else 0x0300_7702, 0x1F1F_773F),
+        (0x140, "CDEST_COARSE", 0x0005_1388 if full else 0x0002_09C4, 0x00FF_FFFF),
+        (0x144, "CDEST_FINE", 0x000C_00FA, 0x00FF_FFFF),
+        (0x148, "CDEST_CENTER", 0, 0x3_FFFF),
         (0x180, "CD_VALUE", 0, 0x3_FFFF),
         (0x184, "CD_SCALE", CD_SCALE_2048 * (2048 // n) ** 2, 0xFFFF_FFFF),
         (0x188, "CD_DELTA", 0, 0xFFF),
@@ -99,6 +109,14 @@ def register_table(p, n):
         (0x264, "FOE_FREQ", 0, 0xF_FFFF),
         (0x270, "CPR_SLIP_COUNT", 0, 0xFFFF_FFFF),
         (0x274, "CPR_PHASE", 0, 0x3FFF_3FFF),
+        (0x280, "TONE_DELTA", 0, 0x8000_0FFF),
+        (0x284, "TONE_POWER", 0, 0xFFFF_FFFF),
+        (0x288, "TIMING_STATUS", 0, 0xFFFF_0003),
+        (0x28C, "TIMING_FREQ", 0, 0xFFFF_FFFF),
+        (0x290, "TIMING_STEPS", 0, 0xFFFF_FFFF),
+        (0x294, "CDEST_STATUS", 0, 0x0000_FF0F),
+        (0x298, "CDEST_RESULT", 0, 0x3_FFFF),
+        (0x29C, "CDEST_COST", 0, 0xFFFF_FFFF),
     ]
     regs += [Reg(a, name, "RO", reset, mask, datapath=True) for a, name, reset, mask in status]
     direct = [

@@ -41,6 +41,13 @@
 `define DSC_CFG_FE_GAIN_X      9
 `define DSC_CFG_FE_GAIN_Y      10
 `define DSC_CFG_FE_STAT_CTRL   11
+`define DSC_CFG_TONE_CTRL      12
+`define DSC_CFG_TIMING_CTRL    13
+`define DSC_CFG_TIMING_LOCK    14
+`define DSC_CFG_CDEST_CTRL     15
+`define DSC_CFG_CDEST_COARSE   16
+`define DSC_CFG_CDEST_FINE     17
+`define DSC_CFG_CDEST_CENTER   18
 `define DSC_CFG_CD_VALUE       32
 `define DSC_CFG_CD_SCALE       33
 `define DSC_CFG_CD_DELTA       34
@@ -73,12 +80,22 @@
 `define DSC_STAT_FOE_FREQ        25
 `define DSC_STAT_CPR_SLIP_COUNT  28
 `define DSC_STAT_CPR_PHASE       29
+`define DSC_STAT_TONE_DELTA      32
+`define DSC_STAT_TONE_POWER      33
+`define DSC_STAT_TIMING_STATUS   34
+`define DSC_STAT_TIMING_FREQ     35
+`define DSC_STAT_TIMING_STEPS    36
+`define DSC_STAT_CDEST_STATUS    37
+`define DSC_STAT_CDEST_RESULT    38
+`define DSC_STAT_CDEST_COST      39
 
 // events
 `define DSC_EVT_COMMIT_DONE    0
 `define DSC_EVT_STAT_DONE      1
 `define DSC_EVT_EQ_REINIT      2
 `define DSC_EVT_CPR_SLIP       3
+`define DSC_EVT_TIMING_LOCK    4
+`define DSC_EVT_CDEST_DONE     5
 
 // field positions
 `define DSC_FE_CTRL_DC_EN      0
@@ -158,6 +175,26 @@
 `define DSC_DEMAP_LEVEL_MASK       32'h0000_01FF
 `define DSC_DEMAP_LEVEL_RESET      32'h0000_0040
 
+// acquisition registers; where two resets exist, _2048 is for N = 2048 and
+// _256 for every smaller N
+`define DSC_TONE_CTRL_MASK           32'h000F_3F3F
+`define DSC_TONE_CTRL_RESET_2048     32'h0004_3308
+`define DSC_TONE_CTRL_RESET_256      32'h0004_0601
+`define DSC_TIMING_CTRL_MASK         32'h0000_FF01
+`define DSC_TIMING_CTRL_RESET        32'h0000_B501
+`define DSC_TIMING_LOCK_MASK         32'h00FF_FFFF
+`define DSC_TIMING_LOCK_RESET        32'h0010_1000
+`define DSC_CDEST_CTRL_MASK          32'h1F1F_773F
+`define DSC_CDEST_CTRL_RESET_2048    32'h0603_7702
+`define DSC_CDEST_CTRL_RESET_256     32'h0300_7702
+`define DSC_CDEST_COARSE_MASK        32'h00FF_FFFF
+`define DSC_CDEST_COARSE_RESET_2048  32'h0005_1388
+`define DSC_CDEST_COARSE_RESET_256   32'h0002_09C4
+`define DSC_CDEST_FINE_MASK          32'h00FF_FFFF
+`define DSC_CDEST_FINE_RESET         32'h000C_00FA
+`define DSC_CDEST_CENTER_MASK        32'h0003_FFFF
+`define DSC_CDEST_CENTER_RESET       32'h0000_0000
+
 // shadow fields
 `define DSC_FE_SKEW_XI         5:0
 `define DSC_FE_SKEW_XQ         13:8
@@ -185,10 +222,36 @@
 `define DSC_DEMAP_SCALE_X      11:0
 `define DSC_DEMAP_SCALE_Y      27:16
 `define DSC_DEMAP_LEVEL_D      8:0
+`define DSC_TONE_CTRL_NARROW   5:0
+`define DSC_TONE_CTRL_WIDE     13:8
+`define DSC_TONE_CTRL_AVG      19:16
+`define DSC_TIMING_CTRL_ENABLE 0
+`define DSC_TIMING_CTRL_KP     11:8
+`define DSC_TIMING_CTRL_KI     15:12
+`define DSC_TIMING_LOCK_THRESHOLD 15:0
+`define DSC_TIMING_LOCK_COUNT  23:16
+`define DSC_CDEST_CTRL_FLUSH   5:0
+`define DSC_CDEST_CTRL_COARSE_ACC 10:8
+`define DSC_CDEST_CTRL_FINE_ACC 14:12
+`define DSC_CDEST_CTRL_COARSE_SHIFT 20:16
+`define DSC_CDEST_CTRL_FINE_SHIFT 28:24
+`define DSC_CDEST_STEP         15:0
+`define DSC_CDEST_HALF         23:16
+`define DSC_CDEST_CENTER_CENTER 17:0
 
 // status fields
 `define DSC_EQ_STATUS_MODE     1:0
 `define DSC_EQ_STATUS_CMA_FORCED 2
 `define DSC_EQ_STATUS_TAP_BUSY 3
+`define DSC_TONE_DELTA_VALUE   11:0
+`define DSC_TONE_DELTA_VALID   31
+`define DSC_TIMING_STATUS_LOCK 0
+`define DSC_TIMING_STATUS_HOLD 1
+`define DSC_TIMING_STATUS_ERROR 31:16
+`define DSC_CDEST_STATUS_BUSY  0
+`define DSC_CDEST_STATUS_DONE  1
+`define DSC_CDEST_STATUS_ABORTED 2
+`define DSC_CDEST_STATUS_FINE  3
+`define DSC_CDEST_STATUS_INDEX 15:8
 
 `endif

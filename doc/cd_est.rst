@@ -1,0 +1,345 @@
+CD estimator
+============
+
+``dsc_cd_est`` finds the dispersion of the link blindly. It sweeps candidate
+values of ``CD_VALUE`` through the CD compensation itself, scores each
+candidate by the energy of the clock-tone matrix of ``dsc_tone`` and keeps the
+best. A coarse pass over the whole range uses the narrow tone matrix and large
+steps, and a fine pass around the coarse winner uses the wide matrix and small
+steps. The estimator does not write the configuration. It asks the acquisition
+sequencer for each candidate, and the sequencer commits it through the
+block-boundary path and reports the block at which it took effect.
+
+All values are integers, ``rnd`` and ``sat`` are those of ``fft.rst``, and
+times are ticks named by the FE word that ``dsc_cd`` takes on the same tick
+(``tone.rst``). Every register of the unit changes only on a tick.
+
+Cost
+----
+
+Residual dispersion ΔD turns the product X(f)·conj(X(f − Rs)) of a clock-tone
+pair by π·ΔD·λ²·(2·f·Rs − Rs²)/c, a phase that grows linearly across the bins.
+Summed over a range of width B the tone cancels when this phase spans one turn,
+at ΔD = c/(λ²·Rs·B). For a range of 2W + 1 bins of fs/N, with fs = 2·Rs, the
+first null is at
+
+- ΔD_0 = c·N/(2·λ²·Rs²·(2W + 1)),
+
+which at 1550 nm and 32 Gbaud is 124,900/(2W + 1) ps/nm at N = 2048 and
+15,610/(2W + 1) ps/nm at N = 256. The whole roll-off band of a 0.1 roll-off
+signal (W = 51 at full size) has its null near ±1,210 ps/nm, the narrow range
+of 8 bins near ±7,350 ps/nm.
+
+The score of a block is the energy of its matrix. With C the narrow matrix in
+the coarse pass and the wide one in the fine pass, and SH the pass's shift
+field, each of the eight parts v of C becomes g = sat(rnd(v, SH), 16), and
+
+- E_b = Σ g² over the eight parts (unsigned, below 2^34).
+
+A candidate's energy E is the sum of E_b over 2^ACC blocks (below 2^41). Its
+cost is −E, so the candidate with the least cost has the greatest energy. The
+energy does not depend on the polarization state, because it is the squared
+Frobenius norm of C, or on the sampling phase, which only turns C.
+
+Sweep
+-----
+
+The fields are taken from the committed set on the tick that starts the
+sweep and held until it ends.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Symbol
+     - Field
+   * - D_c, centre of the coarse pass
+     - ``CDEST_CENTER.CENTER``, signed, ps/nm
+   * - S_c, H_c
+     - ``CDEST_COARSE.STEP`` (ps/nm) and ``CDEST_COARSE.HALF``
+   * - S_f, H_f
+     - ``CDEST_FINE.STEP`` and ``CDEST_FINE.HALF``
+   * - F
+     - ``CDEST_CTRL.FLUSH``, blocks
+   * - ACC_c, ACC_f
+     - ``CDEST_CTRL.COARSE_ACC`` and ``CDEST_CTRL.FINE_ACC``, log2 blocks
+   * - SH_c, SH_f
+     - ``CDEST_CTRL.COARSE_SHIFT`` and ``CDEST_CTRL.FINE_SHIFT``
+
+The coarse pass requests, for i = 0 to 2·H_c, the candidates
+
+- c_i = D_c + (i − H_c)·S_c.
+
+With B_c the best coarse candidate, the fine pass requests, for j = 0 to
+2·H_f,
+
+- f_j = B_c + (j − H_f)·S_f.
+
+Candidates are computed exactly and presented as sat(·, 18), the range of
+``CD_VALUE``. Within a pass the first candidate sets the best, and a later
+one replaces it only when its energy is strictly greater, so a tie keeps the
+earlier candidate. The sweep is done when the last fine candidate has been
+scored, and its result is the best fine candidate B_f.
+
+For one candidate the estimator
+
+1. issues the request and waits for the acknowledgement, which carries the
+   block b_a at which the candidate took effect;
+2. ignores every tone matrix taken on or before the tick of the
+   acknowledgement, and every later one whose block index is below b_a + F
+   (as a 32-bit difference, so the count may wrap);
+3. sums E_b over the next 2^ACC matrices;
+4. compares E with the best of the pass, and issues the next request or
+   ends the sweep.
+
+Because each block is transformed with the coefficients of its own epoch, the
+matrix of block b_a already belongs to the new candidate. F only allows for
+units that settle over several blocks and is 2 at reset.
+
+Step sizes
+~~~~~~~~~~
+
+The steps are derived from the reference channel (25,000 ps/nm, 0.1 roll-off,
+1550 nm, 32 Gbaud).
+
+The fine step is a fifth of the wide null, 250 ps/nm against 1,210, so the
+best fine candidate lies within 125 ps/nm of the link. That residue spreads a
+pulse by about one symbol (125 ps/nm over 0.256 nm), which the 15-tap T/2
+equalizer absorbs.
+
+The coarse step must keep the link inside the main lobe of the narrow cost for
+two neighbouring candidates. At 5,000 ps/nm the candidate nearest the link is
+at most 2,500 ps/nm (0.34 of the narrow null) away and keeps at least two
+thirds of the peak energy, while a candidate one step further is past half the
+null. The coarse winner is therefore within one half step of the link, or a
+full step where two candidates straddle it evenly, and the fine pass of
+H_f = 12 steps (±3,000 ps/nm) covers both cases with 500 ps/nm to spare.
+
+The coarse pass covers ±25,000 ps/nm with H_c = 5 (11 candidates) and the fine
+pass has 25, so the sweep makes 36 requests. Each candidate takes
+F + 2^ACC blocks plus the round trip from the last counted block to the block
+at which the next candidate takes effect, about seven blocks (the request is
+raised 54 words after the start of that block at full size, and the next
+commit takes effect at the block after the following latch point). With the
+reset values (F = 2, ACC = 7) this is about 137 blocks, or 1,370 cycles, per
+candidate and about 51,000 cycles for the sweep, within the 160,000 cycles the
+specification allows at full size.
+
+At the reduced size the CD reach is about ±5,000 ps/nm. The reset values there
+give a coarse pass of ±5,000 in steps of 2,500 with the narrow range of 1 bin
+(null near ±5,200 ps/nm) and the same fine pass.
+
+Handshake with the sequencer
+----------------------------
+
+Every handshake signal is registered on the unit tick of ``dsc_cd_est`` and
+sampled on it, on both sides, so the exchange is a function of the word
+sequence alone. A pulse is high for one tick interval, from one tick to the
+next.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``s_start``
+     - in
+     - 1
+     - pulse, starts a sweep, abandoning one that is running
+   * - ``s_abort``
+     - in
+     - 1
+     - pulse, ends the sweep at once without a result
+   * - ``m_req_valid``
+     - out
+     - 1
+     - pulse, a candidate is requested; the next request follows only after
+       the acknowledgement of this one
+   * - ``m_req_value``
+     - out
+     - 18
+     - with ``m_req_valid``, the candidate in ps/nm, signed
+   * - ``s_ack_valid``
+     - in
+     - 1
+     - pulse, the last requested value has been committed; at most one per
+       request
+   * - ``s_ack_block``
+     - in
+     - 32
+     - with ``s_ack_valid``, the block at which the value took effect
+       (``COMMIT_BLOCK`` of that commit)
+   * - ``m_busy``
+     - out
+     - 1
+     - a sweep is running
+   * - ``m_done``
+     - out
+     - 1
+     - pulse, the sweep has ended with a result
+   * - ``m_result``
+     - out
+     - 18
+     - with ``m_done``, the result in ps/nm, signed
+
+The sequencer must acknowledge a request before the tick on which the tone
+matrix of block ``s_ack_block`` is taken, t7(b_a) + 6 of ``tone.rst``. A
+commit acknowledged at its latch point, the word carrying the first sample of
+block b_a, meets this by more than 40 words.
+
+The request for the first candidate is issued on the tick that takes
+``s_start``. A later request is issued on tick t7(b) + 14, where b is the last
+block counted for the previous candidate. On that same tick after the last
+fine candidate, ``m_busy`` falls, ``m_done`` is issued with ``m_result``,
+``DONE`` is set and ``evt_cdest_done`` is a one-cycle pulse in the following
+cycle (event 5, ``CDEST_DONE``). The sequencer commits the result as the CD
+value in use and keeps it as the provisioned value from then on. The last
+fine candidate stays committed until then.
+
+While the sweep runs the sequencer holds the clock loop (``timing.rst``).
+
+Abort
+~~~~~
+
+``s_abort`` taken on a tick ends the sweep on that tick. ``m_busy`` falls,
+``ABORTED`` is set, no request, done or event follows, and matrices in the
+pipeline are dropped. ``CDEST_RESULT`` keeps the best value found so far. An
+acknowledgement that arrives after the abort is ignored. The sequencer raises
+``s_abort`` when it leaves the sweep without a result (a timeout, a loss of
+its enable). A start while a sweep runs abandons it in the same way, without
+setting ``ABORTED``, and begins the new sweep on the same tick.
+
+A firmware commit of ``CD_VALUE`` during the sweep does not reach the CD unit.
+The sequencer owns the CD value while it acquires and defers firmware values
+of the bits it owns, so the sweep continues with its own candidates and the
+firmware value applies once the sequencer gives the field up.
+
+The soft reset and ``rst`` reset the estimator with the rest of the datapath.
+The sweep ends, every status bit and the result read 0, and nothing is
+requested until the next ``s_start``. No event is raised.
+
+Pipeline
+--------
+
+A matrix taken on tick v is scored through these stages, which fix the tick of
+the next request.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tick
+     - Step
+   * - v
+     - matrix of the pass, block check against b_a + F
+   * - v + 1
+     - g = sat(rnd(v, SH), 16)
+   * - v + 2
+     - squares
+   * - v + 3 to v + 5
+     - sum of the eight squares, E_b
+   * - v + 6
+     - E ← E + E_b, count of blocks
+   * - v + 7
+     - comparison with the best, next candidate
+   * - v + 8
+     - request or done
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x13C
+     - ``CDEST_CTRL``
+     - RW sh
+     - full 0x0603_7702, reduced 0x0300_7702
+     - [5:0] ``FLUSH``; [10:8] ``COARSE_ACC``; [14:12] ``FINE_ACC``;
+       [20:16] ``COARSE_SHIFT``; [28:24] ``FINE_SHIFT``
+   * - 0x140
+     - ``CDEST_COARSE``
+     - RW sh
+     - full 0x0005_1388, reduced 0x0002_09C4
+     - [15:0] ``STEP``, ps/nm, unsigned; [23:16] ``HALF``
+   * - 0x144
+     - ``CDEST_FINE``
+     - RW sh
+     - 0x000C_00FA
+     - [15:0] ``STEP``, ps/nm, unsigned; [23:16] ``HALF``
+   * - 0x148
+     - ``CDEST_CENTER``
+     - RW sh
+     - 0
+     - [17:0] ``CENTER``, ps/nm, signed
+   * - 0x294
+     - ``CDEST_STATUS``
+     - RO dp
+     - 0
+     - [0] ``BUSY``; [1] ``DONE``; [2] ``ABORTED``; [3] ``FINE``, the fine
+       pass; [15:8] ``INDEX``, i or j of the candidate
+       requested last
+   * - 0x298
+     - ``CDEST_RESULT``
+     - RO dp
+     - 0
+     - [17:0] best candidate of the current pass, and the result once
+       ``DONE`` is set
+   * - 0x29C
+     - ``CDEST_COST``
+     - RO dp
+     - 0
+     - [31:0] bits 40 to 9 of the best energy of the current pass
+
+``DONE`` and ``ABORTED`` are cleared by the next start. The reset shifts
+(3 and 6 at full size, 0 and 3 at the reduced size) place the tone energy of a
+signal at the FE target level well inside 16 bits. Firmware that runs at
+another level must adjust them, because a part that saturates flattens the
+peak of the cost.
+
+Ports
+-----
+
+.. code-block:: verilog
+
+   module dsc_cd_est (
+     input              clk,
+     input              rst,
+     input              tick,
+     input              s_tone_valid,
+     input  [31:0]      s_tone_block,
+     input  [8*32-1:0]  s_tone_narrow,
+     input  [8*32-1:0]  s_tone_wide,
+     input  [31:0]      cfg_cdest_ctrl,
+     input  [31:0]      cfg_cdest_coarse,
+     input  [31:0]      cfg_cdest_fine,
+     input  [31:0]      cfg_cdest_center,
+     input              s_start,
+     input              s_abort,
+     output             m_req_valid,
+     output [17:0]      m_req_value,
+     input              s_ack_valid,
+     input  [31:0]      s_ack_block,
+     output             m_busy,
+     output             m_done,
+     output [17:0]      m_result,
+     output [32*3-1:0]  stat_cdest,
+     output             evt_cdest_done
+   );
+
+``s_tone_*`` come from ``dsc_tone``. ``stat_cdest`` holds the status words
+0x294 to 0x29C in address order.
+
+Assertions
+----------
+
+``rtl/sva/dsc_cd_est_chk.sv`` checks that a request is issued only while busy
+and never while one is unacknowledged, that ``s_ack_valid`` comes only with a
+request outstanding and before the matrix of its block, that ``m_done`` and
+``evt_cdest_done`` are single pulses, and that ``m_busy`` is high from a start
+to its done or abort.

@@ -1,0 +1,227 @@
+Clock recovery
+==============
+
+``dsc_timing`` recovers the symbol clock. Once per block it takes the wide
+clock-tone matrix of ``dsc_tone``, measures the timing phase from the argument
+of its determinant, filters it with a second-order loop and commands the ADC
+clock synthesizer one phase step at a time.
+
+The determinant is used because the two polarizations can cancel each other.
+Under 20 ps DGD the tones of C_xx and C_yy have opposite phase at some
+polarization states, and their sum vanishes. A polarization rotation U changes
+C to U·C·U^H, which leaves det C unchanged, and with DGD the determinant is the
+product of the tones of the two principal states, whose phases add. Its
+argument is therefore twice the mean timing phase at any polarization state.
+
+All values are integers, ``>>`` is an arithmetic shift, ``sat32`` limits a
+value to −2^31 to 2^31 − 1, and times are ticks named by the FE word that
+``dsc_cd`` takes on the same tick (``tone.rst``). Every register of the unit
+other than the step and event outputs changes only on a tick.
+
+Step command
+------------
+
+A step moves the sampling instant of all four ADC lanes by one
+``DSC_CLK_STEP_DIV``-th of a symbol period. The synthesizer applies it after
+``DSC_CLK_STEP_LATENCY`` words. Both are constants of ``dsc_acq.vh``, and the
+testbench's synthesizer model uses the same values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Value
+     - Meaning
+   * - ``DSC_CLK_STEP_DIV``
+     - 128
+     - steps per symbol period, so one step is 1/64 of a sample (0.24 ps at
+       32 Gbaud)
+   * - ``DSC_CLK_STEP_LATENCY``
+     - 8
+     - words from the word a step belongs to until the first word sampled
+       with it
+
+``m_clk_step_valid`` is high for exactly one cycle, the cycle after the tick on
+which the step is decided, and ``m_clk_step_dir`` is set on that tick and holds
+until the next step. A direction of 1 advances the sampling instant (samples
+are taken earlier) and 0 delays it. At most one step is decided per tick, so
+there is at most one per word, and a cycle without a tick issues none, so a
+step is never repeated during an ADC gap.
+
+The step decided on the tick of FE word w belongs to ADC word
+w + ``FE_LATENCY`` + 1 (word w + 10), which was presented at the ADC port four
+cycles before ``m_clk_step_valid`` is high. The synthesizer moves the sampling
+instant of ADC word w + 10 + ``DSC_CLK_STEP_LATENCY`` (w + 18) and of every
+later word.
+
+An advance of one step delays the sampled signal by T/128, which lowers the
+phase of every tone entry by 1/128 turn and that of the determinant by 1/64
+turn, or 1024 units of θ below.
+
+Phase detector
+--------------
+
+The matrix of block b, C = C(W_w) of ``tone.rst``, is taken on tick
+u = t7(b) + 6.
+
+1. Block scaling. For each of the eight parts v of C let ``v' = v`` for
+   v ≥ 0 and ``v' = −v − 1`` otherwise. With h the index of the highest set
+   bit of the OR of all eight ``v'`` (−1 if all are zero) and
+   ``e = max(0, h − 14)``, each part becomes ``m = v >> e``, within −2^15 to
+   2^15 − 1. One shift for all entries keeps the argument of the determinant.
+2. Determinant, exact:
+
+   - D_re = (m_xx,re·m_yy,re − m_xx,im·m_yy,im) −
+     (m_xy,re·m_yx,re − m_xy,im·m_yx,im)
+   - D_im = (m_xx,re·m_yy,im + m_xx,im·m_yy,re) −
+     (m_xy,re·m_yx,im + m_xy,im·m_yx,re)
+
+   Both fit in 34 bits signed.
+3. Argument. D is brought to 16 bits with the rule of ``foe.rst`` (``h`` of
+   the OR of ``D_re'`` and ``D_im'``, ``e = max(0, h − 14)``,
+   ``x = D_re >> e``, ``y = D_im >> e``), and the vectoring CORDIC of
+   ``foe.rst`` with Z = 20 and 16 iterations gives
+   ``g = ((z + 8) >> 4) mod 2^16``. The phase error θ is g read as a 16-bit
+   signed value, in 2^−16 turn of the determinant, which is 2^−17 of a symbol
+   period.
+
+θ is registered on tick u + 16.
+
+Loop filter and step decision
+-----------------------------
+
+The loop keeps an integrator I and a phase accumulator A, both 32-bit signed,
+in units of 2^−16 of θ. One step is S = 1024·2^16 = 2^26. With KP and KI the
+fields of ``TIMING_CTRL``:
+
+- on tick u + 17: I ← sat32(I + θ·2^(16−KI)), and p = θ·2^(16−KP) is
+  registered;
+- on tick u + 18: c = sat32(p + I), with the I written on u + 17;
+- on tick u + 19: c is added to A as below.
+
+On every tick, with c_t = c on tick u + 19 of some block and 0 otherwise:
+
+- A1 = sat32(A + c_t);
+- if A1 ≥ S, an advance is decided and A ← A1 − S;
+- else if A1 ≤ −S, a delay is decided and A ← A1 + S;
+- else no step is decided and A ← A1.
+
+A positive θ therefore leads to advances, which lower θ. The proportional gain
+is 2^−KP of the error per block and the integral gain 2^−KI. The delay round
+the loop is about nine blocks: a step decided for block b, on the tick of FE
+word 10b + 65 at full size or 10b + 61 at the reduced size, first applies to
+the whole of block b + 9. With this delay the reset gains, KP = 5 and KI = 11,
+keep the loop stable with a bandwidth of roughly a thousandth of the block
+rate. A clock offset of 20 ppm moves θ by about 2,100 units per block, two
+steps, which the integrator takes over.
+
+Hold
+~~~~
+
+The loop is held on a tick when ``s_hold`` is high or ``TIMING_CTRL.ENABLE`` is
+clear. On such a tick I and A keep their values, the term c_t is dropped, no
+step is decided, and the lock detector is cleared. θ and ``TIMING_STATUS``
+still follow every block. ``s_hold`` comes from the acquisition sequencer,
+which holds the loop during the CD sweep.
+
+Lock detector
+~~~~~~~~~~~~~
+
+On tick u + 17 each block counts as good when |θ| ≤ ``THRESHOLD`` (|−2^15| is
+taken as 2^15) and as bad otherwise. The detector counts consecutive good
+blocks and consecutive bad blocks, each up to 255. ``LOCK`` is set when the
+good count reaches ``COUNT`` and cleared when the bad count reaches ``COUNT``
+(a ``COUNT`` of 0 acts as 1). While the loop is held, both counts are 0 and
+``LOCK`` is clear. ``evt_timing_lock`` is a one-cycle pulse in the cycle after
+the tick on which ``LOCK`` rises, and raises event 4, ``TIMING_LOCK``.
+
+Fields
+------
+
+The unit loads ``TIMING_CTRL`` and ``TIMING_LOCK`` when it takes a matrix
+whose epoch differs from its own, and continuously while ``rst`` is asserted.
+From the tick of the load every stage uses the new fields.
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x134
+     - ``TIMING_CTRL``
+     - RW sh
+     - 0x0000_B501
+     - [0] ``ENABLE``; [11:8] ``KP``; [15:12] ``KI``
+   * - 0x138
+     - ``TIMING_LOCK``
+     - RW sh
+     - 0x0010_1000
+     - [15:0] ``THRESHOLD``, in units of θ; [23:16] ``COUNT``, blocks
+   * - 0x288
+     - ``TIMING_STATUS``
+     - RO dp
+     - 0
+     - [0] ``LOCK``; [1] ``HOLD``, the loop was held on the last tick;
+       [31:16] θ of the last block, signed
+   * - 0x28C
+     - ``TIMING_FREQ``
+     - RO dp
+     - 0
+     - [31:0] I, signed
+   * - 0x290
+     - ``TIMING_STEPS``
+     - RO dp
+     - 0
+     - [15:0] advances and [31:16] delays since reset, each wrapping
+
+The reset threshold, 4,096, is 1/16 turn of the determinant, or 1/32 of a
+symbol period.
+
+Ports
+-----
+
+.. code-block:: verilog
+
+   module dsc_timing (
+     input              clk,
+     input              rst,
+     input              tick,
+     input              s_tone_valid,
+     input  [1:0]       s_tone_epoch,
+     input  [8*32-1:0]  s_tone_wide,
+     input              s_hold,
+     input  [31:0]      cfg_timing_ctrl,
+     input  [31:0]      cfg_timing_lock,
+     output             m_clk_step_valid,
+     output             m_clk_step_dir,
+     output             m_lock,
+     output [32*3-1:0]  stat_timing,
+     output             evt_timing_lock
+   );
+
+``s_tone_*`` come from ``m_tone_valid``, ``m_tone_epoch`` and
+``m_tone_wide`` of ``dsc_tone``. ``m_lock`` is ``LOCK``. ``stat_timing`` holds
+the status words 0x288 to 0x290 in address order.
+
+Reset
+-----
+
+``rst`` clears I, A, θ, the counts, ``LOCK``, both step counts and the
+pipeline valid bits, and holds ``m_clk_step_valid`` and ``evt_timing_lock``
+low. ``m_clk_step_dir`` resets to 0. No step is issued until a matrix taken
+after the reset has passed the loop.
+
+Assertions
+----------
+
+``rtl/sva/dsc_timing_chk.sv`` checks that ``m_clk_step_valid`` is never high
+in two consecutive cycles and is high only in the cycle after a tick, that no
+step is issued during reset or while the loop is held, that
+``m_clk_step_dir`` changes only with a step, and that ``evt_timing_lock``
+follows a rise of ``m_lock``.

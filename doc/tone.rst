@@ -1,0 +1,320 @@
+Spectral tone
+=============
+
+``dsc_tone`` works on the spectra of both polarizations after the H_CD
+multiply. Per block it forms two 2x2 clock-tone matrices, one over a narrow
+and one over a wide range of roll-off bins, and over a window of blocks it
+estimates the coarse frequency offset δ from the centroid of the power
+spectrum. The wide matrix drives the clock recovery (``timing.rst``), and the
+CD estimator (``cd_est.rst``) scores candidates with the narrow matrix in its
+coarse pass and the wide one in its fine pass.
+
+All values are integers. ``rnd`` and ``sat`` are those of ``fft.rst``,
+``>>`` is an arithmetic shift, ``floor`` rounds towards minus infinity and
+``mod`` gives a result in 0 to m−1. Times are ticks, named by the FE word that
+``dsc_cd`` takes on the same tick, as in ``cd.rst``. Every register of the unit
+changes only on a tick.
+
+Spectrum port of the CD unit
+----------------------------
+
+``dsc_cd`` presents the output of its H multiply on ``m_spec_*``. These are the
+rows that enter the inverse transform, in the emission order of the forward
+transform.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``m_spec_valid``
+     - out
+     - 1
+     - a bin row is on ``m_spec_x`` and ``m_spec_y``
+   * - ``m_spec_row``
+     - out
+     - 3
+     - bin row k1, in the order 0, 4, 2, 6, 1, 5, 3, 7 within a block
+   * - ``m_spec_epoch``
+     - out
+     - 2
+     - epoch of the row's block
+   * - ``m_spec_x``, ``m_spec_y``
+     - out
+     - 2·ROW·14 each
+     - element k2 is bin k = k1 + 8·k2 of X or Y, the value Y of the H
+       multiply in ``cd.rst``
+
+Bin k has the centred index f_k = k for k < N/2 and k − N otherwise. Bins k
+and k + N/2 share row k1, in lanes k2 and k2 + ROW/2, so a row holds every
+pair that the tone needs. Row k1 = 0 is the first row of a block and k1 = 7
+the last.
+
+The port is the register of the H multiply, so it is loaded on the tick after
+the H multiply takes the forward row. Bin row q of block b (in emission order)
+is therefore on ``m_spec_*`` after tick T + L_F + 1, where T is the tick on
+which the forward transform took input row 8b + 7 + q (``cd.rst``), and the
+tone takes it on tick T + L_F + 2. For the last row of block b this tick is
+
+- t7(b) = 10b + 13 + E_6 + L_F, which is 10b + 40 at full size and 10b + 36
+  at the reduced size.
+
+``m_spec_valid`` is high on exactly the eight ticks that carry the rows of a
+block that started after the last reset.
+
+Fields
+------
+
+The tone uses ``TONE_CTRL`` and ``CD_DELTA``. It loads both from the committed
+set when it takes row k1 = 0 of a block whose epoch differs from its own, and
+processes that block with them. While ``rst`` is asserted it loads them
+continuously and sets its epoch to 0. The first block after a reset counts as
+a load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Symbol
+     - Value
+   * - δ
+     - ``CD_DELTA[11:0]``, signed, in bins
+   * - WL, lanes in the tone window
+     - 16 at full size, 4 at the reduced size (ROW/16, at least 4)
+   * - W_max
+     - 4·WL − 8, which is 56 at full size and 8 at the reduced size
+   * - W_w, wide half-width
+     - min(``TONE_CTRL.WIDE``, W_max)
+   * - W_n, narrow half-width
+     - min(``TONE_CTRL.NARROW``, W_w)
+   * - A, centroid window
+     - 2^A blocks, A = ``TONE_CTRL.AVG`` limited to 1 to 8
+   * - c, tone centre
+     - N/4 + δ
+
+Clock-tone matrices
+-------------------
+
+The tone window is a run of WL lanes in the lower half of the row, starting at
+
+- base = clamp(floor((c − W_w)/8), 0, ROW/2 − WL).
+
+In every row of the block the tone takes lanes base to base + WL − 1 and their
+partners ROW/2 higher. Each component is rounded to 12 bits:
+
+- a_p(k) = sat(rnd(X_p(k), 2), 12) for p = x, y and both parts.
+
+The range of half-width W holds the bins
+
+- K(W) = {k = k1 + 8·k2 : base ≤ k2 < base + WL, c − W ≤ k ≤ c + W}
+
+and the matrix over it is, for p and q in x, y,
+
+- C_pq(W) = Σ over k in K(W) of a_p(k)·conj(a_q(k + N/2)).
+
+The tone forms C(W_n), the narrow matrix, and C(W_w), the wide matrix. Each
+sum is exact and fits in 32 bits signed (at most 8·WL bins of at most 2^23
+per part), so the order of summation does not matter. The window holds the
+whole range whenever base is not clamped, because W_w ≤ 4·WL − 8. Bins of
+the range that a clamped window misses are left out, as the definition states.
+
+A bin k in the lower half pairs with k − N/2 in the numpy order, which is bin
+k + N/2 here. For the clock tone of a signal at baud rate Rs = fs/2 this is the
+pair (f, f − Rs) across the upper roll-off edge, so c = N/4 is the edge of a
+signal without offset and c moves with δ.
+
+Centroid and offset estimate
+----------------------------
+
+The centroid uses a rotating subset of lanes. In block b (counted from 0 after
+the last reset) let s = b mod 16. In every row the lanes k2 = 16·i + s for
+i = 0 to ROW/16 − 1 are taken, so that 16 consecutive blocks cover every bin
+once. For each such lane, with m_i = i for i < ROW/32 and m_i = i − ROW/16
+otherwise:
+
+- e_p = sat(rnd(X_p(k), 4), 10) per component,
+- P = e_x,re² + e_x,im² + e_y,re² + e_y,im², and P' = floor(P/64),
+- f = k1 + 8·s + 128·m_i, which is the centred index f_k of the lane.
+
+A window is 2^A consecutive blocks. The first window starts at the block of a
+field load and windows follow one another until the next load, which starts a
+new window and drops the partial one. Over a window
+
+- S0 = Σ P' (unsigned, at most 2^29 at A = 8) and
+- T = Σ f·P' (signed, at most 2^39 in magnitude).
+
+The estimate is
+
+- δ_est = 0 when S0 = 0, and otherwise
+- δ_est = sign(T) · min(floor((2·|T| + S0)/(2·S0)), N/8 − 1),
+
+which is T/S0 rounded half away from zero and limited to ±255 bins at full
+size and ±31 at the reduced size. The division is sequential, one quotient bit
+per tick, and its result is exact.
+
+With noise spread over the whole sampled band the centroid is pulled towards
+zero by the noise share of the power. At an Es/N0 of 13 dB this leaves about
+90% of the offset (86 bins of 96 at 3 GHz), which is within the capture ranges
+that follow from δ. The estimate is not meant to be better than that.
+
+Use of δ
+~~~~~~~~
+
+The tone only estimates. The acquisition sequencer applies the estimate with
+one commit of three fields:
+
+- ``CD_DELTA`` = δ_est, which centres H_CD on f − δ (``cd.rst``) and moves c,
+  and with it the tone window, by δ_est bins from the next block that uses the
+  commit;
+- ``FOE_NCO.FREQ`` = δ_est·2^21/N, the value on ``m_delta_freq``, which is the
+  same offset in 2^−20 turn per symbol;
+- ``FOE_CTRL.PRELOAD`` = 1, so the NCO starts from that frequency
+  (``foe.rst``).
+
+Timing
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tick
+     - Matrix path
+     - Centroid path
+   * - t (row taken)
+     - window lanes, rounding to 12 bits
+     - subset lanes, rounding to 10 bits
+   * - t + 1
+     - products
+     - squares
+   * - t + 2
+     - complex sums, range masks
+     - P, P'
+   * - t + 3
+     - lane sums, first levels
+     - lane sums of P' and m_i·P', first levels
+   * - t + 4
+     - lane sums, last levels
+     - lane sums, last levels
+   * - t + 5
+     - block sums, output register on the last row
+     - (k1 + 8·s)·Σ P'
+   * - t + 6
+     -
+     - window sums
+   * - t + 7, t + 8
+     -
+     - 2·|T|, then 2·|T| + S0
+   * - t + 9 to t + 8 + Q
+     -
+     - division, Q = log2 N quotient bits
+   * - t + 9 + Q
+     -
+     - limit and sign, ``m_delta``, status
+
+The matrices of block b are on ``m_tone_*`` after tick t7(b) + 5 and are taken
+by the clock recovery and the CD estimator on tick t7(b) + 6 (10b + 46 at full
+size, 10b + 42 at the reduced size). ``m_tone_valid`` is high for that one
+tick interval. The estimate of a window whose last block is b is on
+``m_delta`` and in ``TONE_DELTA`` after tick t7(b) + 9 + Q (t7(b) + 20 at full
+size, t7(b) + 17 at the reduced size), and ``m_delta_valid`` is high on that
+tick interval only.
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x130
+     - ``TONE_CTRL``
+     - RW sh
+     - full 0x0004_3308, reduced 0x0004_0601
+     - [5:0] ``NARROW``, [13:8] ``WIDE``, half-widths in bins; [19:16]
+       ``AVG``, log2 of the blocks per centroid window
+   * - 0x280
+     - ``TONE_DELTA``
+     - RO dp
+     - 0
+     - [11:0] δ_est of the last window, signed; [31] set once an estimate has
+       been made since reset
+   * - 0x284
+     - ``TONE_POWER``
+     - RO dp
+     - 0
+     - [31:0] S0 of the last window
+
+The reset widths are 8 and 51 bins at full size (51 bins is the upper roll-off
+edge of a 0.1 roll-off signal, ±0.05·Rs) and 1 and 6 bins at the reduced
+size. Both status words change only on ticks and read 0 after a reset until
+the first estimate.
+
+Ports
+-----
+
+.. code-block:: verilog
+
+   module dsc_tone #(parameter P = 160, parameter N = 2048) (
+     input                   clk,
+     input                   rst,
+     input                   tick,
+     input                   s_spec_valid,
+     input  [2:0]            s_spec_row,
+     input  [1:0]            s_spec_epoch,
+     input  [2*ROW*14-1:0]   s_spec_x,
+     input  [2*ROW*14-1:0]   s_spec_y,
+     input  [31:0]           cfg_tone_ctrl,
+     input  [31:0]           cfg_cd_delta,
+     output                  m_tone_valid,
+     output [31:0]           m_tone_block,
+     output [1:0]            m_tone_epoch,
+     output [8*32-1:0]       m_tone_narrow,
+     output [8*32-1:0]       m_tone_wide,
+     output                  m_delta_valid,
+     output [11:0]           m_delta,
+     output [19:0]           m_delta_freq,
+     output [32*2-1:0]       stat_tone
+   );
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Description
+   * - ``s_spec_*``
+     - the spectrum port of ``dsc_cd``
+   * - ``cfg_*``
+     - committed words 0x130 and 0x188
+   * - ``m_tone_block``
+     - index of the block, counted from 0 after the last reset
+   * - ``m_tone_epoch``
+     - epoch of the block
+   * - ``m_tone_narrow``, ``m_tone_wide``
+     - the matrices, 32 bits per part, in the order C_xx, C_xy, C_yx, C_yy,
+       real part first: entry e (0 to 3) has its real part at
+       ``[64·e +: 32]`` and its imaginary part at ``[64·e + 32 +: 32]``
+   * - ``m_delta``, ``m_delta_freq``
+     - δ_est and δ_est·2^21/N (a left shift by 21 − log2 N)
+   * - ``stat_tone``
+     - status words 0x280 and 0x284 in address order
+
+Reset
+-----
+
+``rst`` clears the valid bits, the block count, the partial block and window
+sums, the divider and both status words. Rows in the pipeline at a reset are
+dropped, so the first matrices after a reset belong to block 0.
+
+Assertions
+----------
+
+``rtl/sva/dsc_tone_chk.sv`` checks that rows arrive in the order 0, 4, 2, 6,
+1, 5, 3, 7, that ``m_tone_valid`` follows every row 7 by five ticks and
+``m_tone_block`` counts by one, that the outputs change only on ticks, and that
+``m_delta_valid`` is a single tick interval with ``m_delta`` within
+±(N/8 − 1).
