@@ -4,22 +4,27 @@ module dsc_cd #(
     parameter P = 160,
     parameter N = 2048
 ) (
-    input                      clk,
-    input                      rst,
-    input                      tick,
-    input                      s_fe_valid,
-    input                      s_fe_first,
-    input  [ `DSC_EPOCH_W-1:0] s_fe_epoch,
-    input  [2*P*`DSC_FE_W-1:0] s_fe_x,
-    input  [2*P*`DSC_FE_W-1:0] s_fe_y,
-    input  [             31:0] cfg_cd_value,
-    input  [             31:0] cfg_cd_scale,
-    input  [             31:0] cfg_cd_delta,
-    output                     m_cd_valid,
-    output                     m_cd_first,
-    output [ `DSC_EPOCH_W-1:0] m_cd_epoch,
-    output [2*P*`DSC_CD_W-1:0] m_cd_x,
-    output [2*P*`DSC_CD_W-1:0] m_cd_y
+    input                              clk,
+    input                              rst,
+    input                              tick,
+    input                              s_fe_valid,
+    input                              s_fe_first,
+    input  [         `DSC_EPOCH_W-1:0] s_fe_epoch,
+    input  [        2*P*`DSC_FE_W-1:0] s_fe_x,
+    input  [        2*P*`DSC_FE_W-1:0] s_fe_y,
+    input  [                     31:0] cfg_cd_value,
+    input  [                     31:0] cfg_cd_scale,
+    input  [                     31:0] cfg_cd_delta,
+    output                             m_cd_valid,
+    output                             m_cd_first,
+    output [         `DSC_EPOCH_W-1:0] m_cd_epoch,
+    output [        2*P*`DSC_CD_W-1:0] m_cd_x,
+    output [        2*P*`DSC_CD_W-1:0] m_cd_y,
+    output                             m_spec_valid,
+    output [                      2:0] m_spec_row,
+    output [         `DSC_EPOCH_W-1:0] m_spec_epoch,
+    output [2*(N/8)*(`DSC_FE_W+4)-1:0] m_spec_x,
+    output [2*(N/8)*(`DSC_FE_W+4)-1:0] m_spec_y
 );
 
   // shared size header, not every size is used here
@@ -277,6 +282,23 @@ module dsc_cd #(
       .m_tag  (comp_tag_y),
       .m_data (comp_y)
   );
+
+  // spectrum port, bin row delayed to match the multiply
+  reg [2:0] comp_row_pipe_reg;
+  reg [2:0] comp_row_reg;
+
+  always @(posedge clk) begin
+    if (tick) begin
+      comp_row_pipe_reg <= spec_row;
+      comp_row_reg      <= comp_row_pipe_reg;
+    end
+  end
+
+  assign m_spec_valid = comp_valid;
+  assign m_spec_row   = comp_row_reg;
+  assign m_spec_epoch = comp_tag[EPOCH_W-1:0];
+  assign m_spec_x     = comp_x;
+  assign m_spec_y     = comp_y;
 
   // inverse transforms
   wire                  time_valid;

@@ -165,6 +165,15 @@ module dsc_top #(
       .evt_stat_done    (evt_stat_done)
   );
 
+  // spectrum rows for the tone unit, which is not in the top level yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                             spec_valid;
+  wire [                      2:0] spec_row;
+  wire [         `DSC_EPOCH_W-1:0] spec_epoch;
+  wire [2*(N/8)*(`DSC_FE_W+4)-1:0] spec_x;
+  wire [2*(N/8)*(`DSC_FE_W+4)-1:0] spec_y;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   dsc_cd #(
       .P(P),
       .N(N)
@@ -184,7 +193,12 @@ module dsc_top #(
       .m_cd_first  (cd_first),
       .m_cd_epoch  (cd_epoch),
       .m_cd_x      (cd_x),
-      .m_cd_y      (cd_y)
+      .m_cd_y      (cd_y),
+      .m_spec_valid(spec_valid),
+      .m_spec_row  (spec_row),
+      .m_spec_epoch(spec_epoch),
+      .m_spec_x    (spec_x),
+      .m_spec_y    (spec_y)
   );
 
   // status and events

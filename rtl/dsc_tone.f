@@ -1,0 +1,3 @@
+dsc_tone_tree.v
+dsc_tone_centroid.v
+dsc_tone.v

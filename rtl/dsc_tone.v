@@ -1,0 +1,510 @@
+`include "dsc_defs.vh"
+`include "dsc_acq.vh"
+`include "dsc_regs.vh"
+
+module dsc_tone #(
+    parameter P = 160,
+    parameter N = 2048
+) (
+    input                              clk,
+    input                              rst,
+    input                              tick,
+    input                              s_spec_valid,
+    input  [                      2:0] s_spec_row,
+    input  [         `DSC_EPOCH_W-1:0] s_spec_epoch,
+    input  [2*(N/8)*(`DSC_FE_W+4)-1:0] s_spec_x,
+    input  [2*(N/8)*(`DSC_FE_W+4)-1:0] s_spec_y,
+    input  [                     31:0] cfg_tone_ctrl,
+    input  [                     31:0] cfg_cd_delta,
+    output                             m_tone_valid,
+    output [         `DSC_BLOCK_W-1:0] m_tone_block,
+    output [         `DSC_EPOCH_W-1:0] m_tone_epoch,
+    output [      `DSC_TONE_MAT_W-1:0] m_tone_narrow,
+    output [      `DSC_TONE_MAT_W-1:0] m_tone_wide,
+    output                             m_delta_valid,
+    output [                     11:0] m_delta,
+    output [                     19:0] m_delta_freq,
+    output [                 32*2-1:0] stat_tone
+);
+
+  // shared size header, not every size is used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "dsc_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam SPEC_W = `DSC_FE_W + 4;
+  localparam LANE_W = 2 * SPEC_W;
+  localparam EPOCH_W = `DSC_EPOCH_W;
+  localparam BLOCK_W = `DSC_BLOCK_W;
+  localparam TONE_W = `DSC_TONE_W;
+  localparam HALF = ROW / 2;
+  localparam HALF_W = $clog2(HALF);
+  localparam LANES = (ROW / 16 < 4) ? 4 : ROW / 16;
+  localparam WIDTH_MAX = 4 * LANES - 8;
+  localparam BASE_MAX = HALF - LANES;
+  localparam PAIRS = LANES / 2;
+  localparam GROUPS = (PAIRS + 3) / 4;
+  localparam A_W = 12;
+  localparam PROD_W = 2 * A_W;
+  localparam PAIR_W = PROD_W + 2;
+  localparam GROUP_W = PAIR_W + 2;
+  localparam PARTS = 8;
+
+  wire take = tick & s_spec_valid;
+
+  // committed fields, prepared ahead of the load because they stay frozen
+  // from the latch point until long after the block's first row
+  // fields; the other bits of the words are reserved
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] ctrl_word = cfg_tone_ctrl;
+  wire [31:0] delta_word = cfg_cd_delta;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire signed [15:0] cfg_delta = {{4{delta_word[11]}}, delta_word[11:0]};
+  wire [5:0] cfg_wide_field = ctrl_word[`DSC_TONE_CTRL_WIDE];
+  wire [5:0] cfg_narrow_field = ctrl_word[`DSC_TONE_CTRL_NARROW];
+  wire [3:0] cfg_avg_field = ctrl_word[`DSC_TONE_CTRL_AVG];
+
+  localparam [31:0] WIDTH_LIMIT_WORD = WIDTH_MAX;
+  localparam [31:0] QUARTER_WORD = N / 4;
+  localparam [31:0] BASE_LIMIT_WORD = BASE_MAX;
+  localparam [31:0] HALF_WORD = HALF;
+  localparam [5:0] WIDTH_LIMIT = WIDTH_LIMIT_WORD[5:0];
+  localparam signed [15:0] QUARTER = QUARTER_WORD[15:0];
+  localparam signed [15:0] BASE_LIMIT = BASE_LIMIT_WORD[15:0];
+
+  reg signed [15:0] prep_centre_reg;
+  reg        [ 5:0] prep_wide_reg;
+  reg        [ 5:0] prep_narrow_reg;
+  reg        [ 3:0] prep_avg_reg;
+
+  wire       [ 5:0] wide_limited = (cfg_wide_field > WIDTH_LIMIT) ? WIDTH_LIMIT : cfg_wide_field;
+
+  always @(posedge clk) begin
+    prep_centre_reg <= QUARTER + cfg_delta;
+    prep_wide_reg   <= wide_limited;
+    prep_narrow_reg <= (cfg_narrow_field > wide_limited) ? wide_limited : cfg_narrow_field;
+    if (cfg_avg_field == 4'd0) prep_avg_reg <= 4'd1;
+    else if (cfg_avg_field > 4'd8) prep_avg_reg <= 4'd8;
+    else prep_avg_reg <= cfg_avg_field;
+  end
+
+  wire signed [15:0] prep_wide_low = prep_centre_reg - $signed({10'd0, prep_wide_reg});
+  wire signed [15:0] prep_base_floor = prep_wide_low >>> 3;
+
+  reg signed  [15:0] prep_centre_pipe_reg;
+  reg signed  [15:0] prep_base_reg;
+  reg         [ 5:0] prep_wide_pipe_reg;
+  reg         [ 5:0] prep_narrow_pipe_reg;
+  reg         [ 3:0] prep_avg_pipe_reg;
+
+  always @(posedge clk) begin
+    prep_centre_pipe_reg <= prep_centre_reg;
+    prep_wide_pipe_reg <= prep_wide_reg;
+    prep_narrow_pipe_reg <= prep_narrow_reg;
+    prep_avg_pipe_reg <= prep_avg_reg;
+    if (prep_base_floor < 0) prep_base_reg <= 16'sd0;
+    else if (prep_base_floor > BASE_LIMIT) prep_base_reg <= BASE_LIMIT;
+    else prep_base_reg <= prep_base_floor;
+  end
+
+  // range bounds relative to the first bin of the window, k1 + 8 * lane
+  wire signed [15:0] prep_offset = prep_centre_pipe_reg - (prep_base_reg <<< 3);
+
+  reg signed [15:0] prep_wide_low_reg;
+  reg signed [15:0] prep_wide_high_reg;
+  reg signed [15:0] prep_narrow_low_reg;
+  reg signed [15:0] prep_narrow_high_reg;
+  reg [HALF_W-1:0] prep_base_final_reg;
+  reg [3:0] prep_avg_final_reg;
+
+  always @(posedge clk) begin
+    prep_wide_low_reg <= prep_offset - $signed({10'd0, prep_wide_pipe_reg});
+    prep_wide_high_reg <= prep_offset + $signed({10'd0, prep_wide_pipe_reg});
+    prep_narrow_low_reg <= prep_offset - $signed({10'd0, prep_narrow_pipe_reg});
+    prep_narrow_high_reg <= prep_offset + $signed({10'd0, prep_narrow_pipe_reg});
+    prep_base_final_reg <= prep_base_reg[HALF_W-1:0];
+    prep_avg_final_reg <= prep_avg_pipe_reg;
+  end
+
+  // fields in use, loaded on the first row of a block with a new epoch
+  reg [EPOCH_W-1:0] field_epoch_reg;
+  reg signed [15:0] field_wide_low_reg;
+  reg signed [15:0] field_wide_high_reg;
+  reg signed [15:0] field_narrow_low_reg;
+  reg signed [15:0] field_narrow_high_reg;
+  reg [HALF_W-1:0] field_base_reg;
+  reg [3:0] field_avg_reg;
+
+  wire row_first = s_spec_row == 3'd0;
+  wire row_last = s_spec_row == 3'd7;
+  wire load = take & row_first & (s_spec_epoch != field_epoch_reg);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      field_epoch_reg <= {EPOCH_W{1'b0}};
+    end else if (load) begin
+      field_epoch_reg <= s_spec_epoch;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst | load) begin
+      field_wide_low_reg <= prep_wide_low_reg;
+      field_wide_high_reg <= prep_wide_high_reg;
+      field_narrow_low_reg <= prep_narrow_low_reg;
+      field_narrow_high_reg <= prep_narrow_high_reg;
+      field_base_reg <= prep_base_final_reg;
+      field_avg_reg <= prep_avg_final_reg;
+    end
+  end
+
+  wire signed [15:0] use_wide_low = load ? prep_wide_low_reg : field_wide_low_reg;
+  wire signed [15:0] use_wide_high = load ? prep_wide_high_reg : field_wide_high_reg;
+  wire signed [15:0] use_narrow_low = load ? prep_narrow_low_reg : field_narrow_low_reg;
+  wire signed [15:0] use_narrow_high = load ? prep_narrow_high_reg : field_narrow_high_reg;
+  wire [HALF_W-1:0] use_base = load ? prep_base_final_reg : field_base_reg;
+  wire [3:0] use_avg = load ? prep_avg_final_reg : field_avg_reg;
+
+  // block count and centroid window position
+  reg [BLOCK_W-1:0] block_reg;
+  reg [7:0] window_pos_reg;
+  reg window_fresh_reg;
+
+  wire [7:0] window_last = (8'd1 << use_avg) - 8'd1;
+  wire window_restart = load | window_fresh_reg;
+  wire [7:0] window_pos_new = (window_restart | (window_pos_reg == window_last)) ? 8'd0 : window_pos_reg + 8'd1;
+  wire [7:0] window_pos = row_first ? window_pos_new : window_pos_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      block_reg <= {BLOCK_W{1'b0}};
+      window_pos_reg <= 8'd0;
+      window_fresh_reg <= 1'b1;
+    end else if (take) begin
+      if (row_last) block_reg <= block_reg + 1'b1;
+      if (row_first) begin
+        window_pos_reg   <= window_pos_new;
+        window_fresh_reg <= 1'b0;
+      end
+    end
+  end
+
+  // tone window, rounding and range masks
+  function [A_W-1:0] round12;
+    input [SPEC_W-1:0] value;
+    reg signed [SPEC_W:0] biased;
+    reg signed [SPEC_W:0] shifted;
+    begin
+      biased  = $signed({value[SPEC_W-1], value}) + 2 - {{SPEC_W{1'b0}}, value[SPEC_W-1]};
+      shifted = biased >>> 2;
+      if (shifted > 2047) round12 = 12'h7FF;
+      else round12 = shifted[A_W-1:0];
+    end
+  endfunction
+
+  reg stage_a_valid_reg;
+  reg stage_a_first_reg;
+  reg stage_a_last_reg;
+  reg [EPOCH_W-1:0] stage_a_epoch_reg;
+  reg [LANES*8*A_W-1:0] window_reg;
+  reg [LANES-1:0] mask_wide_reg;
+  reg [LANES-1:0] mask_narrow_reg;
+
+  genvar i;
+  genvar e;
+  generate
+    for (i = 0; i < LANES; i = i + 1) begin : g_window
+      localparam [31:0] LANE_WORD = i;
+      wire [  HALF_W:0] low_lane = {1'b0, use_base} + LANE_WORD[HALF_W:0];
+      wire [  HALF_W:0] high_lane = low_lane + HALF_WORD[HALF_W:0];
+      wire [LANE_W-1:0] x_low = s_spec_x[low_lane*LANE_W+:LANE_W];
+      wire [LANE_W-1:0] y_low = s_spec_y[low_lane*LANE_W+:LANE_W];
+      wire [LANE_W-1:0] x_high = s_spec_x[high_lane*LANE_W+:LANE_W];
+      wire [LANE_W-1:0] y_high = s_spec_y[high_lane*LANE_W+:LANE_W];
+      localparam [31:0] POSITION_WORD = 8 * i;
+      wire signed [15:0] position = {12'd0, s_spec_row} + POSITION_WORD[15:0];
+
+      always @(posedge clk) begin
+        if (tick) begin
+          window_reg[(8*i+0)*A_W+:A_W] <= round12(x_low[0+:SPEC_W]);
+          window_reg[(8*i+1)*A_W+:A_W] <= round12(x_low[SPEC_W+:SPEC_W]);
+          window_reg[(8*i+2)*A_W+:A_W] <= round12(y_low[0+:SPEC_W]);
+          window_reg[(8*i+3)*A_W+:A_W] <= round12(y_low[SPEC_W+:SPEC_W]);
+          window_reg[(8*i+4)*A_W+:A_W] <= round12(x_high[0+:SPEC_W]);
+          window_reg[(8*i+5)*A_W+:A_W] <= round12(x_high[SPEC_W+:SPEC_W]);
+          window_reg[(8*i+6)*A_W+:A_W] <= round12(y_high[0+:SPEC_W]);
+          window_reg[(8*i+7)*A_W+:A_W] <= round12(y_high[SPEC_W+:SPEC_W]);
+          mask_wide_reg[i] <= (position >= use_wide_low) & (position <= use_wide_high);
+          mask_narrow_reg[i] <= (position >= use_narrow_low) & (position <= use_narrow_high);
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst) stage_a_valid_reg <= 1'b0;
+    else if (tick) stage_a_valid_reg <= s_spec_valid;
+  end
+
+  always @(posedge clk) begin
+    if (tick) begin
+      stage_a_first_reg <= row_first;
+      stage_a_last_reg  <= row_last;
+      stage_a_epoch_reg <= s_spec_epoch;
+    end
+  end
+
+  // products: entry e pairs a lower bin (x or y) with a partner (x or y)
+  reg [LANES*PARTS*2*PROD_W-1:0] product_reg;
+  reg [LANES-1:0] mask_wide_b_reg;
+  reg [LANES-1:0] mask_narrow_b_reg;
+
+  generate
+    for (i = 0; i < LANES; i = i + 1) begin : g_product
+      for (e = 0; e < 4; e = e + 1) begin : g_entry
+        localparam LOW = (e < 2) ? 0 : 1;
+        localparam HIGH = (e % 2 == 0) ? 2 : 3;
+        wire signed [A_W-1:0] z_re = window_reg[(8*i+2*LOW)*A_W+:A_W];
+        wire signed [A_W-1:0] z_im = window_reg[(8*i+2*LOW+1)*A_W+:A_W];
+        wire signed [A_W-1:0] w_re = window_reg[(8*i+2*HIGH)*A_W+:A_W];
+        wire signed [A_W-1:0] w_im = window_reg[(8*i+2*HIGH+1)*A_W+:A_W];
+        localparam BASE = (i * PARTS + 2 * e) * 2;
+
+        always @(posedge clk) begin
+          if (tick) begin
+            product_reg[(BASE+0)*PROD_W+:PROD_W] <= z_re * w_re;
+            product_reg[(BASE+1)*PROD_W+:PROD_W] <= z_im * w_im;
+            product_reg[(BASE+2)*PROD_W+:PROD_W] <= z_im * w_re;
+            product_reg[(BASE+3)*PROD_W+:PROD_W] <= z_re * w_im;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  reg stage_b_valid_reg;
+  reg stage_b_first_reg;
+  reg stage_b_last_reg;
+  reg [EPOCH_W-1:0] stage_b_epoch_reg;
+
+  always @(posedge clk) begin
+    if (rst) stage_b_valid_reg <= 1'b0;
+    else if (tick) stage_b_valid_reg <= stage_a_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (tick) begin
+      stage_b_first_reg <= stage_a_first_reg;
+      stage_b_last_reg  <= stage_a_last_reg;
+      stage_b_epoch_reg <= stage_a_epoch_reg;
+      mask_wide_b_reg   <= mask_wide_reg;
+      mask_narrow_b_reg <= mask_narrow_reg;
+    end
+  end
+
+  // complex sums, masks and lane pairs
+  reg [PAIRS*PARTS*PAIR_W-1:0] pair_wide_reg;
+  reg [PAIRS*PARTS*PAIR_W-1:0] pair_narrow_reg;
+
+  genvar q;
+  generate
+    for (q = 0; q < PAIRS; q = q + 1) begin : g_pair
+      for (e = 0; e < PARTS; e = e + 1) begin : g_part
+        localparam IMAG = e % 2;
+        localparam BASE0 = ((2 * q) * PARTS + e - IMAG) * 2;
+        localparam BASE1 = ((2 * q + 1) * PARTS + e - IMAG) * 2;
+        wire [PROD_W-1:0] p0_a = product_reg[(BASE0+2*IMAG)*PROD_W+:PROD_W];
+        wire [PROD_W-1:0] p0_b = product_reg[(BASE0+2*IMAG+1)*PROD_W+:PROD_W];
+        wire [PROD_W-1:0] p1_a = product_reg[(BASE1+2*IMAG)*PROD_W+:PROD_W];
+        wire [PROD_W-1:0] p1_b = product_reg[(BASE1+2*IMAG+1)*PROD_W+:PROD_W];
+        wire signed [PAIR_W-1:0] a0 = {{2{p0_a[PROD_W-1]}}, p0_a};
+        wire signed [PAIR_W-1:0] b0 = {{2{p0_b[PROD_W-1]}}, p0_b};
+        wire signed [PAIR_W-1:0] a1 = {{2{p1_a[PROD_W-1]}}, p1_a};
+        wire signed [PAIR_W-1:0] b1 = {{2{p1_b[PROD_W-1]}}, p1_b};
+        wire signed [PAIR_W-1:0] v0 = (IMAG != 0) ? a0 - b0 : a0 + b0;
+        wire signed [PAIR_W-1:0] v1 = (IMAG != 0) ? a1 - b1 : a1 + b1;
+        wire signed [PAIR_W-1:0] v0_wide = mask_wide_b_reg[2*q] ? v0 : {PAIR_W{1'b0}};
+        wire signed [PAIR_W-1:0] v1_wide = mask_wide_b_reg[2*q+1] ? v1 : {PAIR_W{1'b0}};
+        wire signed [PAIR_W-1:0] v0_narrow = mask_narrow_b_reg[2*q] ? v0 : {PAIR_W{1'b0}};
+        wire signed [PAIR_W-1:0] v1_narrow = mask_narrow_b_reg[2*q+1] ? v1 : {PAIR_W{1'b0}};
+
+        always @(posedge clk) begin
+          if (tick) begin
+            pair_wide_reg[(q*PARTS+e)*PAIR_W+:PAIR_W]   <= v0_wide + v1_wide;
+            pair_narrow_reg[(q*PARTS+e)*PAIR_W+:PAIR_W] <= v0_narrow + v1_narrow;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  reg stage_c_valid_reg;
+  reg stage_c_first_reg;
+  reg stage_c_last_reg;
+  reg [EPOCH_W-1:0] stage_c_epoch_reg;
+
+  always @(posedge clk) begin
+    if (rst) stage_c_valid_reg <= 1'b0;
+    else if (tick) stage_c_valid_reg <= stage_b_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (tick) begin
+      stage_c_first_reg <= stage_b_first_reg;
+      stage_c_last_reg  <= stage_b_last_reg;
+      stage_c_epoch_reg <= stage_b_epoch_reg;
+    end
+  end
+
+  // lane sums in groups of four pairs, then across groups
+  reg [2*GROUPS*PARTS*GROUP_W-1:0] group_reg;
+  reg [2*PARTS*TONE_W-1:0] row_sum_reg;
+
+  genvar g;
+  generate
+    for (e = 0; e < 2 * PARTS; e = e + 1) begin : g_part_sum
+      wire [PAIRS*PAIR_W-1:0] pairs;
+      wire [GROUPS*GROUP_W-1:0] groups;
+      wire [TONE_W-1:0] total;
+
+      for (q = 0; q < PAIRS; q = q + 1) begin : g_gather
+        if (e < PARTS) begin : g_narrow
+          assign pairs[q*PAIR_W+:PAIR_W] = pair_narrow_reg[(q*PARTS+e)*PAIR_W+:PAIR_W];
+        end else begin : g_wide
+          assign pairs[q*PAIR_W+:PAIR_W] = pair_wide_reg[(q*PARTS+e-PARTS)*PAIR_W+:PAIR_W];
+        end
+      end
+
+      for (g = 0; g < GROUPS; g = g + 1) begin : g_group
+        localparam COUNT = (PAIRS - 4 * g < 4) ? PAIRS - 4 * g : 4;
+        wire [GROUP_W-1:0] group_sum;
+
+        dsc_tone_tree #(
+            .COUNT(COUNT),
+            .IN_W (PAIR_W),
+            .OUT_W(GROUP_W)
+        ) u_group (
+            .s_data(pairs[4*g*PAIR_W+:COUNT*PAIR_W]),
+            .m_sum (group_sum)
+        );
+
+        always @(posedge clk) begin
+          if (tick) group_reg[(e*GROUPS+g)*GROUP_W+:GROUP_W] <= group_sum;
+        end
+
+        assign groups[g*GROUP_W+:GROUP_W] = group_reg[(e*GROUPS+g)*GROUP_W+:GROUP_W];
+      end
+
+      dsc_tone_tree #(
+          .COUNT(GROUPS),
+          .IN_W (GROUP_W),
+          .OUT_W(TONE_W)
+      ) u_total (
+          .s_data(groups),
+          .m_sum (total)
+      );
+
+      always @(posedge clk) begin
+        if (tick) row_sum_reg[e*TONE_W+:TONE_W] <= total;
+      end
+    end
+  endgenerate
+
+  reg stage_d_valid_reg;
+  reg stage_d_first_reg;
+  reg stage_d_last_reg;
+  reg [EPOCH_W-1:0] stage_d_epoch_reg;
+  reg stage_e_valid_reg;
+  reg stage_e_first_reg;
+  reg stage_e_last_reg;
+  reg [EPOCH_W-1:0] stage_e_epoch_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      stage_d_valid_reg <= 1'b0;
+      stage_e_valid_reg <= 1'b0;
+    end else if (tick) begin
+      stage_d_valid_reg <= stage_c_valid_reg;
+      stage_e_valid_reg <= stage_d_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tick) begin
+      stage_d_first_reg <= stage_c_first_reg;
+      stage_d_last_reg  <= stage_c_last_reg;
+      stage_d_epoch_reg <= stage_c_epoch_reg;
+      stage_e_first_reg <= stage_d_first_reg;
+      stage_e_last_reg  <= stage_d_last_reg;
+      stage_e_epoch_reg <= stage_d_epoch_reg;
+    end
+  end
+
+  // block sums and output
+  reg [2*PARTS*TONE_W-1:0] block_sum_reg;
+  reg [2*PARTS*TONE_W-1:0] tone_reg;
+  reg tone_valid_reg;
+  reg [EPOCH_W-1:0] tone_epoch_reg;
+  reg [BLOCK_W-1:0] tone_block_reg;
+  reg [BLOCK_W-1:0] tone_count_reg;
+
+  generate
+    for (e = 0; e < 2 * PARTS; e = e + 1) begin : g_block
+      wire [TONE_W-1:0] row_sum = row_sum_reg[e*TONE_W+:TONE_W];
+      wire [TONE_W-1:0] block_next = stage_e_first_reg ? row_sum : block_sum_reg[e*TONE_W+:TONE_W] + row_sum;
+
+      always @(posedge clk) begin
+        if (tick & stage_e_valid_reg) begin
+          block_sum_reg[e*TONE_W+:TONE_W] <= block_next;
+          if (stage_e_last_reg) tone_reg[e*TONE_W+:TONE_W] <= block_next;
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tone_valid_reg <= 1'b0;
+      tone_count_reg <= {BLOCK_W{1'b0}};
+    end else if (tick) begin
+      tone_valid_reg <= stage_e_valid_reg & stage_e_last_reg;
+      if (stage_e_valid_reg & stage_e_last_reg) tone_count_reg <= tone_count_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tick & stage_e_valid_reg & stage_e_last_reg) begin
+      tone_epoch_reg <= stage_e_epoch_reg;
+      tone_block_reg <= tone_count_reg;
+    end
+  end
+
+  assign m_tone_valid  = tone_valid_reg;
+  assign m_tone_block  = tone_block_reg;
+  assign m_tone_epoch  = tone_epoch_reg;
+  assign m_tone_narrow = tone_reg[0+:PARTS*TONE_W];
+  assign m_tone_wide   = tone_reg[PARTS*TONE_W+:PARTS*TONE_W];
+
+  // power centroid
+  dsc_tone_centroid #(
+      .P(P),
+      .N(N)
+  ) u_centroid (
+      .clk           (clk),
+      .rst           (rst),
+      .tick          (tick),
+      .s_valid       (s_spec_valid),
+      .s_row         (s_spec_row),
+      .s_block       (block_reg[3:0]),
+      .s_window_first(row_first & (window_pos == 8'd0)),
+      .s_window_last (row_last & (window_pos == window_last)),
+      .s_x           (s_spec_x),
+      .s_y           (s_spec_y),
+      .m_delta_valid (m_delta_valid),
+      .m_delta       (m_delta),
+      .m_delta_freq  (m_delta_freq),
+      .stat_tone     (stat_tone)
+  );
+
+endmodule
