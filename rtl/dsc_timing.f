@@ -1,0 +1,3 @@
+dsc_cpr_atan_table.v
+dsc_cpr_atan.v
+dsc_timing.v
