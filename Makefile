@@ -18,6 +18,9 @@ lint: lint-verilator lint-slang
 
 # units that are not part of dsc_top yet are linted on their own
 UNIT_LINT := dsc_mimo dsc_adapt dsc_foe dsc_cpr dsc_demap
+# the same for units with both size parameters, and with none
+UNIT_LINT_PN := dsc_tone
+UNIT_LINT_FIXED := dsc_timing dsc_cd_est
 
 lint-verilator:
 	@set -e; for size in $(SIZES); do \
@@ -30,6 +33,16 @@ lint-verilator:
 	    verilator --lint-only -Wall -Irtl/include --top-module $$unit -GP=$$p \
 	      $$($(PYTHON) scripts/filelist.py $$unit); \
 	  done; \
+	  for unit in $(UNIT_LINT_PN); do \
+	    echo "verilator lint $$unit P=$$p N=$$n"; \
+	    verilator --lint-only -Wall -Irtl/include --top-module $$unit -GP=$$p -GN=$$n \
+	      $$($(PYTHON) scripts/filelist.py $$unit); \
+	  done; \
+	done
+	@set -e; for unit in $(UNIT_LINT_FIXED); do \
+	  echo "verilator lint $$unit"; \
+	  verilator --lint-only -Wall -Irtl/include --top-module $$unit \
+	    $$($(PYTHON) scripts/filelist.py $$unit); \
 	done
 
 lint-slang:
@@ -41,6 +54,14 @@ lint-slang:
 	    echo "slang $$unit P=$$p"; \
 	    slang --quiet -Irtl/include --top $$unit -G P=$$p $$($(PYTHON) scripts/filelist.py $$unit); \
 	  done; \
+	  for unit in $(UNIT_LINT_PN); do \
+	    echo "slang $$unit P=$$p N=$$n"; \
+	    slang --quiet -Irtl/include --top $$unit -G P=$$p -G N=$$n $$($(PYTHON) scripts/filelist.py $$unit); \
+	  done; \
+	done
+	@set -e; for unit in $(UNIT_LINT_FIXED); do \
+	  echo "slang $$unit"; \
+	  slang --quiet -Irtl/include --top $$unit $$($(PYTHON) scripts/filelist.py $$unit); \
 	done
 
 elab:

@@ -188,8 +188,9 @@ matrix of block ``s_ack_block`` is taken, t7(b_a) + 6 of ``tone.rst``. A
 commit acknowledged at its latch point, the word carrying the first sample of
 block b_a, meets this by more than 40 words.
 
-The request for the first candidate is issued on the tick that takes
-``s_start``. A later request is issued on tick t7(b) + 14, where b is the last
+The request for the first candidate is issued two ticks after the tick that
+takes ``s_start``, which captures the fields, and the tick between forms
+H_c·S_c and H_f·S_f. A later request is issued on tick t7(b) + 14, where b is the last
 block counted for the previous candidate. On that same tick after the last
 fine candidate, ``m_busy`` falls, ``m_done`` is issued with ``m_result``,
 ``DONE`` is set and ``evt_cdest_done`` is a one-cycle pulse in the following

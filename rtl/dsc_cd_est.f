@@ -1,0 +1,1 @@
+dsc_cd_est.v
