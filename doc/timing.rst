@@ -220,8 +220,8 @@ after the reset has passed the loop.
 Assertions
 ----------
 
-``rtl/sva/dsc_timing_chk.sv`` checks that ``m_clk_step_valid`` is never high
-in two consecutive cycles and is high only in the cycle after a tick, that no
-step is issued during reset or while the loop is held, that
+``rtl/sva/dsc_timing_chk.sv`` checks that ``m_clk_step_valid`` is high only
+in the cycle after a tick, so at most once per word, that no step is issued
+during reset or while the loop is held, that
 ``m_clk_step_dir`` changes only with a step, and that ``evt_timing_lock``
 follows a rise of ``m_lock``.
