@@ -9,3 +9,13 @@ def test_timing_smoke():
         build_name="timing_smoke",
         extra_env={"DSC_SEED": "1"},
     )
+
+
+def test_cd_est_smoke():
+    run(
+        toplevel="dsc_cd_est",
+        filelist="dsc_cd_est",
+        test_module="tb_cd_est_smoke",
+        build_name="cd_est_smoke",
+        extra_env={"DSC_SEED": "1"},
+    )
