@@ -1,0 +1,103 @@
+import os
+import random
+
+import cocotb
+from cocotb.triggers import FallingEdge
+
+from dsc_tb.env import start_clock, value_of
+
+P = int(os.environ.get("DSC_P", "16"))
+N = int(os.environ.get("DSC_N", "256"))
+SEED = int(os.environ.get("DSC_SEED", "1"))
+ROW = N // 8
+SPEC_W = 14
+TONE_W = 32
+ORDER = [0, 4, 2, 6, 1, 5, 3, 7]
+
+# one lower bin in the wide range but outside the narrow one, and its partner
+NARROW, WIDE, AVG = 1, 6, 4
+LOW_BIN = N // 4 + 2
+X_LOW = (400, -300)
+X_HIGH = (200, 100)
+
+
+def signed(value, bits):
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def row_word(values):
+    word = 0
+    for lane, (re, im) in values.items():
+        word |= (re & 0x3FFF) << (2 * lane * SPEC_W)
+        word |= (im & 0x3FFF) << ((2 * lane + 1) * SPEC_W)
+    return word
+
+
+def parts(word):
+    return [signed((word >> (TONE_W * i)) & 0xFFFF_FFFF, TONE_W) for i in range(8)]
+
+
+@cocotb.test()
+async def single_pair(dut):
+    """One bin pair gives C_xx = a conj(b) in the wide matrix only, and the centroid limit."""
+    rng = random.Random(SEED)
+    dut.rst.value = 1
+    dut.tick.value = 0
+    dut.s_spec_valid.value = 0
+    dut.s_spec_row.value = 0
+    dut.s_spec_epoch.value = 0
+    dut.s_spec_x.value = 0
+    dut.s_spec_y.value = 0
+    dut.cfg_tone_ctrl.value = NARROW | (WIDE << 8) | (AVG << 16)
+    dut.cfg_cd_delta.value = 0
+    start_clock(dut.clk)
+    for _ in range(6):
+        await FallingEdge(dut.clk)
+    dut.rst.value = 0
+
+    k1 = LOW_BIN % 8
+    lane = LOW_BIN // 8
+    matrices = []
+    deltas = []
+    previous_tick = False
+
+    def sample():
+        # the outputs hold between ticks, so each is read once, after its tick
+        if not previous_tick:
+            return
+        if value_of(dut.m_tone_valid):
+            matrices.append((parts(value_of(dut.m_tone_narrow)), parts(value_of(dut.m_tone_wide))))
+        if value_of(dut.m_delta_valid):
+            deltas.append((signed(value_of(dut.m_delta), 12), value_of(dut.stat_tone) >> 32))
+
+    for block in range(20):
+        for row in ORDER:
+            while True:
+                await FallingEdge(dut.clk)
+                sample()
+                tick = rng.random() < 0.7
+                previous_tick = tick
+                dut.tick.value = int(tick)
+                dut.s_spec_valid.value = 0
+                if tick:
+                    break
+            dut.s_spec_valid.value = 1
+            dut.s_spec_row.value = row
+            data = {lane: X_LOW, lane + ROW // 2: X_HIGH} if row == k1 else {}
+            dut.s_spec_x.value = row_word(data)
+    for _ in range(60):
+        await FallingEdge(dut.clk)
+        sample()
+        previous_tick = True
+        dut.tick.value = 1
+        dut.s_spec_valid.value = 0
+
+    # a = (100, -75) and b = (50, 25) after rounding to 12 bits, a conj(b) = 3125 - 6250j
+    assert len(matrices) == 20, len(matrices)
+    for narrow, wide in matrices:
+        assert narrow == [0] * 8, narrow
+        assert wide == [3125, -6250, 0, 0, 0, 0, 0, 0], wide
+
+    # P' is 15 at f = +66 and 3 at f = -62 in one block of each window, so T/S0 = 44.7,
+    # which is limited to N/8 - 1
+    assert deltas == [(N // 8 - 1, 18)], deltas
