@@ -610,8 +610,8 @@ second at every smaller N.
    * - 0x134
      - ``TIMING_CTRL``
      - RW sh
-     - 0x0000_B501
-     - [0] ``ENABLE``, [11:8] ``KP``, [15:12] ``KI``
+     - 0x0005_A601
+     - [0] ``ENABLE``, [11:8] ``KP``, [15:12] ``KI``, [19:16] ``KF``
    * - 0x138
      - ``TIMING_LOCK``
      - RW sh

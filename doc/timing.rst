@@ -91,11 +91,13 @@ Loop filter and step decision
 -----------------------------
 
 The loop keeps an integrator I and a phase accumulator A, both 32-bit signed,
-in units of 2^−16 of θ. One step is S = 1024·2^16 = 2^26. With KP and KI the
-fields of ``TIMING_CTRL``:
+in units of 2^−16 of θ. One step is S = 1024·2^16 = 2^26. With KP, KI and KF
+the fields of ``TIMING_CTRL``, and Δθ = θ − θ' taken modulo 2^16 as a 16-bit
+signed value, where θ' is the θ of the previous block (Δθ = 0 for the first
+block after a reset):
 
-- on tick u + 17: I ← sat32(I + θ·2^(16−KI)), and p = θ·2^(16−KP) is
-  registered;
+- on tick u + 17: I ← sat32(I + θ·2^(16−KI) + Δθ·2^(16−KF)), and
+  p = θ·2^(16−KP) is registered;
 - on tick u + 18: c = sat32(p + I), with the I written on u + 17;
 - on tick u + 19: c is added to A as below.
 
@@ -110,10 +112,17 @@ A positive θ therefore leads to advances, which lower θ. The proportional gain
 is 2^−KP of the error per block and the integral gain 2^−KI. The delay round
 the loop is about nine blocks: a step decided for block b, on the tick of FE
 word 10b + 65 at full size or 10b + 61 at the reduced size, first applies to
-the whole of block b + 9. With this delay the reset gains, KP = 5 and KI = 11,
-keep the loop stable with a bandwidth of roughly a thousandth of the block
-rate. A clock offset of 20 ppm moves θ by about 2,100 units per block, two
-steps, which the integrator takes over.
+the whole of block b + 9.
+
+A clock offset of 20 ppm moves θ by about 2,100 units per block, two steps.
+The proportional path of a gain that is stable with the loop delay corrects
+at most 2^15−KP units per block, less than that, so the phase loop alone
+slips cycles and never pulls in, because the error averages to zero over a
+slip. The Δθ term adds a frequency detector, which is not affected by the
+slips and brings the integrator to the clock offset within a few tens of
+blocks. The reset gains, KP = 6, KI = 10 and KF = 5, are chosen for this
+delay, a clock offset of ±20 ppm and a phase noise of about 2,000 units RMS
+per block. They have not yet been measured at the top level.
 
 Hold
 ~~~~
@@ -156,8 +165,8 @@ Registers
    * - 0x134
      - ``TIMING_CTRL``
      - RW sh
-     - 0x0000_B501
-     - [0] ``ENABLE``; [11:8] ``KP``; [15:12] ``KI``
+     - 0x0005_A601
+     - [0] ``ENABLE``; [11:8] ``KP``; [15:12] ``KI``; [19:16] ``KF``
    * - 0x138
      - ``TIMING_LOCK``
      - RW sh

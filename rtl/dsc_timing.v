@@ -45,6 +45,7 @@ module dsc_timing (
   reg field_enable_reg;
   reg [3:0] field_kp_reg;
   reg [3:0] field_ki_reg;
+  reg [3:0] field_kf_reg;
   reg [15:0] field_threshold_reg;
   reg [7:0] field_count_reg;
 
@@ -60,6 +61,7 @@ module dsc_timing (
       field_enable_reg <= ctrl_word[`DSC_TIMING_CTRL_ENABLE];
       field_kp_reg <= ctrl_word[`DSC_TIMING_CTRL_KP];
       field_ki_reg <= ctrl_word[`DSC_TIMING_CTRL_KI];
+      field_kf_reg <= ctrl_word[`DSC_TIMING_CTRL_KF];
       field_threshold_reg <= lock_word[`DSC_TIMING_LOCK_THRESHOLD];
       field_count_reg <= lock_word[`DSC_TIMING_LOCK_COUNT];
     end
@@ -68,6 +70,7 @@ module dsc_timing (
   wire use_enable = load ? ctrl_word[`DSC_TIMING_CTRL_ENABLE] : field_enable_reg;
   wire [3:0] use_kp = load ? ctrl_word[`DSC_TIMING_CTRL_KP] : field_kp_reg;
   wire [3:0] use_ki = load ? ctrl_word[`DSC_TIMING_CTRL_KI] : field_ki_reg;
+  wire [3:0] use_kf = load ? ctrl_word[`DSC_TIMING_CTRL_KF] : field_kf_reg;
   wire [15:0] use_threshold = load ? lock_word[`DSC_TIMING_LOCK_THRESHOLD] : field_threshold_reg;
   wire [7:0] use_count_field = load ? lock_word[`DSC_TIMING_LOCK_COUNT] : field_count_reg;
   wire [7:0] use_count = (use_count_field == 8'd0) ? 8'd1 : use_count_field;
@@ -249,6 +252,25 @@ module dsc_timing (
 
   wire signed [LOOP_W+1:0] theta_wide = {{(LOOP_W + 2 - THETA_W) {theta[THETA_W-1]}}, theta};
   wire [LOOP_W+1:0] integral_term = theta_wide <<< (5'd16 - {1'b0, use_ki});
+
+  // phase change since the previous block, modulo one turn
+  reg [THETA_W-1:0] previous_theta_reg;
+  reg previous_valid_reg;
+
+  wire [THETA_W-1:0] theta_change = previous_valid_reg ? theta - previous_theta_reg : {THETA_W{1'b0}};
+  wire signed [LOOP_W+1:0] change_wide = {
+    {(LOOP_W + 2 - THETA_W) {theta_change[THETA_W-1]}}, theta_change
+  };
+  wire [LOOP_W+1:0] frequency_term = change_wide <<< (5'd16 - {1'b0, use_kf});
+
+  always @(posedge clk) begin
+    if (rst) previous_valid_reg <= 1'b0;
+    else if (tick & angle_valid) previous_valid_reg <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (tick & angle_valid) previous_theta_reg <= theta;
+  end
   // theta times 2^16 fits in 32 bits, so the top two bits only repeat the sign
   /* verilator lint_off UNUSEDSIGNAL */
   wire [LOOP_W+1:0] proportional_term = theta_wide <<< (5'd16 - {1'b0, use_kp});
@@ -269,7 +291,8 @@ module dsc_timing (
     end else if (tick) begin
       sum_valid_reg <= angle_valid;
       correction_valid_reg <= sum_valid_reg;
-      if (angle_valid & ~held) integrator_reg <= saturate(extend(integrator_reg) + integral_term);
+      if (angle_valid & ~held)
+        integrator_reg <= saturate(extend(integrator_reg) + integral_term + frequency_term);
     end
   end
 

@@ -9,7 +9,7 @@ from dsc_tb.env import start_clock, value_of
 
 SEED = int(os.environ.get("DSC_SEED", "1"))
 TONE_W = 32
-CTRL = 0x0000_B501
+CTRL = 0x0005_A601
 LOCK = (4 << 16) | 4096
 
 
