@@ -17,8 +17,6 @@ all: lint elab test
 lint: lint-verilator lint-slang
 
 # units that are not part of dsc_top yet are linted on their own
-UNIT_LINT := dsc_mimo dsc_adapt dsc_foe dsc_cpr dsc_demap
-# the same for units with both size parameters, and with none
 UNIT_LINT_PN := dsc_tone
 UNIT_LINT_FIXED := dsc_timing dsc_cd_est
 
@@ -28,11 +26,6 @@ lint-verilator:
 	  echo "verilator lint dsc_top P=$$p N=$$n"; \
 	  verilator --lint-only -Wall -Irtl/include --top-module dsc_top \
 	    -GP=$$p -GN=$$n $(TOP_SOURCES); \
-	  for unit in $(UNIT_LINT); do \
-	    echo "verilator lint $$unit P=$$p"; \
-	    verilator --lint-only -Wall -Irtl/include --top-module $$unit -GP=$$p \
-	      $$($(PYTHON) scripts/filelist.py $$unit); \
-	  done; \
 	  for unit in $(UNIT_LINT_PN); do \
 	    echo "verilator lint $$unit P=$$p N=$$n"; \
 	    verilator --lint-only -Wall -Irtl/include --top-module $$unit -GP=$$p -GN=$$n \
@@ -50,10 +43,6 @@ lint-slang:
 	  p=$${size%_*}; n=$${size#*_}; \
 	  echo "slang dsc_top P=$$p N=$$n"; \
 	  slang --quiet -Irtl/include --top dsc_top -G P=$$p -G N=$$n $(TOP_SOURCES); \
-	  for unit in $(UNIT_LINT); do \
-	    echo "slang $$unit P=$$p"; \
-	    slang --quiet -Irtl/include --top $$unit -G P=$$p $$($(PYTHON) scripts/filelist.py $$unit); \
-	  done; \
 	  for unit in $(UNIT_LINT_PN); do \
 	    echo "slang $$unit P=$$p N=$$n"; \
 	    slang --quiet -Irtl/include --top $$unit -G P=$$p -G N=$$n $$($(PYTHON) scripts/filelist.py $$unit); \
