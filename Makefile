@@ -17,8 +17,7 @@ all: lint elab test
 lint: lint-verilator lint-slang
 
 # units that are not part of dsc_top yet are linted on their own
-UNIT_LINT_PN := dsc_tone
-UNIT_LINT_FIXED := dsc_timing dsc_cd_est
+UNIT_LINT := dsc_cd_est
 
 lint-verilator:
 	@set -e; for size in $(SIZES); do \
@@ -26,13 +25,8 @@ lint-verilator:
 	  echo "verilator lint dsc_top P=$$p N=$$n"; \
 	  verilator --lint-only -Wall -Irtl/include --top-module dsc_top \
 	    -GP=$$p -GN=$$n $(TOP_SOURCES); \
-	  for unit in $(UNIT_LINT_PN); do \
-	    echo "verilator lint $$unit P=$$p N=$$n"; \
-	    verilator --lint-only -Wall -Irtl/include --top-module $$unit -GP=$$p -GN=$$n \
-	      $$($(PYTHON) scripts/filelist.py $$unit); \
-	  done; \
 	done
-	@set -e; for unit in $(UNIT_LINT_FIXED); do \
+	@set -e; for unit in $(UNIT_LINT); do \
 	  echo "verilator lint $$unit"; \
 	  verilator --lint-only -Wall -Irtl/include --top-module $$unit \
 	    $$($(PYTHON) scripts/filelist.py $$unit); \
@@ -43,12 +37,8 @@ lint-slang:
 	  p=$${size%_*}; n=$${size#*_}; \
 	  echo "slang dsc_top P=$$p N=$$n"; \
 	  slang --quiet -Irtl/include --top dsc_top -G P=$$p -G N=$$n $(TOP_SOURCES); \
-	  for unit in $(UNIT_LINT_PN); do \
-	    echo "slang $$unit P=$$p N=$$n"; \
-	    slang --quiet -Irtl/include --top $$unit -G P=$$p -G N=$$n $$($(PYTHON) scripts/filelist.py $$unit); \
-	  done; \
 	done
-	@set -e; for unit in $(UNIT_LINT_FIXED); do \
+	@set -e; for unit in $(UNIT_LINT); do \
 	  echo "slang $$unit"; \
 	  slang --quiet -Irtl/include --top $$unit $$($(PYTHON) scripts/filelist.py $$unit); \
 	done

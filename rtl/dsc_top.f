@@ -7,4 +7,6 @@ dsc_tick.v
 -f dsc_foe.f
 -f dsc_cpr.f
 -f dsc_demap.f
+-f dsc_tone.f
+-f dsc_timing.f
 dsc_top.v

@@ -1,5 +1,6 @@
 `include "dsc_defs.vh"
 `include "dsc_regs.vh"
+`include "dsc_acq.vh"
 
 module dsc_top #(
     parameter P = 160,
@@ -37,7 +38,9 @@ module dsc_top #(
   localparam UNIT_FOE = 4;
   localparam UNIT_CPR = 5;
   localparam UNIT_DEMAP = 6;
-  localparam NUM_UNITS = 7;
+  localparam UNIT_TONE = 7;
+  localparam UNIT_TIMING = 8;
+  localparam NUM_UNITS = 9;
 
   localparam FE_BITS = 2 * P * `DSC_FE_W;
   localparam CD_BITS = 2 * P * `DSC_CD_W;
@@ -45,6 +48,7 @@ module dsc_top #(
   localparam PH_BITS = SYMS * `DSC_PH_W;
   localparam TAP_BITS = 2 * `DSC_NUM_TAPS * `DSC_TAP_W;
   localparam LLR_BITS = P * `DSC_LLR_PER_SYM * `DSC_LLR_W;
+  localparam SPEC_BITS = 2 * (N / 8) * (`DSC_FE_W + 4);
 
   // register file
   wire                        srst;
@@ -92,6 +96,32 @@ module dsc_top #(
   wire [    `DSC_EPOCH_W-1:0] cd_epoch;
   wire [         CD_BITS-1:0] cd_x;
   wire [         CD_BITS-1:0] cd_y;
+
+  // spectrum rows after the H_CD multiply
+  wire                        spec_valid;
+  wire [                 2:0] spec_row;
+  wire [    `DSC_EPOCH_W-1:0] spec_epoch;
+  wire [       SPEC_BITS-1:0] spec_x;
+  wire [       SPEC_BITS-1:0] spec_y;
+
+  // tone and clock recovery; the sequencer and the CD estimator take the
+  // narrow matrix, the block index and the offset estimate
+  wire                        tone_valid;
+  wire [    `DSC_EPOCH_W-1:0] tone_epoch;
+  wire [ `DSC_TONE_MAT_W-1:0] tone_wide;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [    `DSC_BLOCK_W-1:0] tone_block;
+  wire [ `DSC_TONE_MAT_W-1:0] tone_narrow;
+  wire                        delta_valid;
+  wire [                11:0] delta;
+  wire [                19:0] delta_freq;
+  wire                        timing_lock;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [            32*2-1:0] stat_tone;
+  wire [            32*3-1:0] stat_timing;
+  wire                        evt_timing_lock;
+  wire                        clk_step_valid;
+  wire                        clk_step_dir;
 
   // equalizer
   wire                        eq_valid;
@@ -218,15 +248,6 @@ module dsc_top #(
       .evt_stat_done    (evt_stat_done)
   );
 
-  // spectrum rows for the tone unit, which is not in the top level yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                             spec_valid;
-  wire [                      2:0] spec_row;
-  wire [         `DSC_EPOCH_W-1:0] spec_epoch;
-  wire [2*(N/8)*(`DSC_FE_W+4)-1:0] spec_x;
-  wire [2*(N/8)*(`DSC_FE_W+4)-1:0] spec_y;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   dsc_cd #(
       .P(P),
       .N(N)
@@ -252,6 +273,49 @@ module dsc_top #(
       .m_spec_epoch(spec_epoch),
       .m_spec_x    (spec_x),
       .m_spec_y    (spec_y)
+  );
+
+  dsc_tone #(
+      .P(P),
+      .N(N)
+  ) u_tone (
+      .clk          (clk),
+      .rst          (unit_rst[UNIT_TONE]),
+      .tick         (unit_tick[UNIT_TONE]),
+      .s_spec_valid (spec_valid),
+      .s_spec_row   (spec_row),
+      .s_spec_epoch (spec_epoch),
+      .s_spec_x     (spec_x),
+      .s_spec_y     (spec_y),
+      .cfg_tone_ctrl(cfg_committed[32*`DSC_CFG_TONE_CTRL+:32]),
+      .cfg_cd_delta (cfg_committed[32*`DSC_CFG_CD_DELTA+:32]),
+      .m_tone_valid (tone_valid),
+      .m_tone_block (tone_block),
+      .m_tone_epoch (tone_epoch),
+      .m_tone_narrow(tone_narrow),
+      .m_tone_wide  (tone_wide),
+      .m_delta_valid(delta_valid),
+      .m_delta      (delta),
+      .m_delta_freq (delta_freq),
+      .stat_tone    (stat_tone)
+  );
+
+  // the loop stays held until the acquisition sequencer drives the hold
+  dsc_timing u_timing (
+      .clk             (clk),
+      .rst             (unit_rst[UNIT_TIMING]),
+      .tick            (unit_tick[UNIT_TIMING]),
+      .s_tone_valid    (tone_valid),
+      .s_tone_epoch    (tone_epoch),
+      .s_tone_wide     (tone_wide),
+      .s_hold          (1'b1),
+      .cfg_timing_ctrl (cfg_committed[32*`DSC_CFG_TIMING_CTRL+:32]),
+      .cfg_timing_lock (cfg_committed[32*`DSC_CFG_TIMING_LOCK+:32]),
+      .m_clk_step_valid(clk_step_valid),
+      .m_clk_step_dir  (clk_step_dir),
+      .m_lock          (timing_lock),
+      .stat_timing     (stat_timing),
+      .evt_timing_lock (evt_timing_lock)
   );
 
   dsc_mimo #(
@@ -387,6 +451,8 @@ module dsc_top #(
     stat_all[32*`DSC_STAT_EQ_STATUS+:32*3] = stat_eq;
     stat_all[32*`DSC_STAT_FOE_ESTIMATE+:32*2] = stat_foe;
     stat_all[32*`DSC_STAT_CPR_SLIP_COUNT+:32*2] = stat_cpr;
+    stat_all[32*`DSC_STAT_TONE_DELTA+:32*2] = stat_tone;
+    stat_all[32*`DSC_STAT_TIMING_STATUS+:32*3] = stat_timing;
   end
 
   assign stat_words = stat_all;
@@ -396,15 +462,16 @@ module dsc_top #(
   assign events[`DSC_EVT_STAT_DONE] = evt_stat_done;
   assign events[`DSC_EVT_EQ_REINIT] = evt_eq_reinit;
   assign events[`DSC_EVT_CPR_SLIP] = evt_cpr_slip;
-  assign events[`DSC_NUM_EVT-1:`DSC_EVT_CPR_SLIP+1] = {(`DSC_NUM_EVT - `DSC_EVT_CPR_SLIP - 1) {1'b0}};
+  assign events[`DSC_EVT_TIMING_LOCK] = evt_timing_lock;
+  assign events[`DSC_NUM_EVT-1:`DSC_EVT_TIMING_LOCK+1] = {(`DSC_NUM_EVT - `DSC_EVT_TIMING_LOCK - 1) {1'b0}};
 
   // llr port
   assign m_llr_valid = llr_valid;
   assign m_llr_mode = llr_mode;
   assign m_llr_data = llr_data;
 
-  // clock recovery is not built yet, so no step is ever issued
-  assign m_clk_step_valid = 1'b0;
-  assign m_clk_step_dir = 1'b0;
+  // clock synthesizer
+  assign m_clk_step_valid = clk_step_valid;
+  assign m_clk_step_dir = clk_step_dir;
 
 endmodule
