@@ -60,14 +60,19 @@ async def single_pair(dut):
     matrices = []
     deltas = []
     previous_tick = False
+    ticks = 0
+    matrix_ticks = []
+    delta_ticks = []
 
     def sample():
         # the outputs hold between ticks, so each is read once, after its tick
         if not previous_tick:
             return
         if value_of(dut.m_tone_valid):
+            matrix_ticks.append(ticks)
             matrices.append((parts(value_of(dut.m_tone_narrow)), parts(value_of(dut.m_tone_wide))))
         if value_of(dut.m_delta_valid):
+            delta_ticks.append(ticks)
             deltas.append((signed(value_of(dut.m_delta), 12), value_of(dut.stat_tone) >> 32))
 
     for block in range(20):
@@ -77,6 +82,7 @@ async def single_pair(dut):
                 sample()
                 tick = rng.random() < 0.7
                 previous_tick = tick
+                ticks += int(tick)
                 dut.tick.value = int(tick)
                 dut.s_spec_valid.value = 0
                 if tick:
@@ -89,6 +95,7 @@ async def single_pair(dut):
         await FallingEdge(dut.clk)
         sample()
         previous_tick = True
+        ticks += 1
         dut.tick.value = 1
         dut.s_spec_valid.value = 0
 
@@ -101,3 +108,6 @@ async def single_pair(dut):
     # P' is 15 at f = +66 and 3 at f = -62 in one block of each window, so T/S0 = 44.7,
     # which is limited to N/8 - 1
     assert deltas == [(N // 8 - 1, 18)], deltas
+
+    # the estimate follows the matrix of the window's last block by 4 + log2 N ticks
+    assert delta_ticks[0] - matrix_ticks[15] == 4 + N.bit_length() - 1, (delta_ticks, matrix_ticks[15])
