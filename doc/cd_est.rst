@@ -121,7 +121,7 @@ at which the next candidate takes effect, about seven blocks (the request is
 raised 54 words after the start of that block at full size, and the next
 commit takes effect at the block after the following latch point). With the
 reset values (F = 2, ACC = 7) this is about 137 blocks, or 1,370 cycles, per
-candidate and about 51,000 cycles for the sweep, within the 160,000 cycles the
+candidate and about 50,000 cycles for the sweep, within the 160,000 cycles the
 specification allows at full size.
 
 At the reduced size the CD reach is about ±5,000 ps/nm. The reset values there
