@@ -1,3 +1,5 @@
+import pytest
+
 from dsc_tb.runner import run
 
 
@@ -21,12 +23,21 @@ def test_cd_est_smoke():
     )
 
 
-def test_tone_smoke():
+def run_tone(p, n):
     run(
         toplevel="dsc_tone",
         filelist="dsc_tone",
         test_module="tb_tone_smoke",
-        build_name="tone_smoke_16",
-        parameters={"P": 16, "N": 256},
-        extra_env={"DSC_P": "16", "DSC_N": "256", "DSC_SEED": "1"},
+        build_name=f"tone_smoke_{p}",
+        parameters={"P": p, "N": n},
+        extra_env={"DSC_P": str(p), "DSC_N": str(n), "DSC_SEED": "1"},
     )
+
+
+def test_tone_smoke():
+    run_tone(16, 256)
+
+
+@pytest.mark.slow
+def test_tone_smoke_full():
+    run_tone(160, 2048)
