@@ -68,7 +68,6 @@ module dsc_tone #(
   localparam [31:0] WIDTH_LIMIT_WORD = WIDTH_MAX;
   localparam [31:0] QUARTER_WORD = N / 4;
   localparam [31:0] BASE_LIMIT_WORD = BASE_MAX;
-  localparam [31:0] HALF_WORD = HALF;
   localparam [5:0] WIDTH_LIMIT = WIDTH_LIMIT_WORD[5:0];
   localparam signed [15:0] QUARTER = QUARTER_WORD[15:0];
   localparam signed [15:0] BASE_LIMIT = BASE_LIMIT_WORD[15:0];
@@ -211,17 +210,26 @@ module dsc_tone #(
   reg [LANES-1:0] mask_wide_reg;
   reg [LANES-1:0] mask_narrow_reg;
 
+  // one shifter per half row, of which only the window's lanes are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [HALF*LANE_W-1:0] shifted_x_low = s_spec_x[0+:HALF*LANE_W] >> (use_base * LANE_W);
+  wire [HALF*LANE_W-1:0] shifted_y_low = s_spec_y[0+:HALF*LANE_W] >> (use_base * LANE_W);
+  wire [HALF*LANE_W-1:0] shifted_x_high = s_spec_x[HALF*LANE_W+:HALF*LANE_W] >> (use_base * LANE_W);
+  wire [HALF*LANE_W-1:0] shifted_y_high = s_spec_y[HALF*LANE_W+:HALF*LANE_W] >> (use_base * LANE_W);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [LANES*LANE_W-1:0] window_x_low = shifted_x_low[0+:LANES*LANE_W];
+  wire [LANES*LANE_W-1:0] window_y_low = shifted_y_low[0+:LANES*LANE_W];
+  wire [LANES*LANE_W-1:0] window_x_high = shifted_x_high[0+:LANES*LANE_W];
+  wire [LANES*LANE_W-1:0] window_y_high = shifted_y_high[0+:LANES*LANE_W];
+
   genvar i;
   genvar e;
   generate
     for (i = 0; i < LANES; i = i + 1) begin : g_window
-      localparam [31:0] LANE_WORD = i;
-      wire [  HALF_W:0] low_lane = {1'b0, use_base} + LANE_WORD[HALF_W:0];
-      wire [  HALF_W:0] high_lane = low_lane + HALF_WORD[HALF_W:0];
-      wire [LANE_W-1:0] x_low = s_spec_x[low_lane*LANE_W+:LANE_W];
-      wire [LANE_W-1:0] y_low = s_spec_y[low_lane*LANE_W+:LANE_W];
-      wire [LANE_W-1:0] x_high = s_spec_x[high_lane*LANE_W+:LANE_W];
-      wire [LANE_W-1:0] y_high = s_spec_y[high_lane*LANE_W+:LANE_W];
+      wire [LANE_W-1:0] x_low = window_x_low[i*LANE_W+:LANE_W];
+      wire [LANE_W-1:0] y_low = window_y_low[i*LANE_W+:LANE_W];
+      wire [LANE_W-1:0] x_high = window_x_high[i*LANE_W+:LANE_W];
+      wire [LANE_W-1:0] y_high = window_y_high[i*LANE_W+:LANE_W];
       localparam [31:0] POSITION_WORD = 8 * i;
       wire signed [15:0] position = {12'd0, s_spec_row} + POSITION_WORD[15:0];
 
