@@ -13,7 +13,7 @@ All values are integers. ``rnd`` and ``sat`` are those of ``fft.rst``,
 ``>>`` is an arithmetic shift, ``floor`` rounds towards minus infinity and
 ``mod`` gives a result in 0 to m−1. Times are ticks, named by the FE word that
 ``dsc_cd`` takes on the same tick, as in ``cd.rst``. Every register of the unit
-changes only on a tick.
+changes only on a tick or while ``rst`` is asserted.
 
 Spectrum port of the CD unit
 ----------------------------

@@ -51,9 +51,11 @@ module dsc_tone #(
   localparam PARTS = 8;
 
   wire take = tick & s_spec_valid;
+  wire prepare = tick | rst;
 
   // committed fields, prepared ahead of the load because they stay frozen
-  // from the latch point until long after the block's first row
+  // from the latch point until long after the block's first row; the reset
+  // prepares them in every cycle, since no tick comes before its end
   // fields; the other bits of the words are reserved
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] ctrl_word = cfg_tone_ctrl;
@@ -80,12 +82,14 @@ module dsc_tone #(
   wire       [ 5:0] wide_limited = (cfg_wide_field > WIDTH_LIMIT) ? WIDTH_LIMIT : cfg_wide_field;
 
   always @(posedge clk) begin
-    prep_centre_reg <= QUARTER + cfg_delta;
-    prep_wide_reg   <= wide_limited;
-    prep_narrow_reg <= (cfg_narrow_field > wide_limited) ? wide_limited : cfg_narrow_field;
-    if (cfg_avg_field == 4'd0) prep_avg_reg <= 4'd1;
-    else if (cfg_avg_field > 4'd8) prep_avg_reg <= 4'd8;
-    else prep_avg_reg <= cfg_avg_field;
+    if (prepare) begin
+      prep_centre_reg <= QUARTER + cfg_delta;
+      prep_wide_reg   <= wide_limited;
+      prep_narrow_reg <= (cfg_narrow_field > wide_limited) ? wide_limited : cfg_narrow_field;
+      if (cfg_avg_field == 4'd0) prep_avg_reg <= 4'd1;
+      else if (cfg_avg_field > 4'd8) prep_avg_reg <= 4'd8;
+      else prep_avg_reg <= cfg_avg_field;
+    end
   end
 
   wire signed [15:0] prep_wide_low = prep_centre_reg - $signed({10'd0, prep_wide_reg});
@@ -98,13 +102,15 @@ module dsc_tone #(
   reg         [ 3:0] prep_avg_pipe_reg;
 
   always @(posedge clk) begin
-    prep_centre_pipe_reg <= prep_centre_reg;
-    prep_wide_pipe_reg <= prep_wide_reg;
-    prep_narrow_pipe_reg <= prep_narrow_reg;
-    prep_avg_pipe_reg <= prep_avg_reg;
-    if (prep_base_floor < 0) prep_base_reg <= 16'sd0;
-    else if (prep_base_floor > BASE_LIMIT) prep_base_reg <= BASE_LIMIT;
-    else prep_base_reg <= prep_base_floor;
+    if (prepare) begin
+      prep_centre_pipe_reg <= prep_centre_reg;
+      prep_wide_pipe_reg <= prep_wide_reg;
+      prep_narrow_pipe_reg <= prep_narrow_reg;
+      prep_avg_pipe_reg <= prep_avg_reg;
+      if (prep_base_floor < 0) prep_base_reg <= 16'sd0;
+      else if (prep_base_floor > BASE_LIMIT) prep_base_reg <= BASE_LIMIT;
+      else prep_base_reg <= prep_base_floor;
+    end
   end
 
   // range bounds relative to the first bin of the window, k1 + 8 * lane
@@ -118,12 +124,14 @@ module dsc_tone #(
   reg [3:0] prep_avg_final_reg;
 
   always @(posedge clk) begin
-    prep_wide_low_reg <= prep_offset - $signed({10'd0, prep_wide_pipe_reg});
-    prep_wide_high_reg <= prep_offset + $signed({10'd0, prep_wide_pipe_reg});
-    prep_narrow_low_reg <= prep_offset - $signed({10'd0, prep_narrow_pipe_reg});
-    prep_narrow_high_reg <= prep_offset + $signed({10'd0, prep_narrow_pipe_reg});
-    prep_base_final_reg <= prep_base_reg[HALF_W-1:0];
-    prep_avg_final_reg <= prep_avg_pipe_reg;
+    if (prepare) begin
+      prep_wide_low_reg <= prep_offset - $signed({10'd0, prep_wide_pipe_reg});
+      prep_wide_high_reg <= prep_offset + $signed({10'd0, prep_wide_pipe_reg});
+      prep_narrow_low_reg <= prep_offset - $signed({10'd0, prep_narrow_pipe_reg});
+      prep_narrow_high_reg <= prep_offset + $signed({10'd0, prep_narrow_pipe_reg});
+      prep_base_final_reg <= prep_base_reg[HALF_W-1:0];
+      prep_avg_final_reg <= prep_avg_pipe_reg;
+    end
   end
 
   // fields in use, loaded on the first row of a block with a new epoch
