@@ -37,7 +37,7 @@ module dsc_cd_est_chk (
   always_ff @(posedge clk) begin
     if (rst) begin
       outstanding <= 1'b0;
-      block_seen <= 1'b0;
+      block_seen  <= 1'b0;
     end else if (tick) begin
       if (s_start || s_abort || s_ack_valid) outstanding <= 1'b0;
       if (m_req_valid) outstanding <= 1'b1;

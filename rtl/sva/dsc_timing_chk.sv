@@ -25,23 +25,30 @@ module dsc_timing_chk (
   end
 
   step_after_tick :
-  assert property (@(posedge clk) disable iff (rst || !reset_seen)
-      m_clk_step_valid |-> $past(tick));
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) m_clk_step_valid |-> $past(
+      tick
+  ));
 
   no_step_in_reset :
   assert property (@(posedge clk) disable iff (!reset_seen) rst |=> !m_clk_step_valid && !evt_timing_lock);
 
   no_step_when_held :
-  assert property (@(posedge clk) disable iff (rst || !reset_seen)
-      m_clk_step_valid |-> !$past(s_hold));
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) m_clk_step_valid |-> !$past(
+      s_hold
+  ));
 
   direction_changes_with_step :
-  assert property (@(posedge clk) disable iff (rst || !reset_seen)
-      !$past(rst) && m_clk_step_dir != $past(m_clk_step_dir) |-> m_clk_step_valid);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !$past(
+      rst
+  ) && m_clk_step_dir != $past(
+      m_clk_step_dir
+  ) |-> m_clk_step_valid);
 
   lock_event_on_rise :
   assert property (@(posedge clk) disable iff (rst || !reset_seen)
-      evt_timing_lock |-> m_lock && !$past(m_lock));
+      evt_timing_lock |-> m_lock && !$past(
+      m_lock
+  ));
 
   lock_in_status :
   assert property (@(posedge clk) disable iff (rst || !reset_seen) stat_timing[0] == m_lock);

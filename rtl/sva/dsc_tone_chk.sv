@@ -54,8 +54,8 @@ module dsc_tone_chk #(
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      next_row <= 3'd0;
-      last_line <= '0;
+      next_row   <= 3'd0;
+      last_line  <= '0;
       blocks_out <= '0;
     end else if (tick) begin
       if (s_spec_valid) next_row <= follow(s_spec_row);
@@ -100,8 +100,11 @@ module dsc_tone_chk #(
       tick && m_delta_valid |=> !m_delta_valid);
 
   delta_within_limit :
-  assert property (@(posedge clk) disable iff (rst || !reset_seen)
-      int'($signed(m_delta)) <= DELTA_MAX && int'($signed(m_delta)) >= -DELTA_MAX);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) int'($signed(
+      m_delta
+  )) <= DELTA_MAX && int'($signed(
+      m_delta
+  )) >= -DELTA_MAX);
 
   delta_in_status :
   assert property (@(posedge clk) disable iff (rst || !reset_seen)
