@@ -644,7 +644,7 @@ second at every smaller N.
    * - 0x130
      - ``TONE_CTRL``
      - RW sh
-     - 0x0004_3308, 0x0004_0601
+     - 0x0007_3308, 0x0004_0601
      - [5:0] ``NARROW``, [13:8] ``WIDE``, [19:16] ``AVG``
    * - 0x134
      - ``TIMING_CTRL``

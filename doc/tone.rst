@@ -127,22 +127,22 @@ signal without offset and c moves with δ.
 Centroid and offset estimate
 ----------------------------
 
-The centroid uses a rotating subset of lanes. In block b (counted from 0 after
-the last reset) let s = b mod 16. In every row the lanes k2 = 16·i + s for
-i = 0 to ROW/16 − 1 are taken, so that 16 consecutive blocks cover every bin
-once. For each such lane, with m_i = i for i < ROW/32 and m_i = i − ROW/16
+The centroid uses a rotating quarter of the lanes. In block b (counted from 0
+after the last reset) let s = b mod 4. In every row the lanes k2 = 4·i + s for
+i = 0 to ROW/4 − 1 are taken, so that four consecutive blocks cover every bin
+once. For each such lane, with m_i = i for i < ROW/8 and m_i = i − ROW/4
 otherwise:
 
 - e_p = sat(rnd(X_p(k), 4), 10) per component,
 - P = e_x,re² + e_x,im² + e_y,re² + e_y,im², and P' = floor(P/64),
-- f = k1 + 8·s + 128·m_i, which is the centred index f_k of the lane.
+- f = k1 + 8·s + 32·m_i, which is the centred index f_k of the lane.
 
 A window is 2^A consecutive blocks. The first window starts at the block of a
 field load and windows follow one another until the next load, which starts a
 new window and drops the partial one. Over a window
 
-- S0 = Σ P' (unsigned, at most 2^29 at A = 8) and
-- T = Σ f·P' (signed, at most 2^39 in magnitude).
+- S0 = Σ P' (unsigned, at most 2^31 at A = 8) and
+- T = Σ f·P' (signed, at most 2^41 in magnitude).
 
 The estimate is
 
@@ -153,6 +153,12 @@ which is T/S0 rounded half away from zero and limited to ±255 bins at full
 size and ±31 at the reduced size. The division is sequential, one quotient bit
 per tick, and its result is exact.
 
+Each bin of a periodogram scatters about its mean by its own size, so over a
+band of B bins sampled M times in a window the estimate has a standard
+deviation of about B/√(12·M) bins. A block gives N/2 samples (N/8 lanes in
+eight rows, both polarizations), and the reset windows of 128 blocks at full
+size and 16 at the reduced size give 0.9 bin for the 0.1 roll-off band
+(B of about 1,130 and 140 bins).
 With noise spread over the whole sampled band the centroid is pulled towards
 zero by the noise share of the power. At an Es/N0 of 13 dB this leaves about
 90% of the offset (86 bins of 96 at 3 GHz), which is within the capture ranges
@@ -195,20 +201,23 @@ Timing
      - lane sums of P' and m_i·P', first levels
    * - t + 4
      - lane sums, last levels
-     - lane sums, last levels
+     - lane sums, middle levels
    * - t + 5
      - block sums, output register on the last row
-     - (k1 + 8·s)·Σ P'
+     - lane sums, last levels
    * - t + 6
      -
+     - (k1 + 8·s)·Σ P'
+   * - t + 7
+     -
      - window sums
-   * - t + 7, t + 8
+   * - t + 8, t + 9
      -
      - 2·|T|, then 2·|T| + S0
-   * - t + 9 to t + 8 + Q
+   * - t + 10 to t + 9 + Q
      -
      - division, Q = log2 N quotient bits
-   * - t + 9 + Q
+   * - t + 10 + Q
      -
      - limit and sign, ``m_delta``, status
 
@@ -216,8 +225,8 @@ The matrices of block b are on ``m_tone_*`` after tick t7(b) + 5 and are taken
 by the clock recovery and the CD estimator on tick t7(b) + 6 (10b + 46 at full
 size, 10b + 42 at the reduced size). ``m_tone_valid`` is high for that one
 tick interval. The estimate of a window whose last block is b is on
-``m_delta`` and in ``TONE_DELTA`` after tick t7(b) + 9 + Q (t7(b) + 20 at full
-size, t7(b) + 17 at the reduced size), and ``m_delta_valid`` is high on that
+``m_delta`` and in ``TONE_DELTA`` after tick t7(b) + 10 + Q (t7(b) + 21 at full
+size, t7(b) + 18 at the reduced size), and ``m_delta_valid`` is high on that
 tick interval only.
 
 Registers
@@ -234,7 +243,7 @@ Registers
    * - 0x130
      - ``TONE_CTRL``
      - RW sh
-     - full 0x0004_3308, reduced 0x0004_0601
+     - full 0x0007_3308, reduced 0x0004_0601
      - [5:0] ``NARROW``, [13:8] ``WIDE``, half-widths in bins; [19:16]
        ``AVG``, log2 of the blocks per centroid window
    * - 0x280
@@ -251,7 +260,7 @@ Registers
 
 The reset widths are 8 and 51 bins at full size (51 bins is the upper roll-off
 edge of a 0.1 roll-off signal, ±0.05·Rs) and 1 and 6 bins at the reduced
-size. Both status words change only on ticks and read 0 after a reset until
+size, and the reset windows are 128 and 16 blocks. Both status words change only on ticks and read 0 after a reset until
 the first estimate.
 
 Ports

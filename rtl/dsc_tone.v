@@ -512,7 +512,7 @@ module dsc_tone #(
       .tick          (tick),
       .s_valid       (s_spec_valid),
       .s_row         (s_spec_row),
-      .s_block       (block_reg[3:0]),
+      .s_block       (block_reg[1:0]),
       .s_window_first(row_first & (window_pos == 8'd0)),
       .s_window_last (row_last & (window_pos == window_last)),
       .s_x           (s_spec_x),

@@ -9,7 +9,7 @@ module dsc_tone_centroid #(
     input                              tick,
     input                              s_valid,
     input  [                      2:0] s_row,
-    input  [                      3:0] s_block,
+    input  [                      1:0] s_block,
     input                              s_window_first,
     input                              s_window_last,
     input  [2*(N/8)*(`DSC_FE_W+4)-1:0] s_x,
@@ -20,6 +20,7 @@ module dsc_tone_centroid #(
     output [                 32*2-1:0] stat_tone
 );
 
+
   // shared size header, not every size is used here
   /* verilator lint_off UNUSEDPARAM */
   `include "dsc_params.vh"
@@ -27,28 +28,31 @@ module dsc_tone_centroid #(
 
   localparam SPEC_W = `DSC_FE_W + 4;
   localparam LANE_W = 2 * SPEC_W;
-  localparam LANES = ROW / 16;
-  localparam GROUPS = (LANES + 3) / 4;
-  localparam PAIRS = LANES / 2;
-  localparam PAIR_GROUPS = (PAIRS + 3) / 4;
+  localparam LANES = ROW / 4;
+  localparam LANE_SEL_W = $clog2(ROW);
   localparam E_W = 10;
   localparam SQ_W = 19;
   localparam POWER_W = 15;
-  localparam R0_W = POWER_W + 6;
-  localparam WEIGHTED_W = POWER_W + 6;
-  localparam R1_W = WEIGHTED_W + 6;
+  localparam WEIGHT_W = $clog2(LANES);
+  localparam WEIGHTED_W = POWER_W + WEIGHT_W + 1;
+  localparam R0_W = POWER_W + WEIGHT_W;
+  localparam R1_W = WEIGHTED_W + WEIGHT_W;
+  localparam R0_A = (LANES + 3) / 4;
+  localparam R0_B = (R0_A + 3) / 4;
+  localparam R1_A = LANES / 2;
+  localparam R1_B = (R1_A + 3) / 4;
+  localparam R1_C = (R1_B + 3) / 4;
   localparam S0_W = 32;
   localparam T_W = 44;
   localparam QUOTIENT = LOG2N;
   localparam REM_W = T_W + 3;
   localparam COUNT_W = $clog2(QUOTIENT + 1);
-  localparam LANE_SEL_W = $clog2(ROW);
   localparam [31:0] DELTA_MAX_WORD = N / 8 - 1;
   localparam [31:0] COUNT_START_WORD = QUOTIENT;
   localparam [QUOTIENT-1:0] DELTA_MAX = DELTA_MAX_WORD[QUOTIENT-1:0];
   localparam [COUNT_W-1:0] COUNT_START = COUNT_START_WORD[COUNT_W-1:0];
 
-  // subset lanes 16 j + s, rounded to 10 bits
+  // subset lanes 4 j + s, rounded to 10 bits
   function [E_W-1:0] round10;
     input [SPEC_W-1:0] value;
     reg signed [SPEC_W:0] biased;
@@ -62,22 +66,14 @@ module dsc_tone_centroid #(
   endfunction
 
   reg [LANES*4*E_W-1:0] sample_reg;
-  reg [6:0] weight_reg;
-  reg [6:0] valid_line;
-  reg [5:0] first_line;
-  reg [6:0] last_line;
-  reg [6:0] weight_b_reg;
-  reg [6:0] weight_c_reg;
-  reg [6:0] weight_d_reg;
-  reg [6:0] weight_e_reg;
 
   genvar j;
   generate
     for (j = 0; j < LANES; j = j + 1) begin : g_sample
       localparam [31:0] GROUP_WORD = j;
-      wire [LANE_SEL_W-1:0] lane = {GROUP_WORD[LANE_SEL_W-5:0], s_block};
-      wire [LANE_W-1:0] x = s_x[lane*LANE_W+:LANE_W];
-      wire [LANE_W-1:0] y = s_y[lane*LANE_W+:LANE_W];
+      wire [LANE_SEL_W-1:0] lane = {GROUP_WORD[LANE_SEL_W-3:0], s_block[1:0]};
+      wire [    LANE_W-1:0] x = s_x[lane*LANE_W+:LANE_W];
+      wire [    LANE_W-1:0] y = s_y[lane*LANE_W+:LANE_W];
 
       always @(posedge clk) begin
         if (tick) begin
@@ -90,23 +86,26 @@ module dsc_tone_centroid #(
     end
   endgenerate
 
-  // valid and window flags along the seven stages
+  // valid, window flags and row weight k1 + 8 s along the stages
+  reg [7:0] valid_line;
+  reg [6:0] first_line;
+  reg [7:0] last_line;
+  reg [5*6-1:0] weight_line;
+
   always @(posedge clk) begin
-    if (rst) valid_line <= 7'd0;
-    else if (tick) valid_line <= {valid_line[5:0], s_valid};
+    if (rst) valid_line <= 8'd0;
+    else if (tick) valid_line <= {valid_line[6:0], s_valid};
   end
 
   always @(posedge clk) begin
     if (tick) begin
-      first_line <= {first_line[4:0], s_window_first};
-      last_line <= {last_line[5:0], s_window_last};
-      weight_reg <= {1'b0, s_block, 2'b00} * 2 + {4'd0, s_row};
-      weight_b_reg <= weight_reg;
-      weight_c_reg <= weight_b_reg;
-      weight_d_reg <= weight_c_reg;
-      weight_e_reg <= weight_d_reg;
+      first_line  <= {first_line[5:0], s_window_first};
+      last_line   <= {last_line[6:0], s_window_last};
+      weight_line <= {weight_line[5*5-1:0], s_block[1:0], s_row};
     end
   end
+
+  wire [4:0] weight = weight_line[5*5+:5];
 
   // squares
   reg [LANES*4*SQ_W-1:0] square_reg;
@@ -123,8 +122,8 @@ module dsc_tone_centroid #(
     end
   endgenerate
 
-  // lane power
-  reg [LANES*POWER_W-1:0] power_reg;
+  // lane power P'
+  reg [LANES*(POWER_W+1)-1:0] power_reg;
 
   generate
     for (j = 0; j < LANES; j = j + 1) begin : g_power
@@ -132,47 +131,24 @@ module dsc_tone_centroid #(
       /* verilator lint_off UNUSEDSIGNAL */
       wire [SQ_W+1:0] sum = ({2'b00, square_reg[(4*j)*SQ_W+:SQ_W]} + {2'b00, square_reg[(4*j+1)*SQ_W+:SQ_W]})
           + ({2'b00, square_reg[(4*j+2)*SQ_W+:SQ_W]} + {2'b00, square_reg[(4*j+3)*SQ_W+:SQ_W]});
-
       /* verilator lint_on UNUSEDSIGNAL */
 
       always @(posedge clk) begin
-        if (tick) power_reg[j*POWER_W+:POWER_W] <= sum[SQ_W+1:6];
+        if (tick) power_reg[j*(POWER_W+1)+:POWER_W+1] <= {1'b0, sum[SQ_W+1:6]};
       end
     end
   endgenerate
 
   // sums of P' and of m_j P', two levels per stage
-  reg [GROUPS*R0_W-1:0] power_group_reg;
-  reg [PAIRS*(WEIGHTED_W+1)-1:0] weighted_pair_reg;
+  reg [R0_A*R0_W-1:0] power_a_reg;
+  reg [R0_B*R0_W-1:0] power_b_reg;
   reg [R0_W-1:0] power_row_reg;
-  reg [R0_W-1:0] power_row_f_reg;
-  reg [PAIR_GROUPS*R1_W-1:0] weighted_group_reg;
-
-  wire [LANES*(POWER_W+1)-1:0] power_signed;
-  wire [LANES*WEIGHTED_W-1:0] weighted;
+  reg [R1_A*WEIGHTED_W-1:0] weighted_a_reg;
+  reg [R1_B*R1_W-1:0] weighted_b_reg;
+  reg [R1_C*R1_W-1:0] weighted_c_reg;
 
   generate
-    for (j = 0; j < LANES; j = j + 1) begin : g_weight
-      localparam integer M = (j < LANES / 2) ? j : j - LANES;
-      localparam [31:0] M_WORD = M;
-      localparam signed [4:0] WEIGHT = M_WORD[4:0];
-      wire signed [POWER_W:0] power = {1'b0, power_reg[j*POWER_W+:POWER_W]};
-      wire signed [WEIGHTED_W-1:0] product = power * WEIGHT;
-      assign power_signed[j*(POWER_W+1)+:POWER_W+1] = power;
-      assign weighted[j*WEIGHTED_W+:WEIGHTED_W] = product;
-    end
-
-    for (j = 0; j < PAIRS; j = j + 1) begin : g_weight_pair
-      wire signed [WEIGHTED_W-1:0] a = weighted[(2*j)*WEIGHTED_W+:WEIGHTED_W];
-      wire signed [WEIGHTED_W-1:0] b = weighted[(2*j+1)*WEIGHTED_W+:WEIGHTED_W];
-      wire signed [  WEIGHTED_W:0] sum = a + b;
-
-      always @(posedge clk) begin
-        if (tick) weighted_pair_reg[j*(WEIGHTED_W+1)+:WEIGHTED_W+1] <= sum;
-      end
-    end
-
-    for (j = 0; j < GROUPS; j = j + 1) begin : g_power_group
+    for (j = 0; j < R0_A; j = j + 1) begin : g_power_a
       localparam COUNT = (LANES - 4 * j < 4) ? LANES - 4 * j : 4;
       wire [R0_W-1:0] sum;
 
@@ -181,30 +157,82 @@ module dsc_tone_centroid #(
           .IN_W (POWER_W + 1),
           .OUT_W(R0_W)
       ) u_tree (
-          .s_data(power_signed[4*j*(POWER_W+1)+:COUNT*(POWER_W+1)]),
+          .s_data(power_reg[4*j*(POWER_W+1)+:COUNT*(POWER_W+1)]),
           .m_sum (sum)
       );
 
       always @(posedge clk) begin
-        if (tick) power_group_reg[j*R0_W+:R0_W] <= sum;
+        if (tick) power_a_reg[j*R0_W+:R0_W] <= sum;
       end
     end
 
-    for (j = 0; j < PAIR_GROUPS; j = j + 1) begin : g_weight_group
-      localparam COUNT = (PAIRS - 4 * j < 4) ? PAIRS - 4 * j : 4;
+    for (j = 0; j < R0_B; j = j + 1) begin : g_power_b
+      localparam COUNT = (R0_A - 4 * j < 4) ? R0_A - 4 * j : 4;
+      wire [R0_W-1:0] sum;
+
+      dsc_tone_tree #(
+          .COUNT(COUNT),
+          .IN_W (R0_W),
+          .OUT_W(R0_W)
+      ) u_tree (
+          .s_data(power_a_reg[4*j*R0_W+:COUNT*R0_W]),
+          .m_sum (sum)
+      );
+
+      always @(posedge clk) begin
+        if (tick) power_b_reg[j*R0_W+:R0_W] <= sum;
+      end
+    end
+
+    for (j = 0; j < R1_A; j = j + 1) begin : g_weighted_a
+      localparam integer M0 = (2 * j < LANES / 2) ? 2 * j : 2 * j - LANES;
+      localparam integer M1 = (2 * j + 1 < LANES / 2) ? 2 * j + 1 : 2 * j + 1 - LANES;
+      localparam [31:0] M0_WORD = M0;
+      localparam [31:0] M1_WORD = M1;
+      localparam signed [WEIGHT_W:0] WEIGHT0 = M0_WORD[WEIGHT_W:0];
+      localparam signed [WEIGHT_W:0] WEIGHT1 = M1_WORD[WEIGHT_W:0];
+      wire signed [POWER_W:0] power0 = power_reg[(2*j)*(POWER_W+1)+:POWER_W+1];
+      wire signed [POWER_W:0] power1 = power_reg[(2*j+1)*(POWER_W+1)+:POWER_W+1];
+      wire signed [WEIGHTED_W-1:0] sum = power0 * WEIGHT0 + power1 * WEIGHT1;
+
+      always @(posedge clk) begin
+        if (tick) weighted_a_reg[j*WEIGHTED_W+:WEIGHTED_W] <= sum;
+      end
+    end
+
+    for (j = 0; j < R1_B; j = j + 1) begin : g_weighted_b
+      localparam COUNT = (R1_A - 4 * j < 4) ? R1_A - 4 * j : 4;
       wire [R1_W-1:0] sum;
 
       dsc_tone_tree #(
           .COUNT(COUNT),
-          .IN_W (WEIGHTED_W + 1),
+          .IN_W (WEIGHTED_W),
           .OUT_W(R1_W)
       ) u_tree (
-          .s_data(weighted_pair_reg[4*j*(WEIGHTED_W+1)+:COUNT*(WEIGHTED_W+1)]),
+          .s_data(weighted_a_reg[4*j*WEIGHTED_W+:COUNT*WEIGHTED_W]),
           .m_sum (sum)
       );
 
       always @(posedge clk) begin
-        if (tick) weighted_group_reg[j*R1_W+:R1_W] <= sum;
+        if (tick) weighted_b_reg[j*R1_W+:R1_W] <= sum;
+      end
+    end
+
+    for (j = 0; j < R1_C; j = j + 1) begin : g_weighted_c
+      localparam COUNT = (R1_B - 4 * j < 4) ? R1_B - 4 * j : 4;
+      wire [R1_W-1:0] sum;
+
+      dsc_tone_tree #(
+          .COUNT(COUNT),
+          .IN_W (R1_W),
+          .OUT_W(R1_W)
+      ) u_tree (
+          .s_data(weighted_b_reg[4*j*R1_W+:COUNT*R1_W]),
+          .m_sum (sum)
+      );
+
+      always @(posedge clk) begin
+        if (tick) weighted_c_reg[j*R1_W+:R1_W] <= sum;
       end
     end
   endgenerate
@@ -213,25 +241,26 @@ module dsc_tone_centroid #(
   wire [R1_W-1:0] weighted_row;
 
   dsc_tone_tree #(
-      .COUNT(GROUPS),
+      .COUNT(R0_B),
       .IN_W (R0_W),
       .OUT_W(R0_W)
   ) u_power_row (
-      .s_data(power_group_reg),
+      .s_data(power_b_reg),
       .m_sum (power_row)
   );
 
   dsc_tone_tree #(
-      .COUNT(PAIR_GROUPS),
+      .COUNT(R1_C),
       .IN_W (R1_W),
       .OUT_W(R1_W)
   ) u_weighted_row (
-      .s_data(weighted_group_reg),
+      .s_data(weighted_c_reg),
       .m_sum (weighted_row)
   );
 
   // row product and window sums
-  reg [R0_W+6:0] weighted_power_reg;
+  reg [R0_W-1:0] power_row_f_reg;
+  reg [R0_W+4:0] weighted_power_reg;
   reg signed [R1_W-1:0] weighted_row_reg;
   reg [S0_W-1:0] window_power_reg;
   reg signed [T_W-1:0] window_moment_reg;
@@ -240,20 +269,20 @@ module dsc_tone_centroid #(
     if (tick) begin
       power_row_reg <= power_row;
       power_row_f_reg <= power_row_reg;
-      weighted_power_reg <= power_row_reg * weight_e_reg;
+      weighted_power_reg <= power_row_reg * weight;
       weighted_row_reg <= weighted_row;
     end
   end
 
   wire signed [T_W-1:0] row_moment = $signed(
-      {{(T_W - R0_W - 7) {1'b0}}, weighted_power_reg}
+      {{(T_W - R0_W - 5) {1'b0}}, weighted_power_reg}
   ) + ($signed(
       {{(T_W - R1_W) {weighted_row_reg[R1_W-1]}}, weighted_row_reg}
-  ) <<< 7);
+  ) <<< 5);
 
   always @(posedge clk) begin
-    if (tick & valid_line[5]) begin
-      if (first_line[5]) begin
+    if (tick & valid_line[6]) begin
+      if (first_line[6]) begin
         window_power_reg  <= {{(S0_W - R0_W) {1'b0}}, power_row_f_reg};
         window_moment_reg <= row_moment;
       end else begin
@@ -264,7 +293,7 @@ module dsc_tone_centroid #(
   end
 
   // rounded quotient T / S0, one bit per tick
-  wire window_done = valid_line[6] & last_line[6];
+  wire window_done = valid_line[7] & last_line[7];
 
   reg abs_valid_reg;
   reg [T_W-1:0] abs_moment_reg;

@@ -20,6 +20,10 @@ LOW_BIN = N // 4 + 2
 X_LOW = (400, -300)
 X_HIGH = (200, 100)
 
+# a strong Y bin at f = 4 - N/4 pulls the centroid inside the limit
+Y_BIN = N - N // 4 + 4
+Y_VALUE = (600, 0)
+
 
 def signed(value, bits):
     return value - (1 << bits) if value >> (bits - 1) else value
@@ -91,6 +95,7 @@ async def single_pair(dut):
             dut.s_spec_row.value = row
             data = {lane: X_LOW, lane + ROW // 2: X_HIGH} if row == k1 else {}
             dut.s_spec_x.value = row_word(data)
+            dut.s_spec_y.value = row_word({Y_BIN // 8: Y_VALUE} if row == Y_BIN % 8 else {})
     for _ in range(60):
         await FallingEdge(dut.clk)
         sample()
@@ -105,9 +110,13 @@ async def single_pair(dut):
         assert narrow == [0] * 8, narrow
         assert wide == [3125, -6250, 0, 0, 0, 0, 0, 0], wide
 
-    # P' is 15 at f = +66 and 3 at f = -62 in one block of each window, so T/S0 = 44.7,
-    # which is limited to N/8 - 1
-    assert deltas == [(N // 8 - 1, 18)], deltas
+    # P' is 15, 3 and 22 at the three bins, each seen in four blocks of the window
+    f_low, f_high, f_y = LOW_BIN, LOW_BIN - N // 2, Y_BIN - N
+    moment = 4 * (15 * f_low + 3 * f_high + 22 * f_y)
+    power = 4 * (15 + 3 + 22)
+    magnitude = min((2 * abs(moment) + power) // (2 * power), N // 8 - 1)
+    expected = magnitude if moment >= 0 else -magnitude
+    assert deltas == [(expected, power)], (deltas, expected)
 
-    # the estimate follows the matrix of the window's last block by 4 + log2 N ticks
-    assert delta_ticks[0] - matrix_ticks[15] == 4 + N.bit_length() - 1, (delta_ticks, matrix_ticks[15])
+    # the estimate follows the matrix of the window's last block by 5 + log2 N ticks
+    assert delta_ticks[0] - matrix_ticks[15] == 5 + N.bit_length() - 1, (delta_ticks, matrix_ticks[15])

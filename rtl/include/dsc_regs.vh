@@ -178,7 +178,7 @@
 // acquisition registers; where two resets exist, _2048 is for N = 2048 and
 // _256 for every smaller N
 `define DSC_TONE_CTRL_MASK           32'h000F_3F3F
-`define DSC_TONE_CTRL_RESET_2048     32'h0004_3308
+`define DSC_TONE_CTRL_RESET_2048     32'h0007_3308
 `define DSC_TONE_CTRL_RESET_256      32'h0004_0601
 `define DSC_TIMING_CTRL_MASK         32'h000F_FF01
 `define DSC_TIMING_CTRL_RESET        32'h0005_A601

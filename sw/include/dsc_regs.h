@@ -340,7 +340,7 @@
 #define DSC_CDEST_COST            UINT32_C(0x29C)
 
 /* the _2048 resets apply at N = 2048, the _256 resets at every smaller N */
-#define DSC_TONE_CTRL_RESET_2048     UINT32_C(0x00043308)
+#define DSC_TONE_CTRL_RESET_2048     UINT32_C(0x00073308)
 #define DSC_TONE_CTRL_RESET_256      UINT32_C(0x00040601)
 #define DSC_TIMING_CTRL_RESET        UINT32_C(0x0005A601)
 #define DSC_TIMING_LOCK_RESET        UINT32_C(0x00101000)
