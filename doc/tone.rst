@@ -155,10 +155,11 @@ per tick, and its result is exact.
 
 Each bin of a periodogram scatters about its mean by its own size, so over a
 band of B bins sampled M times in a window the estimate has a standard
-deviation of about B/√(12·M) bins. A block gives N/2 samples (N/8 lanes in
-eight rows, both polarizations), and the reset windows of 128 blocks at full
-size and 16 at the reduced size give 0.9 bin for the 0.1 roll-off band
-(B of about 1,130 and 140 bins).
+deviation of about B/√(12·M) bins. A block gives N/2 samples (N/32 lanes in
+each of eight rows, both polarizations), and the reset windows of 128 blocks
+at full size and 16 at the reduced size give 0.9 bin for the 0.1 roll-off
+band (B of about 1,130 and 140 bins).
+
 With noise spread over the whole sampled band the centroid is pulled towards
 zero by the noise share of the power. At an Es/N0 of 13 dB this leaves about
 90% of the offset (86 bins of 96 at 3 GHz), which is within the capture ranges
