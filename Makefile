@@ -16,6 +16,9 @@ all: lint elab test
 
 lint: lint-verilator lint-slang
 
+# units that are not part of dsc_top yet are linted on their own
+UNIT_LINT := dsc_cd_est
+
 lint-verilator:
 	@set -e; for size in $(SIZES); do \
 	  p=$${size%_*}; n=$${size#*_}; \
@@ -23,12 +26,21 @@ lint-verilator:
 	  verilator --lint-only -Wall -Irtl/include --top-module dsc_top \
 	    -GP=$$p -GN=$$n $(TOP_SOURCES); \
 	done
+	@set -e; for unit in $(UNIT_LINT); do \
+	  echo "verilator lint $$unit"; \
+	  verilator --lint-only -Wall -Irtl/include --top-module $$unit \
+	    $$($(PYTHON) scripts/filelist.py $$unit); \
+	done
 
 lint-slang:
 	@set -e; for size in $(SIZES); do \
 	  p=$${size%_*}; n=$${size#*_}; \
 	  echo "slang dsc_top P=$$p N=$$n"; \
 	  slang --quiet -Irtl/include --top dsc_top -G P=$$p -G N=$$n $(TOP_SOURCES); \
+	done
+	@set -e; for unit in $(UNIT_LINT); do \
+	  echo "slang $$unit"; \
+	  slang --quiet -Irtl/include --top $$unit $$($(PYTHON) scripts/filelist.py $$unit); \
 	done
 
 elab:
