@@ -49,6 +49,14 @@ clock.
    * - Demapper
      - ``dsc_demap``
      - max-log LLRs, differential decoding
+   * - Monitor
+     - ``dsc_monitor``
+     - SNR, EVM and LLR scale per polarization, residual offset, CD in use,
+       DGD and PDL from a tap snapshot, slip and loss-of-lock counters
+   * - Sequencer
+     - ``dsc_ctrl_seq``
+     - acquisition states, owned fields, timeouts, fallback to the sweep,
+       loss of lock and reacquisition
 
 Tick and reset distribution
 ---------------------------
@@ -258,11 +266,19 @@ and kept apart in synthesis so every unit has its own enable tree.
      output [47:0]     tap_wdata,
      output            tap_cmd_valid,
      output [2:0]      tap_cmd,
-     input  [47:0]     tap_rdata
+     input  [47:0]     tap_rdata,
+     input  [5:0]      own_words,
+     input  [191:0]    own_value,
+     output            own_in_force,
+     output            stat_read_valid,
+     output [5:0]      stat_read_index
    );
 
 The tap ports carry the equalizer's tap preload and snapshot registers
-(``adapt.rst``). Until ``dsc_adapt`` is in the build, ``dsc_top`` ties
+(``adapt.rst``). ``own_*`` is the owned-field path of the sequencer
+(``sequencer.rst``). ``stat_read_valid`` is high in the setup cycle of a read
+of a status word that completes without error, with the word index on
+``stat_read_index``, for the registers that change when read. Until ``dsc_adapt`` is in the build, ``dsc_top`` ties
 ``tap_rdata`` to zero.
 
 ``dsc_frontend``:

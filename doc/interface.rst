@@ -239,7 +239,10 @@ A transfer completes with ``s_apb_pslverr`` high and changes nothing when it
 - writes ``EQ_TAP_CMD`` while ``EQ_STATUS.TAP_BUSY`` is set.
 
 A read with an error returns zero. A write-only register reads as zero
-without an error. Reserved bits read as zero and ignore writes. A write of 0 to
+without an error. A read of ``SEQ_TIMEOUT_COUNT``, ``MON_SLIP_COUNT`` or
+``MON_LOL_COUNT`` clears the counter, and a read of ``MON_TAP`` advances the
+snapshot pointer. Both happen in the setup cycle of a read that completes
+without error. Reserved bits read as zero and ignore writes. A write of 0 to
 ``COMMIT.GO`` completes without error and changes nothing, in every state.
 
 Interrupt
@@ -249,8 +252,8 @@ Interrupt
 ``IRQ_ENABLE`` is set. An event sets its status bit. Writing 1 to a status bit
 clears it. An event in the same cycle as a write that clears its bit leaves the
 bit set. ``irq`` is driven by a register that changes on the same clock edge as
-the status and enable bits, so it never lags them. Bits 31 to 4 of both
-registers are reserved.
+the status and enable bits, so it never lags them. Bits that the table below
+does not list are reserved in both registers.
 
 .. list-table::
    :header-rows: 1
@@ -265,6 +268,10 @@ registers are reserved.
      - ``EQ_REINIT``: the equalizer detected a singularity and re-seeded
    * - 3
      - ``CPR_SLIP``: carrier recovery declared a cycle slip
+   * - 6
+     - ``SEQ_TIMEOUT``: a state of the acquisition sequencer timed out
+   * - 7
+     - ``LOSS_OF_LOCK``: the sequencer declared a loss of lock
 
 Resets
 ------
@@ -370,6 +377,28 @@ incremented again.
 The epoch counts modulo 4. Because a commit is latched only when none is in
 flight, at most two epochs are in the chain at any time.
 
+Sequencer-owned fields
+~~~~~~~~~~~~~~~~~~~~~~
+
+While the acquisition sequencer is enabled it owns a few fields (the CD value,
+δ, the NCO preload and frequency, the adaptation mode and the LLR scale, listed
+in ``sequencer.rst``). The register file keeps a committed copy of the owned
+fields beside the committed set. Each unit sees its committed word with the
+owned bits taken from that copy and the other bits from the committed set.
+
+A latch point also latches a commit when no commit is in flight and the
+sequencer's owned fields differ from the committed copy. The latch copies the
+sequencer's fields into the copy and, if a firmware commit is pending, the
+pending set into the committed set, as one commit with one epoch. Such a
+commit sets ``BUSY``, ``EPOCH`` and ``COMMIT_BLOCK`` and raises
+``COMMIT_DONE`` at its release like a firmware commit, and it does not change
+``PENDING``.
+
+A firmware commit of an owned bit is deferred. It is accepted, the value goes
+into the committed set, and the units see it from the commit that gives the
+field back to firmware. The shadow register reads back as written. Both resets
+clear the committed copy, so the units see the firmware's values on release.
+
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
@@ -405,6 +434,14 @@ Requests that meet
      - the bit stays set
    * - ``EQ_TAP_CMD`` while ``TAP_BUSY`` is set
      - PSLVERR; no command is issued
+   * - ``COMMIT`` of a field that the sequencer owns
+     - accepted; the owned bits are deferred, every other bit applies at
+       block ``b``
+   * - firmware commit pending and owned fields changed at one latch point
+     - one commit carries both
+   * - read of a counter that clears on read in the cycle of an increment
+     - the read returns the count before the clear and the new count holds
+       the increment
 
 Register map
 ------------
@@ -553,6 +590,77 @@ Front-end configuration
 
 The arithmetic behind each field, the units of the targets and the scaling of
 the statistics are given in ``frontend.rst``.
+
+Monitor and sequencer configuration
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x150
+     - ``MON_CTRL``
+     - RW sh
+     - 0xA
+     - [4:0] ``WINDOW``, log2 of the words per monitor window
+   * - 0x154
+     - ``MON_LLR_GAIN``
+     - RW sh
+     - 0x00CD_0100
+     - [15:0] ``QPSK`` and [31:16] ``QAM16`` gain from SNR to LLR scale
+   * - 0x160
+     - ``SEQ_CTRL``
+     - RW sh
+     - 0
+     - [0] ``ENABLE``, [1] ``CD_PROV``, [2] ``FALLBACK``, [3]
+       ``SCALE_AUTO``
+   * - 0x164
+     - ``SEQ_CD``
+     - RW sh
+     - 0
+     - [17:0] ``CD``, provisioned CD in ps/nm, signed
+   * - 0x168
+     - ``SEQ_TIMEOUT_A``
+     - RW sh
+     - 0x0064_00C8
+     - [15:0] ``COARSE`` and [31:16] ``CD_SET`` timeout
+   * - 0x16C
+     - ``SEQ_TIMEOUT_B``
+     - RW sh
+     - 0x0578_3E80
+     - [15:0] ``SWEEP`` and [31:16] ``CLOCK`` timeout
+   * - 0x170
+     - ``SEQ_TIMEOUT_C``
+     - RW sh
+     - 0x0640_0C80
+     - [15:0] ``CMA`` and [31:16] ``DD`` timeout
+   * - 0x174
+     - ``SEQ_TIMEOUT_D``
+     - RW sh
+     - 0x320
+     - [15:0] ``CARRIER`` timeout
+   * - 0x178
+     - ``SEQ_DWELL``
+     - RW sh
+     - 0x0190_04B0
+     - [15:0] ``CMA`` and [31:16] ``DD`` dwell
+   * - 0x17C
+     - ``SEQ_LOCK``
+     - RW sh
+     - 0x0002_6000
+     - [15:0] ``EVM``, [23:16] ``WINDOWS``, [31:24] ``SLIPS``
+   * - 0x18C
+     - ``SEQ_LOL``
+     - RW sh
+     - 0x0002_8000
+     - [15:0] ``EVM``, [23:16] ``WINDOWS``
+
+Timeouts and dwells count step ticks, one per hop. The meaning of each field
+is given in ``monitor.rst`` and ``sequencer.rst``.
 
 CD configuration
 ~~~~~~~~~~~~~~~~
@@ -766,6 +874,108 @@ Datapath status
      - RO dp
      - 0
      - [13:0] X and [29:16] Y unwrapped phase of the last group
+
+Monitor and sequencer status
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x2A0
+     - ``MON_SNR``
+     - RO dp
+     - 0
+     - [15:0] X and [31:16] Y SNR, 1.0 = 256
+   * - 0x2A4
+     - ``MON_EVM``
+     - RO dp
+     - 0
+     - [15:0] X and [31:16] Y rms EVM, 1.0 = 65536
+   * - 0x2A8
+     - ``MON_SCALE``
+     - RO dp
+     - 0
+     - [11:0] X and [27:16] Y LLR scale from the SNR
+   * - 0x2AC
+     - ``MON_FREQ``
+     - RO dp
+     - 0
+     - [20:0] residual frequency offset, signed; [31] an FOE estimate exists
+   * - 0x2B0
+     - ``MON_CD``
+     - RO dp
+     - 0
+     - [17:0] CD in use, signed
+   * - 0x2B4
+     - ``MON_DGD``
+     - RO dp
+     - 0
+     - [15:0] DGD figure
+   * - 0x2B8
+     - ``MON_PDL``
+     - RO dp
+     - 0
+     - [15:0] PDL figure
+   * - 0x2BC
+     - ``MON_SLIP_COUNT``
+     - RO dp
+     - 0
+     - [15:0] X and [31:16] Y slips, saturating, cleared by a read
+   * - 0x2C0
+     - ``SEQ_STATE``
+     - RO dp
+     - 0
+     - [3:0] state, [4] fallback, [5] settled, [6] clock hold, [7] owned
+       fields in force
+   * - 0x2C4
+     - ``SEQ_TIMEOUT_COUNT``
+     - RO dp
+     - 0
+     - [15:0] timeouts, saturating, cleared by a read
+   * - 0x2C8
+     - ``SEQ_DELTA``
+     - RO dp
+     - 0
+     - [11:0] coarse offset δ in bins, signed
+   * - 0x2CC
+     - ``SEQ_SWEEP_CD``
+     - RO dp
+     - 0
+     - [17:0] CD found by the last sweep, signed; [31] a sweep has finished
+   * - 0x2D0
+     - ``SEQ_OWN_CD``
+     - RO dp
+     - 0
+     - [17:0] CD value owned by the sequencer, signed
+   * - 0x2D4
+     - ``SEQ_LOCK_WORDS``
+     - RO dp
+     - 0
+     - [31:0] words taken by the last acquisition
+   * - 0x2E0
+     - ``MON_LOL_COUNT``
+     - RO dp
+     - 0
+     - [15:0] losses of lock, saturating, cleared by a read
+   * - 0x2E4
+     - ``MON_TAP``
+     - RO dp
+     - 0
+     - [11:0] real and [23:12] imaginary part of snapshot tap [29:24]; a
+       read advances the pointer
+   * - 0x2E8
+     - ``MON_WINDOWS``
+     - RO dp
+     - 0
+     - [15:0] monitor windows since reset, wrapping
+
+The scaling and timing of the monitor words are given in ``monitor.rst`` and
+those of the sequencer words in ``sequencer.rst``.
 
 Direct datapath access
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -9,7 +9,9 @@ EVT_COMMIT_DONE = 0
 EVT_STAT_DONE = 1
 EVT_EQ_REINIT = 2
 EVT_CPR_SLIP = 3
-EVENT_MASK = 0xF
+EVT_SEQ_TIMEOUT = 6
+EVT_LOSS_OF_LOCK = 7
+EVENT_MASK = 0xCF
 
 STATUS_PENDING = 1 << 0
 STATUS_BUSY = 1 << 1
@@ -66,9 +68,20 @@ def register_table(p, n):
         (0x124, "FE_GAIN_X", 0x1000, 0xFFFF),
         (0x128, "FE_GAIN_Y", 0x1000, 0xFFFF),
         (0x12C, "FE_STAT_CTRL", 0x0A, 0x1F),
+        (0x150, "MON_CTRL", 0xA, 0x1F),
+        (0x154, "MON_LLR_GAIN", 0x00CD_0100, 0xFFFF_FFFF),
+        (0x160, "SEQ_CTRL", 0, 0xF),
+        (0x164, "SEQ_CD", 0, 0x3_FFFF),
+        (0x168, "SEQ_TIMEOUT_A", 0x0064_00C8, 0xFFFF_FFFF),
+        (0x16C, "SEQ_TIMEOUT_B", 0x0578_3E80, 0xFFFF_FFFF),
+        (0x170, "SEQ_TIMEOUT_C", 0x0640_0C80, 0xFFFF_FFFF),
+        (0x174, "SEQ_TIMEOUT_D", 0x320, 0xFFFF),
+        (0x178, "SEQ_DWELL", 0x0190_04B0, 0xFFFF_FFFF),
+        (0x17C, "SEQ_LOCK", 0x0002_6000, 0xFFFF_FFFF),
         (0x180, "CD_VALUE", 0, 0x3_FFFF),
         (0x184, "CD_SCALE", CD_SCALE_2048 * (2048 // n) ** 2, 0xFFFF_FFFF),
         (0x188, "CD_DELTA", 0, 0xFFF),
+        (0x18C, "SEQ_LOL", 0x0002_8000, 0xFF_FFFF),
         (0x1A0, "EQ_CTRL", 0x1, 0x3),
         (0x1A4, "EQ_STEP", 0x0403, 0x1F1F),
         (0x1A8, "EQ_CMA_RADIUS", 0x8000, 0xFFFF),
@@ -99,6 +112,23 @@ def register_table(p, n):
         (0x264, "FOE_FREQ", 0, 0xF_FFFF),
         (0x270, "CPR_SLIP_COUNT", 0, 0xFFFF_FFFF),
         (0x274, "CPR_PHASE", 0, 0x3FFF_3FFF),
+        (0x2A0, "MON_SNR", 0, 0xFFFF_FFFF),
+        (0x2A4, "MON_EVM", 0, 0xFFFF_FFFF),
+        (0x2A8, "MON_SCALE", 0, 0x0FFF_0FFF),
+        (0x2AC, "MON_FREQ", 0, 0x801F_FFFF),
+        (0x2B0, "MON_CD", 0, 0x3_FFFF),
+        (0x2B4, "MON_DGD", 0, 0xFFFF),
+        (0x2B8, "MON_PDL", 0, 0xFFFF),
+        (0x2BC, "MON_SLIP_COUNT", 0, 0xFFFF_FFFF),
+        (0x2C0, "SEQ_STATE", 0, 0xFF),
+        (0x2C4, "SEQ_TIMEOUT_COUNT", 0, 0xFFFF),
+        (0x2C8, "SEQ_DELTA", 0, 0xFFF),
+        (0x2CC, "SEQ_SWEEP_CD", 0, 0x8003_FFFF),
+        (0x2D0, "SEQ_OWN_CD", 0, 0x3_FFFF),
+        (0x2D4, "SEQ_LOCK_WORDS", 0, 0xFFFF_FFFF),
+        (0x2E0, "MON_LOL_COUNT", 0, 0xFFFF),
+        (0x2E4, "MON_TAP", 0, 0x3FFF_FFFF),
+        (0x2E8, "MON_WINDOWS", 0, 0xFFFF),
     ]
     regs += [Reg(a, name, "RO", reset, mask, datapath=True) for a, name, reset, mask in status]
     direct = [

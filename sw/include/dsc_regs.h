@@ -28,9 +28,21 @@
 #define DSC_FE_GAIN_Y             UINT32_C(0x128)
 #define DSC_FE_STAT_CTRL          UINT32_C(0x12C)
 
+#define DSC_MON_CTRL              UINT32_C(0x150)
+#define DSC_MON_LLR_GAIN          UINT32_C(0x154)
+#define DSC_SEQ_CTRL              UINT32_C(0x160)
+#define DSC_SEQ_CD                UINT32_C(0x164)
+#define DSC_SEQ_TIMEOUT_A         UINT32_C(0x168)
+#define DSC_SEQ_TIMEOUT_B         UINT32_C(0x16C)
+#define DSC_SEQ_TIMEOUT_C         UINT32_C(0x170)
+#define DSC_SEQ_TIMEOUT_D         UINT32_C(0x174)
+#define DSC_SEQ_DWELL             UINT32_C(0x178)
+#define DSC_SEQ_LOCK              UINT32_C(0x17C)
+
 #define DSC_CD_VALUE              UINT32_C(0x180)
 #define DSC_CD_SCALE              UINT32_C(0x184)
 #define DSC_CD_DELTA              UINT32_C(0x188)
+#define DSC_SEQ_LOL               UINT32_C(0x18C)
 
 #define DSC_EQ_CTRL               UINT32_C(0x1A0)
 #define DSC_EQ_STEP               UINT32_C(0x1A4)
@@ -61,6 +73,23 @@
 #define DSC_FOE_FREQ              UINT32_C(0x264)
 #define DSC_CPR_SLIP_COUNT        UINT32_C(0x270)
 #define DSC_CPR_PHASE             UINT32_C(0x274)
+#define DSC_MON_SNR               UINT32_C(0x2A0)
+#define DSC_MON_EVM               UINT32_C(0x2A4)
+#define DSC_MON_SCALE             UINT32_C(0x2A8)
+#define DSC_MON_FREQ              UINT32_C(0x2AC)
+#define DSC_MON_CD                UINT32_C(0x2B0)
+#define DSC_MON_DGD               UINT32_C(0x2B4)
+#define DSC_MON_PDL               UINT32_C(0x2B8)
+#define DSC_MON_SLIP_COUNT        UINT32_C(0x2BC)
+#define DSC_SEQ_STATE             UINT32_C(0x2C0)
+#define DSC_SEQ_TIMEOUT_COUNT     UINT32_C(0x2C4)
+#define DSC_SEQ_DELTA             UINT32_C(0x2C8)
+#define DSC_SEQ_SWEEP_CD          UINT32_C(0x2CC)
+#define DSC_SEQ_OWN_CD            UINT32_C(0x2D0)
+#define DSC_SEQ_LOCK_WORDS        UINT32_C(0x2D4)
+#define DSC_MON_LOL_COUNT         UINT32_C(0x2E0)
+#define DSC_MON_TAP               UINT32_C(0x2E4)
+#define DSC_MON_WINDOWS           UINT32_C(0x2E8)
 
 #define DSC_EQ_TAP_ADDR           UINT32_C(0x300)
 #define DSC_EQ_TAP_WRE            UINT32_C(0x304)
@@ -94,6 +123,18 @@
 #define DSC_FE_GAIN_X_RESET       UINT32_C(0x00001000)
 #define DSC_FE_GAIN_Y_RESET       UINT32_C(0x00001000)
 #define DSC_FE_STAT_CTRL_RESET    UINT32_C(0x0000000A)
+
+#define DSC_MON_CTRL_RESET        UINT32_C(0x0000000A)
+#define DSC_MON_LLR_GAIN_RESET    UINT32_C(0x00CD0100)
+#define DSC_SEQ_CTRL_RESET        UINT32_C(0x00000000)
+#define DSC_SEQ_CD_RESET          UINT32_C(0x00000000)
+#define DSC_SEQ_TIMEOUT_A_RESET   UINT32_C(0x006400C8)
+#define DSC_SEQ_TIMEOUT_B_RESET   UINT32_C(0x05783E80)
+#define DSC_SEQ_TIMEOUT_C_RESET   UINT32_C(0x06400C80)
+#define DSC_SEQ_TIMEOUT_D_RESET   UINT32_C(0x00000320)
+#define DSC_SEQ_DWELL_RESET       UINT32_C(0x019004B0)
+#define DSC_SEQ_LOCK_RESET        UINT32_C(0x00026000)
+#define DSC_SEQ_LOL_RESET         UINT32_C(0x00028000)
 
 #define DSC_CD_VALUE_RESET        UINT32_C(0)
 #define DSC_CD_SCALE_RESET_2048   UINT32_C(17622703)
@@ -170,7 +211,11 @@
 #define DSC_IRQ_EQ_REINIT_MASK           UINT32_C(0x00000004)
 #define DSC_IRQ_CPR_SLIP_SHIFT           3
 #define DSC_IRQ_CPR_SLIP_MASK            UINT32_C(0x00000008)
-#define DSC_IRQ_ALL_MASK                 UINT32_C(0x0000000F)
+#define DSC_IRQ_SEQ_TIMEOUT_SHIFT        6
+#define DSC_IRQ_SEQ_TIMEOUT_MASK         UINT32_C(0x00000040)
+#define DSC_IRQ_LOSS_OF_LOCK_SHIFT       7
+#define DSC_IRQ_LOSS_OF_LOCK_MASK        UINT32_C(0x00000080)
+#define DSC_IRQ_ALL_MASK                 UINT32_C(0x000000CF)
 
 #define DSC_FE_CTRL_DC_EN_SHIFT          0
 #define DSC_FE_CTRL_DC_EN_MASK           UINT32_C(0x00000001)
@@ -320,5 +365,51 @@
 
 #define DSC_DEMAP_LEVEL_D_SHIFT          0
 #define DSC_DEMAP_LEVEL_D_MASK           UINT32_C(0x000001FF)
+
+/* monitor and sequencer; status words other than the counters change only on ticks */
+#define DSC_MON_CTRL_WINDOW_SHIFT        0
+#define DSC_MON_CTRL_WINDOW_MASK         UINT32_C(0x0000001F)
+#define DSC_MON_LLR_GAIN_QPSK_SHIFT      0
+#define DSC_MON_LLR_GAIN_QPSK_MASK       UINT32_C(0x0000FFFF)
+#define DSC_MON_LLR_GAIN_QAM16_SHIFT     16
+#define DSC_MON_LLR_GAIN_QAM16_MASK      UINT32_C(0xFFFF0000)
+#define DSC_MON_X_SHIFT                  0
+#define DSC_MON_X_MASK                   UINT32_C(0x0000FFFF)
+#define DSC_MON_Y_SHIFT                  16
+#define DSC_MON_Y_MASK                   UINT32_C(0xFFFF0000)
+#define DSC_MON_SCALE_X_MASK             UINT32_C(0x00000FFF)
+#define DSC_MON_SCALE_Y_MASK             UINT32_C(0x0FFF0000)
+#define DSC_MON_FREQ_OFFSET_MASK         UINT32_C(0x001FFFFF)
+#define DSC_MON_FREQ_VALID_MASK          UINT32_C(0x80000000)
+#define DSC_MON_TAP_RE_SHIFT             0
+#define DSC_MON_TAP_RE_MASK              UINT32_C(0x00000FFF)
+#define DSC_MON_TAP_IM_SHIFT             12
+#define DSC_MON_TAP_IM_MASK              UINT32_C(0x00FFF000)
+#define DSC_MON_TAP_INDEX_SHIFT          24
+#define DSC_MON_TAP_INDEX_MASK           UINT32_C(0x3F000000)
+
+#define DSC_SEQ_CTRL_ENABLE_MASK         UINT32_C(0x00000001)
+#define DSC_SEQ_CTRL_CD_PROV_MASK        UINT32_C(0x00000002)
+#define DSC_SEQ_CTRL_FALLBACK_MASK       UINT32_C(0x00000004)
+#define DSC_SEQ_CTRL_SCALE_AUTO_MASK     UINT32_C(0x00000008)
+#define DSC_SEQ_LOCK_EVM_MASK            UINT32_C(0x0000FFFF)
+#define DSC_SEQ_LOCK_WINDOWS_SHIFT       16
+#define DSC_SEQ_LOCK_WINDOWS_MASK        UINT32_C(0x00FF0000)
+#define DSC_SEQ_LOCK_SLIPS_SHIFT         24
+#define DSC_SEQ_LOCK_SLIPS_MASK          UINT32_C(0xFF000000)
+#define DSC_SEQ_STATE_CODE_MASK          UINT32_C(0x0000000F)
+#define DSC_SEQ_STATE_FALLBACK_MASK      UINT32_C(0x00000010)
+#define DSC_SEQ_STATE_SETTLED_MASK       UINT32_C(0x00000020)
+#define DSC_SEQ_STATE_HOLD_MASK          UINT32_C(0x00000040)
+#define DSC_SEQ_STATE_IN_FORCE_MASK      UINT32_C(0x00000080)
+#define DSC_SEQ_IDLE                     UINT32_C(0)
+#define DSC_SEQ_COARSE                   UINT32_C(1)
+#define DSC_SEQ_CD_SET                   UINT32_C(2)
+#define DSC_SEQ_SWEEP                    UINT32_C(3)
+#define DSC_SEQ_CLOCK                    UINT32_C(4)
+#define DSC_SEQ_CMA                      UINT32_C(5)
+#define DSC_SEQ_DD                       UINT32_C(6)
+#define DSC_SEQ_CARRIER                  UINT32_C(7)
+#define DSC_SEQ_TRACK                    UINT32_C(8)
 
 #endif
