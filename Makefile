@@ -10,14 +10,14 @@ size_n = $(word 2,$(subst _, ,$(1)))
 
 TOP_SOURCES = $(shell $(PYTHON) scripts/filelist.py dsc_top)
 
-.PHONY: all lint lint-verilator lint-slang elab test test-slow width-study mutants clean
+.PHONY: all lint lint-verilator lint-slang elab test test-slow formal width-study mutants clean
 
 all: lint elab test
 
 lint: lint-verilator lint-slang
 
 # units that are not part of dsc_top yet are linted on their own
-UNIT_LINT := dsc_mimo dsc_adapt dsc_foe dsc_cpr dsc_demap
+UNIT_LINT := dsc_mimo dsc_adapt dsc_foe dsc_cpr dsc_demap dsc_ctrl_seq
 
 lint-verilator:
 	@set -e; for size in $(SIZES); do \
@@ -56,6 +56,21 @@ test:
 
 test-slow:
 	$(PYTHON) -m pytest -n $(JOBS) -q -m slow dv/tests
+
+# every proof must pass; sby exits nonzero on a failed or undecided proof
+FORMAL_PROOFS := dsc_ctrl_seq
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@set -e; for proof in $(FORMAL_PROOFS); do \
+	  echo "sby $$proof"; \
+	  rm -rf $(BUILD)/formal/$${proof}_*; \
+	  (cd formal && TMPDIR=/tmp sby -f --prefix ../$(BUILD)/formal/$$proof $$proof.sby > /dev/null) || \
+	    { tail -n 20 $(BUILD)/formal/$${proof}_*/logfile.txt; exit 1; }; \
+	  for log in $(BUILD)/formal/$${proof}_*/logfile.txt; do \
+	    grep -q "DONE (PASS" $$log || { echo "$$log: not passed"; exit 1; }; \
+	  done; \
+	done
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs 4

@@ -166,7 +166,8 @@ At every tick it collects:
   value at the previous tick.
 
 Each collected input is a flag that is set at a tick and cleared at the next
-step tick after it is used. At a step tick, in this order:
+step tick after it is used. The inputs present at a step tick are collected
+before the step acts on them. At a step tick, in this order:
 
 1. The sequencer's fields are loaded from the committed set (``SEQ_*`` and
    ``DEMAP_CTRL``), and ``own_in_force`` and ``timing_lock`` are sampled.
@@ -260,12 +261,13 @@ strobe is high for exactly one tick.
      - from the estimator
      - strobe with the CD of the lowest cost
 
-A candidate collected at a step tick in ``SWEEP`` is written to the owned CD
-at that step tick. The step ticks that follow sample ``own_in_force``, and the
+A candidate collected at a step tick in ``SWEEP`` after ``sweep_start`` is
+written to the owned CD at that step tick. The step ticks that follow sample ``own_in_force``, and the
 first one that finds it set raises ``cand_applied``. The estimator counts its
 flush from block ``b``. It must not send a new candidate before
-``cand_applied``. ``sweep_done`` writes ``sweep_cd`` to the owned CD, records
-it in ``SEQ_SWEEP_CD`` and leaves for ``CLOCK``. A timeout in ``SWEEP`` ends
+``cand_applied``. ``sweep_done`` after ``sweep_start``, collected while settled, writes
+``sweep_cd`` to the owned CD, records it in ``SEQ_SWEEP_CD`` and leaves for
+``CLOCK``, and a candidate at the same step tick is ignored. A timeout in ``SWEEP`` ends
 the sweep without ``sweep_done``, and the estimator is restarted by the next
 ``sweep_start``.
 
@@ -465,11 +467,16 @@ the events are single pulses after a step tick.
 Progress proof
 --------------
 
-``make formal`` runs SymbiYosys on ``dsc_ctrl_seq`` at P = 16, N = 256 and
-``TIMEOUT_MAX`` = 3 with every input free, apart from the assumptions that
-``rst`` is asserted in the first cycle and that at most two cycles without a
-tick pass between ticks. It proves by induction that every state other than
-``IDLE`` and ``TRACK`` is left within 10·``TIMEOUT_MAX`` + 10 ticks and
-within three times that many cycles, that a reset returns the sequencer to
-``IDLE`` owning no word, and that the owned scale is zero outside ``TRACK``.
-The target fails unless every proof passes.
+``make formal`` runs SymbiYosys on ``formal/dsc_ctrl_seq_formal.sv``, which
+holds ``dsc_ctrl_seq`` at P = 16, N = 256 and ``TIMEOUT_MAX`` = 3 with every
+input free, apart from the assumptions that ``rst`` is asserted in the first
+cycle and that at most two cycles without a tick pass between ticks. The
+``prove`` task uses the PDR engine, so the proof is unbounded. It shows that
+every state other than ``IDLE`` and ``TRACK`` is left, or entered again by a
+timeout, within 10·``TIMEOUT_MAX`` ticks and within 3·(10·``TIMEOUT_MAX`` +
+1) cycles of its entry, that a reset returns the sequencer to ``IDLE``
+owning no word, that the state code is defined and that the owned scale is
+owned and zero outside ``TRACK`` and ``IDLE``. The ``cover`` task reaches a
+timeout and the ``CLOCK`` state within 40 cycles, which shows that the
+assumptions leave those paths open. The target fails unless both tasks pass.
+The same properties are concurrent assertions of the bound checker.

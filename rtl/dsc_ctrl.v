@@ -32,7 +32,12 @@ module dsc_ctrl #(
     output [                47:0] tap_wdata,
     output                        tap_cmd_valid,
     output [                 2:0] tap_cmd,
-    input  [                47:0] tap_rdata
+    input  [                47:0] tap_rdata,
+    input  [    `DSC_NUM_OWN-1:0] own_words,
+    input  [ 32*`DSC_NUM_OWN-1:0] own_value,
+    output                        own_in_force,
+    output                        stat_read_valid,
+    output [                 5:0] stat_read_index
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -43,6 +48,7 @@ module dsc_ctrl #(
   localparam NUM_STAT = `DSC_NUM_STAT;
   localparam NUM_EVT = `DSC_NUM_EVT;
   localparam EPOCH_W = `DSC_EPOCH_W;
+  localparam NUM_OWN = `DSC_NUM_OWN;
   localparam POS_W = 4;
   localparam HOP_W = 32;
   localparam WORDS_PER_HOP = 10;
@@ -101,6 +107,17 @@ module dsc_ctrl #(
         `DSC_CFG_FE_GAIN_X:     cfg_mask = `DSC_FE_GAIN_X_MASK;
         `DSC_CFG_FE_GAIN_Y:     cfg_mask = `DSC_FE_GAIN_Y_MASK;
         `DSC_CFG_FE_STAT_CTRL:  cfg_mask = `DSC_FE_STAT_CTRL_MASK;
+        `DSC_CFG_MON_CTRL:      cfg_mask = `DSC_MON_CTRL_MASK;
+        `DSC_CFG_MON_LLR_GAIN:  cfg_mask = `DSC_MON_LLR_GAIN_MASK;
+        `DSC_CFG_SEQ_CTRL:      cfg_mask = `DSC_SEQ_CTRL_MASK;
+        `DSC_CFG_SEQ_CD:        cfg_mask = `DSC_SEQ_CD_MASK;
+        `DSC_CFG_SEQ_TIMEOUT_A: cfg_mask = `DSC_SEQ_TIMEOUT_A_MASK;
+        `DSC_CFG_SEQ_TIMEOUT_B: cfg_mask = `DSC_SEQ_TIMEOUT_B_MASK;
+        `DSC_CFG_SEQ_TIMEOUT_C: cfg_mask = `DSC_SEQ_TIMEOUT_C_MASK;
+        `DSC_CFG_SEQ_TIMEOUT_D: cfg_mask = `DSC_SEQ_TIMEOUT_D_MASK;
+        `DSC_CFG_SEQ_DWELL:     cfg_mask = `DSC_SEQ_DWELL_MASK;
+        `DSC_CFG_SEQ_LOCK:      cfg_mask = `DSC_SEQ_LOCK_MASK;
+        `DSC_CFG_SEQ_LOL:       cfg_mask = `DSC_SEQ_LOL_MASK;
         `DSC_CFG_CD_VALUE:      cfg_mask = `DSC_CD_VALUE_MASK;
         `DSC_CFG_CD_SCALE:      cfg_mask = `DSC_CD_SCALE_MASK;
         `DSC_CFG_CD_DELTA:      cfg_mask = `DSC_CD_DELTA_MASK;
@@ -136,6 +153,17 @@ module dsc_ctrl #(
         `DSC_CFG_FE_GAIN_X:     cfg_reset = `DSC_FE_GAIN_X_RESET;
         `DSC_CFG_FE_GAIN_Y:     cfg_reset = `DSC_FE_GAIN_Y_RESET;
         `DSC_CFG_FE_STAT_CTRL:  cfg_reset = `DSC_FE_STAT_CTRL_RESET;
+        `DSC_CFG_MON_CTRL:      cfg_reset = `DSC_MON_CTRL_RESET;
+        `DSC_CFG_MON_LLR_GAIN:  cfg_reset = `DSC_MON_LLR_GAIN_RESET;
+        `DSC_CFG_SEQ_CTRL:      cfg_reset = `DSC_SEQ_CTRL_RESET;
+        `DSC_CFG_SEQ_CD:        cfg_reset = `DSC_SEQ_CD_RESET;
+        `DSC_CFG_SEQ_TIMEOUT_A: cfg_reset = `DSC_SEQ_TIMEOUT_A_RESET;
+        `DSC_CFG_SEQ_TIMEOUT_B: cfg_reset = `DSC_SEQ_TIMEOUT_B_RESET;
+        `DSC_CFG_SEQ_TIMEOUT_C: cfg_reset = `DSC_SEQ_TIMEOUT_C_RESET;
+        `DSC_CFG_SEQ_TIMEOUT_D: cfg_reset = `DSC_SEQ_TIMEOUT_D_RESET;
+        `DSC_CFG_SEQ_DWELL:     cfg_reset = `DSC_SEQ_DWELL_RESET;
+        `DSC_CFG_SEQ_LOCK:      cfg_reset = `DSC_SEQ_LOCK_RESET;
+        `DSC_CFG_SEQ_LOL:       cfg_reset = `DSC_SEQ_LOL_RESET;
         `DSC_CFG_CD_VALUE:      cfg_reset = `DSC_CD_VALUE_RESET;
         `DSC_CFG_CD_SCALE:      cfg_reset = CD_SCALE_RESET;
         `DSC_CFG_CD_DELTA:      cfg_reset = `DSC_CD_DELTA_RESET;
@@ -159,23 +187,69 @@ module dsc_ctrl #(
     input integer index;
     begin
       case (index)
-        `DSC_STAT_FE_XII:          stat_mapped = 1'b1;
-        `DSC_STAT_FE_XQQ:          stat_mapped = 1'b1;
-        `DSC_STAT_FE_XIQ:          stat_mapped = 1'b1;
-        `DSC_STAT_FE_YII:          stat_mapped = 1'b1;
-        `DSC_STAT_FE_YQQ:          stat_mapped = 1'b1;
-        `DSC_STAT_FE_YIQ:          stat_mapped = 1'b1;
-        `DSC_STAT_FE_COUNT:        stat_mapped = 1'b1;
-        `DSC_STAT_FE_POWER:        stat_mapped = 1'b1;
-        `DSC_STAT_FE_GAIN:         stat_mapped = 1'b1;
-        `DSC_STAT_EQ_STATUS:       stat_mapped = 1'b1;
-        `DSC_STAT_EQ_REINIT_COUNT: stat_mapped = 1'b1;
-        `DSC_STAT_EQ_SING_METRIC:  stat_mapped = 1'b1;
-        `DSC_STAT_FOE_ESTIMATE:    stat_mapped = 1'b1;
-        `DSC_STAT_FOE_FREQ:        stat_mapped = 1'b1;
-        `DSC_STAT_CPR_SLIP_COUNT:  stat_mapped = 1'b1;
-        `DSC_STAT_CPR_PHASE:       stat_mapped = 1'b1;
-        default:                   stat_mapped = 1'b0;
+        `DSC_STAT_FE_XII:            stat_mapped = 1'b1;
+        `DSC_STAT_FE_XQQ:            stat_mapped = 1'b1;
+        `DSC_STAT_FE_XIQ:            stat_mapped = 1'b1;
+        `DSC_STAT_FE_YII:            stat_mapped = 1'b1;
+        `DSC_STAT_FE_YQQ:            stat_mapped = 1'b1;
+        `DSC_STAT_FE_YIQ:            stat_mapped = 1'b1;
+        `DSC_STAT_FE_COUNT:          stat_mapped = 1'b1;
+        `DSC_STAT_FE_POWER:          stat_mapped = 1'b1;
+        `DSC_STAT_FE_GAIN:           stat_mapped = 1'b1;
+        `DSC_STAT_EQ_STATUS:         stat_mapped = 1'b1;
+        `DSC_STAT_EQ_REINIT_COUNT:   stat_mapped = 1'b1;
+        `DSC_STAT_EQ_SING_METRIC:    stat_mapped = 1'b1;
+        `DSC_STAT_FOE_ESTIMATE:      stat_mapped = 1'b1;
+        `DSC_STAT_FOE_FREQ:          stat_mapped = 1'b1;
+        `DSC_STAT_CPR_SLIP_COUNT:    stat_mapped = 1'b1;
+        `DSC_STAT_CPR_PHASE:         stat_mapped = 1'b1;
+        `DSC_STAT_MON_SNR:           stat_mapped = 1'b1;
+        `DSC_STAT_MON_EVM:           stat_mapped = 1'b1;
+        `DSC_STAT_MON_SCALE:         stat_mapped = 1'b1;
+        `DSC_STAT_MON_FREQ:          stat_mapped = 1'b1;
+        `DSC_STAT_MON_CD:            stat_mapped = 1'b1;
+        `DSC_STAT_MON_DGD:           stat_mapped = 1'b1;
+        `DSC_STAT_MON_PDL:           stat_mapped = 1'b1;
+        `DSC_STAT_MON_SLIP_COUNT:    stat_mapped = 1'b1;
+        `DSC_STAT_SEQ_STATE:         stat_mapped = 1'b1;
+        `DSC_STAT_SEQ_TIMEOUT_COUNT: stat_mapped = 1'b1;
+        `DSC_STAT_SEQ_DELTA:         stat_mapped = 1'b1;
+        `DSC_STAT_SEQ_SWEEP_CD:      stat_mapped = 1'b1;
+        `DSC_STAT_SEQ_OWN_CD:        stat_mapped = 1'b1;
+        `DSC_STAT_SEQ_LOCK_WORDS:    stat_mapped = 1'b1;
+        `DSC_STAT_MON_LOL_COUNT:     stat_mapped = 1'b1;
+        `DSC_STAT_MON_TAP:           stat_mapped = 1'b1;
+        `DSC_STAT_MON_WINDOWS:       stat_mapped = 1'b1;
+        default:                     stat_mapped = 1'b0;
+      endcase
+    end
+  endfunction
+
+  function [31:0] own_bits;
+    input integer index;
+    begin
+      case (index)
+        `DSC_OWN_CD_VALUE:    own_bits = `DSC_OWN_CD_VALUE_BITS;
+        `DSC_OWN_CD_DELTA:    own_bits = `DSC_OWN_CD_DELTA_BITS;
+        `DSC_OWN_EQ_CTRL:     own_bits = `DSC_OWN_EQ_CTRL_BITS;
+        `DSC_OWN_FOE_CTRL:    own_bits = `DSC_OWN_FOE_CTRL_BITS;
+        `DSC_OWN_FOE_NCO:     own_bits = `DSC_OWN_FOE_NCO_BITS;
+        `DSC_OWN_DEMAP_SCALE: own_bits = `DSC_OWN_DEMAP_SCALE_BITS;
+        default:              own_bits = 32'd0;
+      endcase
+    end
+  endfunction
+
+  function integer own_word;
+    input integer index;
+    begin
+      case (index)
+        `DSC_OWN_CD_VALUE: own_word = `DSC_CFG_CD_VALUE;
+        `DSC_OWN_CD_DELTA: own_word = `DSC_CFG_CD_DELTA;
+        `DSC_OWN_EQ_CTRL:  own_word = `DSC_CFG_EQ_CTRL;
+        `DSC_OWN_FOE_CTRL: own_word = `DSC_CFG_FOE_CTRL;
+        `DSC_OWN_FOE_NCO:  own_word = `DSC_CFG_FOE_NCO;
+        default:           own_word = `DSC_CFG_DEMAP_SCALE;
       endcase
     end
   endfunction
@@ -314,6 +388,10 @@ module dsc_ctrl #(
     end
   end
 
+  // counters that clear on read and the snapshot pointer act in the setup cycle of the read
+  assign stat_read_valid = apb_sample & ~rst & ~s_apb_pwrite & in_stat & ~read_refused;
+  assign stat_read_index = addr_index;
+
   reg        dec_error_reg;
   reg        dec_datapath_reg;
   reg        dec_ctrl_reg;
@@ -394,10 +472,17 @@ module dsc_ctrl #(
 
   // commit tracker
   wire release_now = busy_reg & root_tick & ~tracker_clear & (hold_reg == 1);
-  wire latch_take = latch_point & (pending_reg | commit_accept) & (~busy_reg | release_now);
+  reg own_differs_reg;
+  wire latch_take = latch_point & (pending_reg | commit_accept | own_differs_reg) &
+      (~busy_reg | release_now);
+  wire firmware_take = latch_take & (pending_reg | commit_accept);
   wire latch_from_shadow = commit_accept;
   wire reset_apply = tracker_clear & pending_reg;
-  wire commit_load = latch_take | reset_apply;
+  wire firmware_load = firmware_take | reset_apply;
+  // read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire commit_load = latch_take | tracker_clear;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [EPOCH_W-1:0] epoch_next = epoch_reg + 1'b1;
 
   always @(posedge clk) begin
@@ -500,7 +585,7 @@ module dsc_ctrl #(
         always @(posedge clk) begin
           if (rst) begin
             committed_reg <= RESET;
-          end else if (commit_load) begin
+          end else if (firmware_load) begin
             committed_reg <= latch_from_shadow ? shadow_reg : pending_set_reg;
           end
         end
@@ -516,7 +601,66 @@ module dsc_ctrl #(
     end
   endgenerate
 
-  assign cfg_committed = committed_words;
+  // owned fields: committed copy, in force flag and the words the units see
+  reg [NUM_OWN-1:0] own_words_reg;
+  wire [NUM_OWN-1:0] own_equal;
+  wire [32*NUM_CFG-1:0] own_overlay;
+  wire [32*NUM_CFG-1:0] own_select;
+
+  always @(posedge clk) begin
+    if (rst || tracker_clear) begin
+      own_words_reg <= {NUM_OWN{1'b0}};
+    end else if (latch_take) begin
+      own_words_reg <= own_words;
+    end
+  end
+
+  genvar owned;
+  generate
+    for (owned = 0; owned < NUM_OWN; owned = owned + 1) begin : g_own
+      localparam [31:0] BITS = own_bits(owned);
+      localparam integer WORD = own_word(owned);
+      reg [31:0] own_value_reg;
+
+      always @(posedge clk) begin
+        if (rst || tracker_clear) begin
+          own_value_reg <= 32'd0;
+        end else if (latch_take) begin
+          own_value_reg <= own_value[32*owned+:32] & BITS;
+        end
+      end
+
+      assign own_equal[owned] = ~own_words[owned] |
+          ((own_value[32*owned+:32] & BITS) == own_value_reg);
+      assign own_overlay[32*WORD+:32] = own_value_reg;
+      assign own_select[32*WORD+:32] = own_words_reg[owned] ? BITS : 32'd0;
+    end
+  endgenerate
+
+  genvar plain;
+  generate
+    for (plain = 0; plain < NUM_CFG; plain = plain + 1) begin : g_plain
+      if (plain != `DSC_CFG_CD_VALUE && plain != `DSC_CFG_CD_DELTA && plain != `DSC_CFG_EQ_CTRL &&
+          plain != `DSC_CFG_FOE_CTRL && plain != `DSC_CFG_FOE_NCO &&
+          plain != `DSC_CFG_DEMAP_SCALE) begin : g_none
+        assign own_overlay[32*plain+:32] = 32'd0;
+        assign own_select[32*plain+:32]  = 32'd0;
+      end
+    end
+  endgenerate
+
+  // the sequencer changes its words only at its step tick, well before the next latch point, so
+  // a compare registered one cycle late is still exact there
+  always @(posedge clk) begin
+    if (rst || latch_take) begin
+      own_differs_reg <= 1'b0;
+    end else begin
+      own_differs_reg <= (own_words != own_words_reg) | ~&own_equal;
+    end
+  end
+
+  assign own_in_force  = ~own_differs_reg;
+  assign cfg_committed = (committed_words & ~own_select) | (own_overlay & own_select);
 
   genvar stat;
   generate

@@ -54,6 +54,15 @@ module dsc_top #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [                47:0] tap_rdata;
 
+  // sequencer and monitor, which are not in the build yet
+  wire [    `DSC_NUM_OWN-1:0] own_words;
+  wire [ 32*`DSC_NUM_OWN-1:0] own_value;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                        own_in_force;
+  wire                        stat_read_valid;
+  wire [                 5:0] stat_read_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // tick tree
   wire [       NUM_UNITS-1:0] unit_tick;
   wire [       NUM_UNITS-1:0] unit_rst;
@@ -84,34 +93,39 @@ module dsc_top #(
       .P(P),
       .N(N)
   ) u_ctrl (
-      .clk          (clk),
-      .rst          (rst),
-      .s_apb_psel   (s_apb_psel),
-      .s_apb_penable(s_apb_penable),
-      .s_apb_pwrite (s_apb_pwrite),
-      .s_apb_paddr  (s_apb_paddr),
-      .s_apb_pwdata (s_apb_pwdata),
-      .s_apb_prdata (s_apb_prdata),
-      .s_apb_pready (s_apb_pready),
-      .s_apb_pslverr(s_apb_pslverr),
-      .irq          (irq),
-      .srst         (srst),
-      .root_tick    (root_tick),
-      .root_rst     (root_rst),
-      .root_first   (root_first),
-      .root_epoch   (root_epoch),
-      .cfg_committed(cfg_committed),
-      .done_tick    (unit_tick[UNIT_CD]),
-      .done_valid   (cd_valid),
-      .done_first   (cd_first),
-      .done_epoch   (cd_epoch),
-      .stat_words   (stat_words),
-      .events       (events),
-      .tap_addr     (tap_addr),
-      .tap_wdata    (tap_wdata),
-      .tap_cmd_valid(tap_cmd_valid),
-      .tap_cmd      (tap_cmd),
-      .tap_rdata    (tap_rdata)
+      .clk            (clk),
+      .rst            (rst),
+      .s_apb_psel     (s_apb_psel),
+      .s_apb_penable  (s_apb_penable),
+      .s_apb_pwrite   (s_apb_pwrite),
+      .s_apb_paddr    (s_apb_paddr),
+      .s_apb_pwdata   (s_apb_pwdata),
+      .s_apb_prdata   (s_apb_prdata),
+      .s_apb_pready   (s_apb_pready),
+      .s_apb_pslverr  (s_apb_pslverr),
+      .irq            (irq),
+      .srst           (srst),
+      .root_tick      (root_tick),
+      .root_rst       (root_rst),
+      .root_first     (root_first),
+      .root_epoch     (root_epoch),
+      .cfg_committed  (cfg_committed),
+      .done_tick      (unit_tick[UNIT_CD]),
+      .done_valid     (cd_valid),
+      .done_first     (cd_first),
+      .done_epoch     (cd_epoch),
+      .stat_words     (stat_words),
+      .events         (events),
+      .tap_addr       (tap_addr),
+      .tap_wdata      (tap_wdata),
+      .tap_cmd_valid  (tap_cmd_valid),
+      .tap_cmd        (tap_cmd),
+      .tap_rdata      (tap_rdata),
+      .own_words      (own_words),
+      .own_value      (own_value),
+      .own_in_force   (own_in_force),
+      .stat_read_valid(stat_read_valid),
+      .stat_read_index(stat_read_index)
   );
 
   dsc_tick #(
@@ -197,6 +211,8 @@ module dsc_top #(
 
   // equalizer, carrier recovery, demapper and clock recovery are not built yet
   assign tap_rdata = 48'd0;
+  assign own_words = {`DSC_NUM_OWN{1'b0}};
+  assign own_value = {(32 * `DSC_NUM_OWN) {1'b0}};
   assign m_llr_valid = 1'b0;
   assign m_llr_mode = `DSC_MODE_QPSK;
   assign m_llr_data = {(P * `DSC_LLR_PER_SYM * `DSC_LLR_W) {1'b0}};

@@ -116,6 +116,8 @@ class RegBench:
         else:
             dut.stat_words.value = 0
             dut.tap_rdata.value = 0
+            dut.own_words.value = 0
+            dut.own_value.value = 0
             self._drive_ctrl_inputs(0, 0, (0, 0, 0, 0), 0)
         # rst must be in place before the first edge, where the checkers start sampling
         await Timer(1, unit="ns")

@@ -41,9 +41,20 @@
 `define DSC_CFG_FE_GAIN_X      9
 `define DSC_CFG_FE_GAIN_Y      10
 `define DSC_CFG_FE_STAT_CTRL   11
+`define DSC_CFG_MON_CTRL       20
+`define DSC_CFG_MON_LLR_GAIN   21
+`define DSC_CFG_SEQ_CTRL       24
+`define DSC_CFG_SEQ_CD         25
+`define DSC_CFG_SEQ_TIMEOUT_A  26
+`define DSC_CFG_SEQ_TIMEOUT_B  27
+`define DSC_CFG_SEQ_TIMEOUT_C  28
+`define DSC_CFG_SEQ_TIMEOUT_D  29
+`define DSC_CFG_SEQ_DWELL      30
+`define DSC_CFG_SEQ_LOCK       31
 `define DSC_CFG_CD_VALUE       32
 `define DSC_CFG_CD_SCALE       33
 `define DSC_CFG_CD_DELTA       34
+`define DSC_CFG_SEQ_LOL        35
 `define DSC_CFG_EQ_CTRL        40
 `define DSC_CFG_EQ_STEP        41
 `define DSC_CFG_EQ_CMA_RADIUS  42
@@ -73,12 +84,31 @@
 `define DSC_STAT_FOE_FREQ        25
 `define DSC_STAT_CPR_SLIP_COUNT  28
 `define DSC_STAT_CPR_PHASE       29
+`define DSC_STAT_MON_SNR         40
+`define DSC_STAT_MON_EVM         41
+`define DSC_STAT_MON_SCALE       42
+`define DSC_STAT_MON_FREQ        43
+`define DSC_STAT_MON_CD          44
+`define DSC_STAT_MON_DGD         45
+`define DSC_STAT_MON_PDL         46
+`define DSC_STAT_MON_SLIP_COUNT  47
+`define DSC_STAT_SEQ_STATE       48
+`define DSC_STAT_SEQ_TIMEOUT_COUNT 49
+`define DSC_STAT_SEQ_DELTA       50
+`define DSC_STAT_SEQ_SWEEP_CD    51
+`define DSC_STAT_SEQ_OWN_CD      52
+`define DSC_STAT_SEQ_LOCK_WORDS  53
+`define DSC_STAT_MON_LOL_COUNT   56
+`define DSC_STAT_MON_TAP         57
+`define DSC_STAT_MON_WINDOWS     58
 
 // events
 `define DSC_EVT_COMMIT_DONE    0
 `define DSC_EVT_STAT_DONE      1
 `define DSC_EVT_EQ_REINIT      2
 `define DSC_EVT_CPR_SLIP       3
+`define DSC_EVT_SEQ_TIMEOUT    6
+`define DSC_EVT_LOSS_OF_LOCK   7
 
 // field positions
 `define DSC_FE_CTRL_DC_EN      0
@@ -103,7 +133,7 @@
 `define DSC_EPOCH_EPOCH        1:0
 
 // implemented interrupt bits
-`define DSC_EVT_MASK           8'h0F
+`define DSC_EVT_MASK           8'hCF
 
 // shadow registers: writable bits and reset values
 `define DSC_FE_CTRL_MASK          32'h000F_0F0F
@@ -157,6 +187,28 @@
 `define DSC_DEMAP_SCALE_RESET      32'h0040_0040
 `define DSC_DEMAP_LEVEL_MASK       32'h0000_01FF
 `define DSC_DEMAP_LEVEL_RESET      32'h0000_0040
+`define DSC_MON_CTRL_MASK          32'h0000_001F
+`define DSC_MON_CTRL_RESET         32'h0000_000A
+`define DSC_MON_LLR_GAIN_MASK      32'hFFFF_FFFF
+`define DSC_MON_LLR_GAIN_RESET     32'h00CD_0100
+`define DSC_SEQ_CTRL_MASK          32'h0000_000F
+`define DSC_SEQ_CTRL_RESET         32'h0000_0000
+`define DSC_SEQ_CD_MASK            32'h0003_FFFF
+`define DSC_SEQ_CD_RESET           32'h0000_0000
+`define DSC_SEQ_TIMEOUT_A_MASK     32'hFFFF_FFFF
+`define DSC_SEQ_TIMEOUT_A_RESET    32'h0064_00C8
+`define DSC_SEQ_TIMEOUT_B_MASK     32'hFFFF_FFFF
+`define DSC_SEQ_TIMEOUT_B_RESET    32'h0578_3E80
+`define DSC_SEQ_TIMEOUT_C_MASK     32'hFFFF_FFFF
+`define DSC_SEQ_TIMEOUT_C_RESET    32'h0640_0C80
+`define DSC_SEQ_TIMEOUT_D_MASK     32'h0000_FFFF
+`define DSC_SEQ_TIMEOUT_D_RESET    32'h0000_0320
+`define DSC_SEQ_DWELL_MASK         32'hFFFF_FFFF
+`define DSC_SEQ_DWELL_RESET        32'h0190_04B0
+`define DSC_SEQ_LOCK_MASK          32'hFFFF_FFFF
+`define DSC_SEQ_LOCK_RESET         32'h0002_6000
+`define DSC_SEQ_LOL_MASK           32'h00FF_FFFF
+`define DSC_SEQ_LOL_RESET          32'h0002_8000
 
 // shadow fields
 `define DSC_FE_SKEW_XI         5:0
@@ -185,6 +237,33 @@
 `define DSC_DEMAP_SCALE_X      11:0
 `define DSC_DEMAP_SCALE_Y      27:16
 `define DSC_DEMAP_LEVEL_D      8:0
+
+`define DSC_MON_CTRL_WINDOW     4:0
+`define DSC_SEQ_CTRL_ENABLE     0
+`define DSC_SEQ_CTRL_CD_PROV    1
+`define DSC_SEQ_CTRL_FALLBACK   2
+`define DSC_SEQ_CTRL_SCALE_AUTO 3
+`define DSC_SEQ_CD_CD           17:0
+`define DSC_SEQ_LOCK_EVM        15:0
+`define DSC_SEQ_LOCK_WINDOWS    23:16
+`define DSC_SEQ_LOCK_SLIPS      31:24
+`define DSC_SEQ_LOL_EVM         15:0
+`define DSC_SEQ_LOL_WINDOWS     23:16
+
+// sequencer-owned words: index into the owned bus, register and owned bits
+`define DSC_NUM_OWN            6
+`define DSC_OWN_CD_VALUE       0
+`define DSC_OWN_CD_DELTA       1
+`define DSC_OWN_EQ_CTRL        2
+`define DSC_OWN_FOE_CTRL       3
+`define DSC_OWN_FOE_NCO        4
+`define DSC_OWN_DEMAP_SCALE    5
+`define DSC_OWN_CD_VALUE_BITS    32'h0003_FFFF
+`define DSC_OWN_CD_DELTA_BITS    32'h0000_0FFF
+`define DSC_OWN_EQ_CTRL_BITS     32'h0000_0003
+`define DSC_OWN_FOE_CTRL_BITS    32'h0000_0002
+`define DSC_OWN_FOE_NCO_BITS     32'h000F_FFFF
+`define DSC_OWN_DEMAP_SCALE_BITS 32'h0FFF_0FFF
 
 // status fields
 `define DSC_EQ_STATUS_MODE     1:0

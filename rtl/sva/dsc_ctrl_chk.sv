@@ -47,7 +47,15 @@ module dsc_ctrl_chk #(
     input                        commit_accept,
     input                        commit_load,
     input                        tracker_clear,
-    input                        release_now
+    input                        release_now,
+    input [    `DSC_NUM_OWN-1:0] own_words,
+    input [ 32*`DSC_NUM_OWN-1:0] own_value,
+    input                        own_in_force,
+    input [    `DSC_NUM_OWN-1:0] own_words_reg,
+    input                        own_differs_reg,
+    input                        firmware_take,
+    input                        stat_read_valid,
+    input [                 5:0] stat_read_index
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -91,6 +99,9 @@ module dsc_ctrl_chk #(
   reg  [`DSC_EPOCH_W-1:0] epoch_last_reg;
   reg  [             3:0] pos_last_reg;
   reg                     latch_last_reg;
+  reg  [`DSC_NUM_OWN-1:0] own_words_last_reg;
+  reg  [`DSC_NUM_OWN-1:0] own_copy_last_reg;
+  reg                     pending_last_reg;
 
   // bit 0 of events is replaced by the tracker's own release
   wire [     NUM_EVT-1:0] unit_events = events & EVT_MASK & {{(NUM_EVT - 1) {1'b1}}, 1'b0};
@@ -110,6 +121,9 @@ module dsc_ctrl_chk #(
     epoch_last_reg       <= epoch_reg;
     pos_last_reg         <= pos_reg;
     latch_last_reg       <= latch_take;
+    own_words_last_reg   <= own_words;
+    own_copy_last_reg    <= own_words_reg;
+    pending_last_reg     <= pending_reg;
   end
 
   wire [31:0] shadow_written = shadow_words[32*paddr_last_reg[7:2]+:32];
@@ -272,6 +286,34 @@ module dsc_ctrl_chk #(
 
   a_epoch_step :
   assert property (latch_take |=> epoch_reg == epoch_last_reg + 1'b1);
+
+  // owned fields
+  a_own_copy_by_latch :
+  assert property (!latch_take && !tracker_clear |=> own_words_reg == own_copy_last_reg);
+
+  a_own_copy_taken :
+  assert property (latch_take && !tracker_clear |=> own_words_reg == own_words_last_reg);
+
+  a_own_clear :
+  assert property (tracker_clear |=> own_words_reg == 0);
+
+  a_own_latch_when_free :
+  assert property (latch_take && !firmware_take |-> own_differs_reg && !pending_reg);
+
+  a_own_keeps_pending :
+  assert property (latch_take && !firmware_take |=> !pending_reg);
+
+  a_in_force_output :
+  assert property (disable iff (1'b0) own_in_force == !own_differs_reg);
+
+  // read side effects
+  a_read_strobe_setup :
+  assert property (disable iff (1'b0) stat_read_valid |->
+      s_apb_psel && !s_apb_penable && !s_apb_pwrite && !rst && window == 4'h2 &&
+      stat_read_index == s_apb_paddr[7:2]);
+
+  a_read_strobe_completes :
+  assert property (stat_read_valid |=> access && !s_apb_pslverr);
 
   // root word counter
   a_position_range :

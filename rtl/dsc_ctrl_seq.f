@@ -1,0 +1,1 @@
+dsc_ctrl_seq.v

@@ -1,0 +1,124 @@
+`include "dsc_defs.vh"
+`include "dsc_regs.vh"
+
+// simulation only: the synthesis front end rejects concurrent assertions
+`ifndef SYNTHESIS
+
+module dsc_ctrl_seq_chk #(
+    parameter P = 160,
+    parameter N = 2048,
+    parameter TIMEOUT_MAX = 65535
+) (
+    input                       clk,
+    input                       rst,
+    input                       tick,
+    input                       step,
+    input [                3:0] state_reg,
+    input [               15:0] age_reg,
+    input [               15:0] timeout_blocks,
+    input [                3:0] pos_reg,
+    input [   `DSC_NUM_OWN-1:0] own_words,
+    input [32*`DSC_NUM_OWN-1:0] own_value,
+    input                       sweep_start,
+    input                       cand_applied,
+    input                       lol,
+    input                       timing_hold,
+    input                       evt_seq_timeout,
+    input                       evt_loss_of_lock
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "dsc_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [3:0] ST_IDLE = 4'd0;
+  localparam [3:0] ST_TRACK = 4'd8;
+  localparam integer TICK_BOUND = 10 * TIMEOUT_MAX;
+
+  // properties start after the first reset, because state before it is random
+  /* verilator lint_off PROCASSINIT */
+  reg reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (rst || !reset_seen);
+
+  wire timed = state_reg != ST_IDLE && state_reg != ST_TRACK;
+
+  // ticks since the state was entered, a timeout re-entry included
+  reg [3:0] state_last_reg;
+  reg [31:0] ticks_reg;
+  wire entered = state_reg != state_last_reg || evt_seq_timeout;
+  wire [31:0] ticks = entered ? 32'd0 : ticks_reg;
+
+  always @(posedge clk) begin
+    state_last_reg <= state_reg;
+    if (rst) begin
+      ticks_reg <= 32'd0;
+    end else begin
+      ticks_reg <= ticks + {31'd0, tick};
+    end
+  end
+
+  a_state_defined :
+  assert property (state_reg <= ST_TRACK);
+
+  a_progress :
+  assert property (timed |-> ticks <= TICK_BOUND);
+
+  a_age_below_timeout :
+  assert property (timed |-> age_reg < timeout_blocks);
+
+  a_step_position :
+  assert property (step |-> tick && pos_reg == LATCH_POS[3:0]);
+
+  a_state_at_step :
+  assert property (!step |=> $stable(state_reg));
+
+  a_owned_at_step :
+  assert property (!step |=> $stable(own_words) && $stable(own_value));
+
+  a_idle_owns_nothing :
+  assert property (state_reg == ST_IDLE |-> own_words == 0);
+
+  a_scale_gate :
+  assert property (timed |-> own_words[`DSC_OWN_DEMAP_SCALE] &&
+      own_value[32*`DSC_OWN_DEMAP_SCALE+:32] == 32'd0);
+
+  a_reset_idle :
+  assert property (disable iff (!reset_seen) rst |=> state_reg == ST_IDLE && own_words == 0);
+
+  a_hold_in_acquisition :
+  assert property (timing_hold |-> state_reg == 4'd1 || state_reg == 4'd2 || state_reg == 4'd3);
+
+  // strobes last one tick and events one cycle
+  a_sweep_start_tick :
+  assert property (sweep_start && tick |=> !sweep_start);
+
+  a_cand_applied_tick :
+  assert property (cand_applied && tick |=> !cand_applied);
+
+  a_lol_tick :
+  assert property (lol && tick |=> !lol);
+
+  a_timeout_pulse :
+  assert property (evt_seq_timeout |-> $past(step) ##1 !evt_seq_timeout);
+
+  a_loss_pulse :
+  assert property (evt_loss_of_lock |-> $past(step) && $past(state_reg) == ST_TRACK);
+
+endmodule
+
+bind dsc_ctrl_seq dsc_ctrl_seq_chk #(
+    .P          (P),
+    .N          (N),
+    .TIMEOUT_MAX(TIMEOUT_MAX)
+) u_dsc_ctrl_seq_chk (.*);
+
+`endif
