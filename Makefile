@@ -17,7 +17,7 @@ all: lint elab test
 lint: lint-verilator lint-slang
 
 # units that are not part of dsc_top yet are linted on their own
-UNIT_LINT := dsc_mimo dsc_adapt dsc_foe dsc_cpr dsc_demap dsc_ctrl_seq
+UNIT_LINT := dsc_mimo dsc_adapt dsc_foe dsc_cpr dsc_demap dsc_ctrl_seq dsc_monitor
 
 lint-verilator:
 	@set -e; for size in $(SIZES); do \
