@@ -107,10 +107,10 @@ snapshot:
    S0 = sum_j E[j],  S1 = sum_j j·E[j],  S2 = sum_j j²·E[j]
    DGD = div(S2·S0 − S1², S0², 10)
 
-   a_f = (sum_j re_f[j]) >> 4 + j·((sum_j im_f[j]) >> 4)
-   F   = sum_f |a_f|²
-   det = a_XX·a_YY − a_XY·a_YX
-   PDL = div(|det|², F², 18)
+   ar_f = (sum_j re_f[j]) >> 4,  ai_f = (sum_j im_f[j]) >> 4
+   F    = sum_f (ar_f² + ai_f²)
+   det  = a_XX·a_YY − a_XY·a_YX     with a_f = ar_f + i·ai_f, exact
+   PDL  = div(Re(det)² + Im(det)², F², 18)
 
 ``DGD`` is four times the energy-weighted variance of the tap delays, in
 (T/2)² with 1.0 = 256. For first-order PMD the inverse that the equalizer
@@ -127,8 +127,10 @@ Snapshot readout
 
 ``MON_TAP`` returns the snapshot tap at the read pointer and advances the
 pointer by one, from 59 back to 0. The pointer is 0 after reset. A read is
-counted in its setup cycle, as for the clear-on-read counters below. While
-the pointer is not 0 the monitor takes no new snapshot. Firmware that reads
+counted in its setup cycle, as for the clear-on-read counters below. The
+monitor takes no new snapshot while the pointer is not 0, nor in the setup
+cycle of a read of ``MON_TAP``. Until the first snapshot the tap fields read
+0. Firmware that reads
 the 60 taps in one run therefore gets one consistent snapshot, the one from
 which the last ``DGD`` and ``PDL`` were computed, and the next window end
 after the run takes a new one.

@@ -77,6 +77,12 @@ state, and advances one clock per call. Within a cycle an APB write is ordered
 before the root tick, as ``interface.rst`` requires for a commit in the cycle
 of a latch point.
 
+The model also keeps the committed copy of the sequencer's owned words. The
+bench sets the sequencer's owned bus in the model and on ``dsc_ctrl`` in the
+same cycle, only while no ADC words arrive, and the model latches the copy at a
+latch point at which the bus differs from it. ``cfg_committed`` is compared
+with the committed set overlaid with the owned bits.
+
 A commit accepted before the root tick of word w takes effect at block
 b = max(1, ceil((w + lead)/10)) when no commit is in flight. It is latched on
 word 10b − lead, and the committed set is recorded as ``configs[b]``, the form
@@ -160,6 +166,15 @@ Tests
        first cycle after each reset
      - no mismatch with the model, and the FE and CD words restart at word 0
        and match the chain model exactly
+   * - ``owned_fields``
+     - the owned bus set to all six words, a firmware commit that includes
+       ``CD_VALUE``, the CD word given back, a firmware commit and an owned
+       change at one latch point, then a soft reset (``dsc_ctrl`` only)
+     - each owned change is a commit of its own with a new epoch and
+       ``PENDING`` clear, ``own_in_force`` follows, the firmware's CD value is
+       deferred until the word is given back while the rest of its commit
+       applies, the shared latch is one commit, and after the soft reset the
+       units see the firmware's set
    * - ``tap_snapshot_reset``
      - reads of ``EQ_TAP_RRE`` and ``EQ_TAP_RIM`` after the hardware reset
      - both read their reset value 0

@@ -143,6 +143,26 @@ def register_table(p, n):
     return regs
 
 
+# words the sequencer can own, in the order of its owned bus, with the owned bits
+OWNED = (
+    ("CD_VALUE", 0x3_FFFF),
+    ("CD_DELTA", 0xFFF),
+    ("EQ_CTRL", 0x3),
+    ("FOE_CTRL", 0x2),
+    ("FOE_NCO", 0xF_FFFF),
+    ("DEMAP_SCALE", 0x0FFF_0FFF),
+)
+
+
+def overlay(committed, own_words, own_values):
+    """Committed set as the units see it, with the owned bits taken from the owned copy."""
+    view = dict(committed)
+    for index, (name, bits) in enumerate(OWNED):
+        if own_words >> index & 1:
+            view[name] = (view[name] & ~bits) | (own_values[index] & bits)
+    return view
+
+
 # registers whose value comes from outside the register file
 EXTERNAL = ("EQ_TAP_RRE", "EQ_TAP_RIM")
 TAP_BUSY = 1 << 3
@@ -195,6 +215,8 @@ class RegModel:
         self.irq_enable = 0
         self.direct = {"EQ_TAP_ADDR": 0, "EQ_TAP_WRE": 0, "EQ_TAP_WIM": 0}
         self.tap_commands = []
+        self.own_words_in = 0
+        self.own_values_in = [0] * len(OWNED)
         self.tap_command = 0
         self.done_count = 0
         self.last_events = 0
@@ -213,7 +235,10 @@ class RegModel:
         self.epoch = 0
         self.commit_block = 0
         self.done_word = None
-        self.configs = {0: dict(self.committed)}
+        self.own_words = 0
+        self.own_values = [0] * len(OWNED)
+        self.view = dict(self.committed)
+        self.configs = {0: dict(self.view)}
         self.latches = []
         self.stat = {r.name: r.reset for r in self.table if r.addr >= 0x200 and r.addr < 0x300}
         self.stat.update({name: None for name in EXTERNAL})
@@ -395,6 +420,15 @@ class RegModel:
             return (None, False), ("direct", (reg.name, data & reg.mask))
         raise AssertionError(reg.name)
 
+    def own_differs(self):
+        """The sequencer's owned words or values differ from the committed copy."""
+        if self.own_words_in != self.own_words:
+            return True
+        return any(
+            self.own_words_in >> index & 1 and (self.own_values_in[index] & bits) != self.own_values[index]
+            for index, (_, bits) in enumerate(OWNED)
+        )
+
     def _root_tick(self):
         """Count a root word; returns True when it completes the commit in flight."""
         word = self.words
@@ -405,14 +439,18 @@ class RegModel:
             self._done()
         block = (word + self.lead) // 10
         at_latch = (word + self.lead) % 10 == 0 and block >= 1
-        if at_latch and self.pending is not None and not self.busy:
-            self.committed = self.pending
-            self.pending = None
+        if at_latch and (self.pending is not None or self.own_differs()) and not self.busy:
+            if self.pending is not None:
+                self.committed = self.pending
+                self.pending = None
+            self.own_words = self.own_words_in
+            self.own_values = [value & bits for value, (_, bits) in zip(self.own_values_in, OWNED)]
+            self.view = overlay(self.committed, self.own_words, self.own_values)
             self.busy = True
             self.busy_block = block
             self.epoch = (self.epoch + 1) & EPOCH_MASK
             self.commit_block = block
-            self.configs[block] = dict(self.committed)
+            self.configs[block] = dict(self.view)
             self.latches.append((word, block))
             if self.chain_latency is not None:
                 self.done_word = 10 * block + self.chain_latency + 4

@@ -263,11 +263,11 @@ class RegBench:
         if srst != int(model.srst):
             self.error(f"srst {srst}, CTRL.SRST {int(model.srst)}")
         # the wide committed bus is compared when the model changes it and every eighth cycle
-        if not model.srst and (model.committed is not self._compared or cycle % 8 == 0):
+        if not model.srst and (model.view is not self._compared or cycle % 8 == 0):
             committed = bits(ctrl.cfg_committed)
-            if committed != self._flat(model.committed):
-                self.error("cfg_committed: " + self._diff(committed, model.committed))
-            self._compared = model.committed
+            if committed != self._flat(model.view):
+                self.error("cfg_committed: " + self._diff(committed, model.view))
+            self._compared = model.view
 
         tap_port = (bits(ctrl.tap_addr), bits(ctrl.tap_wdata), bits(ctrl.tap_cmd_valid))
         direct = model.direct
@@ -940,6 +940,80 @@ def fe_cd_set(rng):
     values = random_shadow(rng)
     values["FE_CTRL"] &= ~(1 << 3)
     return values
+
+
+def set_owned(bench, words, values):
+    """Drive the sequencer's owned bus of dsc_ctrl and the model's copy of it in the same cycle."""
+    bench.dut.own_words.value = words
+    bench.dut.own_value.value = sum((v & 0xFFFF_FFFF) << (32 * k) for k, v in enumerate(values))
+    bench.model.own_words_in = words
+    bench.model.own_values_in = list(values)
+
+
+async def latch_once(bench):
+    count = len(bench.model.latches)
+    await wait_latch(bench, count + 1)
+    await bench.wait_idle_tracker()
+    await bench.settle()
+    return bench.model.configs[bench.model.latches[-1][1]]
+
+
+@cocotb.test()
+async def owned_fields(dut):
+    """Owned-field commits through the tracker, deferral of firmware values, and the soft reset (dsc_ctrl only)."""
+    bench = await make_bench(dut, 21)
+    await bench.run_words(15)
+    await write_shadow(bench, {"CD_VALUE": 0x111, "FE_GAIN_X": 0x1234})
+    await bench.write("COMMIT", 1)
+    await bench.wait_idle_tracker()
+    await bench.settle()
+
+    # the sequencer takes every owned word; its change is a commit of its own
+    values = [0x2222, 0x33, 1, 0, 0x4444, 0]
+    set_owned(bench, 0x3F, values)
+    await bench.cycles(3)
+    assert bits(dut.own_in_force) == 0
+    epoch = bench.model.epoch
+    view = await latch_once(bench)
+    assert bits(dut.own_in_force) == 1
+    assert bench.model.epoch == (epoch + 1) % 4 and bench.model.pending is None
+    assert view["CD_VALUE"] == 0x2222 and view["CD_DELTA"] == 0x33 and view["EQ_CTRL"] == 1
+    assert view["FOE_CTRL"] == 0x601 and view["FOE_NCO"] == 0x4444 and view["DEMAP_SCALE"] == 0
+    assert view["FE_GAIN_X"] == 0x1234
+
+    # a firmware commit of an owned field is deferred, the rest applies
+    await write_shadow(bench, {"CD_VALUE": 0x555, "FE_GAIN_X": 0x4321})
+    await bench.write("COMMIT", 1)
+    view = await latch_once(bench)
+    assert view["CD_VALUE"] == 0x2222 and view["FE_GAIN_X"] == 0x4321
+    assert (await bench.read("CD_VALUE")).data == 0x555
+
+    # giving the word back shows the firmware value
+    set_owned(bench, 0x3E, values)
+    view = await latch_once(bench)
+    assert view["CD_VALUE"] == 0x555 and view["CD_DELTA"] == 0x33
+
+    # a pending firmware commit and an owned change share one latch
+    await write_shadow(bench, {"FE_GAIN_X": 0x777})
+    await bench.write("COMMIT", 1)
+    set_owned(bench, 0x3E, [0, 0x44, 2, 0, 0x4444, 0x0100_0200])
+    latches = len(bench.model.latches)
+    view = await latch_once(bench)
+    assert len(bench.model.latches) == latches + 1
+    assert view["FE_GAIN_X"] == 0x777 and view["CD_DELTA"] == 0x44 and view["DEMAP_SCALE"] == 0x0100_0200
+
+    # the soft reset clears the owned copy, so the units see the firmware's set again
+    await bench.write("CTRL", 1)
+    await bench.cycles(4)
+    assert bits(dut.own_in_force) == 0
+    set_owned(bench, 0, [0] * 6)
+    await bench.write("CTRL", 0)
+    await bench.cycles(4)
+    assert bench.model.configs[0]["CD_DELTA"] == 0 and bench.model.configs[0]["FE_GAIN_X"] == 0x777
+    assert bits(dut.own_in_force) == 1
+    await bench.run_words(30)
+    await bench.settle()
+    bench.check()
 
 
 @cocotb.test()

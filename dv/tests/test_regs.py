@@ -233,8 +233,11 @@ def _run(build, mode, p, n, testcase=None):
 # known failures run apart in the same folder, so that the rest keep a plain pass or fail
 
 
+CTRL_TESTS = TESTS + ["owned_fields"]
+
+
 def test_regs_ctrl():
-    _run("regs_ctrl_16", "ctrl", 16, 256, [t for t in TESTS if t not in CTRL_KNOWN])
+    _run("regs_ctrl_16", "ctrl", 16, 256, [t for t in CTRL_TESTS if t not in CTRL_KNOWN])
 
 
 if CTRL_KNOWN:
