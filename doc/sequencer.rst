@@ -237,7 +237,9 @@ Sweep handshake
 ---------------
 
 The CD estimator ``dsc_cd_est`` steps candidate CD values through the owned
-CD word. All handshake signals are registers that change on the tick, and a
+CD word. Its ports ``s_start``, ``s_abort``, ``m_req_valid``,
+``m_req_value``, ``s_ack_valid``, ``s_ack_block``, ``m_done`` and
+``m_result`` connect to the signals below in that order. All handshake signals are registers that change on the tick, and a
 strobe is high for exactly one tick.
 
 .. list-table::
@@ -253,10 +255,13 @@ strobe is high for exactly one tick.
    * - ``cand_valid``, ``cand_cd``
      - from the estimator
      - strobe with the next candidate in ps/nm
-   * - ``cand_applied``
+   * - ``cand_applied``, ``cand_block``
      - to the estimator
      - strobe at the step tick of the latch word ``10b − lead`` of the block
-       ``b`` from which the candidate is in use
+       ``b`` from which the candidate is in use, with ``b`` (32 bits)
+   * - ``sweep_abort``
+     - to the estimator
+     - strobe at the step tick that leaves ``SWEEP`` without a result
    * - ``sweep_done``, ``sweep_cd``
      - from the estimator
      - strobe with the CD of the lowest cost
@@ -267,9 +272,10 @@ first one that finds it set raises ``cand_applied``. The estimator counts its
 flush from block ``b``. It must not send a new candidate before
 ``cand_applied``. ``sweep_done`` after ``sweep_start``, collected while settled, writes
 ``sweep_cd`` to the owned CD, records it in ``SEQ_SWEEP_CD`` and leaves for
-``CLOCK``, and a candidate at the same step tick is ignored. A timeout in ``SWEEP`` ends
-the sweep without ``sweep_done``, and the estimator is restarted by the next
-``sweep_start``.
+``CLOCK``, and a candidate at the same step tick is ignored. A timeout in ``SWEEP``, or ``ENABLE`` cleared there, raises
+``sweep_abort``, and the estimator is restarted by the next ``sweep_start``.
+A later acquisition sweeps again unless the CD is provisioned and the
+fallback flag is clear.
 
 Soft reset
 ----------
@@ -404,6 +410,8 @@ Ports
      input          cand_valid,
      input  [17:0]  cand_cd,
      output         cand_applied,
+     output [31:0]  cand_block,
+     output         sweep_abort,
      input          sweep_done,
      input  [17:0]  sweep_cd,
      input          timing_lock,

@@ -42,6 +42,8 @@ module dsc_ctrl_seq_formal #(
   wire [32*`DSC_NUM_OWN-1:0] own_value;
   wire sweep_start;
   wire cand_applied;
+  wire [31:0] cand_block;
+  wire sweep_abort;
   wire timing_hold;
   wire lol;
   wire [32*6-1:0] stat_seq;
@@ -75,6 +77,8 @@ module dsc_ctrl_seq_formal #(
       .cand_valid       (cand_valid),
       .cand_cd          (cand_cd),
       .cand_applied     (cand_applied),
+      .cand_block       (cand_block),
+      .sweep_abort      (sweep_abort),
       .sweep_done       (sweep_done),
       .sweep_cd         (sweep_cd),
       .timing_lock      (timing_lock),

@@ -28,6 +28,8 @@ module dsc_ctrl_seq #(
     input                        cand_valid,
     input  [               17:0] cand_cd,
     output                       cand_applied,
+    output [               31:0] cand_block,
+    output                       sweep_abort,
     input                        sweep_done,
     input  [               17:0] sweep_cd,
     input                        timing_lock,
@@ -429,7 +431,10 @@ module dsc_ctrl_seq #(
 
   // strobes and level outputs, set at a step tick
   reg sweep_start_reg;
+  reg sweep_abort_reg;
   reg cand_applied_reg;
+  reg [WORDS_W-1:0] cand_block_reg;
+  reg [WORDS_W-1:0] steps_reg;
   reg lol_reg;
   reg timing_hold_reg;
   reg in_force_seen_reg;
@@ -439,22 +444,32 @@ module dsc_ctrl_seq #(
   wire start_now = step & ~enter & (state_reg == ST_SWEEP) & ~started_reg & settled;
   wire applied_now = step & ~enter & (state_reg == ST_SWEEP) & cand_wait_reg & own_in_force &
       ~(started_reg & cand_seen);
+  wire abort_now = step & enter & (state_reg == ST_SWEEP) & ~take_sweep;
   wire hold_next = (state_next == ST_COARSE) | (state_next == ST_CD_SET) | (state_next == ST_SWEEP);
 
   always @(posedge clk) begin
     if (rst) begin
       sweep_start_reg   <= 1'b0;
+      sweep_abort_reg   <= 1'b0;
       cand_applied_reg  <= 1'b0;
+      cand_block_reg    <= {WORDS_W{1'b0}};
+      steps_reg         <= {WORDS_W{1'b0}};
       lol_reg           <= 1'b0;
       timing_hold_reg   <= 1'b0;
       in_force_seen_reg <= 1'b0;
     end else if (tick) begin
       sweep_start_reg  <= start_now;
+      sweep_abort_reg  <= abort_now;
       cand_applied_reg <= applied_now;
       lol_reg          <= step & loss;
       if (step) begin
         timing_hold_reg   <= hold_next;
         in_force_seen_reg <= own_in_force;
+        steps_reg         <= steps_reg + 1'b1;
+      end
+      // the step tick of hop k is the latch word of block k + 1
+      if (applied_now) begin
+        cand_block_reg <= steps_reg + 1'b1;
       end
     end
   end
@@ -470,6 +485,8 @@ module dsc_ctrl_seq #(
   end
 
   assign sweep_start      = sweep_start_reg;
+  assign sweep_abort      = sweep_abort_reg;
+  assign cand_block       = cand_block_reg;
   assign cand_applied     = cand_applied_reg;
   assign lol              = lol_reg;
   assign timing_hold      = timing_hold_reg;

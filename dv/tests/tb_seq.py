@@ -31,7 +31,8 @@ class SeqBench:
         self.gaps = gaps
         self.words = 0
         self.states = []
-        self.strobes = {"sweep_start": 0, "cand_applied": 0, "lol": 0}
+        self.strobes = {"sweep_start": 0, "cand_applied": 0, "lol": 0, "sweep_abort": 0}
+        self.applied_word = None
         self.events = {"evt_seq_timeout": 0, "evt_loss_of_lock": 0}
         self.pending = {}
         self.in_force = 1
@@ -86,6 +87,8 @@ class SeqBench:
         self.words += tick
         for name in self.strobes:
             self.strobes[name] += value_of(getattr(dut, name)) and tick
+        if self.applied_word is None and value_of(dut.cand_applied):
+            self.applied_word = self.words - 1
         for name in self.events:
             self.events[name] += value_of(getattr(dut, name))
         if not self.states or self.states[-1][0] != self.state:
@@ -183,6 +186,11 @@ async def timeout_and_fallback(dut):
     await bench.strobe(tone_valid=1, tone_delta=3)
     await bench.until(lambda: bench.state == SWEEP, 60)
 
+    # a sweep left by a timeout is aborted
+    await bench.until(lambda: bench.state == COARSE, 400)
+    assert bench.strobes["sweep_abort"] == 1 and bench.strobes["sweep_start"] == 1
+    assert (value_of(dut.stat_seq) >> 32) & 0xFFFF == 2
+
     # clear on read in the cycle of the read
     await bench.cycle(stat_read_valid=1, stat_read_index=STAT_TIMEOUT_COUNT)
     assert (value_of(dut.stat_seq) >> 32) & 0xFFFF == 0
@@ -200,6 +208,8 @@ async def sweep_handshake(dut):
     await bench.strobe(cand_valid=1, cand_cd=(-1500) & 0x3FFFF)
     await bench.until(lambda: bench.owned()[0] == (-1500) & 0x3FFFF, 40)
     await bench.until(lambda: bench.strobes["cand_applied"] == 1, 40)
+    assert value_of(dut.cand_block) == (bench.applied_word + LEAD) // 10, (value_of(dut.cand_block), bench.applied_word)
+    assert bench.applied_word % 10 == STEP_POS
     await bench.strobe(sweep_done=1, sweep_cd=2222)
     await bench.until(lambda: bench.state == CLOCK, 40)
     assert bench.owned()[0] == 2222

@@ -21,6 +21,7 @@ module dsc_ctrl_seq_chk #(
     input [32*`DSC_NUM_OWN-1:0] own_value,
     input                       sweep_start,
     input                       cand_applied,
+    input                       sweep_abort,
     input                       lol,
     input                       timing_hold,
     input                       evt_seq_timeout,
@@ -103,6 +104,9 @@ module dsc_ctrl_seq_chk #(
 
   a_cand_applied_tick :
   assert property (cand_applied && tick |=> !cand_applied);
+
+  a_sweep_abort_tick :
+  assert property (sweep_abort && tick |=> !sweep_abort);
 
   a_lol_tick :
   assert property (lol && tick |=> !lol);
