@@ -17,7 +17,7 @@ all: lint elab test
 lint: lint-verilator lint-slang
 
 # units that are not part of dsc_top yet are linted on their own
-UNIT_LINT := dsc_mimo dsc_adapt dsc_foe dsc_cpr dsc_demap dsc_ctrl_seq dsc_monitor
+UNIT_LINT := dsc_ctrl_seq dsc_monitor
 
 lint-verilator:
 	@set -e; for size in $(SIZES); do \
@@ -26,8 +26,9 @@ lint-verilator:
 	  verilator --lint-only -Wall -Irtl/include --top-module dsc_top \
 	    -GP=$$p -GN=$$n $(TOP_SOURCES); \
 	  for unit in $(UNIT_LINT); do \
-	    echo "verilator lint $$unit P=$$p"; \
+	    echo "verilator lint $$unit P=$$p N=$$n"; \
 	    verilator --lint-only -Wall -Irtl/include --top-module $$unit -GP=$$p \
+	      $$(grep -q "parameter N" rtl/$$unit.v && echo -GN=$$n) \
 	      $$($(PYTHON) scripts/filelist.py $$unit); \
 	  done; \
 	done
@@ -38,8 +39,10 @@ lint-slang:
 	  echo "slang dsc_top P=$$p N=$$n"; \
 	  slang --quiet -Irtl/include --top dsc_top -G P=$$p -G N=$$n $(TOP_SOURCES); \
 	  for unit in $(UNIT_LINT); do \
-	    echo "slang $$unit P=$$p"; \
-	    slang --quiet -Irtl/include --top $$unit -G P=$$p $$($(PYTHON) scripts/filelist.py $$unit); \
+	    echo "slang $$unit P=$$p N=$$n"; \
+	    slang --quiet -Irtl/include --top $$unit -G P=$$p \
+	      $$(grep -q "parameter N" rtl/$$unit.v && echo "-G N=$$n") \
+	      $$($(PYTHON) scripts/filelist.py $$unit); \
 	  done; \
 	done
 
