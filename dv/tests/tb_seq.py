@@ -205,9 +205,17 @@ async def sweep_handshake(dut):
     await bench.until(lambda: bench.state == SWEEP, 40)
     await bench.until(lambda: bench.strobes["sweep_start"] == 1, 40)
     assert value_of(dut.timing_hold) == 1
+    # the candidate is acknowledged at the first step tick that finds it in force
+    dut.own_in_force.value = 0
     await bench.strobe(cand_valid=1, cand_cd=(-1500) & 0x3FFFF)
     await bench.until(lambda: bench.owned()[0] == (-1500) & 0x3FFFF, 40)
+    for _ in range(35):
+        await bench.cycle()
+    assert bench.strobes["cand_applied"] == 0, "acknowledged before the candidate was in force"
+    dut.own_in_force.value = 1
+    released = bench.words
     await bench.until(lambda: bench.strobes["cand_applied"] == 1, 40)
+    assert bench.applied_word - released < 10, (bench.applied_word, released)
     assert value_of(dut.cand_block) == (bench.applied_word + LEAD) // 10, (value_of(dut.cand_block), bench.applied_word)
     assert bench.applied_word % 10 == STEP_POS
     await bench.strobe(sweep_done=1, sweep_cd=2222)
