@@ -54,11 +54,15 @@ and at 160/2048 in ``make test-slow``.
        commit, then a commit in the first cycle after release
      - passes
    * - Units loaded from live shadow registers up to several blocks after the
-       commit, so a later shadow write leaked into downstream units.
+       commit, so a later shadow write leaked into downstream units, and a
+       firmware commit during the sweep replaced the candidate CD.
      - medium
      - Shadow, pending and committed sets; the committed set is frozen until
-       the last unit has loaded it.
-     - ``tb_regs`` (``shadow_write_after_commit``) under traffic
+       the last unit has loaded it. The sequencer's fields are committed
+       from its own registers, and firmware values of owned bits are
+       deferred until the sequencer gives them up.
+     - ``tb_regs`` (``shadow_write_after_commit``) under traffic;
+       ``tb_regs`` (``owned_fields``) on ``dsc_ctrl``
      - passes
    * - Tap preload, snapshot, counter and commit accesses were accepted while
        their logic was held in soft reset.
@@ -118,7 +122,7 @@ and at 160/2048 in ``make test-slow``.
      - Timeouts are parameters set to a few blocks in the formal build, with
        a bounded-gap assumption.
      - ``make formal`` on the sequencer
-     - not built
+     - passes (unbounded, at three blocks and two idle cycles)
    * - The sweep time was added up wrongly (70 candidates at 2,000 cycles is
        140,000).
      - low

@@ -311,6 +311,18 @@ Submodules: ``dsc_monitor_sym`` measures one polarization's symbols,
 square root, ``dsc_monitor_mul`` the sequential multiplier and
 ``dsc_monitor_tap`` computes the tap figures.
 
+Smoke tests
+-----------
+
+``dv/tests/test_mon.py`` runs ``dsc_monitor`` alone with its checker at
+P = 16 (and at P = 160 with ``-m slow``). It drives whole windows of random
+QPSK and 16QAM components with gaps and compares the SNR, EVM, scale, residual
+offset, CD and window count with the formulas above, and the write tick with
+``t + 128``. It checks DGD and PDL of a centre-spike snapshot and of random
+taps, a readout of the snapshot that spans a window end, and the slip and
+loss-of-lock counters with their clear on read. These tests use closed
+formulas, not the reference model.
+
 Assertions
 ----------
 

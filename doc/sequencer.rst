@@ -472,6 +472,19 @@ that the scale is owned and zero outside ``TRACK`` while enabled, that the
 sequencer owns nothing in ``IDLE``, that the strobes last one tick and that
 the events are single pulses after a step tick.
 
+Smoke tests
+-----------
+
+``dv/tests/test_seq.py`` runs ``dsc_ctrl_seq`` alone with its checker, at
+both sizes and with and without gaps between ticks. The bench stands in for
+the other units and checks the owned values of each state on the provisioned
+path up to ``TRACK``, the lock count that a bad window clears,
+``SEQ_LOCK_WORDS``, a timeout with the fallback to the sweep and the abort of
+a timed-out sweep, the clear on read, the sweep handshake with an
+acknowledgement held back until the candidate is in force, a loss of lock in
+``TRACK``, and a reset in each acquisition state. The reference model of the
+sequencer is not part of these tests.
+
 Progress proof
 --------------
 

@@ -549,7 +549,10 @@ async def access_types(dut):
                 if before is not None:
                     assert data == before & reg.mask, f"{reg.name} changed by a refused write"
             elif reg.access == "WO":
-                assert not err and data == 0, reg.name
+                # on dsc_top a tap command waits for a tick, so with no words the next write meets
+                # TAP_BUSY and is refused; the scoreboard checks every PSLVERR against the model
+                assert data == 0, reg.name
+                assert not err or reg.name == "EQ_TAP_CMD", reg.name
             elif reg.access == "W1C":
                 assert not err and data == 0, reg.name
             else:
@@ -683,7 +686,7 @@ async def interrupt(dut):
             break
         await bench.write("COMMIT", 1)
         bench.traffic = "full"
-        await hammer_w1c(bench, 0, 120)
+        await hammer_w1c(bench, 0, 2 * (CHAIN_LATENCY + 20))
         await bench.wait_idle_tracker()
     assert bench.clashes.get(0, 0) >= 2, "no W1C met a commit-done"
 
