@@ -45,7 +45,8 @@ clock.
      - fourth-power estimator and NCO
    * - Carrier recovery
      - ``dsc_cpr``
-     - Viterbi-Viterbi, unwrapping, slip detection
+     - Viterbi-Viterbi (QPSK), blind phase search (16QAM), unwrapping, slip
+       detection
    * - Demapper
      - ``dsc_demap``
      - max-log LLRs, differential decoding
@@ -249,7 +250,7 @@ the tick, so it is counted once whatever the gaps.
      - 24, 25 (``stat_foe``)
      -
    * - ``dsc_cpr``
-     - 52
+     - 52, and 56 and 58 shared with the demapper
      - 28, 29 (``stat_cpr``)
      - 3 ``CPR_SLIP``
    * - ``dsc_demap``
@@ -423,15 +424,15 @@ root word w" is word w of the numbering above. The constants are in
    * - ``dsc_foe`` (``FOE_LATENCY``)
      - 7
      - 7
-   * - ``dsc_cpr`` (``CPR_LATENCY``, 26 + D)
-     - 27
-     - 28
+   * - ``dsc_cpr`` (``CPR_LATENCY``, 28 + 2·D)
+     - 30
+     - 32
    * - ``dsc_demap`` (``DEMAP_LATENCY``)
      - 6
      - 6
    * - chain, ADC word to LLR word (``CHAIN_LATENCY``)
-     - 119
-     - 113
+     - 122
+     - 117
 
 D is the look-ahead of the carrier recovery window in words, ceil(3/(P/8))
 (``cpr.rst``). The test-only size 20/256 is built up to the CD compensation,
@@ -463,14 +464,14 @@ word w first changes the taps that filter EQ word w + ``PH_DELAY`` + 18.
      - 160/2048
      - 16/256
    * - ``PH_DELAY``, EQ bus to phase bus
-     - 34
-     - 35
+     - 37
+     - 39
    * - adaptation loop, ``PH_DELAY`` + 18
-     - 52
-     - 53
+     - 55
+     - 57
    * - update tick of EQ word w, as root word
-     - w + 123
-     - w + 117
+     - w + 126
+     - w + 121
    * - bank that filters EQ word w, ``B[n]`` of ``adapt.rst``
      - ``B[w + 71]``
      - ``B[w + 64]``

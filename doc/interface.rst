@@ -236,11 +236,11 @@ latency (``CHAIN_LATENCY``).
      - L, words
      - ``COMMIT_HOLD``, words
    * - 160/2048
-     - 119
-     - 126
+     - 122
+     - 129
    * - 16/256
-     - 113
-     - 123
+     - 117
+     - 127
 
 In cycles, when ADC word w + L is presented with ``s_adc_valid`` in cycle c,
 LLR word w is on the port with ``m_llr_valid`` high in cycle c + 4. No other
@@ -254,10 +254,10 @@ after the access cycle of the write that sets ``SRST`` (see Resets for which
 words are dropped). The latencies of the units that make up L
 are listed in ``architecture.rst``.
 
-``m_llr_mode`` is ``DEMAP_CTRL.FORMAT`` of the configuration in force for
-block floor(w/10), so it changes only at LLR word 10b of a block b at which a
-commit took effect (``COMMIT_BLOCK``). Every unit after the CD compensation
-uses the fields of that block for the whole block.
+Every unit after the CD compensation processes LLR word w with the fields in
+force for block floor(w/10), so ``m_llr_mode`` and every other field change
+only at LLR word 10b of a block b at which a commit took effect
+(``COMMIT_BLOCK``).
 
 The first LLR words after a reset are computed with history that counts as
 zero, as stated under Resets, and with the center-spike taps of the

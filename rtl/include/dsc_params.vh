@@ -17,13 +17,13 @@ localparam MIMO_LATENCY = 6;
 localparam FOE_LATENCY = 7;
 localparam CPR_GROUPS = P / 8;
 localparam CPR_AHEAD = (3 + CPR_GROUPS - 1) / CPR_GROUPS;
-localparam CPR_LATENCY = 26 + CPR_AHEAD;
+localparam CPR_LATENCY = 28 + 2 * CPR_AHEAD;
 localparam DEMAP_LATENCY = 6;
 localparam FRONT_LATENCY = FE_LATENCY + CD_LATENCY + MIMO_LATENCY;
 localparam CHAIN_LATENCY = FRONT_LATENCY + FOE_LATENCY + CPR_LATENCY + DEMAP_LATENCY;
 
 // the phase of an EQ word comes back from the carrier recovery after the
-// frequency and carrier recovery latencies (34 words at full size, 35 reduced)
+// frequency and carrier recovery latencies
 localparam PH_DELAY = FOE_LATENCY + CPR_LATENCY;
 
 // a commit latched on root word 10b - LEAD is in flight until the root tick of
