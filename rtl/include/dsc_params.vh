@@ -23,7 +23,7 @@ localparam FRONT_LATENCY = FE_LATENCY + CD_LATENCY + MIMO_LATENCY;
 localparam CHAIN_LATENCY = FRONT_LATENCY + FOE_LATENCY + CPR_LATENCY + DEMAP_LATENCY;
 
 // the phase of an EQ word comes back from the carrier recovery after the
-// frequency and carrier recovery latencies (37 words at full size, 39 reduced)
+// frequency and carrier recovery latencies
 localparam PH_DELAY = FOE_LATENCY + CPR_LATENCY;
 
 // a commit latched on root word 10b - LEAD is in flight until the root tick of
