@@ -114,7 +114,7 @@ class ChainModel:
         adapt = adapt_unit.AdaptModel(P, ph_delay=t.ph_delay, cfg=cfg_words(base, adapt_unit.CFG_NAMES))
         foe = foe_unit.FoeModel(P)
         foe.reset(base["FOE_CTRL"], base["FOE_NCO"])
-        cpr = cpr_unit.CprModel(P, base["CPR_CTRL"])
+        cpr = cpr_unit.CprModel(P, base["CPR_CTRL"], base["DEMAP_CTRL"], base["DEMAP_LEVEL"])
         demap = demap_unit.DemapModel(P)
         demap.reset(base["DEMAP_CTRL"], base["DEMAP_SCALE"], base["DEMAP_LEVEL"])
         by_tick = {}
@@ -185,7 +185,7 @@ class ChainModel:
                 cpr_index.append(foe_side[3])
             cpr_ports = cpr.step(
                 foe_side[0], foe_side[1], foe_side[2], foe_word[0], foe_word[1],
-                foe_nco, foe_freq, cpr_regs["CPR_CTRL"],
+                foe_nco, foe_freq, cpr_regs["CPR_CTRL"], cpr_regs["DEMAP_CTRL"], cpr_regs["DEMAP_LEVEL"],
             )
             if cpr_ports.event:
                 events.append((n, "CPR_SLIP"))

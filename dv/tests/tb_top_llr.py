@@ -348,16 +348,21 @@ class TopLlr:
                     f"segment {k}: {len(seen)} LLR words seen, {len(out.llr)} expected from {len(adc)} ADC words"
                 )
             assert len(seen) <= len(out.llr), f"segment {k}: more LLR words than the model gives"
+            wrong = []
             for j, (mode, data) in enumerate(seen):
                 got = demap_unit.unpack_llrs(data, P)
                 assert mode == out.mode[j], f"segment {k} LLR word {j}: mode {mode}, expected {out.mode[j]}"
                 bad = np.argwhere(got != out.llr[j])
                 if bad.size:
                     s, b = bad[0]
-                    raise AssertionError(
-                        f"segment {k} LLR word {j} (block {j // 10}): {len(bad)} LLRs differ, first symbol {s} "
+                    near = [shift for shift in (-2, -1, 1, 2) if 0 <= j + shift < len(out.llr)
+                            and np.array_equal(got, out.llr[j + shift])]
+                    wrong.append(
+                        f"LLR word {j} (block {j // 10}): {len(bad)} LLRs differ, first symbol {s} "
                         f"LLR {b}: seen {got[s, b]}, expected {out.llr[j][s, b]}"
+                        + (f" (the model gives this word as LLR word {j + near[0]})" if near else "")
                     )
+            assert not wrong, f"segment {k}: {len(wrong)} of {len(seen)} LLR words differ: " + "; ".join(wrong[:4])
             log.info("segment %d: %d ADC words, %d LLR words exact", k, len(adc), len(seen))
             since = 0
             problems = []

@@ -49,21 +49,21 @@ def record_symbols(records, pol):
 
 def test_timing_matches_unit_latencies():
     # chain latency to the CD output of architecture.rst, then MIMO 6, FOE 7,
-    # CPR D + 26 and demapper 6
+    # CPR 2·D + 28 of cpr.rst and demapper 6
     reduced = eqchain.Timing(16, 256)
     assert reduced.cd_take == 66 + 1
-    assert reduced.ph_delay == 7 + 2 + 26 == 35
-    assert reduced.llr_tick == 66 + 6 + 7 + 28 + 6
+    assert reduced.ph_delay == 7 + 2 * 2 + 28 == 39
+    assert reduced.llr_tick == 66 + 6 + 7 + 32 + 6
     full = eqchain.Timing(160, 2048)
     assert full.cd_take == 73 + 1
-    assert full.ph_delay == 7 + 1 + 26 == 34
-    assert full.llr_tick == 73 + 6 + 7 + 27 + 6
+    assert full.ph_delay == 7 + 2 * 1 + 28 == 37
+    assert full.llr_tick == 73 + 6 + 7 + 30 + 6
 
 
 def test_llr_count_follows_ticks():
     out = aligned_channel(300, seed=1)
     result = eqchain.ChainModel(P, N).run(out.adc, {0: regs()})
-    assert len(result.llr) == eqchain.Timing(P, N).llr_words(300) == 300 - 113
+    assert len(result.llr) == eqchain.Timing(P, N).llr_words(300) == 300 - 117
     assert np.array_equal(np.flatnonzero(result.first), np.arange(0, len(result.llr), 10))
     assert np.all(result.llr[:, :, 2:] == 0) and np.all(result.mode == 0)
 
