@@ -140,15 +140,21 @@ Tests
    * - ``back_to_back_slips``
      - staircases in X and, one word later, in Y with a tick in every cycle
      - at least two pairs of slip events on consecutive ticks
+   * - ``one_cycle_reset_after_slip``
+     - a staircase that is counted as a slip, a reset of one cycle, a valid
+       word in the next cycle and 40 more words
+     - the counts and the outputs restart from their reset values
 
-``test_cpr_16`` runs the tests that pass. ``window_edges``,
-``reset_in_traffic`` and ``back_to_back_slips`` raise slip events on
-consecutive ticks, which the checker property ``slip_single_pulse`` rejects
-(see Known issues). They run in ``test_cpr_16_consecutive_slips``, which is
-expected to fail, and again without the bound checkers in
-``test_cpr_16_consecutive_slips_unchecked``, which must pass. The 160-sample
-build (``test_cpr_160`` and its consecutive-slip variant) runs with seed 1 and
-is marked ``slow``.
+``test_cpr_16`` runs the tests that pass in one simulation per seed.
+``window_edges``, ``reset_in_traffic``, ``bps_ties`` and
+``one_cycle_reset_after_slip`` contain a reset of one cycle while a slip
+count is not zero, which the checker property ``count_follows_slip`` rejects
+(see Known issues). ``test_cpr_16_checked`` runs each of them in a
+simulation of its own and marks it as an expected failure only when that
+checker is the one that stopped it. Any other checker stop or mismatch fails.
+``test_cpr_16_unchecked`` runs the same cases without the bound checkers,
+and they must pass. The 160-sample builds (``test_cpr_160`` and its checked
+and unchecked variants) run with seed 1 and are marked ``slow``.
 
 Model checks
 ------------
@@ -314,8 +320,22 @@ symbols met.
 the two-stage search, on the same samples, lies inside the 99 % interval of
 the bit-accurate BER. Both pass.
 
-The BER on the whole bit-accurate chain and on the RTL LLR port of
-``dsc_top`` is not measured here.
+``dv/tests/test_ber_chain.py`` sends QPSK over pure AWGN (no dispersion,
+DGD, rotation, offset or linewidth, 8-bit ADC) through the whole bit-accurate
+chain model (``eqchain.ChainModel``) at P = 16 and N = 256, with CMA from
+reset and DD-LMS with frequency tracking from block 60, 2500 words at
+10 dB. Bits are decided from the LLR signs and counted from word 1200, at the
+symbol lag and quarter-turn rotation with the fewest errors (28 symbols in
+both polarizations, with X unrotated and Y turned by half a turn). It
+counted 212 errors in 37,856 bits (5.6·10^−3, 99 % interval 4.7·10^−3 to
+6.7·10^−3) against 7.8·10^−4 from theory, so it is marked as a known issue.
+With the same set-up at 12 dB the decision SNR is 10.2 dB at the equalizer
+output and the same at the carrier recovery output, while a matched filter
+on the channel output gives 12.0 dB, so the loss arises before the carrier
+recovery.
+
+The BER on the RTL LLR port of ``dsc_top`` is not measured here. The
+top-level LLR tests compare that port exactly with the chain model.
 
 Mutants
 -------
@@ -343,12 +363,14 @@ register (control).
 Known issues
 ------------
 
-- ``slip_single_pulse`` in ``rtl/sva/dsc_cpr_chk.sv`` asserts that
-  ``evt_cpr_slip`` is low in the cycle after it is high. Two words with slips
-  on consecutive ticks raise it for two cycles, as ``cpr.rst`` specifies, and
-  the assertion stops the simulation.
+- ``count_follows_slip`` in ``rtl/sva/dsc_cpr_slip_chk.sv`` compares the
+  count with its value in the previous cycle. After a reset of one cycle that
+  value is the count from before the reset, so the property fails although
+  the count is cleared as specified, and the simulation stops.
 - QPSK BER over AWGN lies above theory by the phase noise of the
   Viterbi-Viterbi window.
+- QPSK BER over pure AWGN through the whole chain model lies about 1.8 dB
+  from theory at P = 16, and the loss arises before the carrier recovery.
 - In QPSK at 1 dB above the threshold, Viterbi-Viterbi over 28 symbols slips
   about 8·10^−7 per symbol over pure AWGN (99 % interval 3.5·10^−7 to
   1.6·10^−6), above the limit of one per 10^7 symbols. The same measurement
@@ -363,14 +385,13 @@ Not tested
   loaded only through resets and random field words, never with a test of
   their own.
 - A tick while ``rst`` is high is not driven.
-- The carrier recovery is not yet tested in the chain, and the BER on the
-  RTL LLR port is not measured.
+- The BER on the RTL LLR port is not measured.
 
 Running
 -------
 
 .. code-block:: text
 
-   python3 -m pytest dv/tests/test_cpr_model.py dv/tests/test_floatchain_eq.py dv/tests/test_ber_qpsk.py dv/tests/test_ber_16qam.py
+   python3 -m pytest dv/tests/test_cpr_model.py dv/tests/test_floatchain_eq.py dv/tests/test_ber_qpsk.py dv/tests/test_ber_16qam.py dv/tests/test_ber_chain.py
    python3 -m pytest -n 2 dv/tests/test_cpr.py
    python3 -m pytest -m slow dv/tests/test_cpr.py

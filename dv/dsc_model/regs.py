@@ -9,7 +9,11 @@ EVT_COMMIT_DONE = 0
 EVT_STAT_DONE = 1
 EVT_EQ_REINIT = 2
 EVT_CPR_SLIP = 3
-EVENT_MASK = 0xF
+EVT_TIMING_LOCK = 4
+EVT_CDEST_DONE = 5
+EVT_SEQ_TIMEOUT = 6
+EVT_LOSS_OF_LOCK = 7
+EVENT_MASK = 0xFF
 
 STATUS_PENDING = 1 << 0
 STATUS_BUSY = 1 << 1
@@ -41,6 +45,7 @@ def latch_word(b, p, n):
 
 def register_table(p, n):
     log2n = n.bit_length() - 1
+    full = n == 2048
     regs = [
         Reg(0x000, "ID", "RO", ID_VALUE, 0xFFFF_FFFF),
         Reg(0x004, "CONFIG", "RO", (log2n << 16) | p, 0x000F_FFFF),
@@ -66,9 +71,27 @@ def register_table(p, n):
         (0x124, "FE_GAIN_X", 0x1000, 0xFFFF),
         (0x128, "FE_GAIN_Y", 0x1000, 0xFFFF),
         (0x12C, "FE_STAT_CTRL", 0x0A, 0x1F),
+        (0x130, "TONE_CTRL", 0x0007_3308 if full else 0x0004_0601, 0x000F_3F3F),
+        (0x134, "TIMING_CTRL", 0x0005_A601, 0x000F_FF01),
+        (0x138, "TIMING_LOCK", 0x0010_1000, 0x00FF_FFFF),
+        (0x13C, "CDEST_CTRL", 0x0603_7702 if full else 0x0300_7702, 0x1F1F_773F),
+        (0x140, "CDEST_COARSE", 0x0005_1388 if full else 0x0002_09C4, 0x00FF_FFFF),
+        (0x144, "CDEST_FINE", 0x000C_00FA, 0x00FF_FFFF),
+        (0x148, "CDEST_CENTER", 0, 0x3_FFFF),
+        (0x150, "MON_CTRL", 0xA, 0x1F),
+        (0x154, "MON_LLR_GAIN", 0x00CD_0100, 0xFFFF_FFFF),
+        (0x160, "SEQ_CTRL", 0, 0xF),
+        (0x164, "SEQ_CD", 0, 0x3_FFFF),
+        (0x168, "SEQ_TIMEOUT_A", 0x0064_00C8, 0xFFFF_FFFF),
+        (0x16C, "SEQ_TIMEOUT_B", 0x0578_3E80, 0xFFFF_FFFF),
+        (0x170, "SEQ_TIMEOUT_C", 0x0640_0C80, 0xFFFF_FFFF),
+        (0x174, "SEQ_TIMEOUT_D", 0x320, 0xFFFF),
+        (0x178, "SEQ_DWELL", 0x0190_04B0, 0xFFFF_FFFF),
+        (0x17C, "SEQ_LOCK", 0x0002_6000, 0xFFFF_FFFF),
         (0x180, "CD_VALUE", 0, 0x3_FFFF),
         (0x184, "CD_SCALE", CD_SCALE_2048 * (2048 // n) ** 2, 0xFFFF_FFFF),
         (0x188, "CD_DELTA", 0, 0xFFF),
+        (0x18C, "SEQ_LOL", 0x0002_8000, 0xFF_FFFF),
         (0x1A0, "EQ_CTRL", 0x1, 0x3),
         (0x1A4, "EQ_STEP", 0x0403, 0x1F1F),
         (0x1A8, "EQ_CMA_RADIUS", 0x8000, 0xFFFF),
@@ -99,6 +122,31 @@ def register_table(p, n):
         (0x264, "FOE_FREQ", 0, 0xF_FFFF),
         (0x270, "CPR_SLIP_COUNT", 0, 0xFFFF_FFFF),
         (0x274, "CPR_PHASE", 0, 0x3FFF_3FFF),
+        (0x280, "TONE_DELTA", 0, 0x8000_0FFF),
+        (0x284, "TONE_POWER", 0, 0xFFFF_FFFF),
+        (0x288, "TIMING_STATUS", 0, 0xFFFF_0003),
+        (0x28C, "TIMING_FREQ", 0, 0xFFFF_FFFF),
+        (0x290, "TIMING_STEPS", 0, 0xFFFF_FFFF),
+        (0x294, "CDEST_STATUS", 0, 0x0000_FF0F),
+        (0x298, "CDEST_RESULT", 0, 0x3_FFFF),
+        (0x29C, "CDEST_COST", 0, 0xFFFF_FFFF),
+        (0x2A0, "MON_SNR", 0, 0xFFFF_FFFF),
+        (0x2A4, "MON_EVM", 0, 0xFFFF_FFFF),
+        (0x2A8, "MON_SCALE", 0, 0x0FFF_0FFF),
+        (0x2AC, "MON_FREQ", 0, 0x801F_FFFF),
+        (0x2B0, "MON_CD", 0, 0x3_FFFF),
+        (0x2B4, "MON_DGD", 0, 0xFFFF),
+        (0x2B8, "MON_PDL", 0, 0xFFFF),
+        (0x2BC, "MON_SLIP_COUNT", 0, 0xFFFF_FFFF),
+        (0x2C0, "SEQ_STATE", 0, 0xFF),
+        (0x2C4, "SEQ_TIMEOUT_COUNT", 0, 0xFFFF),
+        (0x2C8, "SEQ_DELTA", 0, 0xFFF),
+        (0x2CC, "SEQ_SWEEP_CD", 0, 0x8003_FFFF),
+        (0x2D0, "SEQ_OWN_CD", 0, 0x3_FFFF),
+        (0x2D4, "SEQ_LOCK_WORDS", 0, 0xFFFF_FFFF),
+        (0x2E0, "MON_LOL_COUNT", 0, 0xFFFF),
+        (0x2E4, "MON_TAP", 0, 0x3FFF_FFFF),
+        (0x2E8, "MON_WINDOWS", 0, 0xFFFF),
     ]
     regs += [Reg(a, name, "RO", reset, mask, datapath=True) for a, name, reset, mask in status]
     direct = [
@@ -111,6 +159,26 @@ def register_table(p, n):
     ]
     regs += [Reg(a, name, access, 0, mask, datapath=True) for a, name, access, mask in direct]
     return regs
+
+
+# words the sequencer can own, in the order of its owned bus, with the owned bits
+OWNED = (
+    ("CD_VALUE", 0x3_FFFF),
+    ("CD_DELTA", 0xFFF),
+    ("EQ_CTRL", 0x3),
+    ("FOE_CTRL", 0x2),
+    ("FOE_NCO", 0xF_FFFF),
+    ("DEMAP_SCALE", 0x0FFF_0FFF),
+)
+
+
+def overlay(committed, own_words, own_values):
+    """Committed set as the units see it, with the owned bits taken from the owned copy."""
+    view = dict(committed)
+    for index, (name, bits) in enumerate(OWNED):
+        if own_words >> index & 1:
+            view[name] = (view[name] & ~bits) | (own_values[index] & bits)
+    return view
 
 
 # registers whose value comes from outside the register file
@@ -165,6 +233,8 @@ class RegModel:
         self.irq_enable = 0
         self.direct = {"EQ_TAP_ADDR": 0, "EQ_TAP_WRE": 0, "EQ_TAP_WIM": 0}
         self.tap_commands = []
+        self.own_words_in = 0
+        self.own_values_in = [0] * len(OWNED)
         self.tap_command = 0
         self.done_count = 0
         self.last_events = 0
@@ -183,7 +253,10 @@ class RegModel:
         self.epoch = 0
         self.commit_block = 0
         self.done_word = None
-        self.configs = {0: dict(self.committed)}
+        self.own_words = 0
+        self.own_values = [0] * len(OWNED)
+        self.view = dict(self.committed)
+        self.configs = {0: dict(self.view)}
         self.latches = []
         self.stat = {r.name: r.reset for r in self.table if r.addr >= 0x200 and r.addr < 0x300}
         self.stat.update({name: None for name in EXTERNAL})
@@ -365,6 +438,15 @@ class RegModel:
             return (None, False), ("direct", (reg.name, data & reg.mask))
         raise AssertionError(reg.name)
 
+    def own_differs(self):
+        """The sequencer's owned words or values differ from the committed copy."""
+        if self.own_words_in != self.own_words:
+            return True
+        return any(
+            self.own_words_in >> index & 1 and (self.own_values_in[index] & bits) != self.own_values[index]
+            for index, (_, bits) in enumerate(OWNED)
+        )
+
     def _root_tick(self):
         """Count a root word; returns True when it completes the commit in flight."""
         word = self.words
@@ -375,14 +457,18 @@ class RegModel:
             self._done()
         block = (word + self.lead) // 10
         at_latch = (word + self.lead) % 10 == 0 and block >= 1
-        if at_latch and self.pending is not None and not self.busy:
-            self.committed = self.pending
-            self.pending = None
+        if at_latch and (self.pending is not None or self.own_differs()) and not self.busy:
+            if self.pending is not None:
+                self.committed = self.pending
+                self.pending = None
+            self.own_words = self.own_words_in
+            self.own_values = [value & bits for value, (_, bits) in zip(self.own_values_in, OWNED)]
+            self.view = overlay(self.committed, self.own_words, self.own_values)
             self.busy = True
             self.busy_block = block
             self.epoch = (self.epoch + 1) & EPOCH_MASK
             self.commit_block = block
-            self.configs[block] = dict(self.committed)
+            self.configs[block] = dict(self.view)
             self.latches.append((word, block))
             if self.chain_latency is not None:
                 self.done_word = 10 * block + self.chain_latency + 4

@@ -19,7 +19,7 @@ P = int(os.environ.get("DSC_P", "16"))
 N = int(os.environ.get("DSC_N", "256"))
 MODE = os.environ.get("DSC_REGS_MODE", "top")
 # chain latency in words to the last built unit (CHAIN_LATENCY of architecture.rst)
-CHAIN_LATENCY_TABLE = {(160, 2048): 73, (16, 256): 66, (20, 256): 67}
+CHAIN_LATENCY_TABLE = {(160, 2048): 119, (16, 256): 113, (20, 256): 114}
 CHAIN_LATENCY = CHAIN_LATENCY_TABLE[(P, N)]
 
 ADDR = {r.name: r.addr for r in regs.register_table(P, N)}
@@ -116,6 +116,8 @@ class RegBench:
         else:
             dut.stat_words.value = 0
             dut.tap_rdata.value = 0
+            dut.own_words.value = 0
+            dut.own_value.value = 0
             self._drive_ctrl_inputs(0, 0, (0, 0, 0, 0), 0)
         # rst must be in place before the first edge, where the checkers start sampling
         await Timer(1, unit="ns")
@@ -261,11 +263,11 @@ class RegBench:
         if srst != int(model.srst):
             self.error(f"srst {srst}, CTRL.SRST {int(model.srst)}")
         # the wide committed bus is compared when the model changes it and every eighth cycle
-        if not model.srst and (model.committed is not self._compared or cycle % 8 == 0):
+        if not model.srst and (model.view is not self._compared or cycle % 8 == 0):
             committed = bits(ctrl.cfg_committed)
-            if committed != self._flat(model.committed):
-                self.error("cfg_committed: " + self._diff(committed, model.committed))
-            self._compared = model.committed
+            if committed != self._flat(model.view):
+                self.error("cfg_committed: " + self._diff(committed, model.view))
+            self._compared = model.view
 
         tap_port = (bits(ctrl.tap_addr), bits(ctrl.tap_wdata), bits(ctrl.tap_cmd_valid))
         direct = model.direct
@@ -547,7 +549,10 @@ async def access_types(dut):
                 if before is not None:
                     assert data == before & reg.mask, f"{reg.name} changed by a refused write"
             elif reg.access == "WO":
-                assert not err and data == 0, reg.name
+                # on dsc_top a tap command waits for a tick, so with no words the next write meets
+                # TAP_BUSY and is refused; the scoreboard checks every PSLVERR against the model
+                assert data == 0, reg.name
+                assert not err or reg.name == "EQ_TAP_CMD", reg.name
             elif reg.access == "W1C":
                 assert not err and data == 0, reg.name
             else:
@@ -681,7 +686,7 @@ async def interrupt(dut):
             break
         await bench.write("COMMIT", 1)
         bench.traffic = "full"
-        await hammer_w1c(bench, 0, 120)
+        await hammer_w1c(bench, 0, 2 * (CHAIN_LATENCY + 20))
         await bench.wait_idle_tracker()
     assert bench.clashes.get(0, 0) >= 2, "no W1C met a commit-done"
 
@@ -938,6 +943,80 @@ def fe_cd_set(rng):
     values = random_shadow(rng)
     values["FE_CTRL"] &= ~(1 << 3)
     return values
+
+
+def set_owned(bench, words, values):
+    """Drive the sequencer's owned bus of dsc_ctrl and the model's copy of it in the same cycle."""
+    bench.dut.own_words.value = words
+    bench.dut.own_value.value = sum((v & 0xFFFF_FFFF) << (32 * k) for k, v in enumerate(values))
+    bench.model.own_words_in = words
+    bench.model.own_values_in = list(values)
+
+
+async def latch_once(bench):
+    count = len(bench.model.latches)
+    await wait_latch(bench, count + 1)
+    await bench.wait_idle_tracker()
+    await bench.settle()
+    return bench.model.configs[bench.model.latches[-1][1]]
+
+
+@cocotb.test()
+async def owned_fields(dut):
+    """Owned-field commits through the tracker, deferral of firmware values, and the soft reset (dsc_ctrl only)."""
+    bench = await make_bench(dut, 21)
+    await bench.run_words(15)
+    await write_shadow(bench, {"CD_VALUE": 0x111, "FE_GAIN_X": 0x1234})
+    await bench.write("COMMIT", 1)
+    await bench.wait_idle_tracker()
+    await bench.settle()
+
+    # the sequencer takes every owned word; its change is a commit of its own
+    values = [0x2222, 0x33, 1, 0, 0x4444, 0]
+    set_owned(bench, 0x3F, values)
+    await bench.cycles(3)
+    assert bits(dut.own_in_force) == 0
+    epoch = bench.model.epoch
+    view = await latch_once(bench)
+    assert bits(dut.own_in_force) == 1
+    assert bench.model.epoch == (epoch + 1) % 4 and bench.model.pending is None
+    assert view["CD_VALUE"] == 0x2222 and view["CD_DELTA"] == 0x33 and view["EQ_CTRL"] == 1
+    assert view["FOE_CTRL"] == 0x601 and view["FOE_NCO"] == 0x4444 and view["DEMAP_SCALE"] == 0
+    assert view["FE_GAIN_X"] == 0x1234
+
+    # a firmware commit of an owned field is deferred, the rest applies
+    await write_shadow(bench, {"CD_VALUE": 0x555, "FE_GAIN_X": 0x4321})
+    await bench.write("COMMIT", 1)
+    view = await latch_once(bench)
+    assert view["CD_VALUE"] == 0x2222 and view["FE_GAIN_X"] == 0x4321
+    assert (await bench.read("CD_VALUE")).data == 0x555
+
+    # giving the word back shows the firmware value
+    set_owned(bench, 0x3E, values)
+    view = await latch_once(bench)
+    assert view["CD_VALUE"] == 0x555 and view["CD_DELTA"] == 0x33
+
+    # a pending firmware commit and an owned change share one latch
+    await write_shadow(bench, {"FE_GAIN_X": 0x777})
+    await bench.write("COMMIT", 1)
+    set_owned(bench, 0x3E, [0, 0x44, 2, 0, 0x4444, 0x0100_0200])
+    latches = len(bench.model.latches)
+    view = await latch_once(bench)
+    assert len(bench.model.latches) == latches + 1
+    assert view["FE_GAIN_X"] == 0x777 and view["CD_DELTA"] == 0x44 and view["DEMAP_SCALE"] == 0x0100_0200
+
+    # the soft reset clears the owned copy, so the units see the firmware's set again
+    await bench.write("CTRL", 1)
+    await bench.cycles(4)
+    assert bits(dut.own_in_force) == 0
+    set_owned(bench, 0, [0] * 6)
+    await bench.write("CTRL", 0)
+    await bench.cycles(4)
+    assert bench.model.configs[0]["CD_DELTA"] == 0 and bench.model.configs[0]["FE_GAIN_X"] == 0x777
+    assert bits(dut.own_in_force) == 1
+    await bench.run_words(30)
+    await bench.settle()
+    bench.check()
 
 
 @cocotb.test()
