@@ -265,9 +265,9 @@ first and epoch input is random, and ``tap_addr``, ``tap_wdata`` and
      - Checks beyond the model comparison
    * - ``modes_by_epoch``
      - 720 ticks at 70 % density with 10 % invalid words (with random first
-       and epoch), full-range, QPSK-like, 16QAM-like and small symbols, loads at 70 % of the first words with
-       random mode (0 to 3), step shifts, radius, level, threshold and
-       ``PERIOD`` of 0 to 3
+       and epoch), full-range, QPSK-like, 16QAM-like and small symbols,
+       loads at 70 % of the first words with random mode (0 to 3), step
+       shifts, radius, level, threshold and ``PERIOD`` of 0 to 3
      - effective modes HOLD, CMA, DD and RDE seen, at least 20 loads, 100
        updates and 3 checks, and a check with the counter past
        ``10·PERIOD − 1`` after a load that lowered ``PERIOD``
@@ -322,8 +322,7 @@ first and epoch input is random, and ``tap_addr``, ``tap_wdata`` and
 
 ``test_adapt_160`` runs ``modes_by_epoch``, ``tap_commands``,
 ``forced_singularity``, ``rde_levels`` and ``reset_in_traffic`` on a P = 160
-build (G = 4)
-with ``PH_DELAY`` = 34 and seed 1 and is marked ``slow``.
+build (G = 4) with ``PH_DELAY`` = 34 and seed 1 and is marked ``slow``.
 
 The mutants of the adaptation and the MIMO equalizer (``dv/mutants/table.tsv``)
 were run with ``scripts/mutants.py run``.
