@@ -29,7 +29,7 @@ module dsc_cpr_slip_chk (
 
   count_follows_slip :
   assert property (@(posedge clk) disable iff (rst || !reset_seen)
-      m_count != $past(m_count) |-> $past(m_slip) && m_count == $past(m_count) + 16'd1);
+      !$past(rst) && m_count != $past(m_count) |-> $past(m_slip) && m_count == $past(m_count) + 16'd1);
 
 endmodule
 
