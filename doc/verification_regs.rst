@@ -124,8 +124,10 @@ Tests
    * - ``interrupt``
      - ``IRQ_ENABLE`` and ``IRQ_STATUS`` writes, then W1C writes repeated
        under full-rate words until they meet a ``COMMIT_DONE`` twice and
-       another event once in the same cycle
-     - only bits 3 to 0 are implemented, ``irq`` follows status and enable, a
+       each other event (bits 1 to 3, 6 and 7 on ``dsc_ctrl``) once in the
+       same cycle
+     - only bits 7, 6 and 3 to 0 are implemented, ``irq`` follows status and
+       enable, a
        W1C clears only the bits written with 1, and an event in the cycle of
        its clear leaves the bit set
    * - ``commit_positions``

@@ -310,7 +310,7 @@ class RegBench:
         ticked = model.words > words_before
         if access and access[1] is not None and access[0] == ADDR["IRQ_STATUS"]:
             raised = model.last_events & access[1]
-            for bit in range(4):
+            for bit in range(8):
                 if raised >> bit & 1:
                     self.clashes[bit] = self.clashes.get(bit, 0) + 1
         if model.done_count > done_before:
@@ -692,7 +692,7 @@ async def interrupt(dut):
 
     # other events
     if MODE == "ctrl":
-        for bit in (1, 2, 3):
+        for bit in (1, 2, 3, regs.EVT_SEQ_TIMEOUT, regs.EVT_LOSS_OF_LOCK):
             for delay in range(4):
                 await RisingEdge(dut.clk)
                 c1 = now_cycle() + 1
