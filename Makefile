@@ -17,7 +17,7 @@ all: lint elab test
 lint: lint-verilator lint-slang
 
 # units that are not part of dsc_top yet are linted on their own
-UNIT_LINT := dsc_ctrl_seq dsc_monitor
+UNIT_LINT := dsc_cd_est dsc_ctrl_seq dsc_monitor
 
 lint-verilator:
 	@set -e; for size in $(SIZES); do \
@@ -27,7 +27,8 @@ lint-verilator:
 	    -GP=$$p -GN=$$n $(TOP_SOURCES); \
 	  for unit in $(UNIT_LINT); do \
 	    echo "verilator lint $$unit P=$$p N=$$n"; \
-	    verilator --lint-only -Wall -Irtl/include --top-module $$unit -GP=$$p \
+	    verilator --lint-only -Wall -Irtl/include --top-module $$unit \
+	      $$(grep -q "parameter P" rtl/$$unit.v && echo -GP=$$p) \
 	      $$(grep -q "parameter N" rtl/$$unit.v && echo -GN=$$n) \
 	      $$($(PYTHON) scripts/filelist.py $$unit); \
 	  done; \
@@ -40,7 +41,8 @@ lint-slang:
 	  slang --quiet -Irtl/include --top dsc_top -G P=$$p -G N=$$n $(TOP_SOURCES); \
 	  for unit in $(UNIT_LINT); do \
 	    echo "slang $$unit P=$$p N=$$n"; \
-	    slang --quiet -Irtl/include --top $$unit -G P=$$p \
+	    slang --quiet -Irtl/include --top $$unit \
+	      $$(grep -q "parameter P" rtl/$$unit.v && echo "-G P=$$p") \
 	      $$(grep -q "parameter N" rtl/$$unit.v && echo "-G N=$$n") \
 	      $$($(PYTHON) scripts/filelist.py $$unit); \
 	  done; \

@@ -151,6 +151,12 @@ and symbols P/2 to P−1 the Y polarization in time order. An LLR is two's
 complement in −15 to +15 (−16 never occurs) and is positive when the bit is
 more likely 0.
 
+``m_llr_mode`` is 0 for a QPSK word and 1 for a 16QAM word, and 2 and 3 never
+occur. It is the format with which the word was demapped, so after a commit
+that changes ``DEMAP_CTRL.FORMAT`` it changes at the first LLR word of the
+block at which the commit takes effect, and every symbol of a word has the
+same format.
+
 .. list-table::
    :header-rows: 1
 
@@ -170,8 +176,18 @@ more likely 0.
      - 0
      - quadrature amplitude bit
 
-The mapping of bits to levels is Gray: a sign bit is 0 for a positive
-component and an amplitude bit is 0 for an inner level (±1 of ±1, ±3).
+The mapping of bits to levels is Gray and separate per component. A sign bit
+is 0 for a positive component. In 16QAM an amplitude bit is 0 for an inner
+level, so the levels −3, −1, +1, +3 carry the bits (sign, amplitude) 11, 10,
+00, 01. With differential decoding in QPSK the two bits are those of the
+quarter-turn step from the previous symbol of the same polarization. The
+arithmetic of each LLR is given in ``demap.rst``.
+
+The carrier recovery does not resolve the absolute quadrant of the
+constellation. Except with differential decoding in QPSK, the FEC decoder (or
+its frame alignment) must therefore resolve a rotation by a multiple of a
+quarter turn, which can change at a cycle slip.
+
 ``m_llr_mode`` and ``m_llr_data`` are valid only while ``m_llr_valid`` is
 asserted.
 
@@ -307,6 +323,10 @@ does not list are reserved in both registers.
      - ``EQ_REINIT``: the equalizer detected a singularity and re-seeded
    * - 3
      - ``CPR_SLIP``: carrier recovery declared a cycle slip
+   * - 4
+     - ``TIMING_LOCK``: the clock recovery declared lock
+   * - 5
+     - ``CDEST_DONE``: the CD sweep ended with a result
    * - 6
      - ``SEQ_TIMEOUT``: a state of the acquisition sequencer timed out
    * - 7
@@ -548,12 +568,12 @@ narrower than its register reads back as written, without sign extension.
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - [3:0] event bits, see Interrupt
+     - [7:0] event bits, see Interrupt
    * - 0x024
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - [3:0] enable bits, one per event
+     - [7:0] enable bits, one per event
 
 Front-end configuration
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -733,6 +753,59 @@ CD configuration
 ``CD_SCALE`` holds λ²·fs²/(2·c·N²) per ps/nm. The reset value is that figure
 for λ = 1550 nm, fs = 64 GSa/s and c = 299,792,458 m/s at the built N.
 
+Acquisition configuration
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Where two reset values are given, the first applies at N = 2048 and the
+second at every smaller N.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x130
+     - ``TONE_CTRL``
+     - RW sh
+     - 0x0007_3308, 0x0004_0601
+     - [5:0] ``NARROW``, [13:8] ``WIDE``, [19:16] ``AVG``
+   * - 0x134
+     - ``TIMING_CTRL``
+     - RW sh
+     - 0x0005_A601
+     - [0] ``ENABLE``, [11:8] ``KP``, [15:12] ``KI``, [19:16] ``KF``
+   * - 0x138
+     - ``TIMING_LOCK``
+     - RW sh
+     - 0x0010_1000
+     - [15:0] ``THRESHOLD``, [23:16] ``COUNT``
+   * - 0x13C
+     - ``CDEST_CTRL``
+     - RW sh
+     - 0x0603_7702, 0x0300_7702
+     - [5:0] ``FLUSH``, [10:8] ``COARSE_ACC``, [14:12] ``FINE_ACC``,
+       [20:16] ``COARSE_SHIFT``, [28:24] ``FINE_SHIFT``
+   * - 0x140
+     - ``CDEST_COARSE``
+     - RW sh
+     - 0x0005_1388, 0x0002_09C4
+     - [15:0] ``STEP``, [23:16] ``HALF``
+   * - 0x144
+     - ``CDEST_FINE``
+     - RW sh
+     - 0x000C_00FA
+     - [15:0] ``STEP``, [23:16] ``HALF``
+   * - 0x148
+     - ``CDEST_CENTER``
+     - RW sh
+     - 0
+     - [17:0] ``CENTER``, signed
+
+The fields are described in ``tone.rst``, ``timing.rst`` and ``cd_est.rst``.
+
 Equalizer configuration
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -748,7 +821,7 @@ Equalizer configuration
      - ``EQ_CTRL``
      - RW sh
      - 0x1
-     - [1:0] ``MODE``: 0 hold, 1 CMA, 2 DD, 3 acts as hold
+     - [1:0] ``MODE``: 0 hold, 1 CMA, 2 DD, 3 RDE
    * - 0x1A4
      - ``EQ_STEP``
      - RW sh
@@ -910,6 +983,48 @@ Datapath status
      - RO dp
      - 0
      - [13:0] X and [29:16] Y unwrapped phase of the last group
+   * - 0x280
+     - ``TONE_DELTA``
+     - RO dp
+     - 0
+     - [11:0] coarse offset estimate in bins, signed; [31] an estimate has
+       been made since reset
+   * - 0x284
+     - ``TONE_POWER``
+     - RO dp
+     - 0
+     - [31:0] power sum of the last centroid window
+   * - 0x288
+     - ``TIMING_STATUS``
+     - RO dp
+     - 0
+     - [0] ``LOCK``, [1] ``HOLD``, [31:16] last phase error, signed
+   * - 0x28C
+     - ``TIMING_FREQ``
+     - RO dp
+     - 0
+     - [31:0] loop integrator, signed
+   * - 0x290
+     - ``TIMING_STEPS``
+     - RO dp
+     - 0
+     - [15:0] advances and [31:16] delays, wrapping
+   * - 0x294
+     - ``CDEST_STATUS``
+     - RO dp
+     - 0
+     - [0] ``BUSY``, [1] ``DONE``, [2] ``ABORTED``, [3] ``FINE``,
+       [15:8] ``INDEX``
+   * - 0x298
+     - ``CDEST_RESULT``
+     - RO dp
+     - 0
+     - [17:0] best candidate, signed
+   * - 0x29C
+     - ``CDEST_COST``
+     - RO dp
+     - 0
+     - [31:0] bits 40 to 9 of the best energy
 
 Monitor and sequencer status
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
