@@ -10,7 +10,7 @@ size_n = $(word 2,$(subst _, ,$(1)))
 
 TOP_SOURCES = $(shell $(PYTHON) scripts/filelist.py dsc_top)
 
-.PHONY: all lint lint-verilator lint-slang elab test test-slow width-study mutants clean
+.PHONY: all lint lint-verilator lint-slang elab test test-slow width-study mutants synth synth-units clean
 
 all: lint elab test
 
@@ -53,6 +53,45 @@ width-study:
 	$(PYTHON) scripts/width_study.py --table budget --size full
 	$(PYTHON) scripts/width_study.py --table trimmed --size full
 	$(PYTHON) scripts/width_study.py --table loading --size full
+
+# synthesis per unit, at most SYNTH_JOBS flow runs at once
+FLOW_HOME ?= /opt/orfs/flow
+SYNTH_JOBS ?= 2
+# virtual memory per flow run in KiB; a unit over it fails instead of swapping the machine
+SYNTH_MEMORY_KB ?= 9000000
+SYNTH_UNITS := $(shell awk -F'\t' '!/^\#/ && NF {print $$1}' syn/units.tsv)
+FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk DSC_ROOT=$(CURDIR)
+
+# every unit is run even after a failure, so the table lists what is missing
+synth:
+	@status=0; \
+	$(MAKE) -k -j$(SYNTH_JOBS) synth-units || status=1; \
+	$(PYTHON) scripts/syn_report.py syn/units.tsv $(BUILD)/synth || status=1; \
+	exit $$status
+
+synth-units: $(addprefix synth-,$(SYNTH_UNITS))
+
+synth-%:
+	@set -eo pipefail; \
+	row=$$(awk -F'\t' -v unit=$* '$$1 == unit' syn/units.tsv); \
+	test -n "$$row" || { echo "unit $* is not in syn/units.tsv"; exit 1; }; \
+	top=$$(cut -f2 <<< "$$row"); \
+	list=$$(cut -f3 <<< "$$row"); \
+	params=$$(cut -f4 <<< "$$row" | sed 's/^-$$//' | tr ',=' '  '); \
+	files=$$($(PYTHON) scripts/filelist.py $$list | sed 's|^|$(CURDIR)/|' | tr '\n' ' '); \
+	work=$(CURDIR)/$(BUILD)/synth/$*; \
+	rm -rf $$work; \
+	mkdir -p $$work; \
+	echo "synth $* ($$top $$params)"; \
+	export TMPDIR=/tmp DESIGN_NAME=$$top; \
+	ulimit -v $(SYNTH_MEMORY_KB); \
+	$(FLOW) WORK_HOME=$$work DSC_UNIT=$$top DSC_FILES="$$files" DSC_PARAMS="$$params" \
+	  synth > $$work/flow.log 2>&1 || { tail -20 $$work/flow.log; exit 1; }; \
+	libs=$$($(FLOW) DSC_UNIT=$$top print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'); \
+	DSC_UNIT=$$top DSC_LIBS="$$libs" DSC_REPORT=$$work/timing.txt \
+	  DSC_NETLIST=$$work/results/asap7/$$top/base/1_2_yosys.v \
+	  sta -no_init -exit syn/sta.tcl > $$work/paths.txt 2>&1 || { tail -20 $$work/paths.txt; exit 1; }
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,32 @@
+# one config for every unit; the Makefile sets DSC_UNIT, DSC_FILES and DSC_PARAMS
+export PLATFORM = asap7
+export DESIGN_NAME = $(DSC_UNIT)
+export DESIGN_NICKNAME = $(DSC_UNIT)
+
+export VERILOG_FILES = $(DSC_FILES)
+export VERILOG_INCLUDE_DIRS = $(DSC_ROOT)/rtl/include
+export VERILOG_TOP_PARAMS = $(DSC_PARAMS)
+export SDC_FILE = $(DSC_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+
+# slow corner for setup, fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# no RAM macros, so the adder map stays empty and no macro view is needed
+export ADDER_MAP_FILE =
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+export CORE_UTILIZATION = 50
+export PLACE_DENSITY = 0.60
+
+# The constant tables (skew taps, twiddles, sines) are collected by yosys as
+# ROMs and mapped to logic. The limit is raised above the largest of them
+# because the check otherwise refuses them as if they were RAM.
+export SYNTH_MEMORY_MAX_BITS = 65536
