@@ -46,7 +46,7 @@ test-slow:
 	$(PYTHON) -m pytest -n $(JOBS) -q -m slow dv/tests
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --jobs 4
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
 
 width-study:
 	$(PYTHON) scripts/width_study.py --table sweep --size reduced
@@ -60,7 +60,9 @@ SYNTH_JOBS ?= 2
 # virtual memory per flow run in KiB; a unit over it fails instead of swapping the machine
 SYNTH_MEMORY_KB ?= 9000000
 SYNTH_UNITS := $(shell awk -F'\t' '!/^\#/ && NF {print $$1}' syn/units.tsv)
-FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile \
+# The flow names two outputs of one Yosys recipe in one rule, so under -j it
+# would run Yosys twice on the same unit. Each flow run is kept serial.
+FLOW = $(MAKE) -j1 --no-print-directory -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk DSC_ROOT=$(CURDIR)
 
 # every unit is run even after a failure, so the table lists what is missing

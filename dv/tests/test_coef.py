@@ -1,3 +1,5 @@
+import pytest
+
 from dsc_tb.runner import run
 
 
@@ -16,5 +18,6 @@ def test_coef_reduced():
     run_coef(16, 256)
 
 
+@pytest.mark.slow
 def test_coef_full():
     run_coef(160, 2048)

@@ -17,6 +17,8 @@ def run_pair(P, N, seed=1):
     )
 
 
-@pytest.mark.parametrize("P,N", [(16, 256), (20, 256), (160, 2048)])
+@pytest.mark.parametrize(
+    "P,N", [(16, 256), (20, 256), pytest.param(160, 2048, marks=pytest.mark.slow)]
+)
 def test_framer(P, N):
     run_pair(P, N)
