@@ -10,11 +10,14 @@ size_n = $(word 2,$(subst _, ,$(1)))
 
 TOP_SOURCES = $(shell $(PYTHON) scripts/filelist.py dsc_top)
 
-.PHONY: all lint lint-verilator lint-slang elab test test-slow width-study mutants synth synth-units clean
+.PHONY: all lint lint-verilator lint-slang elab test test-slow formal width-study mutants synth synth-units clean
 
 all: lint elab test
 
 lint: lint-verilator lint-slang
+
+# units that are not part of dsc_top yet are linted on their own
+UNIT_LINT := dsc_cd_est dsc_ctrl_seq dsc_monitor
 
 lint-verilator:
 	@set -e; for size in $(SIZES); do \
@@ -22,6 +25,13 @@ lint-verilator:
 	  echo "verilator lint dsc_top P=$$p N=$$n"; \
 	  verilator --lint-only -Wall -Irtl/include --top-module dsc_top \
 	    -GP=$$p -GN=$$n $(TOP_SOURCES); \
+	  for unit in $(UNIT_LINT); do \
+	    echo "verilator lint $$unit P=$$p N=$$n"; \
+	    verilator --lint-only -Wall -Irtl/include --top-module $$unit \
+	      $$(grep -q "parameter P" rtl/$$unit.v && echo -GP=$$p) \
+	      $$(grep -q "parameter N" rtl/$$unit.v && echo -GN=$$n) \
+	      $$($(PYTHON) scripts/filelist.py $$unit); \
+	  done; \
 	done
 
 lint-slang:
@@ -29,6 +39,13 @@ lint-slang:
 	  p=$${size%_*}; n=$${size#*_}; \
 	  echo "slang dsc_top P=$$p N=$$n"; \
 	  slang --quiet -Irtl/include --top dsc_top -G P=$$p -G N=$$n $(TOP_SOURCES); \
+	  for unit in $(UNIT_LINT); do \
+	    echo "slang $$unit P=$$p N=$$n"; \
+	    slang --quiet -Irtl/include --top $$unit \
+	      $$(grep -q "parameter P" rtl/$$unit.v && echo "-G P=$$p") \
+	      $$(grep -q "parameter N" rtl/$$unit.v && echo "-G N=$$n") \
+	      $$($(PYTHON) scripts/filelist.py $$unit); \
+	  done; \
 	done
 
 elab:
@@ -44,6 +61,21 @@ test:
 
 test-slow:
 	$(PYTHON) -m pytest -n $(JOBS) -q -m slow dv/tests
+
+# every proof must pass; sby exits nonzero on a failed or undecided proof
+FORMAL_PROOFS := dsc_ctrl_seq
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@set -e; for proof in $(FORMAL_PROOFS); do \
+	  echo "sby $$proof"; \
+	  rm -rf $(BUILD)/formal/$${proof}_*; \
+	  (cd formal && TMPDIR=/tmp sby -f --prefix ../$(BUILD)/formal/$$proof $$proof.sby > /dev/null) || \
+	    { tail -n 20 $(BUILD)/formal/$${proof}_*/logfile.txt; exit 1; }; \
+	  for log in $(BUILD)/formal/$${proof}_*/logfile.txt; do \
+	    grep -q "DONE (PASS" $$log || { echo "$$log: not passed"; exit 1; }; \
+	  done; \
+	done
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
