@@ -32,9 +32,9 @@ def read_units(path):
         if not line.strip() or line.startswith("#"):
             continue
         fields = line.split("\t")
-        if len(fields) != 5:
-            raise ReportError(f"{path}: expected five fields in {line!r}")
-        units.append(dict(zip(("unit", "top", "filelist", "parameters", "scope"), fields)))
+        if len(fields) != 6 or not fields[5].isdigit():
+            raise ReportError(f"{path}: expected six fields in {line!r}")
+        units.append(dict(zip(("unit", "top", "filelist", "parameters", "scope", "copies"), fields)))
     return units
 
 
@@ -127,19 +127,23 @@ def main():
         rows.append((unit, timing, stat, seconds, memory))
 
     header = ("unit", "scope", "worst slack (ps)", "failing endpoints", "cells", "area (um2)",
-              "sequential (%)", "synthesis (s)", "peak memory (GB)")
+              "sequential (%)", "copies", "full size (um2)", "synthesis (s)", "peak memory (GB)")
     table = [header]
     for unit, timing, stat, seconds, memory in rows:
         sequential = "" if stat["sequential"] is None else f"{stat['sequential']:.0f}"
+        copies = int(unit["copies"])
         table.append((unit["unit"], unit["scope"], f"{timing['worst_slack_ps']:.1f}",
                       str(timing["failing_endpoints"]), str(stat["cells"]), f"{stat['area']:.0f}",
-                      sequential, f"{seconds:.0f}", f"{memory:.1f}"))
+                      sequential, str(copies), f"{stat['area'] * copies:.0f}", f"{seconds:.0f}",
+                      f"{memory:.1f}"))
     widths = [max(len(row[i]) for row in table) for i in range(len(header))]
     rule = "  ".join("=" * width for width in widths)
     lines = [rule, "  ".join(cell.ljust(width) for cell, width in zip(header, widths)).rstrip(), rule]
     for row in table[1:]:
         lines.append("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
     lines.append(rule)
+    total = sum(stat["area"] * int(unit["copies"]) for unit, _, stat, *_ in rows)
+    lines.append(f"\nfull-size area of the units listed: {total / 1e6:.2f} mm2")
     text = "\n".join(lines) + "\n"
     (args.build / "summary.rst").write_text(text)
     print(text, end="")

@@ -30,3 +30,7 @@ export PLACE_DENSITY = 0.60
 # ROMs and mapped to logic. The limit is raised above the largest of them
 # because the check otherwise refuses them as if they were RAM.
 export SYNTH_MEMORY_MAX_BITS = 65536
+
+# Area is the figure of merit of this block, so cells are mapped for area.
+# The slack after synthesis is then on the safe side of the speed mapping.
+export ABC_AREA = 1
