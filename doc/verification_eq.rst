@@ -448,7 +448,8 @@ Not yet tested
 
 - The carrier recovery has no unit test here.
 - The adaptation bench drives no tap command during a reset, because the
-  register file refuses them there.
+  register file refuses them there. It runs ``PH_DELAY`` values of 12, 34
+  and 35 only.
 - The units are not yet tested in the chain. The check that the demapper
   loads the fields at the first LLR word of a block after a commit through
   the register file waits for the top level.
