@@ -2,10 +2,11 @@ Equalizer, frequency recovery and demapper verification
 =======================================================
 
 The MIMO equalizer datapath (``dsc_mimo``), its adaptation (``dsc_adapt``),
-the frequency recovery (``dsc_foe``) and the demapper (``dsc_demap``) are not
-yet instantiated in ``dsc_top``, so each is tested alone through the ports
-that ``mimo.rst``, ``adapt.rst``, ``foe.rst`` and ``demap.rst`` give. Each testbench compares every output word
-exactly with a bit-accurate NumPy model written from those documents,
+the frequency recovery (``dsc_foe``) and the demapper (``dsc_demap``) each
+have a unit testbench that drives the unit alone through the ports that
+``mimo.rst``, ``adapt.rst``, ``foe.rst`` and ``demap.rst`` give. Each
+testbench compares every output word exactly with a bit-accurate NumPy model
+written from those documents,
 ``interface.rst`` and ``architecture.rst``. No expected value is
 taken from the design. Every run starts from random initial state
 (``+verilator+rand+reset+2``) with the bound checkers compiled in
