@@ -2,10 +2,11 @@ Equalizer, frequency recovery and demapper verification
 =======================================================
 
 The MIMO equalizer datapath (``dsc_mimo``), its adaptation (``dsc_adapt``),
-the frequency recovery (``dsc_foe``) and the demapper (``dsc_demap``) are not
-yet instantiated in ``dsc_top``, so each is tested alone through the ports
-that ``mimo.rst``, ``adapt.rst``, ``foe.rst`` and ``demap.rst`` give. Each testbench compares every output word
-exactly with a bit-accurate NumPy model written from those documents,
+the frequency recovery (``dsc_foe``) and the demapper (``dsc_demap``) each
+have a unit testbench that drives the unit alone through the ports that
+``mimo.rst``, ``adapt.rst``, ``foe.rst`` and ``demap.rst`` give. Each
+testbench compares every output word exactly with a bit-accurate NumPy model
+written from those documents,
 ``interface.rst`` and ``architecture.rst``. No expected value is
 taken from the design. Every run starts from random initial state
 (``+verilator+rand+reset+2``) with the bound checkers compiled in
@@ -448,7 +449,8 @@ Not yet tested
 
 - The carrier recovery has no unit test here.
 - The adaptation bench drives no tap command during a reset, because the
-  register file refuses them there.
+  register file refuses them there. It runs ``PH_DELAY`` values of 12, 34
+  and 35 only.
 - The units are not yet tested in the chain. The check that the demapper
   loads the fields at the first LLR word of a block after a commit through
   the register file waits for the top level.
