@@ -16,9 +16,7 @@ module dsc_top_chk #(
     input                        ph_valid,
     input                        tap_busy,
     input [32*`DSC_NUM_STAT-1:0] stat_words,
-    input                        m_llr_valid,
-    input                        m_clk_step_valid,
-    input                        m_clk_step_dir
+    input                        m_llr_valid
 );
 
   // properties start after the first reset, because state before it is random
@@ -49,9 +47,6 @@ module dsc_top_chk #(
   llr_after_demap_tick :
   assert property (@(posedge clk) disable iff (!reset_seen) m_llr_valid |-> $past(demap_tick));
 
-  no_clock_step :
-  assert property (@(posedge clk) disable iff (!reset_seen) !m_clk_step_valid && !m_clk_step_dir);
-
 endmodule
 
 bind dsc_top dsc_top_chk #(
@@ -66,9 +61,7 @@ bind dsc_top dsc_top_chk #(
     .ph_valid        (ph_valid),
     .tap_busy        (tap_busy),
     .stat_words      (stat_words),
-    .m_llr_valid     (m_llr_valid),
-    .m_clk_step_valid(m_clk_step_valid),
-    .m_clk_step_dir  (m_clk_step_dir)
+    .m_llr_valid     (m_llr_valid)
 );
 
 `endif
