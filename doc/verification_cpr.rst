@@ -334,8 +334,13 @@ output and the same at the carrier recovery output, while a matched filter
 on the channel output gives 12.0 dB, so the loss arises before the carrier
 recovery.
 
-The BER on the RTL LLR port of ``dsc_top`` is not measured here. The
-top-level LLR tests compare that port exactly with the chain model.
+``test_top_qpsk_ber_matches_theory`` (marked ``slow``) sends the same ADC
+words to ``dsc_top`` through the top-level LLR harness, with random gaps at
+80 % density, the configuration provisioned under the soft reset and DD-LMS
+committed for block 60. Every LLR word must equal the chain model before the
+bits are counted as above. It has not yet run to the end, because the
+top-level checker stops it (see Known issues), so no BER at the RTL LLR port
+is reported.
 
 Mutants
 -------
@@ -369,6 +374,10 @@ Known issues
   the count is cleared as specified, and the simulation stops.
 - QPSK BER over AWGN lies above theory by the phase noise of the
   Viterbi-Viterbi window.
+- ``CPR_LATENCY`` in ``rtl/include/dsc_params.vh`` is ``D + 26``, while
+  ``cpr.rst`` gives ``2·D + 28``, so ``PH_DELAY`` is 35 instead of 39 at
+  P = 16 and ``phase_word_at_ph_delay`` of ``dsc_top_chk`` stops the
+  top-level BER test after 456 ns.
 - QPSK BER over pure AWGN through the whole chain model lies about 1.8 dB
   from theory at P = 16, and the loss arises before the carrier recovery.
 - In QPSK at 1 dB above the threshold, Viterbi-Viterbi over 28 symbols slips
@@ -385,7 +394,8 @@ Not tested
   loaded only through resets and random field words, never with a test of
   their own.
 - A tick while ``rst`` is high is not driven.
-- The BER on the RTL LLR port is not measured.
+- The BER on the RTL LLR port has not been measured, because the top-level
+  test stops early.
 
 Running
 -------

@@ -1,3 +1,5 @@
+import json
+
 import numpy as np
 import pytest
 
@@ -9,6 +11,7 @@ N = 256
 WORDS = 2500
 SETTLED_WORD = 1200
 ESN0_DB = 10.0
+CHAIN_LOSS = "known issue: at P = 16 the equalizer output of the chain model is about 1.8 dB below the channel Es/N0"
 
 
 def pure_awgn(esn0_db, words, seed):
@@ -53,7 +56,7 @@ def errors_at_best_alignment(llr, sent):
 @pytest.mark.xfail(
     strict=False,
     raises=AssertionError,
-    reason="known issue: at P = 16 the equalizer output of the chain model is about 1.8 dB below the channel Es/N0",
+    reason=CHAIN_LOSS,
 )
 def test_chain_qpsk_ber_matches_theory():
     """QPSK over pure AWGN through the bit-accurate chain, LLR signs against Q(sqrt(Es/N0)), Clopper-Pearson 99 %."""
@@ -70,3 +73,31 @@ def test_chain_qpsk_ber_matches_theory():
     low, high = floatchain.binomial_interval(errors, trials)
     assert errors < trials / 10, f"{errors} errors in {trials} bits, the chain did not converge"
     assert low <= theory <= high, f"{errors} errors in {trials} bits, theory {theory:.3e}, interval {low:.3e} to {high:.3e}"
+
+
+@pytest.mark.slow
+@pytest.mark.xfail(
+    strict=False,
+    raises=RuntimeError,
+    reason="known issue: CPR_LATENCY of dsc_params.vh is D + 26, not the 2·D + 28 of cpr.rst, "
+    "so phase_word_at_ph_delay of dsc_top_chk stops the simulation",
+)
+def test_top_qpsk_ber_matches_theory(tmp_path):
+    """The same stimulus at the LLR port of dsc_top, whose LLRs must equal the chain model's before the BER is counted."""
+    from dsc_tb.runner import run
+
+    counts = tmp_path / "ber.json"
+    run(
+        toplevel="dsc_top",
+        filelist="dsc_top",
+        test_module="tb_top_ber",
+        build_name="top_ber_16",
+        parameters={"P": P, "N": N},
+        extra_env={"DSC_P": str(P), "DSC_N": str(N), "DSC_SEED": "1", "DSC_BER_FILE": str(counts)},
+    )
+    result = json.loads(counts.read_text())
+    errors, trials = result["errors"], result["trials"]
+    theory = float(floatchain.ber_qpsk(ESN0_DB))
+    low, high = floatchain.binomial_interval(errors, trials)
+    if not low <= theory <= high:
+        pytest.xfail(f"{CHAIN_LOSS}: {errors} errors in {trials} bits, interval {low:.3e} to {high:.3e}, theory {theory:.3e}")
