@@ -236,11 +236,11 @@ latency (``CHAIN_LATENCY``).
      - L, words
      - ``COMMIT_HOLD``, words
    * - 160/2048
-     - 119
-     - 126
+     - 122
+     - 129
    * - 16/256
-     - 113
-     - 123
+     - 117
+     - 127
 
 In cycles, when ADC word w + L is presented with ``s_adc_valid`` in cycle c,
 LLR word w is on the port with ``m_llr_valid`` high in cycle c + 4. No other
@@ -254,10 +254,10 @@ after the access cycle of the write that sets ``SRST`` (see Resets for which
 words are dropped). The latencies of the units that make up L
 are listed in ``architecture.rst``.
 
-``m_llr_mode`` is ``DEMAP_CTRL.FORMAT`` of the configuration in force for
-block floor(w/10), so it changes only at LLR word 10b of a block b at which a
-commit took effect (``COMMIT_BLOCK``). Every unit after the CD compensation
-uses the fields of that block for the whole block.
+Every unit after the CD compensation processes LLR word w with the fields in
+force for block floor(w/10), so ``m_llr_mode`` and every other field change
+only at LLR word 10b of a block b at which a commit took effect
+(``COMMIT_BLOCK``).
 
 The first LLR words after a reset are computed with history that counts as
 zero, as stated under Resets, and with the center-spike taps of the
@@ -294,7 +294,10 @@ A transfer completes with ``s_apb_pslverr`` high and changes nothing when it
 - writes ``EQ_TAP_CMD`` while ``EQ_STATUS.TAP_BUSY`` is set.
 
 A read with an error returns zero. A write-only register reads as zero
-without an error. Reserved bits read as zero and ignore writes. A write of 0 to
+without an error. A read of ``SEQ_TIMEOUT_COUNT``, ``MON_SLIP_COUNT`` or
+``MON_LOL_COUNT`` clears the counter, and a read of ``MON_TAP`` advances the
+snapshot pointer. Both happen in the setup cycle of a read that completes
+without error. Reserved bits read as zero and ignore writes. A write of 0 to
 ``COMMIT.GO`` completes without error and changes nothing, in every state.
 
 Interrupt
@@ -304,8 +307,8 @@ Interrupt
 ``IRQ_ENABLE`` is set. An event sets its status bit. Writing 1 to a status bit
 clears it. An event in the same cycle as a write that clears its bit leaves the
 bit set. ``irq`` is driven by a register that changes on the same clock edge as
-the status and enable bits, so it never lags them. Bits 31 to 4 of both
-registers are reserved.
+the status and enable bits, so it never lags them. Bits that the table below
+does not list are reserved in both registers.
 
 .. list-table::
    :header-rows: 1
@@ -320,6 +323,14 @@ registers are reserved.
      - ``EQ_REINIT``: the equalizer detected a singularity and re-seeded
    * - 3
      - ``CPR_SLIP``: carrier recovery declared a cycle slip
+   * - 4
+     - ``TIMING_LOCK``: the clock recovery declared lock
+   * - 5
+     - ``CDEST_DONE``: the CD sweep ended with a result
+   * - 6
+     - ``SEQ_TIMEOUT``: a state of the acquisition sequencer timed out
+   * - 7
+     - ``LOSS_OF_LOCK``: the sequencer declared a loss of lock
 
 Resets
 ------
@@ -427,6 +438,28 @@ incremented again.
 The epoch counts modulo 4. Because a commit is latched only when none is in
 flight, at most two epochs are in the chain at any time.
 
+Sequencer-owned fields
+~~~~~~~~~~~~~~~~~~~~~~
+
+While the acquisition sequencer is enabled it owns a few fields (the CD value,
+δ, the NCO preload and frequency, the adaptation mode and the LLR scale, listed
+in ``sequencer.rst``). The register file keeps a committed copy of the owned
+fields beside the committed set. Each unit sees its committed word with the
+owned bits taken from that copy and the other bits from the committed set.
+
+A latch point also latches a commit when no commit is in flight and the
+sequencer's owned fields differ from the committed copy. The latch copies the
+sequencer's fields into the copy and, if a firmware commit is pending, the
+pending set into the committed set, as one commit with one epoch. Such a
+commit sets ``BUSY``, ``EPOCH`` and ``COMMIT_BLOCK`` and raises
+``COMMIT_DONE`` at its release like a firmware commit, and it does not change
+``PENDING``.
+
+A firmware commit of an owned bit is deferred. It is accepted, the value goes
+into the committed set, and the units see it from the commit that gives the
+field back to firmware. The shadow register reads back as written. Both resets
+clear the committed copy, so the units see the firmware's values on release.
+
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
@@ -462,6 +495,14 @@ Requests that meet
      - the bit stays set
    * - ``EQ_TAP_CMD`` while ``TAP_BUSY`` is set
      - PSLVERR; no command is issued
+   * - ``COMMIT`` of a field that the sequencer owns
+     - accepted; the owned bits are deferred, every other bit applies at
+       block ``b``
+   * - firmware commit pending and owned fields changed at one latch point
+     - one commit carries both
+   * - read of a counter that clears on read in the cycle of an increment
+     - the read returns the count before the clear and the new count holds
+       the increment
 
 Register map
 ------------
@@ -527,12 +568,12 @@ narrower than its register reads back as written, without sign extension.
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - [3:0] event bits, see Interrupt
+     - [7:0] event bits, see Interrupt
    * - 0x024
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - [3:0] enable bits, one per event
+     - [7:0] enable bits, one per event
 
 Front-end configuration
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -611,6 +652,77 @@ Front-end configuration
 The arithmetic behind each field, the units of the targets and the scaling of
 the statistics are given in ``frontend.rst``.
 
+Monitor and sequencer configuration
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x150
+     - ``MON_CTRL``
+     - RW sh
+     - 0xA
+     - [4:0] ``WINDOW``, log2 of the words per monitor window
+   * - 0x154
+     - ``MON_LLR_GAIN``
+     - RW sh
+     - 0x00CD_0100
+     - [15:0] ``QPSK`` and [31:16] ``QAM16`` gain from SNR to LLR scale
+   * - 0x160
+     - ``SEQ_CTRL``
+     - RW sh
+     - 0
+     - [0] ``ENABLE``, [1] ``CD_PROV``, [2] ``FALLBACK``, [3]
+       ``SCALE_AUTO``
+   * - 0x164
+     - ``SEQ_CD``
+     - RW sh
+     - 0
+     - [17:0] ``CD``, provisioned CD in ps/nm, signed
+   * - 0x168
+     - ``SEQ_TIMEOUT_A``
+     - RW sh
+     - 0x0064_00C8
+     - [15:0] ``COARSE`` and [31:16] ``CD_SET`` timeout
+   * - 0x16C
+     - ``SEQ_TIMEOUT_B``
+     - RW sh
+     - 0x0578_3E80
+     - [15:0] ``SWEEP`` and [31:16] ``CLOCK`` timeout
+   * - 0x170
+     - ``SEQ_TIMEOUT_C``
+     - RW sh
+     - 0x0640_0C80
+     - [15:0] ``CMA`` and [31:16] ``DD`` timeout
+   * - 0x174
+     - ``SEQ_TIMEOUT_D``
+     - RW sh
+     - 0x320
+     - [15:0] ``CARRIER`` timeout
+   * - 0x178
+     - ``SEQ_DWELL``
+     - RW sh
+     - 0x0190_04B0
+     - [15:0] ``CMA`` and [31:16] ``DD`` dwell
+   * - 0x17C
+     - ``SEQ_LOCK``
+     - RW sh
+     - 0x0002_6000
+     - [15:0] ``EVM``, [23:16] ``WINDOWS``, [31:24] ``SLIPS``
+   * - 0x18C
+     - ``SEQ_LOL``
+     - RW sh
+     - 0x0002_8000
+     - [15:0] ``EVM``, [23:16] ``WINDOWS``
+
+Timeouts and dwells count step ticks, one per hop. The meaning of each field
+is given in ``monitor.rst`` and ``sequencer.rst``.
+
 CD configuration
 ~~~~~~~~~~~~~~~~
 
@@ -640,6 +752,59 @@ CD configuration
 
 ``CD_SCALE`` holds λ²·fs²/(2·c·N²) per ps/nm. The reset value is that figure
 for λ = 1550 nm, fs = 64 GSa/s and c = 299,792,458 m/s at the built N.
+
+Acquisition configuration
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Where two reset values are given, the first applies at N = 2048 and the
+second at every smaller N.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x130
+     - ``TONE_CTRL``
+     - RW sh
+     - 0x0007_3308, 0x0004_0601
+     - [5:0] ``NARROW``, [13:8] ``WIDE``, [19:16] ``AVG``
+   * - 0x134
+     - ``TIMING_CTRL``
+     - RW sh
+     - 0x0005_A601
+     - [0] ``ENABLE``, [11:8] ``KP``, [15:12] ``KI``, [19:16] ``KF``
+   * - 0x138
+     - ``TIMING_LOCK``
+     - RW sh
+     - 0x0010_1000
+     - [15:0] ``THRESHOLD``, [23:16] ``COUNT``
+   * - 0x13C
+     - ``CDEST_CTRL``
+     - RW sh
+     - 0x0603_7702, 0x0300_7702
+     - [5:0] ``FLUSH``, [10:8] ``COARSE_ACC``, [14:12] ``FINE_ACC``,
+       [20:16] ``COARSE_SHIFT``, [28:24] ``FINE_SHIFT``
+   * - 0x140
+     - ``CDEST_COARSE``
+     - RW sh
+     - 0x0005_1388, 0x0002_09C4
+     - [15:0] ``STEP``, [23:16] ``HALF``
+   * - 0x144
+     - ``CDEST_FINE``
+     - RW sh
+     - 0x000C_00FA
+     - [15:0] ``STEP``, [23:16] ``HALF``
+   * - 0x148
+     - ``CDEST_CENTER``
+     - RW sh
+     - 0
+     - [17:0] ``CENTER``, signed
+
+The fields are described in ``tone.rst``, ``timing.rst`` and ``cd_est.rst``.
 
 Equalizer configuration
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -818,6 +983,150 @@ Datapath status
      - RO dp
      - 0
      - [13:0] X and [29:16] Y unwrapped phase of the last group
+   * - 0x280
+     - ``TONE_DELTA``
+     - RO dp
+     - 0
+     - [11:0] coarse offset estimate in bins, signed; [31] an estimate has
+       been made since reset
+   * - 0x284
+     - ``TONE_POWER``
+     - RO dp
+     - 0
+     - [31:0] power sum of the last centroid window
+   * - 0x288
+     - ``TIMING_STATUS``
+     - RO dp
+     - 0
+     - [0] ``LOCK``, [1] ``HOLD``, [31:16] last phase error, signed
+   * - 0x28C
+     - ``TIMING_FREQ``
+     - RO dp
+     - 0
+     - [31:0] loop integrator, signed
+   * - 0x290
+     - ``TIMING_STEPS``
+     - RO dp
+     - 0
+     - [15:0] advances and [31:16] delays, wrapping
+   * - 0x294
+     - ``CDEST_STATUS``
+     - RO dp
+     - 0
+     - [0] ``BUSY``, [1] ``DONE``, [2] ``ABORTED``, [3] ``FINE``,
+       [15:8] ``INDEX``
+   * - 0x298
+     - ``CDEST_RESULT``
+     - RO dp
+     - 0
+     - [17:0] best candidate, signed
+   * - 0x29C
+     - ``CDEST_COST``
+     - RO dp
+     - 0
+     - [31:0] bits 40 to 9 of the best energy
+
+Monitor and sequencer status
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x2A0
+     - ``MON_SNR``
+     - RO dp
+     - 0
+     - [15:0] X and [31:16] Y SNR, 1.0 = 256
+   * - 0x2A4
+     - ``MON_EVM``
+     - RO dp
+     - 0
+     - [15:0] X and [31:16] Y rms EVM, 1.0 = 65536
+   * - 0x2A8
+     - ``MON_SCALE``
+     - RO dp
+     - 0
+     - [11:0] X and [27:16] Y LLR scale from the SNR
+   * - 0x2AC
+     - ``MON_FREQ``
+     - RO dp
+     - 0
+     - [20:0] residual frequency offset, signed; [31] an FOE estimate exists
+   * - 0x2B0
+     - ``MON_CD``
+     - RO dp
+     - 0
+     - [17:0] CD in use, signed
+   * - 0x2B4
+     - ``MON_DGD``
+     - RO dp
+     - 0
+     - [15:0] DGD figure
+   * - 0x2B8
+     - ``MON_PDL``
+     - RO dp
+     - 0
+     - [15:0] PDL figure
+   * - 0x2BC
+     - ``MON_SLIP_COUNT``
+     - RO dp
+     - 0
+     - [15:0] X and [31:16] Y slips, saturating, cleared by a read
+   * - 0x2C0
+     - ``SEQ_STATE``
+     - RO dp
+     - 0
+     - [3:0] state, [4] fallback, [5] settled, [6] clock hold, [7] owned
+       fields in force
+   * - 0x2C4
+     - ``SEQ_TIMEOUT_COUNT``
+     - RO dp
+     - 0
+     - [15:0] timeouts, saturating, cleared by a read
+   * - 0x2C8
+     - ``SEQ_DELTA``
+     - RO dp
+     - 0
+     - [11:0] coarse offset δ in bins, signed
+   * - 0x2CC
+     - ``SEQ_SWEEP_CD``
+     - RO dp
+     - 0
+     - [17:0] CD found by the last sweep, signed; [31] a sweep has finished
+   * - 0x2D0
+     - ``SEQ_OWN_CD``
+     - RO dp
+     - 0
+     - [17:0] CD value owned by the sequencer, signed
+   * - 0x2D4
+     - ``SEQ_LOCK_WORDS``
+     - RO dp
+     - 0
+     - [31:0] words taken by the last acquisition
+   * - 0x2E0
+     - ``MON_LOL_COUNT``
+     - RO dp
+     - 0
+     - [15:0] losses of lock, saturating, cleared by a read
+   * - 0x2E4
+     - ``MON_TAP``
+     - RO dp
+     - 0
+     - [11:0] real and [23:12] imaginary part of snapshot tap [29:24]; a
+       read advances the pointer
+   * - 0x2E8
+     - ``MON_WINDOWS``
+     - RO dp
+     - 0
+     - [15:0] monitor windows since reset, wrapping
+
+The scaling and timing of the monitor words are given in ``monitor.rst`` and
+those of the sequencer words in ``sequencer.rst``.
 
 Direct datapath access
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -96,6 +96,8 @@ class LlrMonitor:
         self.error = None
         self.cycles = 0
         self.idle = 0
+        self.back_to_back = 0
+        self.last_valid = False
 
     def fail(self, text):
         if self.error is None:
@@ -111,10 +113,15 @@ class LlrMonitor:
             srst = value_of(dut.u_ctrl.srst)
             self.reset_cycles = self.reset_cycles + 1 if rst else 0
             self.srst_cycles = self.srst_cycles + 1 if srst else 0
+            if rst or srst:
+                self.idle = 0
             if rst:
+                if self.reset_cycles > PORT_TO_LLR_CYCLES and value_of(dut.m_llr_valid):
+                    self.fail("LLR word during the hardware reset")
                 self.adc_history.append(0)
                 self.adc_history.pop(0)
                 self.previous = None
+                self.last_valid = False
                 continue
             valid = value_of(dut.m_llr_valid)
             mode = value_of(dut.m_llr_mode)
@@ -126,6 +133,7 @@ class LlrMonitor:
                     self.fail("LLR word during the soft reset")
                 self.words.append((mode, data))
                 self.times.append(get_sim_time("ns"))
+                self.back_to_back += int(self.last_valid)
                 self.idle = 0
             else:
                 if self.previous is not None and (mode, data) != self.previous:
@@ -135,6 +143,7 @@ class LlrMonitor:
                 if self.idle > WATCHDOG_CYCLES and self.srst_cycles == 0:
                     self.fail(f"watchdog: no LLR word for {self.idle} cycles while ADC words are offered")
             self.previous = (mode, data)
+            self.last_valid = bool(valid)
             self.adc_history.append(adc)
             self.adc_history.pop(0)
 
@@ -150,7 +159,6 @@ class TopLlr:
         self.all_words = []
         self.segments = []
         self.compared = 0
-        self.results = []
 
     async def start(self):
         self.dut.rst.value = 1
@@ -266,8 +274,8 @@ class TopLlr:
         start = get_sim_time("ns")
         for _ in range(cycles - 1):
             await RisingEdge(self.dut.clk)
-        # the setup phase is driven in the last reset cycle, so the access
-        # phase falls in the first cycle after the release
+        # the access waits for the same edge that releases rst, so its setup
+        # phase is the first cycle after the reset
         task = cocotb.start_soon(access(self))
         await RisingEdge(self.dut.clk)
         self.dut.rst.value = 0
@@ -340,16 +348,21 @@ class TopLlr:
                     f"segment {k}: {len(seen)} LLR words seen, {len(out.llr)} expected from {len(adc)} ADC words"
                 )
             assert len(seen) <= len(out.llr), f"segment {k}: more LLR words than the model gives"
+            wrong = []
             for j, (mode, data) in enumerate(seen):
                 got = demap_unit.unpack_llrs(data, P)
                 assert mode == out.mode[j], f"segment {k} LLR word {j}: mode {mode}, expected {out.mode[j]}"
                 bad = np.argwhere(got != out.llr[j])
                 if bad.size:
                     s, b = bad[0]
-                    raise AssertionError(
-                        f"segment {k} LLR word {j} (block {j // 10}): {len(bad)} LLRs differ, first symbol {s} "
+                    near = [shift for shift in (-2, -1, 1, 2) if 0 <= j + shift < len(out.llr)
+                            and np.array_equal(got, out.llr[j + shift])]
+                    wrong.append(
+                        f"LLR word {j} (block {j // 10}): {len(bad)} LLRs differ, first symbol {s} "
                         f"LLR {b}: seen {got[s, b]}, expected {out.llr[j][s, b]}"
+                        + (f" (the model gives this word as LLR word {j + near[0]})" if near else "")
                     )
+            assert not wrong, f"segment {k}: {len(wrong)} of {len(seen)} LLR words differ: " + "; ".join(wrong[:4])
             log.info("segment %d: %d ADC words, %d LLR words exact", k, len(adc), len(seen))
             since = 0
             problems = []
@@ -369,7 +382,6 @@ class TopLlr:
                 since = word
             assert not problems, f"segment {k}: {len(problems)} status reads differ: " + "; ".join(problems[:6])
             self.compared += len(seen)
-            self.results.append(out)
             log.info("segment %d: commits at blocks %s, %d status reads exact", k, sorted(seg.configs), len(seg.reads))
         assert self.compared > 0, "no LLR word was compared"
 
@@ -379,12 +391,12 @@ def gaps_for(kind, seed):
 
 
 def provision_config(offset_hz=150e6, cd=TEST_CD):
-    """What firmware sets before traffic: CD, the NCO preload and the demapper scale."""
+    """What firmware sets before traffic: the CD, CD_DELTA and the NCO preload for the offset, CMA."""
     return {
         "CD_VALUE": int(cd) & 0x3FFFF,
         "CD_DELTA": delta_word(offset_hz),
         "FOE_NCO": nco_word(offset_hz),
-        "FOE_CTRL": 0x0603,
+        "FOE_CTRL": 0x0602,
         "EQ_CTRL": 1,
     }
 
@@ -403,7 +415,7 @@ async def qpsk_run(dut, seed, gaps, words, dd_block, format_block=None):
     await top.provision(provision_config())
     await top.hold_at(10 * 4)
     await top.read_loop_status()
-    await top.commit_at(dd_block, {"EQ_CTRL": 2})
+    await top.commit_at(dd_block, {"EQ_CTRL": 2, "FOE_CTRL": 0x0801})
     for word in range(10 * dd_block + 7, 10 * dd_block + TIMING.llr_offset, 23):
         await top.hold_at(word)
         await top.read_loop_status()
@@ -497,7 +509,7 @@ SYMBOL_LAG = (OVL // 2 + 7 + 1) // 2
 
 
 def aligned_provision(offset_hz=150e6, **changes):
-    regs = {**provision_config(offset_hz), "FE_GAIN_X": 0x2000, "FE_GAIN_Y": 0x2000, "FOE_CTRL": 0x0602}
+    regs = {**provision_config(offset_hz), "FE_GAIN_X": 0x2000, "FE_GAIN_Y": 0x2000}
     regs.update(changes)
     return regs
 
@@ -624,19 +636,23 @@ async def cma_singular_reseed(dut):
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def slip_differential(dut):
-    """Quarter-turn carrier steps on a group and a word boundary cost nearby symbols only with DIFF set."""
+    """Quarter-turn carrier steps on a group and a word boundary cost nearby symbols only with DIFF set.
+
+    The words arrive back to back, so LLR words leave in consecutive cycles.
+    """
     rng = np.random.default_rng(SEED + 60)
     words = 10 * 80
     steps = (500 * SYMS + 4, 650 * SYMS) if not FULL_SIZE else (500 * SYMS + 4 * int(rng.integers(1, SYMS // 4)), 650 * SYMS)
     samples = tuple((2 * (m - SYMBOL_LAG), np.pi / 2) for m in steps)
     out = channel_words(aligned_config(esn0_db=20.0, phase_steps=samples), words, int(rng.integers(1 << 30)))
-    top = TopLlr(dut, gaps_for("random", SEED + 60))
+    top = TopLlr(dut, GapPattern("none"))
     await top.start()
     top.add_words(out.adc)
     await top.provision(aligned_provision(DEMAP_CTRL=2))
     await top.commit_at(40, {"EQ_CTRL": 2, "FOE_CTRL": 0x0A01, "DEMAP_CTRL": 2})
     await top.finish()
     top.compare(dut._log)
+    assert top.llr.back_to_back > 500, f"only {top.llr.back_to_back} LLR words in consecutive cycles"
 
     llrs = seen_llrs(top, 1)
     near = np.zeros(words * SYMS, dtype=bool)
