@@ -7,7 +7,7 @@ slip event tick by tick with a bit-accurate NumPy model written from
 ``cpr.rst``, ``foe.rst``, ``demap.rst`` and ``interface.rst``. No expected
 value is taken from the design. Every run starts from random initial state
 (``+verilator+rand+reset+2``) with the bound checkers compiled in
-(``--assert``), except where noted below.
+(``--assert``).
 
 Reference model
 ---------------
@@ -145,16 +145,8 @@ Tests
        word in the next cycle and 40 more words
      - the counts and the outputs restart from their reset values
 
-``test_cpr_16`` runs the tests that pass in one simulation per seed.
-``window_edges``, ``reset_in_traffic``, ``bps_ties`` and
-``one_cycle_reset_after_slip`` contain a reset of one cycle while a slip
-count is not zero, which the checker property ``count_follows_slip`` rejects
-(see Known issues). ``test_cpr_16_checked`` runs each of them in a
-simulation of its own and marks it as an expected failure only when that
-checker is the one that stopped it. Any other checker stop or mismatch fails.
-``test_cpr_16_unchecked`` runs the same cases without the bound checkers,
-and they must pass. The 160-sample builds (``test_cpr_160`` and its checked
-and unchecked variants) run with seed 1 and are marked ``slow``.
+The 160-sample build (``test_cpr_160``) runs the same module with seed 1 and
+is marked ``slow``.
 
 Model checks
 ------------
@@ -368,16 +360,8 @@ register (control).
 Known issues
 ------------
 
-- ``count_follows_slip`` in ``rtl/sva/dsc_cpr_slip_chk.sv`` compares the
-  count with its value in the previous cycle. After a reset of one cycle that
-  value is the count from before the reset, so the property fails although
-  the count is cleared as specified, and the simulation stops.
-- QPSK BER over AWGN lies above theory by the phase noise of the
-  Viterbi-Viterbi window.
-- ``CPR_LATENCY`` in ``rtl/include/dsc_params.vh`` is ``D + 26``, while
-  ``cpr.rst`` gives ``2·D + 28``, so ``PH_DELAY`` is 35 instead of 39 at
-  P = 16 and ``phase_word_at_ph_delay`` of ``dsc_top_chk`` stops the
-  top-level BER test after 456 ns.
+- QPSK BER over AWGN through the carrier-path models lies above theory by
+  the phase noise of the Viterbi-Viterbi window.
 - QPSK BER over pure AWGN through the whole chain model lies about 1.8 dB
   from theory at P = 16, and the loss arises before the carrier recovery.
 - In QPSK at 1 dB above the threshold, Viterbi-Viterbi over 28 symbols slips
@@ -390,7 +374,7 @@ Not tested
 ----------
 
 - The slip counts are not driven to their 16-bit wrap.
-- ``TRACK_SHIFT`` values of 0 and above 4, which ``cpr.rst`` excludes, are
+- ``TRACK_SHIFT`` values of 0 and above 4, which ``cpr.rst`` advises against, are
   loaded only through resets and random field words, never with a test of
   their own.
 - A tick while ``rst`` is high is not driven.
