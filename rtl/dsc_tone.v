@@ -218,17 +218,51 @@ module dsc_tone #(
   reg [LANES-1:0] mask_wide_reg;
   reg [LANES-1:0] mask_narrow_reg;
 
-  // one shifter per half row, of which only the window's lanes are kept
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [HALF*LANE_W-1:0] shifted_x_low = s_spec_x[0+:HALF*LANE_W] >> (use_base * LANE_W);
-  wire [HALF*LANE_W-1:0] shifted_y_low = s_spec_y[0+:HALF*LANE_W] >> (use_base * LANE_W);
-  wire [HALF*LANE_W-1:0] shifted_x_high = s_spec_x[HALF*LANE_W+:HALF*LANE_W] >> (use_base * LANE_W);
-  wire [HALF*LANE_W-1:0] shifted_y_high = s_spec_y[HALF*LANE_W+:HALF*LANE_W] >> (use_base * LANE_W);
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [LANES*LANE_W-1:0] window_x_low = shifted_x_low[0+:LANES*LANE_W];
-  wire [LANES*LANE_W-1:0] window_y_low = shifted_y_low[0+:LANES*LANE_W];
-  wire [LANES*LANE_W-1:0] window_x_high = shifted_x_high[0+:LANES*LANE_W];
-  wire [LANES*LANE_W-1:0] window_y_high = shifted_y_high[0+:LANES*LANE_W];
+  // one shifter per half row
+  wire [LANES*LANE_W-1:0] window_x_low;
+  wire [LANES*LANE_W-1:0] window_y_low;
+  wire [LANES*LANE_W-1:0] window_x_high;
+  wire [LANES*LANE_W-1:0] window_y_high;
+
+  dsc_tone_window #(
+      .HALF  (HALF),
+      .LANES (LANES),
+      .LANE_W(LANE_W)
+  ) u_window_x_low (
+      .s_lanes (s_spec_x[0+:HALF*LANE_W]),
+      .s_base  (use_base),
+      .m_window(window_x_low)
+  );
+
+  dsc_tone_window #(
+      .HALF  (HALF),
+      .LANES (LANES),
+      .LANE_W(LANE_W)
+  ) u_window_y_low (
+      .s_lanes (s_spec_y[0+:HALF*LANE_W]),
+      .s_base  (use_base),
+      .m_window(window_y_low)
+  );
+
+  dsc_tone_window #(
+      .HALF  (HALF),
+      .LANES (LANES),
+      .LANE_W(LANE_W)
+  ) u_window_x_high (
+      .s_lanes (s_spec_x[HALF*LANE_W+:HALF*LANE_W]),
+      .s_base  (use_base),
+      .m_window(window_x_high)
+  );
+
+  dsc_tone_window #(
+      .HALF  (HALF),
+      .LANES (LANES),
+      .LANE_W(LANE_W)
+  ) u_window_y_high (
+      .s_lanes (s_spec_y[HALF*LANE_W+:HALF*LANE_W]),
+      .s_base  (use_base),
+      .m_window(window_y_high)
+  );
 
   genvar i;
   genvar e;
