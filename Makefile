@@ -10,14 +10,14 @@ size_n = $(word 2,$(subst _, ,$(1)))
 
 TOP_SOURCES = $(shell $(PYTHON) scripts/filelist.py dsc_top)
 
-.PHONY: all lint lint-verilator lint-slang elab test test-slow width-study mutants clean
+.PHONY: all lint lint-verilator lint-slang elab test test-slow formal width-study mutants synth synth-units clean
 
 all: lint elab test
 
 lint: lint-verilator lint-slang
 
 # units that are not part of dsc_top yet are linted on their own
-UNIT_LINT := dsc_cd_est
+UNIT_LINT := dsc_cd_est dsc_ctrl_seq dsc_monitor
 
 lint-verilator:
 	@set -e; for size in $(SIZES); do \
@@ -25,11 +25,13 @@ lint-verilator:
 	  echo "verilator lint dsc_top P=$$p N=$$n"; \
 	  verilator --lint-only -Wall -Irtl/include --top-module dsc_top \
 	    -GP=$$p -GN=$$n $(TOP_SOURCES); \
-	done
-	@set -e; for unit in $(UNIT_LINT); do \
-	  echo "verilator lint $$unit"; \
-	  verilator --lint-only -Wall -Irtl/include --top-module $$unit \
-	    $$($(PYTHON) scripts/filelist.py $$unit); \
+	  for unit in $(UNIT_LINT); do \
+	    echo "verilator lint $$unit P=$$p N=$$n"; \
+	    verilator --lint-only -Wall -Irtl/include --top-module $$unit \
+	      $$(grep -q "parameter P" rtl/$$unit.v && echo -GP=$$p) \
+	      $$(grep -q "parameter N" rtl/$$unit.v && echo -GN=$$n) \
+	      $$($(PYTHON) scripts/filelist.py $$unit); \
+	  done; \
 	done
 
 lint-slang:
@@ -37,10 +39,13 @@ lint-slang:
 	  p=$${size%_*}; n=$${size#*_}; \
 	  echo "slang dsc_top P=$$p N=$$n"; \
 	  slang --quiet -Irtl/include --top dsc_top -G P=$$p -G N=$$n $(TOP_SOURCES); \
-	done
-	@set -e; for unit in $(UNIT_LINT); do \
-	  echo "slang $$unit"; \
-	  slang --quiet -Irtl/include --top $$unit $$($(PYTHON) scripts/filelist.py $$unit); \
+	  for unit in $(UNIT_LINT); do \
+	    echo "slang $$unit P=$$p N=$$n"; \
+	    slang --quiet -Irtl/include --top $$unit \
+	      $$(grep -q "parameter P" rtl/$$unit.v && echo "-G P=$$p") \
+	      $$(grep -q "parameter N" rtl/$$unit.v && echo "-G N=$$n") \
+	      $$($(PYTHON) scripts/filelist.py $$unit); \
+	  done; \
 	done
 
 elab:
@@ -57,14 +62,70 @@ test:
 test-slow:
 	$(PYTHON) -m pytest -n $(JOBS) -q -m slow dv/tests
 
+# every proof must pass; sby exits nonzero on a failed or undecided proof
+FORMAL_PROOFS := dsc_ctrl_seq
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@set -e; for proof in $(FORMAL_PROOFS); do \
+	  echo "sby $$proof"; \
+	  rm -rf $(BUILD)/formal/$${proof}_*; \
+	  (cd formal && TMPDIR=/tmp sby -f --prefix ../$(BUILD)/formal/$$proof $$proof.sby > /dev/null) || \
+	    { tail -n 20 $(BUILD)/formal/$${proof}_*/logfile.txt; exit 1; }; \
+	  for log in $(BUILD)/formal/$${proof}_*/logfile.txt; do \
+	    grep -q "DONE (PASS" $$log || { echo "$$log: not passed"; exit 1; }; \
+	  done; \
+	done
+
 mutants:
-	$(PYTHON) scripts/mutants.py run --jobs 4
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
 
 width-study:
 	$(PYTHON) scripts/width_study.py --table sweep --size reduced
 	$(PYTHON) scripts/width_study.py --table budget --size full
 	$(PYTHON) scripts/width_study.py --table trimmed --size full
 	$(PYTHON) scripts/width_study.py --table loading --size full
+
+# synthesis per unit, at most SYNTH_JOBS flow runs at once
+FLOW_HOME ?= /opt/orfs/flow
+SYNTH_JOBS ?= 2
+# virtual memory per flow run in KiB; a unit over it fails instead of swapping the machine
+SYNTH_MEMORY_KB ?= 9000000
+SYNTH_UNITS := $(shell awk -F'\t' '!/^\#/ && NF {print $$1}' syn/units.tsv)
+# The flow names two outputs of one Yosys recipe in one rule, so under -j it
+# would run Yosys twice on the same unit. Each flow run is kept serial.
+FLOW = $(MAKE) -j1 --no-print-directory -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk DSC_ROOT=$(CURDIR)
+
+# every unit is run even after a failure, so the table lists what is missing
+synth:
+	@status=0; \
+	$(MAKE) -k -j$(SYNTH_JOBS) synth-units || status=1; \
+	$(PYTHON) scripts/syn_report.py syn/units.tsv $(BUILD)/synth || status=1; \
+	exit $$status
+
+synth-units: $(addprefix synth-,$(SYNTH_UNITS))
+
+synth-%:
+	@set -eo pipefail; \
+	row=$$(awk -F'\t' -v unit=$* '$$1 == unit' syn/units.tsv); \
+	test -n "$$row" || { echo "unit $* is not in syn/units.tsv"; exit 1; }; \
+	top=$$(cut -f2 <<< "$$row"); \
+	list=$$(cut -f3 <<< "$$row"); \
+	params=$$(cut -f4 <<< "$$row" | sed 's/^-$$//' | tr ',=' '  '); \
+	files=$$($(PYTHON) scripts/filelist.py $$list | sed 's|^|$(CURDIR)/|' | tr '\n' ' '); \
+	work=$(CURDIR)/$(BUILD)/synth/$*; \
+	rm -rf $$work; \
+	mkdir -p $$work; \
+	echo "synth $* ($$top $$params)"; \
+	export TMPDIR=/tmp DESIGN_NAME=$$top; \
+	ulimit -v $(SYNTH_MEMORY_KB); \
+	$(FLOW) WORK_HOME=$$work DSC_UNIT=$$top DSC_FILES="$$files" DSC_PARAMS="$$params" \
+	  synth > $$work/flow.log 2>&1 || { tail -20 $$work/flow.log; exit 1; }; \
+	libs=$$($(FLOW) DSC_UNIT=$$top print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'); \
+	DSC_UNIT=$$top DSC_LIBS="$$libs" DSC_REPORT=$$work/timing.txt \
+	  DSC_NETLIST=$$work/results/asap7/$$top/base/1_2_yosys.v \
+	  sta -no_init -exit syn/sta.tcl > $$work/paths.txt 2>&1 || { tail -20 $$work/paths.txt; exit 1; }
 
 clean:
 	rm -rf $(BUILD)

@@ -45,10 +45,19 @@ clock.
      - fourth-power estimator and NCO
    * - Carrier recovery
      - ``dsc_cpr``
-     - Viterbi-Viterbi, unwrapping, slip detection
+     - Viterbi-Viterbi (QPSK), blind phase search (16QAM), unwrapping, slip
+       detection
    * - Demapper
      - ``dsc_demap``
      - max-log LLRs, differential decoding
+   * - Monitor
+     - ``dsc_monitor``
+     - SNR, EVM and LLR scale per polarization, residual offset, CD in use,
+       DGD and PDL from a tap snapshot, slip and loss-of-lock counters
+   * - Sequencer
+     - ``dsc_ctrl_seq``
+     - acquisition states, owned fields, timeouts, fallback to the sweep,
+       loss of lock and reacquisition
 
 Tick and reset distribution
 ---------------------------
@@ -249,7 +258,7 @@ the tick, so it is counted once whatever the gaps.
      - 24, 25 (``stat_foe``)
      -
    * - ``dsc_cpr``
-     - 52
+     - 52, and 56 and 58 shared with the demapper
      - 28, 29 (``stat_cpr``)
      - 3 ``CPR_SLIP``
    * - ``dsc_demap``
@@ -325,13 +334,22 @@ and kept apart in synthesis so every unit has its own enable tree.
      output [47:0]     tap_wdata,
      output            tap_cmd_valid,
      output [2:0]      tap_cmd,
-     input  [47:0]     tap_rdata
+     input  [47:0]     tap_rdata,
+     input  [5:0]      own_words,
+     input  [191:0]    own_value,
+     output            own_in_force,
+     output            stat_read_valid,
+     output [5:0]      stat_read_index
    );
 
 The tap ports carry the equalizer's tap preload and snapshot registers
 (``adapt.rst``) and connect to the ports of the same names on ``dsc_adapt``.
 The register file reads ``TAP_BUSY`` from the ``EQ_STATUS`` status word, so
 the ``tap_busy`` output of ``dsc_adapt`` has no reader in ``dsc_top``.
+``own_*`` is the owned-field path of the sequencer (``sequencer.rst``).
+``stat_read_valid`` is high in the setup cycle of a read of a status word
+that completes without error, with the word index on ``stat_read_index``, for
+the registers that change when read.
 
 ``dsc_frontend``:
 
@@ -423,15 +441,15 @@ root word w" is word w of the numbering above. The constants are in
    * - ``dsc_foe`` (``FOE_LATENCY``)
      - 7
      - 7
-   * - ``dsc_cpr`` (``CPR_LATENCY``, 26 + D)
-     - 27
-     - 28
+   * - ``dsc_cpr`` (``CPR_LATENCY``, 28 + 2·D)
+     - 30
+     - 32
    * - ``dsc_demap`` (``DEMAP_LATENCY``)
      - 6
      - 6
    * - chain, ADC word to LLR word (``CHAIN_LATENCY``)
-     - 119
-     - 113
+     - 122
+     - 117
 
 D is the look-ahead of the carrier recovery window in words, ceil(3/(P/8))
 (``cpr.rst``). The test-only size 20/256 is built up to the CD compensation,
@@ -463,14 +481,14 @@ word w first changes the taps that filter EQ word w + ``PH_DELAY`` + 18.
      - 160/2048
      - 16/256
    * - ``PH_DELAY``, EQ bus to phase bus
-     - 34
-     - 35
+     - 37
+     - 39
    * - adaptation loop, ``PH_DELAY`` + 18
-     - 52
-     - 53
+     - 55
+     - 57
    * - update tick of EQ word w, as root word
-     - w + 123
-     - w + 117
+     - w + 126
+     - w + 121
    * - bank that filters EQ word w, ``B[n]`` of ``adapt.rst``
      - ``B[w + 71]``
      - ``B[w + 64]``

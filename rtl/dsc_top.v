@@ -74,6 +74,15 @@ module dsc_top #(
   wire                        tap_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // sequencer and monitor, which are not in the build yet
+  wire [    `DSC_NUM_OWN-1:0] own_words;
+  wire [ 32*`DSC_NUM_OWN-1:0] own_value;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                        own_in_force;
+  wire                        stat_read_valid;
+  wire [                 5:0] stat_read_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // tick tree
   wire [       NUM_UNITS-1:0] unit_tick;
   wire [       NUM_UNITS-1:0] unit_rst;
@@ -167,34 +176,39 @@ module dsc_top #(
       .P(P),
       .N(N)
   ) u_ctrl (
-      .clk          (clk),
-      .rst          (rst),
-      .s_apb_psel   (s_apb_psel),
-      .s_apb_penable(s_apb_penable),
-      .s_apb_pwrite (s_apb_pwrite),
-      .s_apb_paddr  (s_apb_paddr),
-      .s_apb_pwdata (s_apb_pwdata),
-      .s_apb_prdata (s_apb_prdata),
-      .s_apb_pready (s_apb_pready),
-      .s_apb_pslverr(s_apb_pslverr),
-      .irq          (irq),
-      .srst         (srst),
-      .root_tick    (root_tick),
-      .root_rst     (root_rst),
-      .root_first   (root_first),
-      .root_epoch   (root_epoch),
-      .cfg_committed(cfg_committed),
-      .done_tick    (unit_tick[UNIT_DEMAP]),
-      .done_valid   (demap_valid),
-      .done_first   (demap_first),
-      .done_epoch   (demap_epoch),
-      .stat_words   (stat_words),
-      .events       (events),
-      .tap_addr     (tap_addr),
-      .tap_wdata    (tap_wdata),
-      .tap_cmd_valid(tap_cmd_valid),
-      .tap_cmd      (tap_cmd),
-      .tap_rdata    (tap_rdata)
+      .clk            (clk),
+      .rst            (rst),
+      .s_apb_psel     (s_apb_psel),
+      .s_apb_penable  (s_apb_penable),
+      .s_apb_pwrite   (s_apb_pwrite),
+      .s_apb_paddr    (s_apb_paddr),
+      .s_apb_pwdata   (s_apb_pwdata),
+      .s_apb_prdata   (s_apb_prdata),
+      .s_apb_pready   (s_apb_pready),
+      .s_apb_pslverr  (s_apb_pslverr),
+      .irq            (irq),
+      .srst           (srst),
+      .root_tick      (root_tick),
+      .root_rst       (root_rst),
+      .root_first     (root_first),
+      .root_epoch     (root_epoch),
+      .cfg_committed  (cfg_committed),
+      .done_tick      (unit_tick[UNIT_DEMAP]),
+      .done_valid     (demap_valid),
+      .done_first     (demap_first),
+      .done_epoch     (demap_epoch),
+      .stat_words     (stat_words),
+      .events         (events),
+      .tap_addr       (tap_addr),
+      .tap_wdata      (tap_wdata),
+      .tap_cmd_valid  (tap_cmd_valid),
+      .tap_cmd        (tap_cmd),
+      .tap_rdata      (tap_rdata),
+      .own_words      (own_words),
+      .own_value      (own_value),
+      .own_in_force   (own_in_force),
+      .stat_read_valid(stat_read_valid),
+      .stat_read_index(stat_read_index)
   );
 
   dsc_tick #(
@@ -397,27 +411,29 @@ module dsc_top #(
   dsc_cpr #(
       .P(P)
   ) u_cpr (
-      .clk         (clk),
-      .rst         (unit_rst[UNIT_CPR]),
-      .tick        (unit_tick[UNIT_CPR]),
-      .s_foe_valid (foe_valid),
-      .s_foe_first (foe_first),
-      .s_foe_epoch (foe_epoch),
-      .s_foe_x     (foe_x),
-      .s_foe_y     (foe_y),
-      .s_foe_nco   (foe_nco),
-      .s_foe_freq  (foe_freq),
-      .cfg_cpr_ctrl(cfg_committed[32*`DSC_CFG_CPR_CTRL+:32]),
-      .m_cpr_valid (cpr_valid),
-      .m_cpr_first (cpr_first),
-      .m_cpr_epoch (cpr_epoch),
-      .m_cpr_x     (cpr_x),
-      .m_cpr_y     (cpr_y),
-      .m_ph_valid  (ph_valid),
-      .m_ph_x      (ph_x),
-      .m_ph_y      (ph_y),
-      .stat_cpr    (stat_cpr),
-      .evt_cpr_slip(evt_cpr_slip)
+      .clk            (clk),
+      .rst            (unit_rst[UNIT_CPR]),
+      .tick           (unit_tick[UNIT_CPR]),
+      .s_foe_valid    (foe_valid),
+      .s_foe_first    (foe_first),
+      .s_foe_epoch    (foe_epoch),
+      .s_foe_x        (foe_x),
+      .s_foe_y        (foe_y),
+      .s_foe_nco      (foe_nco),
+      .s_foe_freq     (foe_freq),
+      .cfg_cpr_ctrl   (cfg_committed[32*`DSC_CFG_CPR_CTRL+:32]),
+      .cfg_demap_ctrl (cfg_committed[32*`DSC_CFG_DEMAP_CTRL+:32]),
+      .cfg_demap_level(cfg_committed[32*`DSC_CFG_DEMAP_LEVEL+:32]),
+      .m_cpr_valid    (cpr_valid),
+      .m_cpr_first    (cpr_first),
+      .m_cpr_epoch    (cpr_epoch),
+      .m_cpr_x        (cpr_x),
+      .m_cpr_y        (cpr_y),
+      .m_ph_valid     (ph_valid),
+      .m_ph_x         (ph_x),
+      .m_ph_y         (ph_y),
+      .stat_cpr       (stat_cpr),
+      .evt_cpr_slip   (evt_cpr_slip)
   );
 
   dsc_demap #(
@@ -464,6 +480,10 @@ module dsc_top #(
   assign events[`DSC_EVT_CPR_SLIP] = evt_cpr_slip;
   assign events[`DSC_EVT_TIMING_LOCK] = evt_timing_lock;
   assign events[`DSC_NUM_EVT-1:`DSC_EVT_TIMING_LOCK+1] = {(`DSC_NUM_EVT - `DSC_EVT_TIMING_LOCK - 1) {1'b0}};
+
+  // no sequencer yet, so firmware owns every field
+  assign own_words = {`DSC_NUM_OWN{1'b0}};
+  assign own_value = {(32 * `DSC_NUM_OWN) {1'b0}};
 
   // llr port
   assign m_llr_valid = llr_valid;

@@ -15,7 +15,6 @@ SYMS = P // 2
 CD_W = adapt.CD_W
 EQ_W = adapt.EQ_W
 PH_W = adapt.PH_W
-ZERO_CD = (np.zeros(P, dtype=np.int64), np.zeros(P, dtype=np.int64))
 ZERO_EQ = (np.zeros(SYMS, dtype=np.int64), np.zeros(SYMS, dtype=np.int64))
 
 
@@ -27,11 +26,6 @@ def tap_word(re, im):
     return (int(re) & 0xFF_FFFF) | ((int(im) & 0xFF_FFFF) << 24)
 
 
-def describe_taps(word):
-    re, im = fixed.unpack_complex(word, adapt.TAP_COUNT, adapt.TAP_W)
-    return re, im
-
-
 class AdaptBench:
     def __init__(self, dut, seed, cfg=None):
         self.dut = dut
@@ -39,12 +33,10 @@ class AdaptBench:
         self.gaps = random.Random(seed)
         self.cfg = tuple(cfg or adapt.CFG_RESET)
         self.model = adapt.AdaptModel(P, PH_DELAY, self.cfg)
-        self.previous = None
         self.expected = None
         self.pending = None
         self.cd_line = []
         self.ph_line = []
-        self.loads = {}
         self.epoch = 0
         self.block = 0
         self.ticks = 0
@@ -73,6 +65,7 @@ class AdaptBench:
             "forced_without_phase": 0,
             "reseed_meets_load": 0,
             "negation_saturated": 0,
+            "late_checks": 0,
         }
 
     async def start(self, cycles=4):
@@ -123,8 +116,8 @@ class AdaptBench:
         where = f"cycle {self.cycles} (tick {self.ticks} after reset)"
         exp = self.expected
         if now["m_tap"] != exp["m_tap"]:
-            got_re, got_im = describe_taps(now["m_tap"])
-            exp_re, exp_im = describe_taps(exp["m_tap"])
+            got_re, got_im = fixed.unpack_complex(now["m_tap"], adapt.TAP_COUNT, adapt.TAP_W)
+            exp_re, exp_im = fixed.unpack_complex(exp["m_tap"], adapt.TAP_COUNT, adapt.TAP_W)
             bad = int(np.flatnonzero((got_re != exp_re) | (got_im != exp_im))[0])
             raise AssertionError(
                 f"{where}: m_tap tap {bad} is {got_re[bad]}{got_im[bad]:+d}j, "
@@ -153,6 +146,10 @@ class AdaptBench:
         if kind == "qpsk":
             base = self.rng.choice([-128, 128], (2, SYMS))
             return tuple(base + self.rng.integers(-40, 41, (2, SYMS)))
+        if kind == "qam16":
+            level = self.model.fields.level
+            base = self.rng.choice([-3, -1, 1, 3], (2, SYMS)) * level
+            return tuple(np.clip(base + self.rng.integers(-level, level + 1, (2, SYMS)), -512, 511))
         if kind == "extreme":
             return tuple(self.rng.choice([-512, 511], (2, SYMS)))
         if kind == "small":
@@ -173,7 +170,6 @@ class AdaptBench:
         await FallingEdge(dut.clk)
         now = self.sample()
         self.check(now)
-        self.previous = now
         self.cycles += 1
 
         if cfg is not None:
@@ -196,7 +192,6 @@ class AdaptBench:
             self.pending = None
             self.cd_line = []
             self.ph_line = []
-            self.loads = {}
             self.epoch = 0
             self.block = 0
             self.ticks = 0
@@ -250,6 +245,10 @@ class AdaptBench:
         if load is not None:
             epoch = (self.epoch + 1) % 4
             self.epoch = epoch
+        if not cd_valid:
+            # an invalid word must not load, whatever its sideband
+            first = int(self.rng.integers(0, 2))
+            epoch = int(self.rng.integers(0, 4))
         self.cd_line.append((cd_valid, first, epoch, load, carrier))
 
         if len(self.cd_line) > mimo.LATENCY:
@@ -312,6 +311,7 @@ class AdaptBench:
         self.stats["forced_without_phase"] += int(result.forced_without_phase)
         self.stats["reseed_meets_load"] += int(result.reseed_meets_load)
         self.stats["negation_saturated"] += int(result.negation_saturated)
+        self.stats["late_checks"] += int(result.late_check)
         return result
 
     def set_expected(self, addr, reinit):
@@ -329,8 +329,7 @@ class AdaptBench:
         }
 
     def random_command(self):
-        bits = int(self.rng.choice([1, 1, 1, 2, 2, 4, 3, 5, 6, 7]))
-        return bits
+        return int(self.rng.choice([1, 1, 1, 2, 2, 4, 3, 5, 6, 7]))
 
     async def traffic(self, ticks, density=0.7, invalid=0.1, loads=0.0, load_cfg=None,
                       commands=0.0, command_kinds=None, write_values=None):
@@ -436,16 +435,17 @@ async def modes_by_epoch(dut):
     """HOLD, CMA, DD and the reserved mode loaded at new epochs, random steps and fields, random data."""
     bench = AdaptBench(dut, SEED, cfg_words())
     await bench.start()
-    for kind in ("random", "qpsk", "small", "random", "qpsk"):
+    for kind in ("random", "qpsk", "small", "qam16", "random", "qpsk"):
         bench.kind = kind
         await bench.traffic(120, density=0.7, invalid=0.1, loads=0.7,
                             load_cfg=lambda: random_fields(bench.rng))
     await bench.flush()
     stats = bench.stats
-    assert stats["modes"] >= {0, 1, 2}, f"effective modes seen {stats['modes']}"
+    assert stats["modes"] == {0, 1, 2, 3}, f"effective modes seen {stats['modes']}"
     assert stats["loads"] >= 20
     assert stats["updates"] >= 100
     assert stats["checks"] >= 3
+    assert stats["late_checks"] >= 1, "no check with the counter past 10·PERIOD − 1"
     assert bench.compared >= 800
 
 
@@ -475,9 +475,11 @@ async def bank_saturation(dut):
     bench = AdaptBench(dut, SEED + 20, cfg_words(mu_cma=0, mu_dd=0, period=0))
     await bench.start()
     limits = set()
-    for kind, cd_kind in (("small", "extreme"), ("extreme", "extreme"), ("random", "random")):
+    for kind, cd_kind in (("small", "extreme"), ("extreme", "extreme"), ("random", "random")) * 3:
         bench.kind = kind
         bench.cd_kind = cd_kind
+        if len(limits) == 2 and bench.stats["saturated"] >= 10 and kind == "random":
+            break
         for _ in range(60):
             await bench.traffic(1, density=0.8, invalid=0.05, loads=0.5,
                                 load_cfg=lambda: cfg_words(mode=int(bench.rng.integers(1, 3)),
@@ -532,13 +534,13 @@ async def forced_singularity(dut):
     ]
     for addr, value in stuck:
         await bench.command(adapt.CMD_WRITE, addr, value)
-    await bench.traffic(60, density=0.8, invalid=0.0)
+    await bench.traffic(60 + PH_DELAY, density=0.8, invalid=0.0)
     assert bench.stats["reinit"] == 0, "a HOLD word re-seeded the bank"
     assert bench.stats["checks"] >= 2
 
     # DD words of the next epoch meet the singular matrix at a check
     bench.next_load = cfg_words(mode=adapt.MODE_DD, mu_cma=18, mu_dd=18, period=1)
-    await bench.traffic(80, density=0.8, invalid=0.0)
+    await bench.traffic(80 + PH_DELAY, density=0.8, invalid=0.0)
     assert bench.stats["reinit"] >= 1, "no re-seed of a singular bank"
     assert bench.model.forced
     await bench.command(adapt.CMD_SNAP)
@@ -547,7 +549,7 @@ async def forced_singularity(dut):
 
     # a new commit of DD releases the forcing
     bench.next_load = cfg_words(mode=adapt.MODE_DD, mu_cma=18, mu_dd=18, period=2)
-    await bench.traffic(60, density=0.8, invalid=0.0)
+    await bench.traffic(60 + PH_DELAY, density=0.8, invalid=0.0)
     assert not bench.model.forced
     first = bench.stats["reinit"]
 
@@ -555,12 +557,12 @@ async def forced_singularity(dut):
     await bench.command(adapt.CMD_INIT)
     for addr, value in stuck:
         await bench.command(adapt.CMD_WRITE, addr, value)
-    await bench.traffic(80, density=0.8, invalid=0.0)
+    await bench.traffic(80 + PH_DELAY, density=0.8, invalid=0.0)
     assert bench.stats["reinit"] > first
     assert bench.model.reinit_count == bench.stats["reinit"]
     assert bench.stats["negation_saturated"] >= 2
     bench.next_load = cfg_words(mode=adapt.MODE_CMA, period=0)
-    await bench.traffic(40, density=0.8, invalid=0.0)
+    await bench.traffic(40 + PH_DELAY, density=0.8, invalid=0.0)
     await bench.flush()
     assert 2 in bench.stats["modes"] and 1 in bench.stats["modes"]
 
@@ -576,18 +578,34 @@ async def reseed_storm(dut):
     def load_cfg():
         mode = int(bench.rng.choice([1, 2, 2, 0]))
         return cfg_words(mode=mode, mu_cma=int(bench.rng.integers(6, 12)), mu_dd=int(bench.rng.integers(6, 12)),
-                         threshold=int(bench.rng.choice([0xFFFF, 0x1001, 0x0FFF])), period=int(bench.rng.choice([1, 1, 2])))
+                         threshold=int(bench.rng.choice([0xFFFF, 0xFFFF, 0x1001, 0x0FFF])), period=1)
 
-    for _ in range(12):
-        await bench.traffic(100, density=float(bench.rng.choice([1.0, 0.7])), invalid=0.05, loads=0.5,
+    for _ in range(80):
+        await bench.traffic(100, density=float(bench.rng.choice([1.0, 0.7])), invalid=0.15, loads=0.9,
                             load_cfg=load_cfg, commands=0.05)
-        if bench.stats["reseed_meets_load"] >= 2:
+        if bench.stats["reseed_meets_load"] >= 1 and bench.stats["reinit"] >= 15:
             break
     await bench.flush()
     stats = bench.stats
     assert stats["reinit"] >= 15
     assert stats["reseed_meets_load"] >= 1, "no re-seed met a word that loaded fields"
     assert stats["forced_without_phase"] >= 1
+
+
+@cocotb.test()
+async def rde_levels(dut):
+    """RDE words on a 16QAM grid for inner levels across the range, CMA and RDE steps."""
+    bench = AdaptBench(dut, SEED + 80, cfg_words(mode=adapt.MODE_RDE, mu_cma=9, level=40, period=0))
+    await bench.start()
+    bench.kind = "qam16"
+    for level in (40, 1, 70, 128, 0, 170, 511, 23):
+        fields = cfg_words(mode=int(bench.rng.choice([adapt.MODE_RDE, adapt.MODE_RDE, adapt.MODE_CMA])),
+                           mu_cma=int(bench.rng.integers(4, 14)), level=level, period=0)
+        bench.next_load = fields
+        await bench.traffic(50, density=0.7, invalid=0.05)
+    await bench.flush()
+    assert adapt.MODE_RDE in bench.stats["modes"]
+    assert bench.stats["updates"] >= 250
 
 
 @cocotb.test()
