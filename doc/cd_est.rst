@@ -117,12 +117,14 @@ H_f = 12 steps (±3,000 ps/nm) covers both cases with 500 ps/nm to spare.
 The coarse pass covers ±25,000 ps/nm with H_c = 5 (11 candidates) and the fine
 pass has 25, so the sweep makes 36 requests. Each candidate takes
 F + 2^ACC blocks plus the round trip from the last counted block to the block
-at which the next candidate takes effect, about seven blocks (the request is
-raised 54 words after the start of that block at full size, and the next
-commit takes effect at the block after the following latch point). With the
-reset values (F = 2, ACC = 7) this is about 137 blocks, or 1,370 cycles, per
-candidate and about 50,000 cycles for the sweep, within the 160,000 cycles the
-specification allows at full size.
+at which the next candidate takes effect, about eight blocks at full size
+(the request is issued 54 words after the start of that block, and the
+sequencer, which acts once per hop, commits it at a latch point one or two
+hops later). With the reset values (F = 2, ACC = 7) this is about 138 blocks,
+or 1,380 cycles, per candidate and about 50,000 cycles for the sweep, within
+the 160,000 cycles the specification allows at full size. The commit hold of
+the register file, about 13 blocks at full size, is shorter than a
+candidate, so it does not lengthen the sweep.
 
 At the reduced size the CD reach is about ±5,000 ps/nm. The reset values there
 give a coarse pass of ±5,000 in steps of 2,500 with the narrow range of 1 bin
