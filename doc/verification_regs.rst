@@ -202,8 +202,8 @@ addresses and reset values of ``sw/include/dsc_regs.h``. The
 full-size run on ``dsc_top`` (``reset_values``, ``commit_positions``,
 ``commit_pending_and_refused`` and ``frontend_commit_word``) is marked slow
 and runs with ``-m slow``. With the whole chain built, neither size releases
-a commit on a latch point (the release is at word 10b + 123 at full size and
-10b + 117 at the reduced size), so a waiting commit always takes the next
+a commit on a latch point (the release is at word 10b + 126 at full size and
+10b + 121 at the reduced size), so a waiting commit always takes the next
 latch point after the release. The case of a release on a latch point is
 checked on the model only (``test_model_release_word``). A test
 whose failure is a known issue is listed in ``test_regs.py`` with its reason

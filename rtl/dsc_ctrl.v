@@ -107,6 +107,13 @@ module dsc_ctrl #(
         `DSC_CFG_FE_GAIN_X:     cfg_mask = `DSC_FE_GAIN_X_MASK;
         `DSC_CFG_FE_GAIN_Y:     cfg_mask = `DSC_FE_GAIN_Y_MASK;
         `DSC_CFG_FE_STAT_CTRL:  cfg_mask = `DSC_FE_STAT_CTRL_MASK;
+        `DSC_CFG_TONE_CTRL:     cfg_mask = `DSC_TONE_CTRL_MASK;
+        `DSC_CFG_TIMING_CTRL:   cfg_mask = `DSC_TIMING_CTRL_MASK;
+        `DSC_CFG_TIMING_LOCK:   cfg_mask = `DSC_TIMING_LOCK_MASK;
+        `DSC_CFG_CDEST_CTRL:    cfg_mask = `DSC_CDEST_CTRL_MASK;
+        `DSC_CFG_CDEST_COARSE:  cfg_mask = `DSC_CDEST_COARSE_MASK;
+        `DSC_CFG_CDEST_FINE:    cfg_mask = `DSC_CDEST_FINE_MASK;
+        `DSC_CFG_CDEST_CENTER:  cfg_mask = `DSC_CDEST_CENTER_MASK;
         `DSC_CFG_MON_CTRL:      cfg_mask = `DSC_MON_CTRL_MASK;
         `DSC_CFG_MON_LLR_GAIN:  cfg_mask = `DSC_MON_LLR_GAIN_MASK;
         `DSC_CFG_SEQ_CTRL:      cfg_mask = `DSC_SEQ_CTRL_MASK;
@@ -141,44 +148,54 @@ module dsc_ctrl #(
     input integer index;
     begin
       case (index)
-        `DSC_CFG_FE_CTRL:       cfg_reset = `DSC_FE_CTRL_RESET;
-        `DSC_CFG_FE_SKEW:       cfg_reset = `DSC_FE_SKEW_RESET;
-        `DSC_CFG_FE_IQ_XA:      cfg_reset = `DSC_FE_IQ_XA_RESET;
-        `DSC_CFG_FE_IQ_XB:      cfg_reset = `DSC_FE_IQ_XB_RESET;
-        `DSC_CFG_FE_IQ_XC:      cfg_reset = `DSC_FE_IQ_XC_RESET;
-        `DSC_CFG_FE_IQ_YA:      cfg_reset = `DSC_FE_IQ_YA_RESET;
-        `DSC_CFG_FE_IQ_YB:      cfg_reset = `DSC_FE_IQ_YB_RESET;
-        `DSC_CFG_FE_IQ_YC:      cfg_reset = `DSC_FE_IQ_YC_RESET;
+        `DSC_CFG_FE_CTRL: cfg_reset = `DSC_FE_CTRL_RESET;
+        `DSC_CFG_FE_SKEW: cfg_reset = `DSC_FE_SKEW_RESET;
+        `DSC_CFG_FE_IQ_XA: cfg_reset = `DSC_FE_IQ_XA_RESET;
+        `DSC_CFG_FE_IQ_XB: cfg_reset = `DSC_FE_IQ_XB_RESET;
+        `DSC_CFG_FE_IQ_XC: cfg_reset = `DSC_FE_IQ_XC_RESET;
+        `DSC_CFG_FE_IQ_YA: cfg_reset = `DSC_FE_IQ_YA_RESET;
+        `DSC_CFG_FE_IQ_YB: cfg_reset = `DSC_FE_IQ_YB_RESET;
+        `DSC_CFG_FE_IQ_YC: cfg_reset = `DSC_FE_IQ_YC_RESET;
         `DSC_CFG_FE_AGC_TARGET: cfg_reset = `DSC_FE_AGC_TARGET_RESET;
-        `DSC_CFG_FE_GAIN_X:     cfg_reset = `DSC_FE_GAIN_X_RESET;
-        `DSC_CFG_FE_GAIN_Y:     cfg_reset = `DSC_FE_GAIN_Y_RESET;
-        `DSC_CFG_FE_STAT_CTRL:  cfg_reset = `DSC_FE_STAT_CTRL_RESET;
-        `DSC_CFG_MON_CTRL:      cfg_reset = `DSC_MON_CTRL_RESET;
-        `DSC_CFG_MON_LLR_GAIN:  cfg_reset = `DSC_MON_LLR_GAIN_RESET;
-        `DSC_CFG_SEQ_CTRL:      cfg_reset = `DSC_SEQ_CTRL_RESET;
-        `DSC_CFG_SEQ_CD:        cfg_reset = `DSC_SEQ_CD_RESET;
+        `DSC_CFG_FE_GAIN_X: cfg_reset = `DSC_FE_GAIN_X_RESET;
+        `DSC_CFG_FE_GAIN_Y: cfg_reset = `DSC_FE_GAIN_Y_RESET;
+        `DSC_CFG_FE_STAT_CTRL: cfg_reset = `DSC_FE_STAT_CTRL_RESET;
+        `DSC_CFG_TONE_CTRL:
+        cfg_reset = (N == 2048) ? `DSC_TONE_CTRL_RESET_2048 : `DSC_TONE_CTRL_RESET_256;
+        `DSC_CFG_TIMING_CTRL: cfg_reset = `DSC_TIMING_CTRL_RESET;
+        `DSC_CFG_TIMING_LOCK: cfg_reset = `DSC_TIMING_LOCK_RESET;
+        `DSC_CFG_CDEST_CTRL:
+        cfg_reset = (N == 2048) ? `DSC_CDEST_CTRL_RESET_2048 : `DSC_CDEST_CTRL_RESET_256;
+        `DSC_CFG_CDEST_COARSE:
+        cfg_reset = (N == 2048) ? `DSC_CDEST_COARSE_RESET_2048 : `DSC_CDEST_COARSE_RESET_256;
+        `DSC_CFG_CDEST_FINE: cfg_reset = `DSC_CDEST_FINE_RESET;
+        `DSC_CFG_CDEST_CENTER: cfg_reset = `DSC_CDEST_CENTER_RESET;
+        `DSC_CFG_MON_CTRL: cfg_reset = `DSC_MON_CTRL_RESET;
+        `DSC_CFG_MON_LLR_GAIN: cfg_reset = `DSC_MON_LLR_GAIN_RESET;
+        `DSC_CFG_SEQ_CTRL: cfg_reset = `DSC_SEQ_CTRL_RESET;
+        `DSC_CFG_SEQ_CD: cfg_reset = `DSC_SEQ_CD_RESET;
         `DSC_CFG_SEQ_TIMEOUT_A: cfg_reset = `DSC_SEQ_TIMEOUT_A_RESET;
         `DSC_CFG_SEQ_TIMEOUT_B: cfg_reset = `DSC_SEQ_TIMEOUT_B_RESET;
         `DSC_CFG_SEQ_TIMEOUT_C: cfg_reset = `DSC_SEQ_TIMEOUT_C_RESET;
         `DSC_CFG_SEQ_TIMEOUT_D: cfg_reset = `DSC_SEQ_TIMEOUT_D_RESET;
-        `DSC_CFG_SEQ_DWELL:     cfg_reset = `DSC_SEQ_DWELL_RESET;
-        `DSC_CFG_SEQ_LOCK:      cfg_reset = `DSC_SEQ_LOCK_RESET;
-        `DSC_CFG_SEQ_LOL:       cfg_reset = `DSC_SEQ_LOL_RESET;
-        `DSC_CFG_CD_VALUE:      cfg_reset = `DSC_CD_VALUE_RESET;
-        `DSC_CFG_CD_SCALE:      cfg_reset = CD_SCALE_RESET;
-        `DSC_CFG_CD_DELTA:      cfg_reset = `DSC_CD_DELTA_RESET;
-        `DSC_CFG_EQ_CTRL:       cfg_reset = `DSC_EQ_CTRL_RESET;
-        `DSC_CFG_EQ_STEP:       cfg_reset = `DSC_EQ_STEP_RESET;
+        `DSC_CFG_SEQ_DWELL: cfg_reset = `DSC_SEQ_DWELL_RESET;
+        `DSC_CFG_SEQ_LOCK: cfg_reset = `DSC_SEQ_LOCK_RESET;
+        `DSC_CFG_SEQ_LOL: cfg_reset = `DSC_SEQ_LOL_RESET;
+        `DSC_CFG_CD_VALUE: cfg_reset = `DSC_CD_VALUE_RESET;
+        `DSC_CFG_CD_SCALE: cfg_reset = CD_SCALE_RESET;
+        `DSC_CFG_CD_DELTA: cfg_reset = `DSC_CD_DELTA_RESET;
+        `DSC_CFG_EQ_CTRL: cfg_reset = `DSC_EQ_CTRL_RESET;
+        `DSC_CFG_EQ_STEP: cfg_reset = `DSC_EQ_STEP_RESET;
         `DSC_CFG_EQ_CMA_RADIUS: cfg_reset = `DSC_EQ_CMA_RADIUS_RESET;
-        `DSC_CFG_EQ_DD_LEVEL:   cfg_reset = `DSC_EQ_DD_LEVEL_RESET;
-        `DSC_CFG_EQ_SING:       cfg_reset = `DSC_EQ_SING_RESET;
-        `DSC_CFG_FOE_CTRL:      cfg_reset = `DSC_FOE_CTRL_RESET;
-        `DSC_CFG_FOE_NCO:       cfg_reset = `DSC_FOE_NCO_RESET;
-        `DSC_CFG_CPR_CTRL:      cfg_reset = `DSC_CPR_CTRL_RESET;
-        `DSC_CFG_DEMAP_CTRL:    cfg_reset = `DSC_DEMAP_CTRL_RESET;
-        `DSC_CFG_DEMAP_SCALE:   cfg_reset = `DSC_DEMAP_SCALE_RESET;
-        `DSC_CFG_DEMAP_LEVEL:   cfg_reset = `DSC_DEMAP_LEVEL_RESET;
-        default:                cfg_reset = 32'd0;
+        `DSC_CFG_EQ_DD_LEVEL: cfg_reset = `DSC_EQ_DD_LEVEL_RESET;
+        `DSC_CFG_EQ_SING: cfg_reset = `DSC_EQ_SING_RESET;
+        `DSC_CFG_FOE_CTRL: cfg_reset = `DSC_FOE_CTRL_RESET;
+        `DSC_CFG_FOE_NCO: cfg_reset = `DSC_FOE_NCO_RESET;
+        `DSC_CFG_CPR_CTRL: cfg_reset = `DSC_CPR_CTRL_RESET;
+        `DSC_CFG_DEMAP_CTRL: cfg_reset = `DSC_DEMAP_CTRL_RESET;
+        `DSC_CFG_DEMAP_SCALE: cfg_reset = `DSC_DEMAP_SCALE_RESET;
+        `DSC_CFG_DEMAP_LEVEL: cfg_reset = `DSC_DEMAP_LEVEL_RESET;
+        default: cfg_reset = 32'd0;
       endcase
     end
   endfunction
@@ -203,6 +220,14 @@ module dsc_ctrl #(
         `DSC_STAT_FOE_FREQ:          stat_mapped = 1'b1;
         `DSC_STAT_CPR_SLIP_COUNT:    stat_mapped = 1'b1;
         `DSC_STAT_CPR_PHASE:         stat_mapped = 1'b1;
+        `DSC_STAT_TONE_DELTA:        stat_mapped = 1'b1;
+        `DSC_STAT_TONE_POWER:        stat_mapped = 1'b1;
+        `DSC_STAT_TIMING_STATUS:     stat_mapped = 1'b1;
+        `DSC_STAT_TIMING_FREQ:       stat_mapped = 1'b1;
+        `DSC_STAT_TIMING_STEPS:      stat_mapped = 1'b1;
+        `DSC_STAT_CDEST_STATUS:      stat_mapped = 1'b1;
+        `DSC_STAT_CDEST_RESULT:      stat_mapped = 1'b1;
+        `DSC_STAT_CDEST_COST:        stat_mapped = 1'b1;
         `DSC_STAT_MON_SNR:           stat_mapped = 1'b1;
         `DSC_STAT_MON_EVM:           stat_mapped = 1'b1;
         `DSC_STAT_MON_SCALE:         stat_mapped = 1'b1;
