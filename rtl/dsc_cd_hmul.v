@@ -19,14 +19,14 @@ module dsc_cd_hmul #(
 );
 
   localparam LANES = N / 8;
-  localparam PROD_W = X_W + C_W;
-  localparam SUM_W = PROD_W + 1;
+  localparam PROD_W = X_W + C_W + 1;
+  localparam SUM_W = PROD_W;
   localparam FRAC = C_W - 2;
 
   // products
-  reg                      prod_valid_reg;
-  reg [         TAG_W-1:0] prod_tag_reg;
-  reg [4*LANES*PROD_W-1:0] prod_reg;
+  reg                       prod_valid_reg;
+  reg  [         TAG_W-1:0] prod_tag_reg;
+  wire [3*LANES*PROD_W-1:0] products;
 
   always @(posedge clk) begin
     if (rst) prod_valid_reg <= 1'b0;
@@ -77,22 +77,26 @@ module dsc_cd_hmul #(
       wire signed [X_W-1:0] x_im = s_data[(2*k+1)*X_W+:X_W];
       wire signed [C_W-1:0] h_re = s_coef[2*k*C_W+:C_W];
       wire signed [C_W-1:0] h_im = s_coef[(2*k+1)*C_W+:C_W];
+      wire signed [  X_W:0] x_sum = {x_re[X_W-1], x_re} + {x_im[X_W-1], x_im};
+      wire signed [  C_W:0] h_sum = {h_re[C_W-1], h_re} + {h_im[C_W-1], h_im};
+      wire signed [  C_W:0] h_diff = {h_im[C_W-1], h_im} - {h_re[C_W-1], h_re};
 
-      always @(posedge clk) begin
-        if (tick & s_valid) begin
-          prod_reg[(4*k)*PROD_W+:PROD_W]   <= x_re * h_re;
-          prod_reg[(4*k+1)*PROD_W+:PROD_W] <= x_im * h_im;
-          prod_reg[(4*k+2)*PROD_W+:PROD_W] <= x_re * h_im;
-          prod_reg[(4*k+3)*PROD_W+:PROD_W] <= x_im * h_re;
-        end
-      end
+      dsc_cmul #(
+          .A_W(X_W),
+          .B_W(C_W)
+      ) u_cmul (
+          .clk      (clk),
+          .tick     (tick & s_valid),
+          .s_a      ({x_sum, x_im, x_re}),
+          .s_b      ({h_sum, h_diff, h_re}),
+          .m_product(products[3*k*PROD_W+:3*PROD_W])
+      );
 
-      wire signed [PROD_W-1:0] rr = prod_reg[(4*k)*PROD_W+:PROD_W];
-      wire signed [PROD_W-1:0] ii = prod_reg[(4*k+1)*PROD_W+:PROD_W];
-      wire signed [PROD_W-1:0] ri = prod_reg[(4*k+2)*PROD_W+:PROD_W];
-      wire signed [PROD_W-1:0] ir = prod_reg[(4*k+3)*PROD_W+:PROD_W];
-      wire signed [ SUM_W-1:0] sum_re = rr - ii;
-      wire signed [ SUM_W-1:0] sum_im = ri + ir;
+      wire signed [PROD_W-1:0] k1 = products[(3*k)*PROD_W+:PROD_W];
+      wire signed [PROD_W-1:0] k2 = products[(3*k+1)*PROD_W+:PROD_W];
+      wire signed [PROD_W-1:0] k3 = products[(3*k+2)*PROD_W+:PROD_W];
+      wire signed [ SUM_W-1:0] sum_re = k1 - k3;
+      wire signed [ SUM_W-1:0] sum_im = k1 + k2;
 
       always @(posedge clk) begin
         if (tick & prod_valid_reg) begin

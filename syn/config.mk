@@ -18,11 +18,6 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# no RAM macros, so the adder map stays empty and no macro view is needed
-export ADDER_MAP_FILE =
-export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
-
 export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.60
 
