@@ -42,7 +42,8 @@ Test sets
        mode tag of ``dsc_top`` against it under gaps, commits, each reset and
        the corner cases of the equalizer and carrier path
    * - ``width_study.rst``
-     - penalty of each width of the front end and CD compensation
+     - penalty of each width of the front end and CD compensation, and of the
+       carrier recovery and demapper widths and decimations
 
 ``make test`` runs every test not marked slow. ``make test-slow`` runs the
 full-size tests, which take 10 to 20 minutes each because of the Verilator

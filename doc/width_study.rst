@@ -1,5 +1,5 @@
-Width study of the front end and CD compensation
-================================================
+Width study
+===========
 
 Every internal word of the front end and the CD compensation was sized with
 the fixed-point model and its penalty measured against a floating-point chain.
@@ -294,14 +294,198 @@ the ADC full scale maps onto the FE full scale. At 3 dB above it about 1% of
 the FE components saturate, so the target must not be raised above the reset
 value.
 
+Carrier path
+------------
+
+The equalizer and carrier path hold the remaining 0.40 dB of the
+implementation budget. It is allocated as follows, and the carrier recovery
+and demapper widths are measured against it below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Share (dB)
+     - Measured (dB)
+     - Fits
+   * - MIMO equalizer
+     - 0.10
+     - EQ bus width only, 0.00 at 10 bits
+     - not measured in full
+   * - adaptation
+     - 0.05
+     - not measured
+     - not measured
+   * - FOE and NCO
+     - 0.05
+     - not measured
+     - not measured
+   * - carrier recovery
+     - 0.15
+     - 0.11 to 0.18 against the float chain (16QAM)
+     - no at seed 1, yes at seeds 2 and 3
+   * - demapper
+     - 0.05
+     - 0.00
+     - yes
+
+The MIMO tap width (``DSC_TAP_W``), the fraction bits of the adaptation bank,
+the adaptation error width, the number of gradient positions G and the NCO
+phase width (``DSC_PH_W``) are not part of this study. They need the
+closed-loop chain model of ``eqchain.py`` with an adapted equalizer for each
+width, and that model has no width parameters.
+
+Carrier path method
+~~~~~~~~~~~~~~~~~~~
+
+The carrier path is measured from the EQ bus to the signs of the LLRs. The
+symbols are DP-16QAM with the inner level at 80 (``DEMAP_LEVEL``), or DP-QPSK
+with the same symbol energy, with the laser phase noise of the reference
+channel (a Wiener process for two lasers of 100 kHz each at 32 Gbaud) and
+additive white Gaussian noise. They are rounded to the 10-bit EQ bus and
+taken through the bit-accurate carrier recovery model (``cpr.py``, the blind
+phase search in 16QAM and the Viterbi-Viterbi estimate in QPSK) and the
+demapper model with the reset scale (``0x040``). A bit is decided from the
+sign of its LLR, and a zero LLR is decided by a seeded coin. The frequency
+recovery is not in the path, so the NCO word is zero.
+
+The reference is the floating-point chain of ``floatchain.py`` on the
+unrounded symbols: the two-stage blind phase search (16 coarse and 8 fine
+trials) or the Viterbi-Viterbi estimate over the same 28-symbol window, then
+nearest-point decisions. Every configuration sees the same bits, phase noise
+and noise samples.
+
+The BER is measured at two points (13.5 and 14.5 dB Es/N0 in 16QAM, 7.25 and
+8.0 dB in QPSK), and the Es/N0 at the threshold BER of 1.2e-2 is interpolated
+on log BER. The penalty of a width is the rise of that Es/N0 over the shipped
+model. Errors are counted in segments of 256 symbols, and every segment is
+first turned by the quarter turn that fits it best, because the quadrant is
+resolved outside this chain. Each change of that quarter turn is counted as
+a slip. At the reduced size (P = 16, 1,500 words, about 90,000 bits per
+point) two configurations that differ by less than about 0.03 dB cannot be
+told apart.
+
+The widths are changed as follows, with every other width at its shipped
+value:
+
+- The EQ bus is rounded (half away from zero) to fewer bits with its headroom
+  kept, so the LSB moves up. Only narrower buses can be measured, because the
+  carrier recovery model takes the 10-bit bus.
+- The derotation sine table (1,024 entries, ``foe.rotate``) is addressed by the
+  angle rounded to fewer bits.
+- The group size and the window are ``GROUP`` and ``WINDOW_HALF`` of
+  ``cpr.py``, and the window spans 2·``WINDOW_HALF`` + 1 groups.
+- The BPS distance clamp is ``DISTANCE_CLAMP`` of ``cpr.py``, the 255 of the
+  distance e(x) in ``cpr.rst``.
+- The 12-bit ``DEMAP_SCALE`` field is rounded (half up) to its upper bits.
+
+The model is run with these constants set for the run and restored after it.
+At the shipped values the run is the model itself, which
+``dv/tests/test_widths.py`` checks bit for bit.
+
+Carrier path results
+~~~~~~~~~~~~~~~~~~~~
+
+16QAM at the reduced size, seed 1, measured by
+``python3 scripts/width_study.py --table carrier --modulation 16qam --size reduced``.
+The float chain needs 13.76 dB and the shipped model 13.94 dB, a penalty of
+0.18 dB. Seeds 2 and 3 give 0.11 and 0.12 dB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Width
+     - Shipped
+     - Penalty (dB) at the values swept
+   * - EQ bus (``DSC_EQ_W``)
+     - 10
+     - 7: 0.01, 8: 0.03, 9: 0.01
+   * - derotation table address
+     - 10
+     - 7: 0.05, 8: 0.02, 9: 0.00
+   * - CPR group, symbols
+     - 4
+     - 2: above 5, 8: −0.06
+   * - CPR window, groups each side
+     - 3
+     - 1: above 5, 2: 0.21, 4: −0.05, 5: −0.05
+   * - BPS distance clamp
+     - 255
+     - 31: above 3, 63: 0.46, 127: 0.00, 511: 0.00
+   * - demapper scale, bits
+     - 12
+     - 4: every LLR zero, 6: 0.00, 8: 0.00
+
+QPSK at the reduced size, seed 1, measured by
+``python3 scripts/width_study.py --table carrier --modulation qpsk --size reduced``.
+The shipped model needs 7.36 dB. The Viterbi-Viterbi reference of
+``floatchain.py`` unwraps every symbol's estimate and slips at 7.25 dB, so it
+is not a usable reference in QPSK and the penalties are taken against the
+shipped model only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Width
+     - Shipped
+     - Penalty (dB) at the values swept
+   * - EQ bus (``DSC_EQ_W``)
+     - 10
+     - 7: 0.00, 8: −0.02, 9: −0.01
+   * - derotation table address
+     - 10
+     - 7: −0.01, 8: 0.00, 9: 0.00
+   * - CPR group, symbols
+     - 4
+     - 2: 1.60, 8: −0.07
+   * - CPR window, groups each side
+     - 3
+     - 1: 3.87, 2: 0.05, 4: −0.02, 5: −0.06
+
+A penalty marked "above" is extrapolated from BERs far above the threshold,
+where the path slips in most segments.
+
+Carrier path findings
+~~~~~~~~~~~~~~~~~~~~~
+
+The EQ bus, the derotation table and the distance clamp are not what limits
+the carrier path. At the 16QAM level of 80 the EQ bus could lose two bits
+for about 0.01 dB, the derotation table could be addressed with 9 bits (512
+entries) at no measurable cost, and the clamp could be 127 for no cost. A
+clamp of 63 cuts the outer points and slips.
+
+The group and the window decide the carrier recovery penalty. Groups of two
+symbols, or a window of one group each side, slip in both formats. A longer
+window (8-symbol groups, or four or five groups each side) gains 0.05 to
+0.07 dB at the phase noise of the reference channel, because 200 kHz of
+combined linewidth is slow against a 28-symbol window. The comparison with
+the float chain holds the window at 28 symbols, so the 0.11 to 0.18 dB
+against it is the cost of the two-stage search with shared fine windows and
+of its rounding, not of the window length.
+
+The demapper scale has no effect on the pre-FEC BER as long as the reset
+value survives. At 4 bits the reset scale of ``0x040`` rounds to zero and
+every LLR is zero.
+
 Running the study
 -----------------
 
 ``make width-study`` runs the sweep at the reduced size and the budget,
-trimmed and loading tables at full size. Every run is seeded (seed 1 unless
-``--seed`` is given) and takes under a minute. ``dv/tests/test_widths.py``
+trimmed and loading tables at full size, and then the carrier path in 16QAM
+and QPSK at the reduced size. Every run is seeded (seed 1 unless
+``--seed`` is given). A front-end or CD table takes under a minute, and a
+carrier path table takes a few minutes with two worker processes
+(``--jobs``). ``dv/tests/test_widths.py``
 checks that the parameterized model equals the model at the shipped widths,
 that the floating-point reference compensates the dispersion (and fails with
 the wrong sign), that the shipped widths stay within the share of each unit at
 the reduced size, and that a width cut to 6 bits (or a twiddle table of 8
-bits) exceeds the share.
+bits) exceeds the share. For the carrier path it checks that the run
+equals the carrier recovery and demapper models at the shipped values and
+restores them after a varied run, that the shipped path stays within
+0.40 dB of the float chain, and that an EQ bus of 4 bits, a clamp of 31, a
+derotation table of 16 entries or a window of one group exceeds the 0.15 dB
+share of the carrier recovery. These checks run in ``make test`` on 400 words
+and take about a minute. The check of the carrier recovery against its own
+share runs on 1,500 words and is an expected failure, listed as a known
+issue.

@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
-"""Penalty of each front-end and CD width against the floating-point chain."""
+"""Penalty of each width and decimation of the chain against the floating-point chain."""
 
 import argparse
+import multiprocessing
 import os
 import sys
 
@@ -106,14 +107,82 @@ def loading(size, seed, cd):
         print(f"{rms:6.0f} {full:9.2f} {band:9.2f} {wd.penalty_db(band):8.4f}")
 
 
+CARRIER_SWEEPS = {
+    "eq_w": (7, 8, 9, 10),
+    "table_w": (7, 8, 9, 10),
+    "group": (2, 4, 8),
+    "window_half": (1, 2, 3, 4, 5),
+    "clamp": (31, 63, 127, 255, 511),
+    "scale_w": (4, 6, 8, 12),
+}
+
+CARRIER_LABELS = {
+    "eq_w": "EQ bus (DSC_EQ_W)",
+    "table_w": "derotation table address",
+    "group": "CPR group, symbols",
+    "window_half": "CPR window, groups each side",
+    "clamp": "BPS distance clamp",
+    "scale_w": "demapper scale",
+}
+
+# the Viterbi-Viterbi has no distance and the QPSK decision no amplitude
+QPSK_WIDTHS = ("eq_w", "table_w", "group", "window_half")
+
+
+def carrier_point(job):
+    modulation, size, seed, changes = job
+    case = wd.CarrierCase(modulation, size, seed)
+    if changes is None:
+        return job, case.curve()
+    return job, case.curve(wd.CARRIER_SHIPPED.varied(**changes))
+
+
+def carrier(modulation, size, seed, names, jobs):
+    names = [n for n in names if modulation == "16qam" or n in QPSK_WIDTHS]
+    configs = [None, {}]
+    for name in names:
+        configs += [{name: v} for v in CARRIER_SWEEPS[name] if v != getattr(wd.CARRIER_SHIPPED, name)]
+    work = [(modulation, size, seed, c) for c in configs]
+    with multiprocessing.Pool(jobs) as pool:
+        results = dict((repr(job[3]), curve) for job, curve in pool.map(carrier_point, work))
+
+    P, words = wd.CARRIER_SIZES[size]
+    print(f"{modulation}, P = {P}, {words} words, seed {seed}, threshold BER {wd.BER_THRESHOLD}")
+    float_req = wd.required_esn0(results[repr(None)])
+    shipped_req = wd.required_esn0(results[repr({})])
+
+    def show(label, value, mark, curve):
+        req = wd.required_esn0(curve)
+        bers = " ".join(f"{ber:.3e}" for _, ber, _ in curve)
+        slips = sum(s for _, _, s in curve)
+        print(f"{label:30s} {value:>5s}{mark} {bers}  {slips:5d} {req:8.3f} {req - shipped_req:8.3f} {req - float_req:8.3f}")
+
+    points = " ".join(f"{e:9.2f}" for e in wd.ESN0_POINTS[modulation])
+    print(f"{'width':30s} {'value':>6s} {points}  {'slips':>5s} {'Es/N0':>8s} {'penalty':>8s} {'to float':>8s}")
+    show("float chain", "-", " ", results[repr(None)])
+    show("shipped", "-", " ", results[repr({})])
+    for name in names:
+        for value in CARRIER_SWEEPS[name]:
+            shipped = value == getattr(wd.CARRIER_SHIPPED, name)
+            curve = results[repr({})] if shipped else results[repr({name: value})]
+            show(CARRIER_LABELS[name], str(value), "*" if shipped else " ", curve)
+        print()
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--size", choices=sorted(wd.SIZES), default="reduced")
+    parser.add_argument("--size", choices=sorted(set(wd.SIZES) | set(wd.CARRIER_SIZES)), default="reduced")
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--table", choices=("sweep", "budget", "loading", "trimmed"), default="sweep")
+    parser.add_argument("--table", choices=("sweep", "budget", "loading", "trimmed", "carrier"), default="sweep")
+    parser.add_argument("--modulation", choices=("16qam", "qpsk"), default="16qam")
+    parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--cd", type=int, help="dispersion in ps/nm instead of the largest the overlap holds")
-    parser.add_argument("--width", action="append", choices=sorted(SWEEPS), help="sweep only these widths")
+    parser.add_argument("--width", action="append", choices=sorted(SWEEPS) + sorted(CARRIER_SWEEPS), help="sweep only these widths")
     args = parser.parse_args()
+    if args.table == "carrier":
+        size = args.size if args.size in wd.CARRIER_SIZES else "reduced"
+        carrier(args.modulation, size, args.seed, args.width or list(CARRIER_SWEEPS), args.jobs)
+        return
     if args.table == "loading":
         loading(args.size, args.seed, args.cd)
         return

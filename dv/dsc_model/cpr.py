@@ -26,6 +26,7 @@ COARSE = 16
 FINE = 8
 COARSE_STEP = 64
 FINE_STEP = 8
+DISTANCE_CLAMP = 255
 
 
 def groups_per_word(P):
@@ -129,7 +130,7 @@ def distance(re, im, level):
     def component(x):
         x = np.abs(x)
         a = np.where(x < 2 * level, np.abs(x - level), np.abs(x - 3 * level))
-        return np.minimum(a, 255)
+        return np.minimum(a, DISTANCE_CLAMP)
 
     return (component(re) ** 2 + component(im) ** 2) >> 4
 

@@ -7,6 +7,7 @@ fraction bit. Words that are not varied keep their shipped format, and the
 value is rounded (half away from zero) or shifted where two formats meet.
 """
 
+import contextlib
 import math
 from dataclasses import dataclass, fields as dc_fields, replace
 
@@ -581,3 +582,225 @@ def unit_errors(case, w=SHIPPED):
         unit = "front end" if name in FRONT_END else "CD compensation"
         units[unit] += own_error(case, name, getattr(w, name) if name != "fft_int_w" else w.forward_internal, floor_band)
     return units, floor_band
+
+
+# carrier path
+
+# Es/N0 is taken at the carrier recovery input, where the 16QAM inner level
+# sits at DEMAP_LEVEL and QPSK has the same symbol energy.
+QAM_LEVEL = 80
+SYMBOL_ENERGY = 10.0 * QAM_LEVEL**2
+LINEWIDTH_HZ = 2 * 100e3
+SYMBOL_RATE = 32e9
+BER_THRESHOLD = 1.2e-2
+CARRIER_SIZES = {"quick": (16, 400), "reduced": (16, 1500), "full": (160, 300)}
+ESN0_POINTS = {"16qam": (13.5, 14.5), "qpsk": (7.25, 8.0)}
+FLOAT_WINDOW = 28
+SEGMENT = 256
+
+# share of the 0.5 dB implementation budget held by the units after the CD
+CARRIER_SHARE_DB = {
+    "MIMO equalizer": 0.10,
+    "adaptation": 0.05,
+    "FOE and NCO": 0.05,
+    "carrier recovery": 0.15,
+    "demapper": 0.05,
+}
+
+
+@dataclass(frozen=True)
+class CarrierWidths:
+    eq_w: int = 10            # EQ bus into the carrier recovery, DSC_EQ_W
+    table_w: int = 10         # address of the derotation sine table
+    group: int = 4            # symbols per CPR group
+    window_half: int = 3      # groups each side of the CPR window
+    clamp: int = 255          # BPS distance clamp per component
+    scale_w: int = 12         # demapper scale
+
+    def varied(self, **changes):
+        return replace(self, **changes)
+
+
+CARRIER_SHIPPED = CarrierWidths()
+CARRIER_NAMES = [f.name for f in dc_fields(CarrierWidths)]
+CARRIER_UNIT = {
+    "eq_w": "MIMO equalizer",
+    "table_w": "carrier recovery",
+    "group": "carrier recovery",
+    "window_half": "carrier recovery",
+    "clamp": "carrier recovery",
+    "scale_w": "demapper",
+}
+
+
+@contextlib.contextmanager
+def carrier_constants(w):
+    """Run the CPR and rotation models with the sizes of w, restored on exit.
+
+    The models read these module constants at every call, so at the shipped
+    values the run is the model itself.
+    """
+    from . import cpr as cpr_unit
+    from . import foe as foe_unit
+
+    saved = (cpr_unit.GROUP, cpr_unit.WINDOW_HALF, cpr_unit.DISTANCE_CLAMP, foe_unit.COS, foe_unit.SIN)
+    cpr_unit.GROUP = w.group
+    cpr_unit.WINDOW_HALF = w.window_half
+    cpr_unit.DISTANCE_CLAMP = w.clamp
+    if w.table_w < foe_unit.ANGLE_W:
+        step = 1 << (foe_unit.ANGLE_W - w.table_w)
+        address = ((np.arange(1 << foe_unit.ANGLE_W) + step // 2) // step * step) % (1 << foe_unit.ANGLE_W)
+        foe_unit.COS = saved[3][address]
+        foe_unit.SIN = saved[4][address]
+    try:
+        yield
+    finally:
+        cpr_unit.GROUP, cpr_unit.WINDOW_HALF, cpr_unit.DISTANCE_CLAMP, foe_unit.COS, foe_unit.SIN = saved
+
+
+def narrow_bus(v, width, bus_w=10):
+    """Components of a bus_w word as a narrower bus would carry them, LSB moved up."""
+    shift = bus_w - width
+    if shift <= 0:
+        return v
+    return sat(rnd(v, shift) << shift, bus_w)
+
+
+def narrow_scale(scale, width, field_w=12):
+    """A scale field kept to its top `width` bits, rounded half up."""
+    shift = field_w - width
+    if shift <= 0:
+        return scale
+    return min(round_up(scale, shift).item() << shift, (1 << field_w) - 1)
+
+
+def quadrant_aligned_errors(sent_bits, decided, modulation):
+    """Bit errors with the decisions of every segment turned by the quarter turn that fits best.
+
+    A slip of the carrier recovery turns every later decision by a quarter
+    turn. The receiver resolves that ambiguity outside this chain, so the
+    errors are counted after it and the slips are counted apart.
+    """
+    points = channel_map(decided, modulation)
+    errors = 0
+    slips = 0
+    last = 0
+    for start in range(0, sent_bits.shape[1], SEGMENT):
+        span = slice(start, start + SEGMENT)
+        counts = []
+        for k in range(4):
+            turned = channel_decide(points[:, span] * 1j**k, modulation)
+            counts.append(int(np.count_nonzero(turned != sent_bits[:, span])))
+        best = int(np.argmin(counts))
+        slips += int(best != last)
+        last = best
+        errors += counts[best]
+    return errors, slips
+
+
+def channel_map(bits, modulation):
+    from . import channel
+
+    return channel.map_bits(bits, modulation)
+
+
+def channel_decide(points, modulation):
+    from . import channel
+
+    used = 4 if modulation == "16qam" else 2
+    return channel.hard_decision(points, modulation)[..., :used]
+
+
+class CarrierCase:
+    """Symbols at the EQ bus with AWGN and the laser phase noise of the reference channel."""
+
+    def __init__(self, modulation, size, seed):
+        from . import channel
+
+        self.modulation = modulation
+        self.P, self.words = CARRIER_SIZES[size]
+        self.syms = self.P // 2
+        count = self.words * self.syms
+        rng = np.random.default_rng(seed)
+        used = 4 if modulation == "16qam" else 2
+        bits = np.zeros((2, count, 4), dtype=np.uint8)
+        bits[..., :used] = rng.integers(0, 2, (2, count, used))
+        self.bits = bits[..., :used]
+        steps = rng.standard_normal(count) * math.sqrt(2.0 * math.pi * LINEWIDTH_HZ / SYMBOL_RATE)
+        self.phase = np.cumsum(steps)
+        self.sent = channel.map_bits(bits, modulation) * math.sqrt(SYMBOL_ENERGY) * np.exp(1j * self.phase)
+        self.noise = rng.standard_normal((2, count)) + 1j * rng.standard_normal((2, count))
+        self.coin = rng.integers(0, 2, (2, count, used))
+        self.skip = 2 * self.syms * 8
+
+    def received(self, esn0_db):
+        sigma = math.sqrt(SYMBOL_ENERGY / (2.0 * 10.0 ** (esn0_db / 10.0)))
+        return self.sent + sigma * self.noise
+
+    def fixed_bits(self, esn0_db, w=CARRIER_SHIPPED):
+        """Decisions from the LLR signs of the CPR and demapper models, a zero LLR by the coin."""
+        from . import cpr as cpr_unit
+        from . import demap as demap_unit
+
+        received = self.received(esn0_db)
+        re = narrow_bus(np.clip(np.round(received.real), -511, 511).astype(np.int64), w.eq_w)
+        im = narrow_bus(np.clip(np.round(received.imag), -511, 511).astype(np.int64), w.eq_w)
+        fmt = 1 if self.modulation == "16qam" else 0
+        scale = narrow_scale(demap_unit.SCALE_RESET & 0xFFF, w.scale_w)
+        scale_word = scale | scale << 16
+        zero = np.zeros(self.syms, dtype=np.int64)
+        llrs = []
+        with carrier_constants(w):
+            carrier = cpr_unit.CprModel(self.P, cpr_unit.CTRL_RESET, fmt, QAM_LEVEL)
+            demapper = demap_unit.DemapModel(self.P)
+            demapper.reset(fmt, scale_word, QAM_LEVEL)
+            for tick in range(self.words + carrier.latency):
+                valid = int(tick < self.words)
+                if valid:
+                    span = slice(tick * self.syms, (tick + 1) * self.syms)
+                    x, y = (re[0, span], im[0, span]), (re[1, span], im[1, span])
+                else:
+                    x = y = (zero, zero)
+                out = carrier.step(valid, 0, 0, x, y, 0, 0, cpr_unit.CTRL_RESET, fmt, QAM_LEVEL)
+                if out.valid:
+                    _, word = demapper.step(1, 0, 0, out.x, out.y, fmt, scale_word, QAM_LEVEL)
+                    llrs.append(word.reshape(2, self.syms, 4))
+        llr = np.concatenate(llrs, axis=1)[..., : self.bits.shape[-1]]
+        return np.where(llr == 0, self.coin, (llr < 0).astype(np.int64)).astype(np.uint8)
+
+    def float_bits(self, esn0_db):
+        """Decisions of the floating-point search over the same 28-symbol window."""
+        received = self.received(esn0_db) / math.sqrt(SYMBOL_ENERGY)
+        if self.modulation == "16qam":
+            phase = floatchain.blind_phase_search(received, window=FLOAT_WINDOW)
+        else:
+            phase = floatchain.viterbi_viterbi(received, window=FLOAT_WINDOW)
+        return channel_decide(received * np.exp(-1j * phase), self.modulation)
+
+    def errors(self, decided):
+        kept = slice(self.skip, -self.skip)
+        errors, slips = quadrant_aligned_errors(self.bits[:, kept], decided[:, kept], self.modulation)
+        return errors, self.bits[:, kept].size, slips
+
+    def curve(self, w=None):
+        """BER and slips at every Es/N0 point, of the fixed chain at w or of the float chain."""
+        rows = []
+        for esn0_db in ESN0_POINTS[self.modulation]:
+            decided = self.float_bits(esn0_db) if w is None else self.fixed_bits(esn0_db, w)
+            errors, trials, slips = self.errors(decided)
+            rows.append((esn0_db, errors / trials, slips))
+        return rows
+
+
+def required_esn0(curve, threshold=BER_THRESHOLD):
+    """Es/N0 at the threshold BER, from log BER interpolated between the measured points."""
+    points = [(e, math.log10(max(b, 1e-9))) for e, b, _ in curve]
+    target = math.log10(threshold)
+    for (e0, b0), (e1, b1) in zip(points, points[1:]):
+        if b0 >= target >= b1:
+            break
+    else:
+        (e0, b0), (e1, b1) = points[:2] if points[0][1] < target else points[-2:]
+    if b0 == b1:
+        return float("nan")
+    return e0 + (target - b0) * (e1 - e0) / (b1 - b0)

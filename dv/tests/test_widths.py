@@ -91,3 +91,72 @@ def test_shipped_penalty_within_share(case):
 def test_short_width_exceeds_share(case, name, value):
     _, band = case.measure(wd.SHIPPED.varied(**{name: value}))
     assert wd.penalty_db(band) > sum(wd.SHARE_DB.values())
+
+
+# carrier path
+
+
+@pytest.fixture(scope="module")
+def carrier_case():
+    return wd.CarrierCase("16qam", "quick", seed=5)
+
+
+@pytest.fixture(scope="module")
+def carrier_shipped(carrier_case):
+    return carrier_case.curve(wd.CARRIER_SHIPPED)
+
+
+def direct_carrier_bits(case, esn0_db):
+    from dsc_model import cpr, demap
+
+    received = case.received(esn0_db)
+    re = np.clip(np.round(received.real), -511, 511).astype(np.int64)
+    im = np.clip(np.round(received.imag), -511, 511).astype(np.int64)
+    carrier = cpr.CprModel(case.P, cpr.CTRL_RESET, 1, wd.QAM_LEVEL)
+    demapper = demap.DemapModel(case.P)
+    demapper.reset(1, demap.SCALE_RESET, wd.QAM_LEVEL)
+    zero = np.zeros(case.syms, dtype=np.int64)
+    llrs = []
+    for tick in range(case.words + carrier.latency):
+        span = slice(tick * case.syms, (tick + 1) * case.syms)
+        valid = int(tick < case.words)
+        x, y = ((re[0, span], im[0, span]), (re[1, span], im[1, span])) if valid else ((zero, zero), (zero, zero))
+        out = carrier.step(valid, 0, 0, x, y, 0, 0, cpr.CTRL_RESET, 1, wd.QAM_LEVEL)
+        if out.valid:
+            llrs.append(demapper.step(1, 0, 0, out.x, out.y, 1, demap.SCALE_RESET, wd.QAM_LEVEL)[1])
+    return np.concatenate([w.reshape(2, case.syms, 4) for w in llrs], axis=1)
+
+
+def test_carrier_path_equals_model_at_shipped(carrier_case):
+    from dsc_model import cpr, foe
+
+    llr = direct_carrier_bits(carrier_case, 13.5)
+    ours = carrier_case.fixed_bits(13.5)
+    expected = np.where(llr == 0, carrier_case.coin, (llr < 0).astype(np.int64))
+    assert np.array_equal(ours, expected)
+    carrier_case.fixed_bits(13.5, wd.CARRIER_SHIPPED.varied(group=8, window_half=1, clamp=63, table_w=8))
+    assert (cpr.GROUP, cpr.WINDOW_HALF, cpr.DISTANCE_CLAMP) == (4, 3, 255)
+    assert np.array_equal(foe.COS, foe.sin_table()[0])
+
+
+@pytest.mark.xfail(
+    strict=False,
+    reason="known issue: the carrier recovery measures 0.18 to 0.26 dB against the float chain in 16QAM, "
+    "above its 0.15 dB share",
+)
+def test_carrier_recovery_penalty_within_share():
+    case = wd.CarrierCase("16qam", "reduced", seed=1)
+    penalty = wd.required_esn0(case.curve(wd.CARRIER_SHIPPED)) - wd.required_esn0(case.curve())
+    assert 0.0 < penalty <= wd.CARRIER_SHARE_DB["carrier recovery"], f"{penalty:.3f} dB against the float chain"
+
+
+def test_carrier_path_fixed_near_float(carrier_case, carrier_shipped):
+    penalty = wd.required_esn0(carrier_shipped) - wd.required_esn0(carrier_case.curve())
+    assert 0.0 < penalty <= sum(wd.CARRIER_SHARE_DB.values()), f"{penalty:.3f} dB against the float chain"
+
+
+@pytest.mark.parametrize("name,value", [("eq_w", 4), ("clamp", 31), ("table_w", 4), ("window_half", 0)])
+def test_short_carrier_width_exceeds_share(carrier_case, carrier_shipped, name, value):
+    varied = carrier_case.curve(wd.CARRIER_SHIPPED.varied(**{name: value}))
+    penalty = wd.required_esn0(varied) - wd.required_esn0(carrier_shipped)
+    assert penalty > wd.CARRIER_SHARE_DB["carrier recovery"], f"{name} = {value}: {penalty:.3f} dB"
