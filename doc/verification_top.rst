@@ -49,19 +49,19 @@ latency table of ``architecture.rst`` and the unit documents.
      - c + 80
      - c + 87
    * - adaptation takes the phase word of c, demapper takes word c
-     - c + 108
-     - c + 114
+     - c + 112
+     - c + 117
    * - demapper output registers take LLR word c
-     - c + 113
-     - c + 119
+     - c + 117
+     - c + 122
    * - ``PH_DELAY``
-     - 35
-     - 34
+     - 39
+     - 37
    * - adaptation loop, in words
-     - 53
-     - 52
+     - 57
+     - 55
 
-A segment of W words therefore yields max(0, W − 113) LLR words at the
+A segment of W words therefore yields max(0, W − 117) LLR words at the
 reduced size, and LLR word c belongs to CD word c. The status after k words is
 the model state after tick k − 1. A loop event (``EQ_REINIT``, ``CPR_SLIP``)
 is counted at the tick that raises it.
@@ -79,9 +79,10 @@ centre tap, at 150 MHz offset and 5,300 ps/nm.
    * - Test
      - Check
    * - ``test_timing_matches_unit_latencies``
-     - the ticks above equal the sums of the unit latencies at both sizes
+     - the ticks above equal the sums of the unit latencies at both sizes,
+       with the carrier recovery at 2·D + 28 of ``cpr.rst``
    * - ``test_llr_count_follows_ticks``
-     - 300 words give 187 LLR words, ``first`` every ten words, QPSK tags,
+     - 300 words give 183 LLR words, ``first`` every ten words, QPSK tags,
        LLRs 2 and 3 zero
    * - ``test_phase_word_belongs_to_its_eq_word``
      - in HOLD mode, each EQ word rotated by its returned phase equals the
@@ -96,7 +97,7 @@ centre tap, at 150 MHz offset and 5,300 ps/nm.
        0.3 in the last 200 words, without a re-seed
    * - ``test_singular_preload_reseeds_and_recovers``
      - YX tap 7 at 1.0 and YY tap 7 at 0 put both outputs on X; the first
-       check (tick 117 + 10·PERIOD − 1) re-seeds, and 300 words after the
+       check (tick 121 + 10·PERIOD − 1) re-seeds, and 300 words after the
        loop delay the outputs are uncorrelated (below 0.2) with both error
        vector magnitudes below 0.35
    * - ``test_pi_half_slip_confined_by_differential_decoding``
@@ -135,14 +136,14 @@ Firmware actions are placed in word time by holding the stream:
 
 The monitor checks the port in every cycle:
 
-- ``m_llr_valid`` is high only four cycles after a cycle with
-  ``s_adc_valid`` high (three cycles of tick fan-out and one of output
-  register), so an LLR word is never repeated in a gap;
+- ``m_llr_valid`` and ``m_clk_step_valid`` are high only four cycles after a
+  cycle with ``s_adc_valid`` high (three cycles of tick fan-out and one of
+  output register), so an LLR word or a step is never repeated in a gap;
 - ``m_llr_data`` and ``m_llr_mode`` change only with ``m_llr_valid``;
-- no LLR word leaves after the soft reset has been set for four cycles.
+- neither valid is high once a reset has been held for four cycles.
 
 Two watchdogs fail a hang. The monitor fails a test when no LLR word leaves
-for 8 · 113 + 400 cycles while ADC words are offered, and every test has a
+for 8 · 117 + 400 cycles while ADC words are offered, and every test has a
 simulation time limit of 40,000 cycles (100 µs at the reduced size).
 
 Tests
@@ -196,7 +197,7 @@ to 0.24 in about 2,500 words with the reset step sizes).
        a SNAP at tick 2, CMA, DD committed at block 40
      - the snapshot reads back the preload; both outputs decode the same bits
        before the re-seed; ``EQ_REINIT_COUNT`` = 1, ``IRQ_STATUS`` bit 2 and
-       ``CMA_FORCED`` after the first check at tick 117 + 39; the DD commit
+       ``CMA_FORCED`` after the first check at tick 121 + 39; the DD commit
        clears ``CMA_FORCED``; both polarizations decode their own bits with a
        symbol error rate below 10^−2 from 100 words after the first word
        filtered with the re-seeded taps
@@ -228,49 +229,30 @@ Results
 -------
 
 The model checks pass (7 tests, about 10 s). At 16/256 the fourteen cases
-take one to four minutes on two workers once the build exists, depending on
-the load of the machine, and the build takes about six minutes.
+take about two minutes on two workers once the build exists, and more on a
+loaded machine. The build takes six minutes or more.
 
-.. list-table::
-   :header-rows: 1
+In the last run (``python3 -m pytest -n 2 dv/tests/test_top_llr.py``) all
+fourteen cases stopped at the known checker issue below and are reported as
+expected failures. With the simulator told to continue past checker errors
+(``+verilator+error+limit``), every case matched the model in every LLR word,
+mode tag and status read, kept the port rules and passed its own checks, and
+``no_clock_step`` was the only checker that failed.
 
-   * - Case
-     - Seed 1
-     - Seed 2
-   * - ``qpsk_reference_channel``
-     - pass
-     - pass
-   * - ``cma_to_dd_burst_gaps``
-     - pass
-     - pass
-   * - ``hard_reset_in_traffic``
-     - xfail (checker)
-     - pass
-   * - ``soft_reset_in_traffic``
-     - xfail (checker)
-     - xfail (checker)
-   * - ``frequency_offset_edge``
-     - pass
-     - pass
-   * - ``cma_singular_reseed``
-     - pass
-     - pass
-   * - ``slip_differential``
-     - pass
-     - xfail (checker)
-
-A case marked "xfail (checker)" stopped at the known checker issue below.
-With the simulator told to continue past checker errors
-(``+verilator+error+limit``), every one of those cases matched the model in
-every LLR word, mode tag and status read and passed its own checks.
+The full-size case ``test_top_llr_full`` has not been run. Its build has 335
+C++ files, of which two compile jobs finished 35 in 20 minutes on the shared
+machine, so the build was stopped. The model runs the full-size case (600
+words) in about 2 s.
 
 Known issues
 ------------
 
-- ``slip_single_pulse`` in ``rtl/sva/dsc_cpr_chk.sv`` asserts that
-  ``evt_cpr_slip`` is never high in two consecutive cycles. ``cpr.rst``
-  allows it when X slips on one tick and Y on the next back-to-back tick,
-  and the model raises ``CPR_SLIP`` on consecutive ticks in most runs before
-  the loop locks. The cases that stop there are reported as expected
-  failures, and any other checker or testbench failure in the same case
-  still fails.
+- ``no_clock_step`` in ``rtl/sva/dsc_top_chk.sv`` asserts that
+  ``m_clk_step_valid`` and ``m_clk_step_dir`` stay low. ``dsc_timing`` is
+  enabled at reset (``TIMING_CTRL.ENABLE`` = 1) and issues steps as
+  ``timing.rst`` specifies, so the property fails in every case. A case that
+  stops there is reported as an expected failure. Any other checker or
+  testbench failure in the same case still fails it.
+- The ADC model does not move its sampling instant on a clock step. The LLR
+  comparison does not depend on it, because the model takes the same ADC
+  words.

@@ -79,10 +79,10 @@ class Segment:
 class LlrMonitor:
     """Takes every LLR word at the port and checks the port rules cycle by cycle.
 
-    m_llr_valid must be high only PORT_TO_LLR_CYCLES cycles after a cycle with
-    an ADC word, m_llr_data and m_llr_mode may change only with m_llr_valid,
-    and no LLR word may leave while a reset has been held for more than the
-    tick depth.
+    m_llr_valid and m_clk_step_valid must be high only PORT_TO_LLR_CYCLES
+    cycles after a cycle with an ADC word, m_llr_data and m_llr_mode may change
+    only with m_llr_valid, and neither valid may be high while a reset has been
+    held for more than the tick depth.
     """
 
     def __init__(self, dut):
@@ -98,6 +98,7 @@ class LlrMonitor:
         self.idle = 0
         self.back_to_back = 0
         self.last_valid = False
+        self.steps = 0
 
     def fail(self, text):
         if self.error is None:
@@ -118,11 +119,19 @@ class LlrMonitor:
             if rst:
                 if self.reset_cycles > PORT_TO_LLR_CYCLES and value_of(dut.m_llr_valid):
                     self.fail("LLR word during the hardware reset")
+                if self.reset_cycles > PORT_TO_LLR_CYCLES and value_of(dut.m_clk_step_valid):
+                    self.fail("clock step during the hardware reset")
                 self.adc_history.append(0)
                 self.adc_history.pop(0)
                 self.previous = None
                 self.last_valid = False
                 continue
+            if value_of(dut.m_clk_step_valid):
+                self.steps += 1
+                if not self.adc_history[0]:
+                    self.fail("m_clk_step_valid without an ADC word four cycles before")
+                if self.srst_cycles > PORT_TO_LLR_CYCLES:
+                    self.fail("clock step during the soft reset")
             valid = value_of(dut.m_llr_valid)
             mode = value_of(dut.m_llr_mode)
             data = value_of(dut.m_llr_data)

@@ -19,7 +19,7 @@ FULL_CASES = ["qpsk_reference_channel"]
 # the known issue is recognized by the checker that stops the simulation, so
 # any other failure of the same case still fails
 KNOWN_CHECKER_STOPS = {
-    "slip_single_pulse": "known issue: dsc_cpr_chk slip_single_pulse fails when X and Y slip on consecutive ticks",
+    "no_clock_step": "known issue: dsc_top_chk no_clock_step forbids the clock steps that dsc_timing issues by default",
 }
 CHECKER_ERROR = re.compile(r"%Error: \S+: Assertion failed in ([\w.]+)")
 
