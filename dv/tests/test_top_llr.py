@@ -16,11 +16,6 @@ CASES = [
 ]
 FULL_CASES = ["qpsk_reference_channel"]
 
-# the known issue is recognized by the checker that stops the simulation, so
-# any other failure of the same case still fails
-KNOWN_CHECKER_STOPS = {
-    "no_clock_step": "known issue: dsc_top_chk no_clock_step forbids the clock steps that dsc_timing issues by default",
-}
 CHECKER_ERROR = re.compile(r"%Error: \S+: Assertion failed in ([\w.]+)")
 
 
@@ -60,12 +55,7 @@ def check(p, n, seed, testcase, capfd):
     failure = run_case(p, n, seed, testcase)
     output = capfd.readouterr().out
     stops = {path.rsplit(".", 1)[-1] for path in CHECKER_ERROR.findall(output)}
-    unknown = stops - set(KNOWN_CHECKER_STOPS)
-    assert not unknown, f"checker errors: {', '.join(sorted(unknown))}; {failure}"
-    stopped = failure is not None and "ended prematurely" in failure
-    assert stopped or failure is None, failure
-    if stops:
-        pytest.xfail("; ".join(KNOWN_CHECKER_STOPS[stop] for stop in sorted(stops)))
+    assert not stops, f"checker errors: {', '.join(sorted(stops))}; {failure}"
     assert failure is None, failure
 
 
