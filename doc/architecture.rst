@@ -76,10 +76,10 @@ cycle, so a unit is out of reset in the cycle of the first tick that reaches
 it, and it has spent the cycles before in reset loading the committed set.
 
 The instances in ``dsc_top`` are ``u_tick``, ``u_ctrl``, ``u_fe``, ``u_cd``,
-``u_mimo``, ``u_adapt``, ``u_foe``, ``u_cpr`` and ``u_demap``. The tick root
-drives seven copies of the unit tick and reset, one per unit in that order from
-``u_fe`` to ``u_demap``, and each unit's ``tick`` and ``rst`` ports carry its
-own copy.
+``u_mimo``, ``u_adapt``, ``u_foe``, ``u_cpr``, ``u_demap``, ``u_tone`` and
+``u_timing``. The tick root drives nine copies of the unit tick and reset, one
+per unit in that order from ``u_fe`` to ``u_timing``, and each unit's ``tick``
+and ``rst`` ports carry its own copy.
 
 Every datapath register is written only when its unit's ``tick`` is high, by an
 enable. No clock gate is used, so no clock-gate wrapper is needed.
@@ -265,6 +265,14 @@ the tick, so it is counted once whatever the gaps.
      - 56 to 58
      -
      -
+   * - ``dsc_tone``
+     - 12, and 34 shared with the CD compensation
+     - 32, 33 (``stat_tone``)
+     -
+   * - ``dsc_timing``
+     - 13, 14
+     - 34 to 36 (``stat_timing``)
+     - 4 ``TIMING_LOCK``
 
 Every other status word and event bit is driven to zero in ``dsc_top``.
 Event bit 0 (``COMMIT_DONE``) is raised inside ``dsc_ctrl`` by the commit
