@@ -53,6 +53,7 @@ class Smoke:
         self.srst = 0
         self.words = 0
         self.expected = {}
+        self.ticked = set()
         self.llr_words = []
         self.errors = []
         self.cycle = 0
@@ -101,6 +102,7 @@ class Smoke:
                 self.words = 0
             elif bits(dut.s_adc_valid):
                 self.expected[self.cycle + 4] = self.words >= CHAIN_LATENCY
+                self.ticked.add(self.cycle + 4)
                 self.words += 1
 
             # a write of CTRL takes effect at the end of its access cycle
@@ -124,8 +126,9 @@ class Smoke:
             want = self.expected.pop(self.cycle, False)
             if valid != want:
                 self.error(f"m_llr_valid {valid}, expected {int(want)}")
-            if bits(dut.m_clk_step_valid):
-                self.error("m_clk_step_valid raised")
+            if bits(dut.m_clk_step_valid) and self.cycle not in self.ticked:
+                self.error("m_clk_step_valid in a cycle that follows no tick")
+            self.ticked.discard(self.cycle)
 
             if self.last_llr is not None:
                 now = (bits(dut.m_llr_mode), bits(dut.m_llr_data))
