@@ -87,6 +87,7 @@ width-study:
 	$(PYTHON) scripts/width_study.py --table loading --size full
 	$(PYTHON) scripts/width_study.py --table carrier --modulation 16qam --size reduced
 	$(PYTHON) scripts/width_study.py --table carrier --modulation qpsk --size reduced
+	$(PYTHON) scripts/width_study.py --table mimo --modulation 16qam --size reduced
 
 # synthesis per unit, at most SYNTH_JOBS flow runs at once
 FLOW_HOME ?= /opt/orfs/flow

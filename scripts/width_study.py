@@ -114,6 +114,7 @@ CARRIER_SWEEPS = {
     "window_half": (1, 2, 3, 4, 5),
     "clamp": (31, 63, 127, 255, 511),
     "scale_w": (4, 6, 8, 12),
+    "tap_w": (5, 6, 7, 8, 10, 12),
 }
 
 CARRIER_LABELS = {
@@ -123,31 +124,37 @@ CARRIER_LABELS = {
     "window_half": "CPR window, groups each side",
     "clamp": "BPS distance clamp",
     "scale_w": "demapper scale",
+    "tap_w": "MIMO taps (DSC_TAP_W)",
 }
 
 # the Viterbi-Viterbi has no distance and the QPSK decision no amplitude
 QPSK_WIDTHS = ("eq_w", "table_w", "group", "window_half")
+MIMO_WIDTHS = ("tap_w", "eq_w")
 
 
 def carrier_point(job):
-    modulation, size, seed, changes = job
-    case = wd.CarrierCase(modulation, size, seed)
+    kind, modulation, size, seed, changes = job
+    case = (wd.MimoCase if kind == "mimo" else wd.CarrierCase)(modulation, size, seed)
     if changes is None:
         return job, case.curve()
     return job, case.curve(wd.CARRIER_SHIPPED.varied(**changes))
 
 
-def carrier(modulation, size, seed, names, jobs):
-    names = [n for n in names if modulation == "16qam" or n in QPSK_WIDTHS]
+def carrier(kind, modulation, size, seed, names, jobs):
+    if kind == "mimo":
+        names = [n for n in names if n in MIMO_WIDTHS]
+    else:
+        names = [n for n in names if n != "tap_w" and (modulation == "16qam" or n in QPSK_WIDTHS)]
     configs = [None, {}]
     for name in names:
         configs += [{name: v} for v in CARRIER_SWEEPS[name] if v != getattr(wd.CARRIER_SHIPPED, name)]
-    work = [(modulation, size, seed, c) for c in configs]
+    work = [(kind, modulation, size, seed, c) for c in configs]
     with multiprocessing.Pool(jobs) as pool:
-        results = dict((repr(job[3]), curve) for job, curve in pool.map(carrier_point, work))
+        results = dict((repr(job[4]), curve) for job, curve in pool.map(carrier_point, work))
 
     P, words = wd.CARRIER_SIZES[size]
-    print(f"{modulation}, P = {P}, {words} words, seed {seed}, threshold BER {wd.BER_THRESHOLD}")
+    path = "MIMO and carrier path" if kind == "mimo" else "carrier path"
+    print(f"{path}, {modulation}, P = {P}, {words} words, seed {seed}, threshold BER {wd.BER_THRESHOLD}")
     float_req = wd.required_esn0(results[repr(None)])
     shipped_req = wd.required_esn0(results[repr({})])
 
@@ -173,15 +180,15 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--size", choices=sorted(set(wd.SIZES) | set(wd.CARRIER_SIZES)), default="reduced")
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--table", choices=("sweep", "budget", "loading", "trimmed", "carrier"), default="sweep")
+    parser.add_argument("--table", choices=("sweep", "budget", "loading", "trimmed", "carrier", "mimo"), default="sweep")
     parser.add_argument("--modulation", choices=("16qam", "qpsk"), default="16qam")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--cd", type=int, help="dispersion in ps/nm instead of the largest the overlap holds")
     parser.add_argument("--width", action="append", choices=sorted(SWEEPS) + sorted(CARRIER_SWEEPS), help="sweep only these widths")
     args = parser.parse_args()
-    if args.table == "carrier":
+    if args.table in ("carrier", "mimo"):
         size = args.size if args.size in wd.CARRIER_SIZES else "reduced"
-        carrier(args.modulation, size, args.seed, args.width or list(CARRIER_SWEEPS), args.jobs)
+        carrier(args.table, args.modulation, size, args.seed, args.width or list(CARRIER_SWEEPS), args.jobs)
         return
     if args.table == "loading":
         loading(args.size, args.seed, args.cd)

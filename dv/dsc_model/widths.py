@@ -616,6 +616,7 @@ class CarrierWidths:
     window_half: int = 3      # groups each side of the CPR window
     clamp: int = 255          # BPS distance clamp per component
     scale_w: int = 12         # demapper scale
+    tap_w: int = 12           # MIMO taps, DSC_TAP_W
 
     def varied(self, **changes):
         return replace(self, **changes)
@@ -630,6 +631,7 @@ CARRIER_UNIT = {
     "window_half": "carrier recovery",
     "clamp": "carrier recovery",
     "scale_w": "demapper",
+    "tap_w": "MIMO equalizer",
 }
 
 
@@ -737,14 +739,18 @@ class CarrierCase:
         sigma = math.sqrt(SYMBOL_ENERGY / (2.0 * 10.0 ** (esn0_db / 10.0)))
         return self.sent + sigma * self.noise
 
+    def eq_bus(self, esn0_db, w=CARRIER_SHIPPED):
+        received = self.received(esn0_db)
+        re = narrow_bus(np.clip(np.round(received.real), -511, 511).astype(np.int64), w.eq_w)
+        im = narrow_bus(np.clip(np.round(received.imag), -511, 511).astype(np.int64), w.eq_w)
+        return re, im
+
     def fixed_bits(self, esn0_db, w=CARRIER_SHIPPED):
         """Decisions from the LLR signs of the CPR and demapper models, a zero LLR by the coin."""
         from . import cpr as cpr_unit
         from . import demap as demap_unit
 
-        received = self.received(esn0_db)
-        re = narrow_bus(np.clip(np.round(received.real), -511, 511).astype(np.int64), w.eq_w)
-        im = narrow_bus(np.clip(np.round(received.imag), -511, 511).astype(np.int64), w.eq_w)
+        re, im = self.eq_bus(esn0_db, w)
         fmt = 1 if self.modulation == "16qam" else 0
         scale = narrow_scale(demap_unit.SCALE_RESET & 0xFFF, w.scale_w)
         scale_word = scale | scale << 16
@@ -801,6 +807,93 @@ def required_esn0(curve, threshold=BER_THRESHOLD):
             break
     else:
         (e0, b0), (e1, b1) = points[:2] if points[0][1] < target else points[-2:]
-    if b0 == b1:
-        return float("nan")
+    if b1 >= b0:
+        # a BER that does not fall with Es/N0 never reaches the threshold
+        return float("inf") if b0 > target else float("nan")
     return e0 + (target - b0) * (e1 - e0) / (b1 - b0)
+
+
+# MIMO equalizer
+
+CD_RMS = 128.0
+DGD_SYMBOLS = 0.32
+JONES_ANGLES = (0.5, 0.3, 1.1)
+
+
+def narrow_taps(taps, width, tap_w=12):
+    """Integer taps as a narrower tap word would hold them, LSB moved up."""
+    shift = tap_w - width
+    if shift <= 0:
+        return taps
+    return sat(rnd(taps, shift) << shift, tap_w)
+
+
+class MimoCase(CarrierCase):
+    """The carrier path case sent through a polarization rotation and DGD, then the MIMO model.
+
+    The noisy symbols are interpolated to two samples per symbol without
+    excess band, passed through the channel and rounded to the CD bus. The
+    taps are the least-squares inverse over the noiseless signal, quantized to
+    the tap word.
+    """
+
+    def __init__(self, modulation, size, seed):
+        super().__init__(modulation, size, seed)
+        from . import mimo as mimo_unit
+
+        self.mimo_unit = mimo_unit
+        count = self.sent.shape[1]
+        bins = np.fft.fftfreq(2 * count)
+        delay = np.exp(1j * np.pi * bins * 2 * DGD_SYMBOLS)
+        first, phase, second = JONES_ANGLES
+        rotate1 = np.array([[math.cos(first), -math.sin(first)], [math.sin(first), math.cos(first)]])
+        rotate2 = np.array([[math.cos(second), -math.sin(second) * np.exp(1j * phase)],
+                            [math.sin(second) * np.exp(-1j * phase), math.cos(second)]])
+        self.response = np.einsum("ij,jkf,kl->ilf", rotate2, np.array([[delay, 0 * delay], [0 * delay, 1 / delay]]), rotate1)
+        self.gain = CD_RMS / math.sqrt(SYMBOL_ENERGY / 2.0)
+        clean = self.channel(self.sent)
+        self.taps = self.fit_taps(clean)
+
+    def channel(self, symbols):
+        """Two-sample-per-symbol CD bus samples (float) of symbols (2, K)."""
+        count = symbols.shape[1]
+        spectrum = np.fft.fft(symbols, axis=1)
+        wide = np.zeros((2, 2 * count), dtype=complex)
+        half = count // 2
+        wide[:, :half] = spectrum[:, :half]
+        wide[:, -half:] = spectrum[:, -half:]
+        wide = np.einsum("ijf,jf->if", self.response, wide)
+        return np.fft.ifft(wide, axis=1) * 2.0 * self.gain
+
+    def fit_taps(self, clean):
+        """Least-squares taps (re, im) of shape (4, 15) at 1.0 = 2^TAP_SHIFT, target symbol k - 4 at output k."""
+        unit = self.mimo_unit
+        count = clean.shape[1] // 2
+        k = np.arange(unit.NUM_TAPS, count - unit.NUM_TAPS)
+        index = 2 * k[:, None] - np.arange(unit.NUM_TAPS)[None, :]
+        rows = np.concatenate([clean[0][index], clean[1][index]], axis=1)
+        taps = np.zeros((4, unit.NUM_TAPS), dtype=complex)
+        for pol in range(2):
+            target = self.sent[pol, k - 4] / math.sqrt(SYMBOL_ENERGY) * math.sqrt(SYMBOL_ENERGY)
+            solution, *_ = np.linalg.lstsq(rows, target, rcond=None)
+            taps[2 * pol] = solution[: unit.NUM_TAPS]
+            taps[2 * pol + 1] = solution[unit.NUM_TAPS :]
+        scaled = taps * (1 << unit.TAP_SHIFT)
+        return np.round(scaled.real).astype(np.int64), np.round(scaled.imag).astype(np.int64)
+
+    def eq_bus(self, esn0_db, w=CARRIER_SHIPPED):
+        unit = self.mimo_unit
+        samples = self.channel(self.received(esn0_db))
+        re = np.clip(np.round(samples.real), -511, 511).astype(np.int64)
+        im = np.clip(np.round(samples.imag), -511, 511).astype(np.int64)
+        taps = tuple(narrow_taps(t, w.tap_w) for t in self.taps)
+        equalizer = unit.MimoModel(self.P)
+        out = np.zeros((2, 2, self.sent.shape[1]), dtype=np.int64)
+        for word in range(self.words):
+            span = slice(word * self.P, (word + 1) * self.P)
+            (xr, xi), (yr, yi) = equalizer.step(1, (re[0, span], im[0, span]), (re[1, span], im[1, span]), taps)
+            sym = slice(word * self.syms, (word + 1) * self.syms)
+            out[0, 0, sym], out[0, 1, sym], out[1, 0, sym], out[1, 1, sym] = xr, xi, yr, yi
+        # the equalizer output of symbol k - 4 leaves at k
+        out = np.roll(out, -4, axis=2)
+        return narrow_bus(out[:, 0], w.eq_w), narrow_bus(out[:, 1], w.eq_w)

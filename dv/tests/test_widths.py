@@ -160,3 +160,24 @@ def test_short_carrier_width_exceeds_share(carrier_case, carrier_shipped, name, 
     varied = carrier_case.curve(wd.CARRIER_SHIPPED.varied(**{name: value}))
     penalty = wd.required_esn0(varied) - wd.required_esn0(carrier_shipped)
     assert penalty > wd.CARRIER_SHARE_DB["carrier recovery"], f"{name} = {value}: {penalty:.3f} dB"
+
+
+@pytest.fixture(scope="module")
+def mimo_case():
+    return wd.MimoCase("16qam", "quick", seed=7)
+
+
+def test_mimo_taps_invert_channel(mimo_case):
+    re, im = mimo_case.eq_bus(40.0)
+    kept = slice(mimo_case.skip, -mimo_case.skip)
+    error = (re + 1j * im)[:, kept] - mimo_case.sent[:, kept]
+    snr = 10.0 * np.log10(np.mean(np.abs(mimo_case.sent[:, kept]) ** 2) / np.mean(np.abs(error) ** 2))
+    assert snr > 25.0, f"EQ bus against the sent symbols: {snr:.1f} dB"
+    (near, _), _ = mimo_case.eq_bus(40.0, wd.CARRIER_SHIPPED.varied(tap_w=4))
+    assert not np.array_equal(near, re)
+
+
+def test_short_mimo_taps_exceed_share(mimo_case):
+    shipped = wd.required_esn0(mimo_case.curve(wd.CARRIER_SHIPPED))
+    short = wd.required_esn0(mimo_case.curve(wd.CARRIER_SHIPPED.varied(tap_w=4)))
+    assert short - shipped > wd.CARRIER_SHARE_DB["MIMO equalizer"], f"{short - shipped:.3f} dB"
