@@ -310,8 +310,8 @@ and demapper widths are measured against it below.
      - Fits
    * - MIMO equalizer
      - 0.10
-     - EQ bus width only, 0.00 at 10 bits
-     - not measured in full
+     - 0.01 (taps and EQ bus, fixed channel)
+     - yes, for the taps and the bus
    * - adaptation
      - 0.05
      - not measured
@@ -329,11 +329,12 @@ and demapper widths are measured against it below.
      - 0.00
      - yes
 
-The MIMO tap width (``DSC_TAP_W``), the fraction bits of the adaptation bank,
-the adaptation error width, the number of gradient positions G and the NCO
-phase width (``DSC_PH_W``) are not part of this study. They need the
-closed-loop chain model of ``eqchain.py`` with an adapted equalizer for each
-width, and that model has no width parameters.
+The fraction bits of the adaptation bank, the adaptation error width, the
+number of gradient positions G and the NCO phase width (``DSC_PH_W``) are not
+part of this study. They need the closed-loop chain model of ``eqchain.py``
+with an adapted equalizer for each width, and that model has no width
+parameters. The MIMO taps are measured with fixed taps, so the error of an
+adapting bank is not in the MIMO figure.
 
 Carrier path method
 ~~~~~~~~~~~~~~~~~~~
@@ -442,6 +443,40 @@ shipped model only.
      - 3
      - 1: 3.87, 2: 0.05, 4: −0.02, 5: −0.06
 
+MIMO equalizer
+~~~~~~~~~~~~~~
+
+The same 16QAM symbols, noise included, are interpolated to two samples per
+symbol with no excess band and sent through a fixed polarization rotation
+with 0.32 symbol (10 ps) of DGD, then rounded to the CD bus at an RMS of 128
+per component. The taps are the least-squares inverse over the noiseless
+signal, rounded to the 12-bit tap word (1.0 = 1024) and taken by the
+bit-accurate MIMO model (``mimo.py``), whose output goes through the carrier
+path above. A narrower tap word keeps its headroom and moves its LSB, and a
+narrower EQ bus rounds the 10-bit output again. With 12-bit taps the
+equalized path needs 13.94 dB, 0.01 dB more than the carrier path alone.
+
+Measured by
+``python3 scripts/width_study.py --table mimo --modulation 16qam --size reduced``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Width
+     - Shipped
+     - Penalty (dB) at the values swept
+   * - MIMO taps (``DSC_TAP_W``)
+     - 12
+     - 5: slips, 6: 0.52, 7: 0.20, 8: 0.02, 10: 0.01
+   * - EQ bus (``DSC_EQ_W``)
+     - 10
+     - 7: 0.02, 8: 0.01, 9: 0.00
+
+The fixed taps are near unity, so a tap word of 8 bits still resolves them
+to 1/64. An adapting bank also needs the tap word to carry small taps and
+their updates, which this measurement does not cover, so the shipped 12 bits
+are not trimmed on this result alone.
+
 A penalty marked "above" is extrapolated from BERs far above the threshold,
 where the path slips in most segments.
 
@@ -472,15 +507,17 @@ Running the study
 
 ``make width-study`` runs the sweep at the reduced size and the budget,
 trimmed and loading tables at full size, and then the carrier path in 16QAM
-and QPSK at the reduced size. Every run is seeded (seed 1 unless
-``--seed`` is given). A front-end or CD table takes under a minute, and a
+and QPSK and the MIMO equalizer in 16QAM at the reduced size. Every run is
+seeded (seed 1 unless ``--seed`` is given). A front-end or CD table takes under a minute, and a
 carrier path table takes a few minutes with two worker processes
 (``--jobs``). ``dv/tests/test_widths.py``
 checks that the parameterized model equals the model at the shipped widths,
 that the floating-point reference compensates the dispersion (and fails with
 the wrong sign), that the shipped widths stay within the share of each unit at
 the reduced size, and that a width cut to 6 bits (or a twiddle table of 8
-bits) exceeds the share. For the carrier path it checks that the run
+bits) exceeds the share. For the MIMO equalizer it checks that the fitted taps
+equalize the channel to better than 25 dB and that taps of 4 bits exceed the
+0.10 dB share of the MIMO equalizer. For the carrier path it checks that the run
 equals the carrier recovery and demapper models at the shipped values and
 restores them after a varied run, that the shipped path stays within
 0.40 dB of the float chain, and that an EQ bus of 4 bits, a clamp of 31, a
