@@ -13,9 +13,14 @@ from dataclasses import dataclass, fields as dc_fields, replace
 
 import numpy as np
 
+from . import channel
+from . import cpr as cpr_unit
+from . import demap as demap_unit
 from . import fixed
-from . import frontend as fe_unit
 from . import floatchain
+from . import foe as foe_unit
+from . import frontend as fe_unit
+from . import mimo as mimo_unit
 
 SKEW_HALF = fe_unit.SKEW_HALF
 DC_DELAY = fe_unit.DC_DELAY
@@ -623,16 +628,6 @@ class CarrierWidths:
 
 
 CARRIER_SHIPPED = CarrierWidths()
-CARRIER_NAMES = [f.name for f in dc_fields(CarrierWidths)]
-CARRIER_UNIT = {
-    "eq_w": "MIMO equalizer",
-    "table_w": "carrier recovery",
-    "group": "carrier recovery",
-    "window_half": "carrier recovery",
-    "clamp": "carrier recovery",
-    "scale_w": "demapper",
-    "tap_w": "MIMO equalizer",
-}
 
 
 @contextlib.contextmanager
@@ -642,9 +637,6 @@ def carrier_constants(w):
     The models read these module constants at every call, so at the shipped
     values the run is the model itself.
     """
-    from . import cpr as cpr_unit
-    from . import foe as foe_unit
-
     saved = (cpr_unit.GROUP, cpr_unit.WINDOW_HALF, cpr_unit.DISTANCE_CLAMP, foe_unit.COS, foe_unit.SIN)
     cpr_unit.GROUP = w.group
     cpr_unit.WINDOW_HALF = w.window_half
@@ -683,7 +675,7 @@ def quadrant_aligned_errors(sent_bits, decided, modulation):
     turn. The receiver resolves that ambiguity outside this chain, so the
     errors are counted after it and the slips are counted apart.
     """
-    points = channel_map(decided, modulation)
+    points = channel.map_bits(decided, modulation)
     errors = 0
     slips = 0
     last = 0
@@ -691,7 +683,7 @@ def quadrant_aligned_errors(sent_bits, decided, modulation):
         span = slice(start, start + SEGMENT)
         counts = []
         for k in range(4):
-            turned = channel_decide(points[:, span] * 1j**k, modulation)
+            turned = decide(points[:, span] * 1j**k, modulation)
             counts.append(int(np.count_nonzero(turned != sent_bits[:, span])))
         best = int(np.argmin(counts))
         slips += int(best != last)
@@ -700,15 +692,7 @@ def quadrant_aligned_errors(sent_bits, decided, modulation):
     return errors, slips
 
 
-def channel_map(bits, modulation):
-    from . import channel
-
-    return channel.map_bits(bits, modulation)
-
-
-def channel_decide(points, modulation):
-    from . import channel
-
+def decide(points, modulation):
     used = 4 if modulation == "16qam" else 2
     return channel.hard_decision(points, modulation)[..., :used]
 
@@ -717,8 +701,6 @@ class CarrierCase:
     """Symbols at the EQ bus with AWGN and the laser phase noise of the reference channel."""
 
     def __init__(self, modulation, size, seed):
-        from . import channel
-
         self.modulation = modulation
         self.P, self.words = CARRIER_SIZES[size]
         self.syms = self.P // 2
@@ -747,9 +729,6 @@ class CarrierCase:
 
     def fixed_bits(self, esn0_db, w=CARRIER_SHIPPED):
         """Decisions from the LLR signs of the CPR and demapper models, a zero LLR by the coin."""
-        from . import cpr as cpr_unit
-        from . import demap as demap_unit
-
         re, im = self.eq_bus(esn0_db, w)
         fmt = 1 if self.modulation == "16qam" else 0
         scale = narrow_scale(demap_unit.SCALE_RESET & 0xFFF, w.scale_w)
@@ -781,7 +760,7 @@ class CarrierCase:
             phase = floatchain.blind_phase_search(received, window=FLOAT_WINDOW)
         else:
             phase = floatchain.viterbi_viterbi(received, window=FLOAT_WINDOW)
-        return channel_decide(received * np.exp(-1j * phase), self.modulation)
+        return decide(received * np.exp(-1j * phase), self.modulation)
 
     def errors(self, decided):
         kept = slice(self.skip, -self.skip)
@@ -839,9 +818,6 @@ class MimoCase(CarrierCase):
 
     def __init__(self, modulation, size, seed):
         super().__init__(modulation, size, seed)
-        from . import mimo as mimo_unit
-
-        self.mimo_unit = mimo_unit
         count = self.sent.shape[1]
         bins = np.fft.fftfreq(2 * count)
         delay = np.exp(1j * np.pi * bins * 2 * DGD_SYMBOLS)
@@ -867,14 +843,14 @@ class MimoCase(CarrierCase):
 
     def fit_taps(self, clean):
         """Least-squares taps (re, im) of shape (4, 15) at 1.0 = 2^TAP_SHIFT, target symbol k - 4 at output k."""
-        unit = self.mimo_unit
+        unit = mimo_unit
         count = clean.shape[1] // 2
         k = np.arange(unit.NUM_TAPS, count - unit.NUM_TAPS)
         index = 2 * k[:, None] - np.arange(unit.NUM_TAPS)[None, :]
         rows = np.concatenate([clean[0][index], clean[1][index]], axis=1)
         taps = np.zeros((4, unit.NUM_TAPS), dtype=complex)
         for pol in range(2):
-            target = self.sent[pol, k - 4] / math.sqrt(SYMBOL_ENERGY) * math.sqrt(SYMBOL_ENERGY)
+            target = self.sent[pol, k - 4]
             solution, *_ = np.linalg.lstsq(rows, target, rcond=None)
             taps[2 * pol] = solution[: unit.NUM_TAPS]
             taps[2 * pol + 1] = solution[unit.NUM_TAPS :]
@@ -882,7 +858,7 @@ class MimoCase(CarrierCase):
         return np.round(scaled.real).astype(np.int64), np.round(scaled.imag).astype(np.int64)
 
     def eq_bus(self, esn0_db, w=CARRIER_SHIPPED):
-        unit = self.mimo_unit
+        unit = mimo_unit
         samples = self.channel(self.received(esn0_db))
         re = np.clip(np.round(samples.real), -511, 511).astype(np.int64)
         im = np.clip(np.round(samples.imag), -511, 511).astype(np.int64)
