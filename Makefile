@@ -85,9 +85,9 @@ width-study:
 	$(PYTHON) scripts/width_study.py --table budget --size full
 	$(PYTHON) scripts/width_study.py --table trimmed --size full
 	$(PYTHON) scripts/width_study.py --table loading --size full
-	$(PYTHON) scripts/width_study.py --table carrier --modulation 16qam --size reduced
-	$(PYTHON) scripts/width_study.py --table carrier --modulation qpsk --size reduced
-	$(PYTHON) scripts/width_study.py --table mimo --modulation 16qam --size reduced
+	$(PYTHON) scripts/width_study.py --table carrier --modulation 16qam --size full
+	$(PYTHON) scripts/width_study.py --table carrier --modulation qpsk --size full
+	$(PYTHON) scripts/width_study.py --table mimo --modulation 16qam --size full
 
 # synthesis per unit, at most SYNTH_JOBS flow runs at once
 FLOW_HOME ?= /opt/orfs/flow

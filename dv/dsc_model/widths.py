@@ -598,7 +598,7 @@ SYMBOL_ENERGY = 10.0 * QAM_LEVEL**2
 LINEWIDTH_HZ = 2 * 100e3
 SYMBOL_RATE = 32e9
 BER_THRESHOLD = 1.2e-2
-CARRIER_SIZES = {"quick": (16, 400), "reduced": (16, 1500), "full": (160, 300)}
+CARRIER_SIZES = {"quick": (16, 400), "reduced": (16, 1500), "full": (160, 1500)}
 ESN0_POINTS = {"16qam": (13.5, 14.5), "qpsk": (7.25, 8.0)}
 FLOAT_WINDOW = 28
 SEGMENT = 256
@@ -669,26 +669,28 @@ def narrow_scale(scale, width, field_w=12):
 
 
 def quadrant_aligned_errors(sent_bits, decided, modulation):
-    """Bit errors with the decisions of every segment turned by the quarter turn that fits best.
+    """Bit errors with the decisions of every segment of a polarization turned by the quarter turn that fits best.
 
-    A slip of the carrier recovery turns every later decision by a quarter
-    turn. The receiver resolves that ambiguity outside this chain, so the
-    errors are counted after it and the slips are counted apart.
+    A slip of the carrier recovery turns every later decision of its
+    polarization by a quarter turn. The receiver resolves that ambiguity
+    outside this chain, so the errors are counted after it and the slips are
+    counted apart.
     """
     points = channel.map_bits(decided, modulation)
     errors = 0
     slips = 0
-    last = 0
-    for start in range(0, sent_bits.shape[1], SEGMENT):
-        span = slice(start, start + SEGMENT)
-        counts = []
-        for k in range(4):
-            turned = decide(points[:, span] * 1j**k, modulation)
-            counts.append(int(np.count_nonzero(turned != sent_bits[:, span])))
-        best = int(np.argmin(counts))
-        slips += int(best != last)
-        last = best
-        errors += counts[best]
+    for pol in range(sent_bits.shape[0]):
+        last = 0
+        for start in range(0, sent_bits.shape[1], SEGMENT):
+            span = slice(start, start + SEGMENT)
+            counts = []
+            for k in range(4):
+                turned = decide(points[pol, span] * 1j**k, modulation)
+                counts.append(int(np.count_nonzero(turned != sent_bits[pol, span])))
+            best = int(np.argmin(counts))
+            slips += int(best != last)
+            last = best
+            errors += counts[best]
     return errors, slips
 
 
