@@ -322,8 +322,8 @@ and demapper widths are measured against it below.
      - not measured
    * - carrier recovery
      - 0.15
-     - 0.11 to 0.18 against the float chain (16QAM)
-     - no at seed 1, yes at seeds 2 and 3
+     - 0.17 against the float chain (16QAM)
+     - no
    * - demapper
      - 0.05
      - 0.00
@@ -359,12 +359,12 @@ and noise samples.
 The BER is measured at two points (13.5 and 14.5 dB Es/N0 in 16QAM, 7.25 and
 8.0 dB in QPSK), and the Es/N0 at the threshold BER of 1.2e-2 is interpolated
 on log BER. The penalty of a width is the rise of that Es/N0 over the shipped
-model. Errors are counted in segments of 256 symbols, and every segment is
-first turned by the quarter turn that fits it best, because the quadrant is
-resolved outside this chain. Each change of that quarter turn is counted as
-a slip. At the reduced size (P = 16, 1,500 words, about 90,000 bits per
-point) two configurations that differ by less than about 0.03 dB cannot be
-told apart.
+model. Errors are counted in segments of 256 symbols of one polarization,
+and every segment is first turned by the quarter turn that fits it best,
+because the quadrant is resolved outside this chain. Each change of that
+quarter turn is counted as a slip. The tables are measured at full size
+(P = 160) over 1,500 words, which is 120,000 symbols per polarization and
+about 10,000 bit errors at the threshold in 16QAM.
 
 The widths are changed as follows, with every other width at its shipped
 value:
@@ -387,10 +387,11 @@ At the shipped values the run is the model itself, which
 Carrier path results
 ~~~~~~~~~~~~~~~~~~~~
 
-16QAM at the reduced size, seed 1, measured by
-``python3 scripts/width_study.py --table carrier --modulation 16qam --size reduced``.
-The float chain needs 13.76 dB and the shipped model 13.94 dB, a penalty of
-0.18 dB. Seeds 2 and 3 give 0.11 and 0.12 dB.
+16QAM at full size, seed 1, measured by
+``python3 scripts/width_study.py --table carrier --modulation 16qam --size full``.
+The float chain needs 13.77 dB and the shipped model 13.93 dB, a penalty of
+0.17 dB. At the reduced size (``--size reduced``, 12,000 symbols per
+polarization) seeds 1, 2 and 3 give 0.18, 0.11 and 0.12 dB.
 
 .. list-table::
    :header-rows: 1
@@ -400,19 +401,19 @@ The float chain needs 13.76 dB and the shipped model 13.94 dB, a penalty of
      - Penalty (dB) at the values swept
    * - EQ bus (``DSC_EQ_W``)
      - 10
-     - 7: 0.01, 8: 0.03, 9: 0.01
+     - 7: 0.00, 8: −0.01, 9: 0.00
    * - derotation table address
      - 10
-     - 7: 0.05, 8: 0.02, 9: 0.00
+     - 7: 0.02, 8: 0.00, 9: 0.00
    * - CPR group, symbols
      - 4
-     - 2: above 5, 8: −0.06
+     - 2: 0.71 (117 slips), 8: −0.08
    * - CPR window, groups each side
      - 3
-     - 1: above 5, 2: 0.21, 4: −0.05, 5: −0.05
+     - 1: 0.87 (157 slips), 2: 0.18, 4: −0.05, 5: −0.06
    * - BPS distance clamp
      - 255
-     - 31: above 3, 63: 0.46, 127: 0.00, 511: 0.00
+     - 31: 0.72, 63: 0.12, 127: 0.00, 511: 0.00
    * - demapper scale, bits
      - 12
      - 4: every LLR zero, 6: 0.00, 8: 0.00
@@ -487,16 +488,18 @@ The EQ bus, the derotation table and the distance clamp are not what limits
 the carrier path. At the 16QAM level of 80 the EQ bus could lose two bits
 for about 0.01 dB, the derotation table could be addressed with 9 bits (512
 entries) at no measurable cost, and the clamp could be 127 for no cost. A
-clamp of 63 cuts the outer points and slips.
+clamp of 63 cuts the outer points and costs 0.12 dB.
 
 The group and the window decide the carrier recovery penalty. Groups of two
 symbols, or a window of one group each side, slip in both formats. A longer
 window (8-symbol groups, or four or five groups each side) gains 0.05 to
-0.07 dB at the phase noise of the reference channel, because 200 kHz of
+0.08 dB at the phase noise of the reference channel, because 200 kHz of
 combined linewidth is slow against a 28-symbol window. The comparison with
-the float chain holds the window at 28 symbols, so the 0.11 to 0.18 dB
-against it is the cost of the two-stage search with shared fine windows and
-of its rounding, not of the window length.
+the float chain holds the window at 28 symbols, so the 0.17 dB against it
+is the cost of the two-stage search with shared fine windows and of its
+rounding, not of the window length. It is over the 0.15 dB share of the
+carrier recovery, and a window of four groups each side would bring it
+within the share at the cost of a longer look-ahead.
 
 The demapper scale has no effect on the pre-FEC BER as long as the reset
 value survives. At 4 bits the reset scale of ``0x040`` rounds to zero and
@@ -507,10 +510,10 @@ Running the study
 
 ``make width-study`` runs the sweep at the reduced size and the budget,
 trimmed and loading tables at full size, and then the carrier path in 16QAM
-and QPSK and the MIMO equalizer in 16QAM at the reduced size. Every run is
+and QPSK and the MIMO equalizer in 16QAM, also at full size. Every run is
 seeded (seed 1 unless ``--seed`` is given). A front-end or CD table takes under a minute, and a
-carrier path table takes a few minutes with two worker processes
-(``--jobs``). ``dv/tests/test_widths.py``
+carrier path table about three minutes with two worker processes
+(``--jobs``) and 1.6 GB. ``dv/tests/test_widths.py``
 checks that the parameterized model equals the model at the shipped widths,
 that the floating-point reference compensates the dispersion (and fails with
 the wrong sign), that the shipped widths stay within the share of each unit at
