@@ -322,8 +322,8 @@ and demapper widths are measured against it below.
      - not measured
    * - carrier recovery
      - 0.15
-     - 0.17 against the float chain (16QAM)
-     - no
+     - 0.17 in 16QAM, 0.02 in QPSK, against the float chain
+     - no in 16QAM
    * - demapper
      - 0.05
      - 0.00
@@ -418,12 +418,10 @@ polarization) seeds 1, 2 and 3 give 0.18, 0.11 and 0.12 dB.
      - 12
      - 4: every LLR zero, 6: 0.00, 8: 0.00
 
-QPSK at the reduced size, seed 1, measured by
-``python3 scripts/width_study.py --table carrier --modulation qpsk --size reduced``.
-The shipped model needs 7.36 dB. The Viterbi-Viterbi reference of
-``floatchain.py`` unwraps every symbol's estimate and slips at 7.25 dB, so it
-is not a usable reference in QPSK and the penalties are taken against the
-shipped model only.
+QPSK at full size, seed 1, measured by
+``python3 scripts/width_study.py --table carrier --modulation qpsk --size full``.
+The float chain needs 7.33 dB and the shipped model 7.34 dB, a penalty of
+0.02 dB.
 
 .. list-table::
    :header-rows: 1
@@ -433,16 +431,16 @@ shipped model only.
      - Penalty (dB) at the values swept
    * - EQ bus (``DSC_EQ_W``)
      - 10
-     - 7: 0.00, 8: −0.02, 9: −0.01
+     - 7: 0.01, 8: 0.01, 9: 0.00
    * - derotation table address
      - 10
-     - 7: −0.01, 8: 0.00, 9: 0.00
+     - 7: 0.00, 8: 0.00, 9: 0.00
    * - CPR group, symbols
      - 4
-     - 2: 1.60, 8: −0.07
+     - 2: 0.56 (58 slips), 8: −0.11
    * - CPR window, groups each side
      - 3
-     - 1: 3.87, 2: 0.05, 4: −0.02, 5: −0.06
+     - 1: 0.58 (72 slips), 2: 0.15, 4: −0.05, 5: −0.08
 
 MIMO equalizer
 ~~~~~~~~~~~~~~
@@ -478,9 +476,6 @@ to 1/64. An adapting bank also needs the tap word to carry small taps and
 their updates, which this measurement does not cover, so the shipped 12 bits
 are not trimmed on this result alone.
 
-A penalty marked "above" is extrapolated from BERs far above the threshold,
-where the path slips in most segments.
-
 Carrier path findings
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -493,7 +488,7 @@ clamp of 63 cuts the outer points and costs 0.12 dB.
 The group and the window decide the carrier recovery penalty. Groups of two
 symbols, or a window of one group each side, slip in both formats. A longer
 window (8-symbol groups, or four or five groups each side) gains 0.05 to
-0.08 dB at the phase noise of the reference channel, because 200 kHz of
+0.11 dB at the phase noise of the reference channel, because 200 kHz of
 combined linewidth is slow against a 28-symbol window. The comparison with
 the float chain holds the window at 28 symbols, so the 0.17 dB against it
 is the cost of the two-stage search with shared fine windows and of its
