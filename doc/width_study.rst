@@ -310,7 +310,7 @@ and demapper widths are measured against it below.
      - Fits
    * - MIMO equalizer
      - 0.10
-     - 0.01 (taps and EQ bus, fixed channel)
+     - 0.00 (taps and EQ bus, fixed channel)
      - yes, for the taps and the bus
    * - adaptation
      - 0.05
@@ -453,10 +453,10 @@ signal, rounded to the 12-bit tap word (1.0 = 1024) and taken by the
 bit-accurate MIMO model (``mimo.py``), whose output goes through the carrier
 path above. A narrower tap word keeps its headroom and moves its LSB, and a
 narrower EQ bus rounds the 10-bit output again. With 12-bit taps the
-equalized path needs 13.94 dB, 0.01 dB more than the carrier path alone.
+equalized path needs 13.94 dB, 0.004 dB more than the carrier path alone.
 
 Measured by
-``python3 scripts/width_study.py --table mimo --modulation 16qam --size reduced``:
+``python3 scripts/width_study.py --table mimo --modulation 16qam --size full``:
 
 .. list-table::
    :header-rows: 1
@@ -466,10 +466,10 @@ Measured by
      - Penalty (dB) at the values swept
    * - MIMO taps (``DSC_TAP_W``)
      - 12
-     - 5: slips, 6: 0.52, 7: 0.20, 8: 0.02, 10: 0.01
+     - 5: 2.99 (76 slips), 6: 0.54, 7: 0.17, 8: 0.04, 10: 0.00
    * - EQ bus (``DSC_EQ_W``)
      - 10
-     - 7: 0.02, 8: 0.01, 9: 0.00
+     - 7: 0.00, 8: 0.01, 9: 0.00
 
 The fixed taps are near unity, so a tap word of 8 bits still resolves them
 to 1/64. An adapting bank also needs the tap word to carry small taps and
