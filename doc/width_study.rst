@@ -364,7 +364,7 @@ and every segment is first turned by the quarter turn that fits it best,
 because the quadrant is resolved outside this chain. Each change of that
 quarter turn is counted as a slip. The tables are measured at full size
 (P = 160) over 1,500 words, which is 120,000 symbols per polarization and
-about 10,000 bit errors at the threshold in 16QAM.
+about 11,000 bit errors at the threshold in 16QAM.
 
 The widths are changed as follows, with every other width at its shipped
 value:
