@@ -330,9 +330,10 @@ recovery.
 words to ``dsc_top`` through the top-level LLR harness, with random gaps at
 80 % density, the configuration provisioned under the soft reset and DD-LMS
 committed for block 60. Every LLR word must equal the chain model before the
-bits are counted as above. It has not yet run to the end, because the
-top-level checker property ``no_clock_step`` stops it in its first cycles
-(see Known issues), so no BER at the RTL LLR port is reported.
+bits are counted as above. A BER that misses theory is reported as the
+known issue of the chain model. The test has not yet run to the end: the
+runs made stopped on top-level checker properties that have since been
+corrected, so no BER at the RTL LLR port is reported.
 
 Mutants
 -------
@@ -362,10 +363,6 @@ Known issues
 
 - QPSK BER over AWGN through the carrier-path models lies above theory by
   the phase noise of the Viterbi-Viterbi window.
-- ``no_clock_step`` in ``rtl/sva/dsc_top_chk.sv`` requires
-  ``m_clk_step_valid`` and ``m_clk_step_dir`` to stay low, which no longer
-  holds with the clock recovery in ``dsc_top``. It stops the top-level BER
-  test 4 ns into the simulation.
 - QPSK BER over pure AWGN through the whole chain model lies about 1.8 dB
   from theory at P = 16, and the loss arises before the carrier recovery.
 - In QPSK at 1 dB above the threshold, Viterbi-Viterbi over 28 symbols slips

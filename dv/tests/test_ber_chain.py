@@ -76,12 +76,6 @@ def test_chain_qpsk_ber_matches_theory():
 
 
 @pytest.mark.slow
-@pytest.mark.xfail(
-    strict=False,
-    raises=RuntimeError,
-    reason="known issue: no_clock_step of dsc_top_chk still requires the clock-step outputs to stay low, "
-    "so it stops the top level in its first cycles",
-)
 def test_top_qpsk_ber_matches_theory(tmp_path):
     """The same stimulus at the LLR port of dsc_top, whose LLRs must equal the chain model's before the BER is counted."""
     from dsc_tb.runner import run
