@@ -330,9 +330,10 @@ recovery.
 words to ``dsc_top`` through the top-level LLR harness, with random gaps at
 80 % density, the configuration provisioned under the soft reset and DD-LMS
 committed for block 60. Every LLR word must equal the chain model before the
-bits are counted as above. It has not yet run to the end, because the
-top-level checker stops it (see Known issues), so no BER at the RTL LLR port
-is reported.
+bits are counted as above. A BER that misses theory is reported as the
+known issue of the chain model. The test has not yet run to the end: the
+runs made stopped on top-level checker properties that have since been
+corrected, so no BER at the RTL LLR port is reported.
 
 Mutants
 -------
