@@ -178,7 +178,9 @@ and ``win_y`` for XY and YY:
    gi = sum_g ( ei·sr_in − er·si_in )
 
 where ``sr_in + j·si_in = win_q(f)[j]`` of position ``k_g``. Each term is at
-most 2^20 in magnitude and the sum fits 25 bits.
+most 2^20 in magnitude and the sum fits 25 bits. The conjugate sample is one bit
+wider than the sample, because the conjugate of the most negative imaginary
+part does not fit the sample width.
 
 With ``mu`` the step shift of the word's mode (``EQ_STEP.MU_CMA`` for CMA
 and RDE, ``EQ_STEP.MU_DD`` for DD), each part of each tap is updated as
@@ -230,8 +232,8 @@ word taken on tick ``t`` is first seen in the EQ word taken on tick
 The ten stages from the phase to the bank are: capture of the phase with the
 delayed outputs, angle rounding and squares, table lookup and modulus error,
 products, decision signs with the rounded candidates and the clamped CMA
-error, error select, gradient products (60·2G real products of each kind),
-four-operand sums, the final sum with the rounding constant, and the shift
+error, error select, gradient products (60·G complex products in
+``dsc_cmul``, three real products each), sums of two positions, the final sum with the rounding constant, and the shift
 with the saturating add into the bank. The input windows wait in a delay line
 of ``PH_DELAY + 12`` words.
 

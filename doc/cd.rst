@@ -388,8 +388,12 @@ the same k1. With X the forward output (14 bits) and h the coefficient
 - Y_re = sat(rnd(X_re·h_re − X_im·h_im, 10), 14)
 - Y_im = sat(rnd(X_re·h_im + X_im·h_re, 10), 14)
 
-The four products are registered on the tick the forward row is taken, and
-Y is registered on the next tick, where the inverse transform takes it one
+Each lane forms X_re + X_im, h_re + h_im and h_im − h_re and takes three
+products in ``dsc_cmul``: k1 = (X_re + X_im)·h_re, k2 = X_re·(h_im − h_re)
+and k3 = X_im·(h_re + h_im), so that the real part is k1 − k3 and the
+imaginary part k1 + k2. The sums are exact, so Y is the same as with four
+products. The products are registered on the tick the forward row is taken,
+and Y is registered on the next tick, where the inverse transform takes it one
 tick later. Valid and tag pass through with the data.
 
 .. list-table:: Widths per component

@@ -77,3 +77,38 @@ each went past 11 GB in the coarse synthesis step and were stopped, and the
 whole front end at P = 16 and the forward transform at N = 256 had not
 finished after 40 minutes on the shared machine. The slices were chosen to
 fit in a few minutes each.
+
+Results
+-------
+
+Measured by ``make synth``. The slack is the worst setup slack at the slow
+corner, including the 500 ps input and output delays. The full-size column
+multiplies the slice's area by its copies. A unit that is not in the table
+has not completed a run, and ``make synth`` fails until every unit of
+``syn/units.tsv`` has.
+
+RESULTS_TABLE
+
+Area
+----
+
+The multipliers hold most of the area, and the adder mapping decides their
+size. Every complex multiply of the MIMO filters, the tap gradients and the
+H_CD multiply uses ``dsc_cmul``, which takes three real products from
+operands pre-added by the caller. The pre-added sample and tap words of the
+MIMO equalizer are formed once and shared by every filter that reads them.
+
+These structures are out of proportion to what they do:
+
+- ``dsc_tick`` registers the 5,120-bit ADC word three times on its way to the
+  front end (root, middle and unit stages), 15,369 flip-flops that are 65% of
+  its area. Only the tick and reset need the extra stages for fan-out, and
+  the ADC word could be registered once and aligned by the front end.
+- The H_CD multiply takes 12-bit coefficients, and the width study measures
+  10 bits at 0.0005 dB. Its three products per lane scale with that width
+  across 512 lanes.
+- The IQ correction and the gain use 16-bit coefficients where the width
+  study measures 12 bits at below 0.0001 dB, over 2 × 160 samples each.
+- The skew correction is a general 7-tap filter with table coefficients on
+  every sample of all four lanes (4,480 multipliers at full size), the
+  largest multiplier count of the front end.

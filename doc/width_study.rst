@@ -244,7 +244,7 @@ measurable penalty:
   The registers can stay 16 bits with the multiplies taking the upper 12.
 - The gain multiply uses a 16-bit gain, but 12 bits cost 0.0001 dB.
 - The H_CD coefficient uses 12 bits, but 10 bits cost 0.0005 dB, and the H
-  multiply is four multiplies per bin.
+  multiply is three products per bin, each as wide as the coefficient.
 - The H_CD phase address ψ uses 11 bits, but 10 bits cost 0.0004 dB and halve
   the sine table.
 - The H_CD phase terms use 16 bits, but 14 bits cost 0.0003 dB.
@@ -254,6 +254,10 @@ Taken together with skew taps of 11 bits, these trims give 41.6 dB and
 0.0119 dB at full size against 42.9 dB and 0.0090 dB shipped, measured by
 ``python3 scripts/width_study.py --table trimmed --size full``. No shipped width
 is short.
+
+The area these widths cost is measured per unit in the Area section of
+Synthesis and timing. At full size the H_CD multiply alone is about
+0.24 mm² after synthesis, so the coefficient trim is the largest of them.
 
 Loading
 -------
