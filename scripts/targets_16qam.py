@@ -1,0 +1,203 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import math
+import sys
+import time
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "dv"))
+
+from dsc_model import channel, eqchain, floatchain, widths  # noqa: E402
+from dsc_model.chain import reset_values  # noqa: E402
+
+SIZES = {"reduced": (16, 256), "full": (160, 2048)}
+OFFSET_HZ = 150e6
+LEVEL = 57
+RDE_BLOCK = 400
+SETTLED_SYMBOLS = 24000
+ALIGN_SYMBOLS = 2000
+MAX_LAG = 160
+THRESHOLD = 1.2e-2
+PENALTY_LIMIT_DB = 0.5
+SLIP_LIMIT = 1e-7
+
+
+def reference_cd(P, N):
+    if P == 160:
+        return 25_000.0
+    return float(int(channel.max_cd_for_overlap(N - 10 * P) // 100) * 100)
+
+
+def chain_registers(N, cd):
+    # 16QAM CMA radius is 13.2 A^2, so A is kept at 57 to fit EQ_CMA_RADIUS.
+    # MU_CMA is one below reset because the reset step has not converged 16QAM by block RDE_BLOCK.
+    # TRACK stays off after RDE and F keeps the provisioned offset, because the tracking FOE
+    # slips the phase search on 16QAM below about 20 dB.
+    start = reset_values(N)
+    start.update({
+        "CD_VALUE": int(cd) & 0x3FFFF,
+        "CD_DELTA": int(round(OFFSET_HZ * N / 64e9)) & 0xFFF,
+        "FOE_NCO": int(round(OFFSET_HZ * 2**20 / 32e9)) & 0xF_FFFF,
+        "FOE_CTRL": 0x0602,
+        "EQ_CTRL": 1,
+        "EQ_STEP": 0x0402,
+        "EQ_CMA_RADIUS": int(13.2 * LEVEL * LEVEL),
+        "EQ_DD_LEVEL": LEVEL,
+        "DEMAP_CTRL": 1,
+        "DEMAP_LEVEL": LEVEL,
+    })
+    rde = dict(start)
+    rde.update({"EQ_CTRL": 3, "FOE_CTRL": 0x0602})
+    return {0: start, RDE_BLOCK: rde}
+
+
+def model_bits(out, P, N, cd):
+    result = eqchain.ChainModel(P, N).run(out.adc, chain_registers(N, cd))
+    syms = P // 2
+    coin = np.random.default_rng(0).integers(0, 2, result.llr.shape)
+    decided = np.where(result.llr == 0, coin, (result.llr < 0).astype(np.int64)).astype(np.uint8)
+    bits = np.stack([decided[:, pol * syms:(pol + 1) * syms].reshape(-1, 4) for pol in range(2)])
+    slip_events = sum(1 for _, name in result.events if name == "CPR_SLIP")
+    return bits, slip_events
+
+
+def float_bits(out, P, cd):
+    pols = floatchain.frontend(channel.adc_to_lanes(out.adc))
+    pols = floatchain.cd_compensate(pols, 1024, 512, cd_ps_nm=cd)
+    pols = pols / np.sqrt(np.mean(np.abs(pols) ** 2))
+
+    # cma then rde
+    equalizer = floatchain.Equalizer()
+    split = 2 * 10 * RDE_BLOCK * (P // 2)
+    start = equalizer.adapt(pols[:, :split], "cma", 1e-3, radius=1.32)
+    track = equalizer.adapt(pols[:, split:], "rde", 5e-4)
+    symbols = np.concatenate([start, track], axis=1)
+    symbols = symbols / np.sqrt(np.mean(np.abs(symbols[:, -SETTLED_SYMBOLS:]) ** 2, axis=1, keepdims=True))
+
+    # frequency and carrier phase
+    offset = floatchain.fourth_power_offset(symbols[:, symbols.shape[1] // 2:])
+    symbols = floatchain.nco(symbols, offset)
+    phase = floatchain.blind_phase_search(symbols)
+    return channel.hard_decision(symbols * np.exp(-1j * phase), "16qam")
+
+
+def alignment(decided, sent):
+    """Source polarization and symbol lag with the fewest errors over any quarter turn."""
+    start = decided.shape[0] - ALIGN_SYMBOLS
+    points = channel.map_bits(decided[start:], "16qam")
+    best = None
+    for source in range(2):
+        for lag in range(-MAX_LAG, MAX_LAG):
+            index = np.arange(start, decided.shape[0]) - lag
+            if index.min() < 0 or index.max() >= sent.shape[1]:
+                continue
+            for quarter in range(4):
+                turned = channel.hard_decision(points * 1j**quarter, "16qam")
+                errors = int(np.count_nonzero(turned != sent[source, index]))
+                if best is None or errors < best[0]:
+                    best = (errors, source, lag)
+    return best[1], best[2]
+
+
+def count(decided, sent, first):
+    """Bit errors after the quadrant is resolved per segment of 256 symbols, later quadrant changes counted as slips."""
+    errors = trials = slips = 0
+    for pol in range(2):
+        source, lag = alignment(decided[pol], sent)
+        stop = min(decided.shape[1], sent.shape[1] + lag)
+        kept = np.arange(max(first, lag), stop)
+        sent_bits = sent[source, kept - lag][None]
+        e, s = widths.quadrant_aligned_errors(sent_bits, decided[pol, kept][None], "16qam")
+        _, initial = widths.quadrant_aligned_errors(sent_bits[:, :widths.SEGMENT], decided[pol, kept[:widths.SEGMENT]][None], "16qam")
+        errors += e
+        slips += s - initial
+        trials += kept.size * 4
+    return errors, trials, slips
+
+
+def interval(errors, trials):
+    low, high = floatchain.binomial_interval(errors, trials)
+    return float(low), float(high)
+
+
+def crossing(rows, key):
+    curve = [(row["esn0_db"], row[key]["ber"], 0) for row in rows]
+    bers = [b for _, b, _ in curve]
+    if not (min(bers) <= THRESHOLD <= max(bers)):
+        return float("nan")
+    return widths.required_esn0(curve, THRESHOLD)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--size", choices=SIZES, default="reduced")
+    parser.add_argument("--words", type=int, default=8000)
+    parser.add_argument("--points", type=float, nargs="+", default=[14.0, 15.0, 16.0, 17.0, 18.0])
+    parser.add_argument("--slip-words", type=int, default=12000)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", default="build/targets_16qam.json")
+    args = parser.parse_args()
+
+    P, N = SIZES[args.size]
+    cd = reference_cd(P, N)
+    first = args.words * P // 2 - SETTLED_SYMBOLS
+    rows = []
+    for k, esn0_db in enumerate(args.points):
+        began = time.time()
+        config = channel.reference_channel("16qam", esn0_db=esn0_db, cd_ps_nm=cd)
+        out = channel.generate(config, args.words, P, seed=args.seed + k)
+        row = {"esn0_db": esn0_db}
+        for name, bits in (("model", model_bits(out, P, N, cd)[0]), ("float", float_bits(out, P, cd))):
+            errors, trials, slips = count(bits, out.bits, first)
+            row[name] = {"errors": errors, "bits": trials, "ber": errors / trials,
+                         "interval": interval(errors, trials), "quadrant_changes": slips}
+        rows.append(row)
+        print(f"Es/N0 {esn0_db:5.2f} dB  model {row['model']['ber']:.3e} ({row['model']['errors']}/{row['model']['bits']})"
+              f"  float {row['float']['ber']:.3e} ({row['float']['errors']}/{row['float']['bits']})"
+              f"  {time.time() - began:.0f} s", flush=True)
+
+    model_db = crossing(rows, "model")
+    float_db = crossing(rows, "float")
+    penalty_db = model_db - float_db
+    print(f"threshold Es/N0: model {model_db:.2f} dB, float {float_db:.2f} dB, penalty {penalty_db:.2f} dB"
+          f" (limit {PENALTY_LIMIT_DB} dB), {args.size} size, {SETTLED_SYMBOLS} symbols per polarization and point")
+
+    # slips 1 dB above the float threshold
+    slip = None
+    if not math.isnan(float_db):
+        config = channel.reference_channel("16qam", esn0_db=float_db + 1.0, cd_ps_nm=cd)
+        out = channel.generate(config, args.slip_words, P, seed=args.seed + 100)
+        bits, events = model_bits(out, P, N, cd)
+        settled = (10 * RDE_BLOCK + 1000) * (P // 2)
+        errors, trials, changes = count(bits, out.bits, settled)
+        symbols = trials // 4
+        slip = {"esn0_db": float_db + 1.0, "symbols": symbols, "quadrant_changes": changes,
+                "slip_events": events, "errors": errors}
+        print(f"slips at {float_db + 1.0:.2f} dB: {changes} quadrant changes, {events} CPR_SLIP events"
+              f" in {symbols} symbols (limit {SLIP_LIMIT:g} per symbol over 1e7 symbols)")
+
+    Path(args.out).parent.mkdir(parents=True, exist_ok=True)
+    Path(args.out).write_text(json.dumps({"size": args.size, "cd_ps_nm": cd, "rows": rows, "model_db": model_db,
+                                          "float_db": float_db, "penalty_db": penalty_db, "slips": slip}, indent=1))
+
+    failed = []
+    if math.isnan(penalty_db):
+        failed.append("a chain does not cross the threshold BER within the points")
+    elif penalty_db > PENALTY_LIMIT_DB:
+        failed.append(f"penalty {penalty_db:.2f} dB above {PENALTY_LIMIT_DB} dB")
+    if slip is None:
+        failed.append("slips not counted")
+    elif slip["symbols"] < 1e7:
+        failed.append(f"slips counted over {slip['symbols']} symbols, fewer than 1e7")
+    elif slip["quadrant_changes"] > SLIP_LIMIT * slip["symbols"]:
+        failed.append("slip rate above the limit")
+    for reason in failed:
+        print(f"FAIL: {reason}")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
