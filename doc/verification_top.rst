@@ -244,9 +244,169 @@ C++ files, of which two compile jobs finished 35 in 20 minutes on the shared
 machine, so the build was stopped. The model runs the full-size case (600
 words) in about 2 s.
 
+Targets on the model
+--------------------
+
+``make targets-16qam`` runs ``scripts/targets_16qam.py``, which measures the
+16QAM penalty and cycle slips on ``ChainModel`` and on a floating-point chain
+built from ``floatchain.py``. Both chains take the same ADC words of the
+channel generator at each Es/N0. The run is at the reduced size (16/256)
+with the reference impairments at 5,300 ps/nm, the largest D·L whose spread
+fits the reduced overlap. The full size at 25,000 ps/nm is not run, because
+the model steps about 300 words per second at 16/256 and a full-size run of
+the same length would not fit a test run.
+
+The bit-accurate chain is provisioned and switched by commits as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Registers
+   * - 0
+     - ``CD_VALUE`` 5,300, ``CD_DELTA`` and ``FOE_NCO`` for 150 MHz,
+       ``FOE_CTRL`` 0x0602, ``EQ_CTRL`` 1 (CMA), ``EQ_STEP`` 0x0402,
+       ``EQ_CMA_RADIUS`` 13.2·A², ``EQ_DD_LEVEL`` and ``DEMAP_LEVEL`` 57,
+       ``DEMAP_CTRL`` 1
+   * - 400
+     - ``EQ_CTRL`` 3 (RDE), other fields unchanged
+
+A level of 57 keeps 13.2·A² within ``EQ_CMA_RADIUS`` and puts the mean
+16QAM power near that of QPSK at the reset level. ``MU_CMA`` is one below
+its reset value because at reset the CMA had not converged 16QAM by block
+400. ``FOE_CTRL.TRACK`` stays clear, so the NCO keeps the provisioned
+offset. With tracking set (0x0801 after block 400) the bit-accurate chain
+changed quadrant 65 to 120 times in 48,000 symbols at 15 to 19.5 dB, while
+the same settings at 25 dB gave an error vector magnitude of 0.0073 after
+the carrier recovery. That is listed under known issues.
+
+The floating-point chain removes DC and corrects IQ imbalance by
+Gram-Schmidt, compensates CD by overlap-save (1,024 points, overlap 512),
+and adapts a 15-tap T/2 butterfly with CMA (step 10⁻³, radius 1.32) for the
+same 32,000 symbols and then RDE (step 5·10⁻⁴). It removes the offset
+found by the fourth power of symbol differences over the second half of
+the record and the phase found by the two-stage blind phase search over 28
+symbols, and decides by nearest point.
+
+Each point runs 8,000 words (64,000 symbols per polarization) and counts
+the last 24,000 symbols of each polarization. The polarization and symbol
+lag are those with the fewest errors over the last 2,000 symbols. The
+quadrant is resolved in every segment of 256 symbols, and every change of
+quadrant after the first segment is counted as a slip. The Es/N0 at a BER
+of 1.2·10⁻² is interpolated in log BER between the first pair of points
+that brackets it. The 99 % range of the penalty is taken from the ends of
+the Clopper-Pearson intervals of both chains and covers counting noise
+only. Slips are then counted on the bit-accurate chain at 1 dB above the
+floating-point threshold over 12,000 words, after block 500.
+
+The target fails when the penalty exceeds 0.5 dB, when a chain does not
+cross the threshold within the points, or when fewer than 10⁷ symbols or
+more than one slip per 10⁷ symbols are counted.
+
+Results
+~~~~~~~
+
+The figures below are from ``make targets-16qam`` (seed 1) and from the same
+script with ``--seed 11 --slip-words 2000``. Each BER is over 184,512 bits
+(bit-accurate) or 192,000 bits (floating point), and the slips are the
+quadrant changes of both polarizations together.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0 (dB)
+     - BER bit-accurate, seed 1
+     - Slips
+     - BER float, seed 1
+     - BER bit-accurate, seed 11
+     - Slips
+     - BER float, seed 11
+   * - 14.0
+     - 1.245·10⁻¹
+     - 58
+     - 1.828·10⁻²
+     - 9.149·10⁻²
+     - 44
+     - 1.755·10⁻²
+   * - 15.0
+     - 5.279·10⁻²
+     - 21
+     - 9.151·10⁻³
+     - 2.897·10⁻²
+     - 5
+     - 9.151·10⁻³
+   * - 16.0
+     - 1.591·10⁻¹
+     - 57
+     - 4.604·10⁻³
+     - 1.346·10⁻²
+     - 0
+     - 4.479·10⁻³
+   * - 17.0
+     - 4.650·10⁻³
+     - 0
+     - 1.589·10⁻³
+     - 5.246·10⁻³
+     - 0
+     - 2.693·10⁻³
+   * - 18.0
+     - 2.396·10⁻³
+     - 0
+     - 6.823·10⁻⁴
+     - 2.428·10⁻³
+     - 0
+     - 9.010·10⁻⁴
+
+The floating-point chain had at most two quadrant changes at any point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Seed 1
+     - Seed 11
+     - Target
+   * - threshold Es/N0, bit-accurate
+     - 16.73 dB
+     - 16.12 dB
+     -
+   * - threshold Es/N0, floating point
+     - 14.61 dB
+     - 14.58 dB
+     -
+   * - penalty (99 % range)
+     - 2.12 dB (2.02 to 2.22)
+     - 1.54 dB (1.40 to 1.68)
+     - 0.5 dB
+   * - slips at 15.61 dB
+     - 2 in 110,128 symbols
+     - not counted
+     - 1 per 10⁷ symbols over 10⁷
+
+Both runs fail the penalty target. Below 17 dB the bit-accurate chain
+changes quadrant many times per 48,000 symbols and the floating-point chain
+does not, so slips of the bit-accurate carrier recovery account for part of
+the penalty. At 17 and 18 dB, where neither chain slipped, the bit-accurate
+BER is still 1.9 to 3.5 times the floating-point BER. At 16 dB seed 1 slipped in most segments, so its curve is
+not monotonic and its threshold is taken between 16 and 17 dB. The 99 %
+ranges cover counting noise only and not the spread between seeds. The slip
+count covers 110,128 symbols, about 1 % of the 10⁷ that the target needs,
+so the slip target is not measured. The model raised 124 ``CPR_SLIP``
+events in that run, counted from reset and therefore including acquisition.
+The seed 11 run had too few words to reach the counted span and counted no
+slips. A run takes about four minutes on one core.
+
 Known issues
 ------------
 
+- ``make targets-16qam`` fails its penalty target. The bit-accurate chain
+  needs 1.5 to 2.1 dB more Es/N0 than the floating-point chain at a BER of
+  1.2·10⁻² at 16/256. It slips often below 17 dB, and where it does not slip
+  its BER is still 1.9 to 3.5 times the floating-point BER.
+  The full size and 10⁷ symbols of slip count are not run.
+- With ``FOE_CTRL.TRACK`` set in 16QAM the bit-accurate chain slips 65 to
+  120 times in 48,000 symbols at 15 to 19.5 dB, so the penalty run keeps the
+  NCO at the provisioned offset.
 - ``no_clock_step`` in ``rtl/sva/dsc_top_chk.sv`` asserts that
   ``m_clk_step_valid`` and ``m_clk_step_dir`` stay low. ``dsc_timing`` is
   enabled at reset (``TIMING_CTRL.ENABLE`` = 1) and issues steps as

@@ -123,8 +123,10 @@ def interval(errors, trials):
     return float(low), float(high)
 
 
-def crossing(rows, key):
-    curve = [(row["esn0_db"], row[key]["ber"], 0) for row in rows]
+def crossing(rows, key, bound=None):
+    """Threshold Es/N0 from the measured BER, or from one end of its 99 % interval."""
+    pick = (lambda r: r["ber"]) if bound is None else (lambda r: r["interval"][bound])
+    curve = [(row["esn0_db"], pick(row[key]), 0) for row in rows]
     bers = [b for _, b, _ in curve]
     if not (min(bers) <= THRESHOLD <= max(bers)):
         return float("nan")
@@ -162,6 +164,10 @@ def main():
     model_db = crossing(rows, "model")
     float_db = crossing(rows, "float")
     penalty_db = model_db - float_db
+    # the chain with the higher BER bound needs the higher Es/N0
+    penalty_range = (crossing(rows, "model", 0) - crossing(rows, "float", 1),
+                     crossing(rows, "model", 1) - crossing(rows, "float", 0))
+    print(f"penalty 99 % range {penalty_range[0]:.2f} to {penalty_range[1]:.2f} dB")
     print(f"threshold Es/N0: model {model_db:.2f} dB, float {float_db:.2f} dB, penalty {penalty_db:.2f} dB"
           f" (limit {PENALTY_LIMIT_DB} dB), {args.size} size, {SETTLED_SYMBOLS} symbols per polarization and point")
 
@@ -181,7 +187,8 @@ def main():
 
     Path(args.out).parent.mkdir(parents=True, exist_ok=True)
     Path(args.out).write_text(json.dumps({"size": args.size, "cd_ps_nm": cd, "rows": rows, "model_db": model_db,
-                                          "float_db": float_db, "penalty_db": penalty_db, "slips": slip}, indent=1))
+                                          "float_db": float_db, "penalty_db": penalty_db,
+                                          "penalty_range_db": penalty_range, "slips": slip}, indent=1))
 
     failed = []
     if math.isnan(penalty_db):
