@@ -253,8 +253,8 @@ built from ``floatchain.py``. Both chains take the same ADC words of the
 channel generator at each Es/N0. The run is at the reduced size (16/256)
 with the reference impairments at 5,300 ps/nm, the largest D·L whose spread
 fits the reduced overlap. The full size at 25,000 ps/nm is not run, because
-the model steps about 300 words per second at 16/256 and a full-size run of
-the same length would not fit a test run.
+the model steps about 200 words per second at 16/256 and a word at
+160/2048 carries ten times the symbols.
 
 The bit-accurate chain is provisioned and switched by commits as follows.
 

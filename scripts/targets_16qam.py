@@ -32,10 +32,10 @@ def reference_cd(P, N):
 
 
 def chain_registers(N, cd):
-    # 16QAM CMA radius is 13.2 A^2, so A is kept at 57 to fit EQ_CMA_RADIUS.
-    # MU_CMA is one below reset because the reset step has not converged 16QAM by block RDE_BLOCK.
-    # TRACK stays off after RDE and F keeps the provisioned offset, because the tracking FOE
-    # slips the phase search on 16QAM below about 20 dB.
+    # a level of 57 keeps the 16qam cma radius of 13.2 a^2 within EQ_CMA_RADIUS.
+    # MU_CMA is one below reset, which had not converged 16qam by block RDE_BLOCK.
+    # TRACK stays clear after the rde commit because the tracking foe slipped the
+    # phase search on 16qam at 15 to 19.5 dB.
     start = reset_values(N)
     start.update({
         "CD_VALUE": int(cd) & 0x3FFFF,
