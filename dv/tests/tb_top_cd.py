@@ -301,6 +301,11 @@ def compare_bus(label, seen, x, y, first, epoch):
                 )
 
 
+# a commit is held until its block has passed the whole chain (COMMIT_HOLD,
+# 127 words at 16/256 and 129 at 160/2048), so commits are 14 blocks apart
+COMMIT_SPACING = 14
+
+
 def gaps_for(kind):
     return GapPattern(kind, seed=SEED, density=0.55, burst=14, gap=5)
 
@@ -313,16 +318,16 @@ async def commits(dut, gaps, seed):
     rng = np.random.default_rng(seed)
     top = TopCd(dut, gaps)
     await top.start()
-    top.add_words(adc_stimulus(rng, 10 * 40))
+    top.add_words(adc_stimulus(rng, 10 * 54))
     await top.commit_at(2, {**cd_config(rng, max_cd()), **fe_config(rng)})
     await top.env.adc.wait_sent(10 * 6 + 3)
     await top.read_status()
-    await top.commit_at(11, cd_config(rng, max_cd()))
-    await top.env.adc.wait_sent(10 * 16 + 7)
+    await top.commit_at(2 + COMMIT_SPACING, cd_config(rng, max_cd()))
+    await top.env.adc.wait_sent(10 * 20 + 7)
     await top.read_status()
-    await top.commit_at(20, fe_config(rng))
-    await top.commit_at(29, {**cd_config(rng, max_cd()), "FE_CTRL": 0x0008_0600})
-    await top.env.adc.wait_sent(10 * 33)
+    await top.commit_at(2 + 2 * COMMIT_SPACING, fe_config(rng))
+    await top.commit_at(2 + 3 * COMMIT_SPACING, {**cd_config(rng, max_cd()), "FE_CTRL": 0x0008_0600})
+    await top.env.adc.wait_sent(10 * 48)
     await top.read_status()
     await top.finish()
     top.compare(dut._log)
@@ -401,10 +406,10 @@ async def front_end_saturation(dut):
     rng = np.random.default_rng(SEED + 4)
     top = TopCd(dut, gaps_for("random"))
     await top.start()
-    top.add_words(adc_stimulus(rng, 10 * 26))
+    top.add_words(adc_stimulus(rng, 10 * 30))
     await top.commit_at(2, fe_config_saturating(rng))
-    await top.commit_at(12, fe_config_saturating(rng))
-    await top.env.adc.wait_sent(10 * 24)
+    await top.commit_at(2 + COMMIT_SPACING, fe_config_saturating(rng))
+    await top.env.adc.wait_sent(10 * 28)
     await top.finish()
     top.compare(dut._log)
     share = saturated_share(top)
