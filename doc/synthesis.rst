@@ -87,10 +87,152 @@ multiplies the slice's area by its copies. A unit that is not in the table
 has not completed a run, and ``make synth`` fails until every unit of
 ``syn/units.tsv`` has.
 
-RESULTS_TABLE
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - scope
+     - worst slack (ps)
+     - failing endpoints
+     - cells
+     - area (um2)
+     - copies
+     - full size (um2)
+   * - ``dsc_tick``
+     - full
+     - 1767.5
+     - 0
+     - 64882
+     - 10315
+     - 1
+     - 10315
+   * - ``dsc_ctrl``
+     - full
+     - 1100.1
+     - 0
+     - 19263
+     - 2827
+     - 1
+     - 2827
+   * - ``dsc_fe_dc``
+     - full
+     - 218.7
+     - 0
+     - 22896
+     - 2788
+     - 4
+     - 11153
+   * - ``dsc_fe_window``
+     - full
+     - 1503.2
+     - 0
+     - 12314
+     - 1396
+     - 1
+     - 1396
+   * - ``dsc_fft``
+     - 64-point transform (8 of 256 lanes)
+     - 994.6
+     - 0
+     - 107916
+     - 11793
+     - 64
+     - 754768
+   * - ``dsc_cd_coef``
+     - reduced size (N = 256)
+     - -266.3
+     - 16
+     - 70673
+     - 7804
+     - 8
+     - 62431
+   * - ``dsc_cd_hmul``
+     - 8 of 256 lanes
+     - 404.0
+     - 0
+     - 37590
+     - 3823
+     - 64
+     - 244662
+   * - ``dsc_mimo_fir``
+     - one output of one of 80 symbol positions
+     - 902.1
+     - 0
+     - 94647
+     - 9887
+     - 160
+     - 1581935
+   * - ``dsc_adapt_grad``
+     - one of 60 tap gradients
+     - 483.3
+     - 0
+     - 15029
+     - 1573
+     - 60
+     - 94369
+   * - ``dsc_foe_rotate``
+     - one of 320 rotations (FOE and carrier recovery)
+     - 891.0
+     - 0
+     - 3484
+     - 360
+     - 320
+     - 115245
+   * - ``dsc_foe_sin``
+     - one of 240 sines and cosines (FOE and carrier recovery)
+     - 751.1
+     - 0
+     - 805
+     - 82
+     - 240
+     - 19589
+   * - ``dsc_cpr_unwrap``
+     - full
+     - 1505.1
+     - 0
+     - 7348
+     - 1078
+     - 2
+     - 2156
+   * - ``dsc_cpr_slip``
+     - full
+     - 756.7
+     - 0
+     - 3926
+     - 426
+     - 2
+     - 851
+   * - ``dsc_demap_sym``
+     - one of 160 symbols
+     - 985.8
+     - 0
+     - 8363
+     - 854
+     - 160
+     - 136700
+
+The units above add up to 3.04 mm² at full size. These units of ``syn/units.tsv`` have no completed run yet: ``dsc_fe_stat``, ``dsc_fe_skew``, ``dsc_fe_iq``, ``dsc_fe_gain``, ``dsc_fe_agc``, ``dsc_cd_framer``, ``dsc_cd_deframer``, ``dsc_ifft``, ``dsc_fft_row_stage``, ``dsc_adapt_err``, ``dsc_adapt_sing``, ``dsc_adapt_sincos``, ``dsc_foe_est``, ``dsc_foe_angle``, ``dsc_cpr_vv``, ``dsc_adapt``, ``dsc_cpr_bps``, ``dsc_tone``, ``dsc_timing``, ``dsc_cd_est``, ``dsc_ctrl_seq``, ``dsc_monitor``.
+
+``dsc_cd_coef`` misses by 266 ps on 16 endpoints. Its worst path starts at
+``s_req_epoch``, selects the coefficient set of that epoch, fans the select
+out to 42 loads, and runs through the 4 by 16 multiply and the row-term sum
+into ``c1_row_term_reg``, 2.24 ns of logic after the 500 ps input delay. The
+fix is to decode the epoch select into a register one tick ahead of the
+request, which the request rule allows because a request comes at least
+S + 9 + LV ticks after the epoch's preparation. It is not made yet.
+
+The worst path of ``dsc_fe_dc`` (219 ps) is the enable ``dc_en`` gated onto
+160 samples through one NAND2 with a 1.8 ns slew, which buffering in
+placement removes.
 
 Area
 ----
+
+The 160 MIMO filters take 1.58 of the 3.04 mm² measured, 80% of it in their
+30 complex multiplies each (263 µm² per ``dsc_cmul`` of 10 by 12 bits). The
+H_CD multiply (0.24 mm²), the demapper (0.14 mm²) and the rotations of
+frequency and carrier recovery (0.12 mm²) follow. The front end's skew and IQ
+multiplies have not completed a run.
 
 The multipliers hold most of the area, and the adder mapping decides their
 size. Every complex multiply of the MIMO filters, the tap gradients and the
