@@ -217,9 +217,9 @@ The units above add up to 3.04 mm² at full size. These units of ``syn/units.tsv
 ``s_req_epoch``, selects the coefficient set of that epoch, fans the select
 out to 42 loads, and runs through the 4 by 16 multiply and the row-term sum
 into ``c1_row_term_reg``, 2.24 ns of logic after the 500 ps input delay. The
-fix is to decode the epoch select into a register one tick ahead of the
-request, which the request rule allows because a request comes at least
-S + 9 + LV ticks after the epoch's preparation. It is not made yet.
+proposed fix registers the decoded set select before the multiply, either
+one tick ahead of the request or as one more stage with the answer latency
+raised by a tick. Neither is made yet.
 
 The worst path of ``dsc_fe_dc`` (219 ps) is the enable ``dc_en`` gated onto
 160 samples through one NAND2 with a 1.8 ns slew, which buffering in
