@@ -155,7 +155,7 @@ Tests
        a *dp* register and ``COMMIT`` refused during the reset, shadow writes
        accepted, every *dp* register read and written without error from the
        first transfer after release (read with its reset value on
-       ``dsc_top``), and the commit in that burst latched at word 10 − lead
+       ``dsc_top``, and ``FOE_FREQ`` with the committed ``FOE_NCO.FREQ``), and the commit in that burst latched at word 10 − lead
    * - ``soft_reset_commit_in_flight``
      - ``SRST`` set while a commit is between the front end and the last
        unit, then ``COMMIT`` in the first transfer after release, three times

@@ -836,7 +836,11 @@ async def soft_reset_access_rules(dut):
     results = results[: len(ops)]
     if MODE == "top":
         for reg, r in zip(dp_regs, results[1:]):
-            if reg.name not in regs.EXTERNAL:
+            if reg.name == "FOE_FREQ":
+                # the frequency recovery shows the committed NCO frequency while it is in reset
+                want = bench.model.view["FOE_NCO"] & reg.mask
+                assert r.data == want, f"FOE_FREQ 0x{r.data:x} after soft reset, committed 0x{want:x}"
+            elif reg.name not in regs.EXTERNAL:
                 assert r.data == reg.reset, f"{reg.name} 0x{r.data:x} after soft reset"
     assert results[-1].data & 0xF == regs.STATUS_PENDING, hex(results[-1].data)
 
