@@ -331,9 +331,8 @@ words to ``dsc_top`` through the top-level LLR harness, with random gaps at
 80 % density, the configuration provisioned under the soft reset and DD-LMS
 committed for block 60. Every LLR word must equal the chain model before the
 bits are counted as above. A BER that misses theory is reported as the
-known issue of the chain model. The test has not yet run to the end: the
-runs made stopped on top-level checker properties that have since been
-corrected, so no BER at the RTL LLR port is reported.
+known issue of the chain model. In its run every LLR word equalled the chain
+model, and it counted the same 212 errors in 37,856 bits as the model test.
 
 Mutants
 -------
@@ -379,8 +378,6 @@ Not tested
   loaded only through resets and random field words, never with a test of
   their own.
 - A tick while ``rst`` is high is not driven.
-- The BER on the RTL LLR port has not been measured, because the top-level
-  test stops early.
 
 Running
 -------
