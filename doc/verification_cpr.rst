@@ -386,4 +386,4 @@ Running
 
    python3 -m pytest dv/tests/test_cpr_model.py dv/tests/test_floatchain_eq.py dv/tests/test_ber_qpsk.py dv/tests/test_ber_16qam.py dv/tests/test_ber_chain.py
    python3 -m pytest -n 2 dv/tests/test_cpr.py
-   python3 -m pytest -m slow dv/tests/test_cpr.py
+   python3 -m pytest -m slow dv/tests/test_cpr.py dv/tests/test_ber_chain.py
