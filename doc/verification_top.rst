@@ -232,12 +232,10 @@ The model checks pass (7 tests, about 10 s). At 16/256 the fourteen cases
 take about two minutes on two workers once the build exists, and more on a
 loaded machine. The build takes six minutes or more.
 
-In the last run (``python3 -m pytest -n 2 dv/tests/test_top_llr.py``) all
-fourteen cases stopped at the known checker issue below and are reported as
-expected failures. With the simulator told to continue past checker errors
-(``+verilator+error+limit``), every case matched the model in every LLR word,
-mode tag and status read, kept the port rules and passed its own checks, and
-``no_clock_step`` was the only checker that failed.
+In the last run (``python3 -m pytest -n 3 dv/tests/test_top_llr.py``, with
+the two cases of seed 1 that failed there while the test file was being edited
+run again on their own) every case matched the model in every LLR word, mode tag and status read, kept the
+port rules and passed its own checks, with no checker assertion failing.
 
 The full-size case ``test_top_llr_full`` has not been run. Its build has 335
 C++ files, of which two compile jobs finished 35 in 20 minutes on the shared
@@ -407,12 +405,6 @@ Known issues
 - With ``FOE_CTRL.TRACK`` set in 16QAM the bit-accurate chain slips 65 to
   120 times in 48,000 symbols at 15 to 19.5 dB, so the penalty run keeps the
   NCO at the provisioned offset.
-- ``no_clock_step`` in ``rtl/sva/dsc_top_chk.sv`` asserts that
-  ``m_clk_step_valid`` and ``m_clk_step_dir`` stay low. ``dsc_timing`` is
-  enabled at reset (``TIMING_CTRL.ENABLE`` = 1) and issues steps as
-  ``timing.rst`` specifies, so the property fails in every case. A case that
-  stops there is reported as an expected failure. Any other checker or
-  testbench failure in the same case still fails it.
 - The ADC model does not move its sampling instant on a clock step. The LLR
   comparison does not depend on it, because the model takes the same ADC
   words.
