@@ -237,10 +237,13 @@ the two cases of seed 1 that failed there while the test file was being edited
 run again on their own) every case matched the model in every LLR word, mode tag and status read, kept the
 port rules and passed its own checks, with no checker assertion failing.
 
-The full-size case ``test_top_llr_full`` has not been run. Its build has 335
-C++ files, of which two compile jobs finished 35 in 20 minutes on the shared
-machine, so the build was stopped. The model runs the full-size case (600
-words) in about 2 s.
+The full-size case ``test_top_llr_full`` (``python3 -m pytest -m slow
+dv/tests/test_top_llr.py::test_top_llr_full``) passed: every LLR word, mode
+tag and status read of ``qpsk_reference_channel`` at 160/2048 equalled the
+model. The run took 31 minutes, of which the simulation took 45 s and the
+rest was the Verilator build on six compile jobs of a loaded machine. It ran
+on a tree whose ``dsc_top`` still drove the step port from the held
+``dsc_timing`` instead of tying it to zero, which no LLR depends on.
 
 Targets on the model
 --------------------

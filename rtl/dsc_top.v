@@ -492,8 +492,8 @@ module dsc_top #(
   assign m_llr_mode = llr_mode;
   assign m_llr_data = llr_data;
 
-  // the step port stays idle while the sequencer is not wired, because the
-  // loop is held and the top checker still requires an idle port
+  // the step port stays idle until the sequencer drives the loop hold, because
+  // the direction register of the held loop is not reset
   assign m_clk_step_valid = 1'b0;
   assign m_clk_step_dir = 1'b0;
 

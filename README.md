@@ -58,6 +58,7 @@ reference model yet, and the sequencer, monitor and CD estimator are not in
 | CD output against the floating-point overlap-save filter, peak / rms | 1.25 / 0.38 LSB at 16/256 (bound 2.5 / 0.5) | `make test` |
 | In-band error with provisioned +D on a +D fibre / with −D | −34.4 dB / +2.7 dB at 16/256, 5,300 ps/nm | `make test` |
 | LLR words of `dsc_top` equal to the closed-loop model, QPSK under the reference channel, gaps, commits, resets, ±3 GHz, re-seed, slips (14 cases) | every word equal at 16/256 | `make test` (`test_top_llr.py`) |
+| The same at 160/2048, QPSK under the reference channel (`test_top_llr_full`) | every word equal; 45 s of simulation after a 31-minute build | `make test-slow` |
 | QPSK BER over AWGN through the carrier-path models, 636,800 bits per point | 8.57e−4 at 10 dB (theory 7.83e−4, float chain 8.64e−4) | `make test` (`test_ber_qpsk.py`) |
 | QPSK BER over pure AWGN through the whole chain model at 16/256, 10 dB | 5.6e−3 against 7.8e−4 from theory (missed, see known issues) | `make test` (`test_ber_chain.py`) |
 | DP-16QAM penalty against the floating-point chain at BER 1.2e−2, reference channel at 5,300 ps/nm (16/256, bit-accurate model) | 2.12 dB and 1.54 dB on two seeds (target 0.5 dB, missed) | `make targets-16qam` |
@@ -139,8 +140,6 @@ its reason.
   `cma_to_dd_burst_gaps`. RDE convergence is not tested at the top level.
 - The BER at the RTL LLR port (`test_top_qpsk_ber_matches_theory`, slow) has
   not run to the end.
-- The full-size ADC-to-LLR run (`test_top_llr_full`, slow) has not completed:
-  its Verilator build did not finish within the time available.
 - A quarter-turn phase excursion faster than the 28-symbol window can follow
   leaves the 16QAM output rotated without a jump in the unwrapped phase, so
   that slip is not counted (found with a model).
