@@ -43,13 +43,6 @@ def test_tone_smoke_full():
     run_tone(160, 2048)
 
 
-# checkers are off in this run because the carrier recovery's slip checker
-# stops every top-level run with noise (known issue of the carrier recovery)
-@pytest.mark.xfail(
-    strict=False,
-    reason="known issue: the register file does not yet decode TONE_CTRL, so the committed word is 0 "
-    "and the centroid window is two blocks instead of sixteen",
-)
 @pytest.mark.parametrize("offset", ["2e9", "-3e9"])
 def test_top_offset_estimate(offset):
     run(
@@ -60,5 +53,4 @@ def test_top_offset_estimate(offset):
         parameters={"P": 16, "N": 256},
         extra_env={"DSC_P": "16", "DSC_N": "256", "DSC_OFFSET_HZ": offset},
         seed=1,
-        assertions=False,
     )

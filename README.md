@@ -119,8 +119,9 @@ its reason.
   the acquisition targets are not measured.
 - The tone unit, clock recovery, CD estimator, sequencer and monitor have no
   reference model yet. Their smoke benches check properties stated in their
-  documents and hand-computed values only. The top-level offset-estimate test
-  (`test_acq_smoke.py`) is an expected failure.
+  documents and hand-computed values only, and the top-level offset-estimate
+  test (`test_acq_smoke.py`) checks δ against the channel's offset within a
+  bound, not against a model.
 - The DP-16QAM penalty is missed: 1.5 to 2.1 dB against the floating-point
   chain at 16/256 on two seeds, where the target is 0.5 dB. The bit-accurate
   blind phase search slips often below 17 dB, and where it does not slip the
@@ -159,8 +160,10 @@ its reason.
   `dsc_adapt` keeps its input windows for `PH_DELAY` + 12 words, about 118,000
   flip-flops at full size.
 - `.ci/run` restricted to two cores took 68 minutes up to the start of the
-  mutants on a loaded machine, above the 60-minute aim. The cost is mostly
-  the Verilator build of `dsc_top`.
+  mutants on a loaded machine, above the 60-minute aim, and no two-core run
+  has finished. On eight cores a clean run took 31.5 minutes (lint and elab
+  168 s, `make test` 498 s, `make formal` 118 s, `make mutants` 1,104 s). The
+  cost is mostly the Verilator builds of `dsc_top`, one per top-level mutant.
 - Coverage is not measured, and the framer's no-loss proof is not built.
 - Four mutants survive as equivalent: M19 (proved with Yosys `equiv_*`) and
   M26 (proved with eqy), and M06 and M28, which are waived by argument
