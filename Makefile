@@ -17,7 +17,7 @@ all: lint elab test
 lint: lint-verilator lint-slang
 
 # units that are not part of dsc_top yet are linted on their own
-UNIT_LINT := dsc_cd_est dsc_ctrl_seq dsc_monitor
+UNIT_LINT :=
 
 lint-verilator:
 	@set -e; for size in $(SIZES); do \

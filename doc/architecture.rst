@@ -9,9 +9,13 @@ clock.
 .. code-block:: text
 
    s_adc -> tick root -> frontend -> cd (X, Y) -> mimo -> foe -> cpr -> demap -> m_llr
-                                                   ^ taps         |
-                                                 adapt <----------+ total phase
-   ctrl: APB3, shadow, pending and committed sets, commit tracker, hop counter
+                                     |             ^ taps         |  \
+                                     | spectrum  adapt <----------+   monitor
+                                     v                   total phase    |
+                                    tone -> timing -> m_clk_step        |
+                                     |        ^ hold, lock              v
+                                     +-> cd_est <-> seq <--- windows ---+
+   ctrl: APB3, shadow, pending and committed sets, commit tracker, owned fields
 
 .. list-table::
    :header-rows: 1
@@ -50,6 +54,15 @@ clock.
    * - Demapper
      - ``dsc_demap``
      - max-log LLRs, differential decoding
+   * - Clock tone
+     - ``dsc_tone``
+     - clock-tone matrices of each block, coarse offset estimate
+   * - Clock recovery
+     - ``dsc_timing``
+     - determinant phase detector, second-order loop, step commands
+   * - CD estimator
+     - ``dsc_cd_est``
+     - blind sweep of candidate CD values scored on the tone energy
    * - Monitor
      - ``dsc_monitor``
      - SNR, EVM and LLR scale per polarization, residual offset, CD in use,
@@ -76,10 +89,12 @@ cycle, so a unit is out of reset in the cycle of the first tick that reaches
 it, and it has spent the cycles before in reset loading the committed set.
 
 The instances in ``dsc_top`` are ``u_tick``, ``u_ctrl``, ``u_fe``, ``u_cd``,
-``u_mimo``, ``u_adapt``, ``u_foe``, ``u_cpr``, ``u_demap``, ``u_tone`` and
-``u_timing``. The tick root drives nine copies of the unit tick and reset, one
-per unit in that order from ``u_fe`` to ``u_timing``, and each unit's ``tick``
-and ``rst`` ports carry its own copy.
+``u_mimo``, ``u_adapt``, ``u_foe``, ``u_cpr``, ``u_demap``, ``u_tone``,
+``u_timing``, ``u_cd_est``, ``u_seq`` and ``u_monitor``. The tick root drives
+twelve copies of the unit tick and reset, one per unit in that order from
+``u_fe`` to ``u_monitor``, and each unit's ``tick`` and ``rst`` ports carry
+its own copy. The sequencer, the CD estimator and the monitor are datapath
+units like the others, so the soft reset resets them too.
 
 Every datapath register is written only when its unit's ``tick`` is high, by an
 enable. No clock gate is used, so no clock-gate wrapper is needed.
@@ -273,8 +288,22 @@ the tick, so it is counted once whatever the gaps.
      - 13, 14
      - 34 to 36 (``stat_timing``)
      - 4 ``TIMING_LOCK``
+   * - ``dsc_cd_est``
+     - 15 to 18
+     - 37 to 39 (``stat_cdest``)
+     - 5 ``CDEST_DONE``
+   * - ``dsc_monitor``
+     - 20, 21, 32, 43, 56, 58
+     - 40 to 47 and 56 to 58 (``stat_mon``)
+     -
+   * - ``dsc_ctrl_seq``
+     - 24 to 31, 35, 56
+     - 48 to 53 (``stat_seq``)
+     - 6 ``SEQ_TIMEOUT``, 7 ``LOSS_OF_LOCK``
 
-Every other status word and event bit is driven to zero in ``dsc_top``.
+Every other status word is driven to zero in ``dsc_top``. The monitor and the
+CD compensation read ``CD_VALUE`` with the sequencer's owned bits in place, so
+both see the CD in use.
 Event bit 0 (``COMMIT_DONE``) is raised inside ``dsc_ctrl`` by the commit
 tracker.
 
@@ -522,3 +551,93 @@ waiting commit takes effect, is therefore a function of the word sequence
 alone. The checker of ``dsc_ctrl``
 asserts that the done sideband has shown the first word of the new epoch by
 the release.
+
+Acquisition units
+-----------------
+
+The clock tone, the clock recovery, the CD estimator, the sequencer and the
+monitor sit beside the chain and change it only through the committed set,
+through the step port and through the hold of the clock loop. ``dsc_top``
+connects them as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Signals
+   * - ``dsc_cd`` ``m_spec_*``
+     - ``dsc_tone``
+     - spectrum rows after the H_CD multiply
+   * - ``dsc_tone`` ``m_tone_*``
+     - ``dsc_timing``, ``dsc_cd_est``
+     - tone matrices with the block index and epoch
+   * - ``dsc_tone`` ``m_delta_valid``, ``m_delta``
+     - ``dsc_ctrl_seq`` ``tone_valid``, ``tone_delta``
+     - coarse offset in bins
+   * - ``dsc_ctrl_seq`` ``sweep_start``, ``sweep_abort``
+     - ``dsc_cd_est`` ``s_start``, ``s_abort``
+     - sweep control
+   * - ``dsc_cd_est`` ``m_req_valid``, ``m_req_value``
+     - ``dsc_ctrl_seq`` ``cand_valid``, ``cand_cd``
+     - candidate request
+   * - ``dsc_ctrl_seq`` ``cand_applied``, ``cand_block``
+     - ``dsc_cd_est`` ``s_ack_valid``, ``s_ack_block``
+     - candidate in force from a block
+   * - ``dsc_cd_est`` ``m_done``, ``m_result``
+     - ``dsc_ctrl_seq`` ``sweep_done``, ``sweep_cd``
+     - sweep result
+   * - ``dsc_timing`` ``m_lock``
+     - ``dsc_ctrl_seq`` ``timing_lock``
+     - clock lock
+   * - ``dsc_ctrl_seq`` ``timing_hold``, ``timing_enable``
+     - ``dsc_timing`` ``s_hold``, ``s_enable``
+     - loop hold and enable
+   * - ``dsc_timing`` ``m_clk_step_*``
+     - ``dsc_top`` ``m_clk_step_*``
+     - phase steps to the synthesizer
+   * - ``dsc_adapt`` ``stat_eq[47:32]``
+     - ``dsc_ctrl_seq`` ``eq_reinit_count``
+     - ``EQ_REINIT_COUNT``
+   * - ``dsc_cpr`` ``m_cpr_*``, ``dsc_adapt`` ``m_tap``
+     - ``dsc_monitor`` ``s_cpr_*``, ``s_tap``
+     - symbols and taps
+   * - ``dsc_foe`` ``stat_foe``, ``dsc_cpr`` ``stat_cpr[31:0]``
+     - ``dsc_monitor`` ``foe_estimate``, ``foe_freq``, ``cpr_slip_count``
+     - status words 0x260, 0x264 and 0x270
+   * - ``dsc_monitor`` ``m_mon_*``
+     - ``dsc_ctrl_seq`` ``mon_*``
+     - window results
+   * - ``dsc_ctrl_seq`` ``lol``
+     - ``dsc_monitor`` ``lol``
+     - loss-of-lock strobe
+   * - ``dsc_ctrl_seq`` ``own_*``, ``dsc_ctrl`` ``own_in_force``
+     - ``dsc_ctrl``, ``dsc_ctrl_seq``
+     - owned fields
+   * - ``dsc_ctrl`` ``stat_read_*``
+     - ``dsc_ctrl_seq``, ``dsc_monitor``
+     - clear-on-read strobes
+
+The sequencer acts once per hop, on the tick of the latch word of the hop
+(word position ``LATCH_POS`` of ``dsc_params.vh``), so each owned change is
+seen by the commit tracker at the next latch point. The delays that set the
+acquisition time are listed below. Timeouts and dwells are counted in hops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Delay
+     - 160/2048
+     - 16/256
+   * - step tick, word position in the hop (``LATCH_POS``)
+     - 7
+     - 4
+   * - owned change to the latch point that commits it, words
+     - 10
+     - 10
+   * - owned change to the first LLR word that shows it, words
+     - 10 + 3 + ``CHAIN_LATENCY`` = 135
+     - 10 + 6 + ``CHAIN_LATENCY`` = 133
+   * - monitor window end to ``m_mon_valid``, ticks
+     - 128
+     - 128

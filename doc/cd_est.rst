@@ -197,8 +197,10 @@ block counted for the previous candidate. On that same tick after the last
 fine candidate, ``m_busy`` falls, ``m_done`` is issued with ``m_result``,
 ``DONE`` is set and ``evt_cdest_done`` is a one-cycle pulse in the following
 cycle (event 5, ``CDEST_DONE``). The sequencer commits the result as the CD
-value in use and keeps it as the provisioned value from then on. The last
-fine candidate stays committed until then.
+value in use and reports it in ``SEQ_SWEEP_CD``. It does not change
+``SEQ_CD``, and a later acquisition sweeps again unless ``SEQ_CTRL.CD_PROV``
+is set (``sequencer.rst``). The last fine candidate stays committed until the
+result is.
 
 While the sweep runs the sequencer holds the clock loop (``timing.rst``).
 

@@ -6,8 +6,10 @@ bits, four per symbol, and drives the LLR port of the block. Each component
 is treated alone, because the Gray mapping of QPSK and 16QAM separates into
 in-phase and quadrature bits. In QPSK the unit can instead decode
 differentially, from the phase change between consecutive symbols. The LLRs
-are scaled per polarization by a register that firmware (later the monitor's
-SNR) sets, and saturated to −15 to +15.
+are scaled per polarization by ``DEMAP_SCALE`` and saturated to −15 to +15.
+The scale in use is the firmware's, or the one that the acquisition sequencer
+owns: 0 until carrier lock, so every LLR is 0, and then the monitor's
+SNR-derived scale when ``SEQ_CTRL.SCALE_AUTO`` is set (``interface.rst``).
 
 The notation is that of ``foe.rst``. Every datapath register changes only on
 a tick.
@@ -127,7 +129,8 @@ Registers
      - [8:0] ``D``, inner 16QAM level in symbol LSB, also the slicing level
        of the blind phase search (``cpr.rst``)
 
-The reset scale of 1/16 maps a QPSK component of 128 to an LLR of 8.
+The reset scale of 1/16 maps a QPSK component of 128 to an LLR of 8. A scale
+of 0 makes every LLR 0 in both formats and with differential decoding.
 
 Timing
 ------

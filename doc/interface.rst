@@ -460,6 +460,35 @@ into the committed set, and the units see it from the commit that gives the
 field back to firmware. The shadow register reads back as written. Both resets
 clear the committed copy, so the units see the firmware's values on release.
 
+The sequencer is disabled after reset (``SEQ_CTRL.ENABLE`` = 0) and then owns
+nothing, so the block runs on the firmware's fields alone.
+
+LLR scale and lock
+~~~~~~~~~~~~~~~~~~
+
+The LLRs are zero until carrier lock is declared. While the sequencer is
+enabled and in any state other than ``TRACK`` it owns ``DEMAP_SCALE`` with the
+value 0, which makes every LLR 0. ``m_llr_valid`` and ``m_llr_mode`` follow
+their usual rules, so LLR words still leave once per word with the format of
+their block. In ``TRACK`` the scale of each polarization is ``MON_SCALE`` of
+the newest monitor window when ``SEQ_CTRL.SCALE_AUTO`` is set, so the SNR
+measured by the monitor sets the LLR scale. When ``SCALE_AUTO`` is clear the
+sequencer does not own the scale in ``TRACK`` and the firmware's
+``DEMAP_SCALE`` applies, which is how firmware overrides the measured value.
+With the sequencer disabled the firmware's ``DEMAP_SCALE`` applies at all
+times. A change of the owned scale takes effect at a block boundary like any
+commit.
+
+Clock steps
+~~~~~~~~~~~
+
+The clock recovery issues steps on ``m_clk_step_valid`` only while its loop
+runs, which is when ``TIMING_CTRL.ENABLE`` is set or the sequencer is out of
+``IDLE``, and the sequencer does not hold it. The sequencer holds the loop
+until the CD is known. ``ENABLE`` is 0 after reset, so no step leaves the
+block until firmware sets it or enables the sequencer. The loop and the step
+timing are given in ``timing.rst``.
+
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
@@ -775,7 +804,7 @@ second at every smaller N.
    * - 0x134
      - ``TIMING_CTRL``
      - RW sh
-     - 0x0005_A601
+     - 0x0005_A600
      - [0] ``ENABLE``, [11:8] ``KP``, [15:12] ``KI``, [19:16] ``KF``
    * - 0x138
      - ``TIMING_LOCK``

@@ -190,7 +190,10 @@ Configuration:
        1.0 = 4096
 
 The reset gains give an LLR equal to the max-log LLR at ``A`` = 128 in QPSK
-and at ``d`` = 64 in 16QAM.
+and at ``d`` = 64 in 16QAM. The scale reaches the demapper only through the
+sequencer, which owns ``DEMAP_SCALE`` with ``m_mon_scale`` in ``TRACK`` when
+``SEQ_CTRL.SCALE_AUTO`` is set. Otherwise ``MON_SCALE`` is a reading that
+firmware may copy into ``DEMAP_SCALE``.
 
 Status (read-only, *dp*):
 

@@ -144,12 +144,17 @@ States
      - enough good monitor windows in a row, to ``TRACK``
    * - 8
      - ``TRACK``
-     - loss of lock, to ``COARSE``
+     - loss of lock (see Dwell and lock, settled or not), to ``COARSE``
 
 ``COARSE`` goes to ``CD_SET`` when ``SEQ_CTRL.CD_PROV`` is set and the
-fallback flag is clear, and to ``SWEEP`` otherwise. ``timing_hold`` is high in
-``COARSE``, ``CD_SET`` and ``SWEEP``, so the clock loop is held until the CD
-is known.
+fallback flag is clear, and to ``SWEEP`` otherwise.
+
+The sequencer runs the clock loop of ``dsc_timing`` through two levels that
+bypass the commit path. ``timing_enable`` is high in every state other than
+``IDLE`` and enables the loop whatever ``TIMING_CTRL.ENABLE`` holds.
+``timing_hold`` is high in ``COARSE``, ``CD_SET`` and ``SWEEP``, so the loop
+is held until the CD is known. Both are set at the step tick that enters the
+state and are low after reset and in ``IDLE``.
 
 Step tick
 ~~~~~~~~~
@@ -209,7 +214,10 @@ A window is bad when ``mon_evm_x`` or ``mon_evm_y`` is above
 each window collected while settled increments the window count if it is bad
 and clears it otherwise. Loss of lock is declared at a step tick in ``TRACK``
 at which the count reaches ``max(1, SEQ_LOL.WINDOWS)``, a re-seed has been
-collected, or ``timing_lock`` is low. With ``SCALE_AUTO`` set, ``TRACK``
+collected, or ``timing_lock`` is low. A re-seed or a low ``timing_lock``
+declares it whether or not ``TRACK`` is settled, because the clock was locked
+when ``TRACK`` was entered and either event means the lock has been lost. Only
+the window count waits for the state to be settled. With ``SCALE_AUTO`` set, ``TRACK``
 writes the ``mon_scale`` of the newest window collected (in any state) as the
 owned scale when it is entered and at every step tick that collects a window.
 
@@ -272,10 +280,19 @@ first one that finds it set raises ``cand_applied``. The estimator counts its
 flush from block ``b``. It must not send a new candidate before
 ``cand_applied``. ``sweep_done`` after ``sweep_start``, collected while settled, writes
 ``sweep_cd`` to the owned CD, records it in ``SEQ_SWEEP_CD`` and leaves for
-``CLOCK``, and a candidate at the same step tick is ignored. A timeout in ``SWEEP``, or ``ENABLE`` cleared there, raises
-``sweep_abort``, and the estimator is restarted by the next ``sweep_start``.
-A later acquisition sweeps again unless the CD is provisioned and the
-fallback flag is clear.
+``CLOCK``, and a candidate at the same step tick is ignored. A timeout in
+``SWEEP``, or ``ENABLE`` cleared there, raises ``sweep_abort``, and the
+estimator is restarted by the next ``sweep_start``.
+
+The result of a sweep is the CD in use (the owned ``CD_VALUE``, reported in
+``SEQ_OWN_CD`` and ``MON_CD``) until the sequencer sets another. It is never
+written to ``SEQ_CD`` or to the firmware's ``CD_VALUE``. An acquisition after
+a loss of lock or a timeout passes through ``COARSE`` again and then sweeps
+again, unless ``SEQ_CTRL.CD_PROV`` is set and the fallback flag is clear, in
+which case it takes ``SEQ_CD``. When ``ENABLE`` is cleared the sequencer gives
+the CD word up and the units return to the firmware's ``CD_VALUE``, so
+firmware that wants to keep a swept value copies ``SEQ_SWEEP_CD`` into
+``CD_VALUE`` first.
 
 Soft reset
 ----------
@@ -416,6 +433,7 @@ Ports
      input  [17:0]  sweep_cd,
      input          timing_lock,
      output         timing_hold,
+     output         timing_enable,
      input  [15:0]  eq_reinit_count,
      input          mon_valid,
      input  [15:0]  mon_evm_x,
@@ -447,8 +465,8 @@ Ports
      - coarse estimate of δ in FFT bins from ``dsc_tone``, a strobe
    * - ``sweep_*``, ``cand_*``
      - sweep handshake with ``dsc_cd_est``
-   * - ``timing_lock``, ``timing_hold``
-     - lock level from ``dsc_timing`` and hold level to it
+   * - ``timing_lock``, ``timing_hold``, ``timing_enable``
+     - lock level from ``dsc_timing``, and the hold and enable levels to it
    * - ``eq_reinit_count``
      - ``EQ_REINIT_COUNT`` from ``dsc_adapt``
    * - ``mon_*``

@@ -127,11 +127,17 @@ per block. They have not yet been measured at the top level.
 Hold
 ~~~~
 
-The loop is held on a tick when ``s_hold`` is high or ``TIMING_CTRL.ENABLE`` is
-clear. On such a tick I and A keep their values, the term c_t is dropped, no
-step is decided, and the lock detector is cleared. θ and ``TIMING_STATUS``
-still follow every block. ``s_hold`` comes from the acquisition sequencer,
-which holds the loop during the CD sweep.
+The loop runs on a tick when ``TIMING_CTRL.ENABLE`` or ``s_enable`` is set and
+``s_hold`` is low, and is held otherwise. On a held tick I and A keep their
+values, the term c_t is dropped, no step is decided, and the lock detector is
+cleared. θ and ``TIMING_STATUS`` still follow every block.
+
+``s_enable`` and ``s_hold`` come from the acquisition sequencer.
+``s_enable`` is high in every sequencer state other than ``IDLE``, and
+``s_hold`` is high while the offset and the CD are still being found
+(``sequencer.rst``). Both are low while the sequencer is idle, so with the
+reset value of ``ENABLE`` (0) the loop is held after reset and no step leaves
+the block until firmware sets ``ENABLE`` or enables the sequencer.
 
 Lock detector
 ~~~~~~~~~~~~~
@@ -165,7 +171,7 @@ Registers
    * - 0x134
      - ``TIMING_CTRL``
      - RW sh
-     - 0x0005_A601
+     - 0x0005_A600
      - [0] ``ENABLE``; [11:8] ``KP``; [15:12] ``KI``; [19:16] ``KF``
    * - 0x138
      - ``TIMING_LOCK``
@@ -205,6 +211,7 @@ Ports
      input  [1:0]       s_tone_epoch,
      input  [8*32-1:0]  s_tone_wide,
      input              s_hold,
+     input              s_enable,
      input  [31:0]      cfg_timing_ctrl,
      input  [31:0]      cfg_timing_lock,
      output             m_clk_step_valid,
@@ -215,7 +222,9 @@ Ports
    );
 
 ``s_tone_*`` come from ``m_tone_valid``, ``m_tone_epoch`` and
-``m_tone_wide`` of ``dsc_tone``. ``m_lock`` is ``LOCK``. ``stat_timing`` holds
+``m_tone_wide`` of ``dsc_tone``. ``s_hold`` and ``s_enable`` are
+``timing_hold`` and ``timing_enable`` of ``dsc_ctrl_seq``, and the step outputs
+drive the ports of the same names on ``dsc_top``. ``m_lock`` is ``LOCK``. ``stat_timing`` holds
 the status words 0x288 to 0x290 in address order.
 
 Reset

@@ -34,6 +34,7 @@ module dsc_ctrl_seq #(
     input  [               17:0] sweep_cd,
     input                        timing_lock,
     output                       timing_hold,
+    output                       timing_enable,
     input  [               15:0] eq_reinit_count,
     input                        mon_valid,
     input  [               15:0] mon_evm_x,
@@ -437,6 +438,7 @@ module dsc_ctrl_seq #(
   reg [WORDS_W-1:0] steps_reg;
   reg lol_reg;
   reg timing_hold_reg;
+  reg timing_enable_reg;
   reg in_force_seen_reg;
   reg evt_timeout_reg;
   reg evt_loss_reg;
@@ -456,6 +458,7 @@ module dsc_ctrl_seq #(
       steps_reg         <= {WORDS_W{1'b0}};
       lol_reg           <= 1'b0;
       timing_hold_reg   <= 1'b0;
+      timing_enable_reg <= 1'b0;
       in_force_seen_reg <= 1'b0;
     end else if (tick) begin
       sweep_start_reg  <= start_now;
@@ -464,6 +467,7 @@ module dsc_ctrl_seq #(
       lol_reg          <= step & loss;
       if (step) begin
         timing_hold_reg   <= hold_next;
+        timing_enable_reg <= next_active;
         in_force_seen_reg <= own_in_force;
         steps_reg         <= steps_reg + 1'b1;
       end
@@ -490,6 +494,7 @@ module dsc_ctrl_seq #(
   assign cand_applied     = cand_applied_reg;
   assign lol              = lol_reg;
   assign timing_hold      = timing_hold_reg;
+  assign timing_enable    = timing_enable_reg;
   assign evt_seq_timeout  = evt_timeout_reg;
   assign evt_loss_of_lock = evt_loss_reg;
 

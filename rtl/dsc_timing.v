@@ -10,6 +10,7 @@ module dsc_timing (
     input  [   `DSC_EPOCH_W-1:0] s_tone_epoch,
     input  [`DSC_TONE_MAT_W-1:0] s_tone_wide,
     input                        s_hold,
+    input                        s_enable,
     input  [               31:0] cfg_timing_ctrl,
     input  [               31:0] cfg_timing_lock,
     output                       m_clk_step_valid,
@@ -74,7 +75,7 @@ module dsc_timing (
   wire [15:0] use_threshold = load ? lock_word[`DSC_TIMING_LOCK_THRESHOLD] : field_threshold_reg;
   wire [7:0] use_count_field = load ? lock_word[`DSC_TIMING_LOCK_COUNT] : field_count_reg;
   wire [7:0] use_count = (use_count_field == 8'd0) ? 8'd1 : use_count_field;
-  wire held = s_hold | ~use_enable;
+  wire held = s_hold | ~(use_enable | s_enable);
 
   // matrix register and block scaling
   reg [`DSC_TONE_MAT_W-1:0] matrix_reg;

@@ -9,4 +9,7 @@ dsc_tick.v
 -f dsc_demap.f
 -f dsc_tone.f
 -f dsc_timing.f
+-f dsc_cd_est.f
+-f dsc_ctrl_seq.f
+-f dsc_monitor.f
 dsc_top.v

@@ -40,7 +40,10 @@ module dsc_top #(
   localparam UNIT_DEMAP = 6;
   localparam UNIT_TONE = 7;
   localparam UNIT_TIMING = 8;
-  localparam NUM_UNITS = 9;
+  localparam UNIT_CDEST = 9;
+  localparam UNIT_SEQ = 10;
+  localparam UNIT_MON = 11;
+  localparam NUM_UNITS = 12;
 
   localparam FE_BITS = 2 * P * `DSC_FE_W;
   localparam CD_BITS = 2 * P * `DSC_CD_W;
@@ -56,7 +59,7 @@ module dsc_top #(
   wire                        root_rst;
   wire                        root_first;
   wire [    `DSC_EPOCH_W-1:0] root_epoch;
-  // words of the tone, timing, monitor and sequencer registers have no reader yet
+  // unassigned words and reserved bits of the committed set have no reader
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ 32*`DSC_NUM_CFG-1:0] cfg_committed;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -74,14 +77,12 @@ module dsc_top #(
   wire                        tap_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // sequencer and monitor, which are not in the build yet
+  // owned fields and clear-on-read strobes
   wire [    `DSC_NUM_OWN-1:0] own_words;
   wire [ 32*`DSC_NUM_OWN-1:0] own_value;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                        own_in_force;
   wire                        stat_read_valid;
   wire [                 5:0] stat_read_index;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // tick tree
   wire [       NUM_UNITS-1:0] unit_tick;
@@ -113,26 +114,56 @@ module dsc_top #(
   wire [       SPEC_BITS-1:0] spec_x;
   wire [       SPEC_BITS-1:0] spec_y;
 
-  // tone and clock recovery; the sequencer and the CD estimator take the
-  // narrow matrix, the block index and the offset estimate
+  // tone and clock recovery
   wire                        tone_valid;
   wire [    `DSC_EPOCH_W-1:0] tone_epoch;
   wire [ `DSC_TONE_MAT_W-1:0] tone_wide;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [    `DSC_BLOCK_W-1:0] tone_block;
   wire [ `DSC_TONE_MAT_W-1:0] tone_narrow;
   wire                        delta_valid;
   wire [                11:0] delta;
+  // the sequencer forms the nco frequency from delta itself
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [                19:0] delta_freq;
-  wire                        timing_lock;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire                        timing_lock;
   wire [            32*2-1:0] stat_tone;
   wire [            32*3-1:0] stat_timing;
   wire                        evt_timing_lock;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                        clk_step_valid;
   wire                        clk_step_dir;
+
+  // cd sweep
+  wire                        sweep_start;
+  wire                        sweep_abort;
+  wire                        cand_valid;
+  wire [      `DSC_CDV_W-1:0] cand_cd;
+  wire                        cand_applied;
+  wire [    `DSC_BLOCK_W-1:0] cand_block;
+  wire                        sweep_done;
+  wire [      `DSC_CDV_W-1:0] sweep_cd;
+  // the sequencer tracks the sweep through its own handshake
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                        sweep_busy;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [            32*3-1:0] stat_cdest;
+  wire                        evt_cdest_done;
+
+  // acquisition sequencer
+  wire                        timing_hold;
+  wire                        timing_enable;
+  wire                        lol;
+  wire [            32*6-1:0] stat_seq;
+  wire                        evt_seq_timeout;
+  wire                        evt_loss_of_lock;
+
+  // monitor
+  wire                        mon_valid;
+  wire [                15:0] mon_evm_x;
+  wire [                15:0] mon_evm_y;
+  wire [                 7:0] mon_slips;
+  wire [                23:0] mon_scale;
+  wire [           32*11-1:0] stat_mon;
 
   // equalizer
   wire                        eq_valid;
@@ -316,7 +347,6 @@ module dsc_top #(
       .stat_tone    (stat_tone)
   );
 
-  // the loop stays held until the acquisition sequencer drives the hold
   dsc_timing u_timing (
       .clk             (clk),
       .rst             (unit_rst[UNIT_TIMING]),
@@ -324,7 +354,8 @@ module dsc_top #(
       .s_tone_valid    (tone_valid),
       .s_tone_epoch    (tone_epoch),
       .s_tone_wide     (tone_wide),
-      .s_hold          (1'b1),
+      .s_hold          (timing_hold),
+      .s_enable        (timing_enable),
       .cfg_timing_ctrl (cfg_committed[32*`DSC_CFG_TIMING_CTRL+:32]),
       .cfg_timing_lock (cfg_committed[32*`DSC_CFG_TIMING_LOCK+:32]),
       .m_clk_step_valid(clk_step_valid),
@@ -460,6 +491,110 @@ module dsc_top #(
       .m_demap_epoch  (demap_epoch)
   );
 
+  dsc_cd_est u_cd_est (
+      .clk             (clk),
+      .rst             (unit_rst[UNIT_CDEST]),
+      .tick            (unit_tick[UNIT_CDEST]),
+      .s_tone_valid    (tone_valid),
+      .s_tone_block    (tone_block),
+      .s_tone_narrow   (tone_narrow),
+      .s_tone_wide     (tone_wide),
+      .cfg_cdest_ctrl  (cfg_committed[32*`DSC_CFG_CDEST_CTRL+:32]),
+      .cfg_cdest_coarse(cfg_committed[32*`DSC_CFG_CDEST_COARSE+:32]),
+      .cfg_cdest_fine  (cfg_committed[32*`DSC_CFG_CDEST_FINE+:32]),
+      .cfg_cdest_center(cfg_committed[32*`DSC_CFG_CDEST_CENTER+:32]),
+      .s_start         (sweep_start),
+      .s_abort         (sweep_abort),
+      .m_req_valid     (cand_valid),
+      .m_req_value     (cand_cd),
+      .s_ack_valid     (cand_applied),
+      .s_ack_block     (cand_block),
+      .m_busy          (sweep_busy),
+      .m_done          (sweep_done),
+      .m_result        (sweep_cd),
+      .stat_cdest      (stat_cdest),
+      .evt_cdest_done  (evt_cdest_done)
+  );
+
+  dsc_ctrl_seq #(
+      .P(P),
+      .N(N)
+  ) u_seq (
+      .clk              (clk),
+      .rst              (unit_rst[UNIT_SEQ]),
+      .tick             (unit_tick[UNIT_SEQ]),
+      .cfg_seq_ctrl     (cfg_committed[32*`DSC_CFG_SEQ_CTRL+:32]),
+      .cfg_seq_cd       (cfg_committed[32*`DSC_CFG_SEQ_CD+:32]),
+      .cfg_seq_timeout_a(cfg_committed[32*`DSC_CFG_SEQ_TIMEOUT_A+:32]),
+      .cfg_seq_timeout_b(cfg_committed[32*`DSC_CFG_SEQ_TIMEOUT_B+:32]),
+      .cfg_seq_timeout_c(cfg_committed[32*`DSC_CFG_SEQ_TIMEOUT_C+:32]),
+      .cfg_seq_timeout_d(cfg_committed[32*`DSC_CFG_SEQ_TIMEOUT_D+:32]),
+      .cfg_seq_dwell    (cfg_committed[32*`DSC_CFG_SEQ_DWELL+:32]),
+      .cfg_seq_lock     (cfg_committed[32*`DSC_CFG_SEQ_LOCK+:32]),
+      .cfg_seq_lol      (cfg_committed[32*`DSC_CFG_SEQ_LOL+:32]),
+      .cfg_demap_ctrl   (cfg_committed[32*`DSC_CFG_DEMAP_CTRL+:32]),
+      .own_in_force     (own_in_force),
+      .own_words        (own_words),
+      .own_value        (own_value),
+      .tone_valid       (delta_valid),
+      .tone_delta       (delta),
+      .sweep_start      (sweep_start),
+      .cand_valid       (cand_valid),
+      .cand_cd          (cand_cd),
+      .cand_applied     (cand_applied),
+      .cand_block       (cand_block),
+      .sweep_abort      (sweep_abort),
+      .sweep_done       (sweep_done),
+      .sweep_cd         (sweep_cd),
+      .timing_lock      (timing_lock),
+      .timing_hold      (timing_hold),
+      .timing_enable    (timing_enable),
+      .eq_reinit_count  (stat_eq[32+:16]),
+      .mon_valid        (mon_valid),
+      .mon_evm_x        (mon_evm_x),
+      .mon_evm_y        (mon_evm_y),
+      .mon_slips        (mon_slips),
+      .mon_scale        (mon_scale),
+      .lol              (lol),
+      .stat_read_valid  (stat_read_valid),
+      .stat_read_index  (stat_read_index),
+      .stat_seq         (stat_seq),
+      .evt_seq_timeout  (evt_seq_timeout),
+      .evt_loss_of_lock (evt_loss_of_lock)
+  );
+
+  dsc_monitor #(
+      .P(P)
+  ) u_monitor (
+      .clk             (clk),
+      .rst             (unit_rst[UNIT_MON]),
+      .tick            (unit_tick[UNIT_MON]),
+      .s_cpr_valid     (cpr_valid),
+      .s_cpr_first     (cpr_first),
+      .s_cpr_epoch     (cpr_epoch),
+      .s_cpr_x         (cpr_x),
+      .s_cpr_y         (cpr_y),
+      .s_tap           (taps),
+      .foe_estimate    (stat_foe[0+:32]),
+      .foe_freq        (stat_foe[32+:32]),
+      .cpr_slip_count  (stat_cpr[0+:32]),
+      .cfg_mon_ctrl    (cfg_committed[32*`DSC_CFG_MON_CTRL+:32]),
+      .cfg_mon_llr_gain(cfg_committed[32*`DSC_CFG_MON_LLR_GAIN+:32]),
+      .cfg_cd_value    (cfg_committed[32*`DSC_CFG_CD_VALUE+:32]),
+      .cfg_eq_dd_level (cfg_committed[32*`DSC_CFG_EQ_DD_LEVEL+:32]),
+      .cfg_demap_ctrl  (cfg_committed[32*`DSC_CFG_DEMAP_CTRL+:32]),
+      .cfg_demap_level (cfg_committed[32*`DSC_CFG_DEMAP_LEVEL+:32]),
+      .lol             (lol),
+      .stat_read_valid (stat_read_valid),
+      .stat_read_index (stat_read_index),
+      .m_mon_valid     (mon_valid),
+      .m_mon_evm_x     (mon_evm_x),
+      .m_mon_evm_y     (mon_evm_y),
+      .m_mon_slips     (mon_slips),
+      .m_mon_scale     (mon_scale),
+      .stat_mon        (stat_mon)
+  );
+
   // status words
   reg [32*`DSC_NUM_STAT-1:0] stat_all;
 
@@ -471,6 +606,10 @@ module dsc_top #(
     stat_all[32*`DSC_STAT_CPR_SLIP_COUNT+:32*2] = stat_cpr;
     stat_all[32*`DSC_STAT_TONE_DELTA+:32*2] = stat_tone;
     stat_all[32*`DSC_STAT_TIMING_STATUS+:32*3] = stat_timing;
+    stat_all[32*`DSC_STAT_CDEST_STATUS+:32*3] = stat_cdest;
+    stat_all[32*`DSC_STAT_MON_SNR+:32*8] = stat_mon[0+:32*8];
+    stat_all[32*`DSC_STAT_SEQ_STATE+:32*6] = stat_seq;
+    stat_all[32*`DSC_STAT_MON_LOL_COUNT+:32*3] = stat_mon[32*8+:32*3];
   end
 
   assign stat_words = stat_all;
@@ -481,20 +620,17 @@ module dsc_top #(
   assign events[`DSC_EVT_EQ_REINIT] = evt_eq_reinit;
   assign events[`DSC_EVT_CPR_SLIP] = evt_cpr_slip;
   assign events[`DSC_EVT_TIMING_LOCK] = evt_timing_lock;
-  assign events[`DSC_NUM_EVT-1:`DSC_EVT_TIMING_LOCK+1] = {(`DSC_NUM_EVT - `DSC_EVT_TIMING_LOCK - 1) {1'b0}};
-
-  // no sequencer yet, so firmware owns every field
-  assign own_words = {`DSC_NUM_OWN{1'b0}};
-  assign own_value = {(32 * `DSC_NUM_OWN) {1'b0}};
+  assign events[`DSC_EVT_CDEST_DONE] = evt_cdest_done;
+  assign events[`DSC_EVT_SEQ_TIMEOUT] = evt_seq_timeout;
+  assign events[`DSC_EVT_LOSS_OF_LOCK] = evt_loss_of_lock;
 
   // llr port
   assign m_llr_valid = llr_valid;
   assign m_llr_mode = llr_mode;
   assign m_llr_data = llr_data;
 
-  // the step port stays idle until the sequencer drives the loop hold, because
-  // the direction register of the held loop is not reset
-  assign m_clk_step_valid = 1'b0;
-  assign m_clk_step_dir = 1'b0;
+  // clock synthesizer port
+  assign m_clk_step_valid = clk_step_valid;
+  assign m_clk_step_dir = clk_step_dir;
 
 endmodule

@@ -16,6 +16,7 @@ module dsc_ctrl_seq_chk #(
     input [                3:0] state_reg,
     input [               15:0] age_reg,
     input [               15:0] timeout_blocks,
+    input                       enter,
     input [                3:0] pos_reg,
     input [   `DSC_NUM_OWN-1:0] own_words,
     input [32*`DSC_NUM_OWN-1:0] own_value,
@@ -73,8 +74,13 @@ module dsc_ctrl_seq_chk #(
   a_progress :
   assert property (timed |-> ticks <= TICK_BOUND);
 
+  // a commit can lower the timeout below the age, so the age is compared with
+  // the timeout of the step tick that counted it
   a_age_below_timeout :
-  assert property (timed |-> age_reg < timeout_blocks);
+  assert property (step && timed && !enter |=> age_reg < $past(timeout_blocks));
+
+  a_timeout_taken :
+  assert property (step && timed && {1'b0, age_reg} + 17'd1 >= {1'b0, timeout_blocks} |-> enter);
 
   a_step_position :
   assert property (step |-> tick && pos_reg == LATCH_POS[3:0]);

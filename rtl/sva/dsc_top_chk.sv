@@ -5,7 +5,8 @@
 `ifndef SYNTHESIS
 
 module dsc_top_chk #(
-    parameter PH_DELAY = 34
+    parameter P = 160,
+    parameter N = 2048
 ) (
     input                        clk,
     input                        rst,
@@ -18,6 +19,10 @@ module dsc_top_chk #(
     input [32*`DSC_NUM_STAT-1:0] stat_words,
     input                        m_llr_valid
 );
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "dsc_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   // properties start after the first reset, because state before it is random
   /* verilator lint_off PROCASSINIT */
@@ -50,7 +55,8 @@ module dsc_top_chk #(
 endmodule
 
 bind dsc_top dsc_top_chk #(
-    .PH_DELAY(PH_DELAY)
+    .P(P),
+    .N(N)
 ) u_dsc_top_chk (
     .clk             (clk),
     .rst             (rst),
