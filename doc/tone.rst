@@ -70,8 +70,10 @@ Fields
 The tone uses ``TONE_CTRL`` and ``CD_DELTA``. It loads both from the committed
 set when it takes row k1 = 0 of a block whose epoch differs from its own, and
 processes that block with them. While ``rst`` is asserted it loads them
-continuously and sets its epoch to 0. The first block after a reset counts as
-a load.
+continuously and sets its epoch to 0, and the load continues for three cycles
+after the end of the reset, so a reset of any length loads the committed set
+of that time. Blocks of epoch 0 after the reset use these fields. A committed
+set that changes after the reset reaches the unit only with a new epoch.
 
 .. list-table::
    :header-rows: 1

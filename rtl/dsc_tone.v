@@ -51,11 +51,22 @@ module dsc_tone #(
   localparam PARTS = 8;
 
   wire take = tick & s_spec_valid;
-  wire prepare = tick | rst;
+
+  // The field load of the reset runs on for three cycles after its end to
+  // flush the preparation pipeline, so a reset of any length loads the fields.
+  // The committed set cannot change that early, and no row is taken then.
+  reg [2:0] reset_tail_reg;
+
+  always @(posedge clk) begin
+    if (rst) reset_tail_reg <= 3'b111;
+    else reset_tail_reg <= {1'b0, reset_tail_reg[2:1]};
+  end
+
+  wire reset_load = rst | reset_tail_reg[0];
+  wire prepare = tick | reset_load;
 
   // committed fields, prepared ahead of the load because they stay frozen
-  // from the latch point until long after the block's first row; the reset
-  // prepares them in every cycle, since no tick comes before its end
+  // from the latch point until long after the block's first row
   // fields; the other bits of the words are reserved
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] ctrl_word = cfg_tone_ctrl;
@@ -156,7 +167,7 @@ module dsc_tone #(
   end
 
   always @(posedge clk) begin
-    if (rst | load) begin
+    if (reset_load | load) begin
       field_wide_low_reg <= prep_wide_low_reg;
       field_wide_high_reg <= prep_wide_high_reg;
       field_narrow_low_reg <= prep_narrow_low_reg;
