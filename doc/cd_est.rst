@@ -288,7 +288,8 @@ Registers
      - 0
      - [0] ``BUSY``; [1] ``DONE``; [2] ``ABORTED``; [3] ``FINE``, the fine
        pass; [15:8] ``INDEX``, i or j of the candidate
-       requested last
+       requested last, which changes on the tick of the request and is 0
+       from a start until its first request
    * - 0x298
      - ``CDEST_RESULT``
      - RO dp

@@ -103,6 +103,7 @@ module dsc_cd_est (
   reg measuring_reg;
   reg [1:0] start_line_reg;
   reg [7:0] index_reg;
+  reg [7:0] requested_index_reg;
   reg signed [CAND_W-1:0] candidate_reg;
   reg [BLOCK_W-1:0] threshold_reg;
   reg [7:0] count_reg;
@@ -220,6 +221,7 @@ module dsc_cd_est (
       measuring_reg <= 1'b0;
       start_line_reg <= 2'b00;
       index_reg <= 8'd0;
+      requested_index_reg <= 8'd0;
       best_value_reg <= {CDV_W{1'b0}};
       best_energy_reg <= {ENERGY_W{1'b0}};
       best_valid_reg <= 1'b0;
@@ -241,6 +243,7 @@ module dsc_cd_est (
         waiting_reg <= 1'b0;
         measuring_reg <= 1'b0;
         index_reg <= 8'd0;
+        requested_index_reg <= 8'd0;
         best_valid_reg <= 1'b0;
         scored_reg <= 1'b0;
         request_reg <= 1'b0;
@@ -305,6 +308,7 @@ module dsc_cd_est (
         if (request_reg) begin
           req_valid_reg <= 1'b1;
           req_value_reg <= saturate_cd(candidate_reg);
+          requested_index_reg <= index_reg;
           waiting_reg   <= 1'b1;
         end
 
@@ -334,7 +338,7 @@ module dsc_cd_est (
     {(32 - CDV_W) {1'b0}},
     best_value_reg,
     16'd0,
-    index_reg,
+    requested_index_reg,
     4'd0,
     fine_reg,
     aborted_reg,
