@@ -1,0 +1,153 @@
+"""Bit-accurate model of the spectral tone unit (dsc_tone), one block at a time."""
+
+import numpy as np
+
+from . import fft, fixed
+
+SPEC_W = 14
+TONE_W = 32
+MATRIX_TICKS = 5
+ORDER = (0, 4, 2, 6, 1, 5, 3, 7)
+
+
+def delta_ticks(N):
+    """Ticks from the last row of a window to its estimate, 10 + log2 N."""
+    return 10 + int(N).bit_length() - 1
+
+
+class Sizes:
+    def __init__(self, P, N):
+        self.P = P
+        self.N = N
+        self.row = N // 8
+        self.lanes = max(self.row // 16, 4)
+        self.w_max = 4 * self.lanes - 8
+        self.limit = N // 8 - 1
+
+
+class Fields:
+    def __init__(self, sizes, tone_ctrl, cd_delta):
+        self.narrow_field = fixed.field(tone_ctrl, 0, 6)
+        self.wide_field = fixed.field(tone_ctrl, 8, 6)
+        self.avg = min(max(fixed.field(tone_ctrl, 16, 4), 1), 8)
+        self.delta = fixed.field(cd_delta, 0, 12, signed=True)
+        self.wide = min(self.wide_field, sizes.w_max)
+        self.narrow = min(self.narrow_field, self.wide)
+        self.centre = sizes.N // 4 + self.delta
+        self.base = min(max((self.centre - self.wide) // 8, 0), sizes.row // 2 - sizes.lanes)
+
+
+def matrices(sizes, fields, x, y):
+    """Narrow and wide matrices of one block as two lists of eight parts.
+
+    x and y are the H multiply outputs of the block in the row layout, complex
+    integer arrays (8, N/8) with bin k1 + 8·k2 at [k1, k2].
+    """
+    lanes = np.arange(fields.base, fields.base + sizes.lanes)
+    partner = lanes + sizes.row // 2
+    bins = np.arange(8)[:, None] + 8 * lanes[None, :]
+
+    def rounded(spectrum, columns):
+        re = fft.sat(fft.rnd(np.real(spectrum[:, columns]).astype(np.int64), 2), 12)
+        im = fft.sat(fft.rnd(np.imag(spectrum[:, columns]).astype(np.int64), 2), 12)
+        return re, im
+
+    low = {"x": rounded(x, lanes), "y": rounded(y, lanes)}
+    high = {"x": rounded(x, partner), "y": rounded(y, partner)}
+    result = []
+    for half in (fields.narrow, fields.wide):
+        mask = (bins >= fields.centre - half) & (bins <= fields.centre + half)
+        parts = []
+        for p in ("x", "y"):
+            for q in ("x", "y"):
+                ar, ai = low[p]
+                br, bi = high[q]
+                re = int(np.sum(np.where(mask, ar * br + ai * bi, 0)))
+                im = int(np.sum(np.where(mask, ai * br - ar * bi, 0)))
+                parts += [re, im]
+        result.append(parts)
+    return result[0], result[1]
+
+
+def centroid_sums(sizes, x, y, block):
+    """Σ P' and Σ f·P' of one block over its rotating quarter of the lanes."""
+    s = block % 4
+    count = sizes.row // 4
+    i = np.arange(count)
+    lanes = 4 * i + s
+    m = np.where(i < sizes.row // 8, i, i - sizes.row // 4)
+    power = np.zeros((8, count), dtype=np.int64)
+    for spectrum in (x, y):
+        for part in (np.real(spectrum[:, lanes]), np.imag(spectrum[:, lanes])):
+            e = fft.sat(fft.rnd(part.astype(np.int64), 4), 10)
+            power += e * e
+    reduced = power >> 6
+    f = np.arange(8)[:, None] + 8 * s + 32 * m[None, :]
+    return int(np.sum(reduced)), int(np.sum(f * reduced))
+
+
+def estimate(sizes, power, moment):
+    if power == 0:
+        return 0
+    magnitude = min((2 * abs(moment) + power) // (2 * power), sizes.limit)
+    return magnitude if moment >= 0 else -magnitude
+
+
+def pack_matrix(parts):
+    return fixed.pack(parts, TONE_W)
+
+
+class ToneModel:
+    """Blocks are taken in order from the last reset.
+
+    ``block`` takes the spectra of one block with the epoch it carries and the
+    committed words in force when its row 0 is taken. It returns the matrices
+    and, when the block closes a centroid window, the estimate record.
+    """
+
+    def __init__(self, P, N):
+        self.sizes = Sizes(P, N)
+        self.reset()
+
+    def reset(self):
+        self.blocks = 0
+        self.epoch = 0
+        self.fields = None
+        self.window_power = 0
+        self.window_moment = 0
+        self.window_count = 0
+        self.status_delta = 0
+        self.status_power = 0
+
+    def block(self, x, y, epoch, tone_ctrl, cd_delta):
+        if self.fields is None or epoch != self.epoch:
+            self.fields = Fields(self.sizes, tone_ctrl, cd_delta)
+            self.epoch = epoch
+            self.window_power = 0
+            self.window_moment = 0
+            self.window_count = 0
+        narrow, wide = matrices(self.sizes, self.fields, x, y)
+        power, moment = centroid_sums(self.sizes, x, y, self.blocks)
+        self.window_power += power
+        self.window_moment += moment
+        self.window_count += 1
+        record = {
+            "block": self.blocks,
+            "epoch": self.epoch,
+            "narrow": narrow,
+            "wide": wide,
+            "delta": None,
+        }
+        if self.window_count == 1 << self.fields.avg:
+            delta = estimate(self.sizes, self.window_power, self.window_moment)
+            self.status_delta = (delta & 0xFFF) | (1 << 31)
+            self.status_power = self.window_power
+            record["delta"] = delta
+            record["delta_freq"] = (delta << (21 - (self.sizes.N.bit_length() - 1))) & 0xFFFFF
+            record["power"] = self.window_power
+            record["moment"] = self.window_moment
+            self.window_power = 0
+            self.window_moment = 0
+            self.window_count = 0
+        self.blocks += 1
+        return record
