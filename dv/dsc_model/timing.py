@@ -62,6 +62,7 @@ class TimingModel:
         self.ticks = 0
         self.pending = {}
         self.theta = 0
+        self.theta_status = 0
         self.theta_prev = None
         self.integrator = 0
         self.accumulator = 0
@@ -96,6 +97,7 @@ class TimingModel:
                 self._schedule(INTEGRATE_TICKS - THETA_TICKS, "integrate")
             elif action == "integrate":
                 theta = self.theta
+                self.theta_status = theta
                 change = 0 if self.theta_prev is None else fixed.to_signed(theta - self.theta_prev, 16)
                 self.theta_prev = theta
                 if not held:
@@ -153,7 +155,8 @@ class TimingModel:
 
     def status(self):
         return [
-            self.lock | (self.held << 1) | ((self.theta & 0xFFFF) << 16),
+            # the status copy of θ is written with I and LOCK, a tick after θ itself
+            self.lock | (self.held << 1) | ((self.theta_status & 0xFFFF) << 16),
             self.integrator & 0xFFFF_FFFF,
             self.advances | (self.delays << 16),
         ]

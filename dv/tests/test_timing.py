@@ -1,0 +1,14 @@
+import pytest
+
+from dsc_tb.runner import run
+
+
+@pytest.mark.parametrize("seed", [1, 2])
+def test_timing(seed):
+    run(
+        toplevel="dsc_timing",
+        filelist="dsc_timing",
+        test_module="tb_timing",
+        build_name=f"timing_{seed}",
+        extra_env={"DSC_SEED": str(seed)},
+    )
