@@ -134,23 +134,29 @@ class CdEstModel:
                     self.best_energy = value
                     self.best_value = self.requests[-1]
                 self.scored += 1
-                self._schedule(REQUEST_TICKS - SCORE_TICKS, "next")
-            elif action == "next":
                 f = self.fields
                 half = f.fine_half if self.fine else f.coarse_half
                 if self.index < 2 * half:
-                    self.index += 1
-                    self._issue()
+                    following = "candidate"
                 elif not self.fine:
+                    # FINE rises with the last coarse comparison, a tick before the first fine request
                     self.fine = 1
-                    self.index = 0
-                    self.scored = 0
-                    self.coarse_best = self.best_value
-                    self._issue()
+                    following = "pass"
                 else:
-                    self.busy = 0
-                    self.done_flag = 1
-                    self.done = self.best_value
+                    following = "done"
+                self._schedule(REQUEST_TICKS - SCORE_TICKS, following)
+            elif action == "candidate":
+                self.index += 1
+                self._issue()
+            elif action == "pass":
+                self.index = 0
+                self.scored = 0
+                self.coarse_best = self.best_value
+                self._issue()
+            elif action == "done":
+                self.busy = 0
+                self.done_flag = 1
+                self.done = self.best_value
 
         self.ticks += 1
         return {
