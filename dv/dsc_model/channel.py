@@ -370,3 +370,79 @@ def pack_adc_word(word):
     """One ADC word (4, P) of int8 as the integer on s_adc_data."""
     flat = np.asarray(word, dtype=np.int64).reshape(-1) & 0xFF
     return int.from_bytes(bytes(flat.astype(np.uint8)), "little")
+
+
+# adc clock
+
+
+class AdcClock:
+    """ADC words sampled at the instants of a free-running clock moved by phase steps.
+
+    The channel record is generated at two samples per symbol without
+    quantization and resampled with a windowed-sinc fractional delay. Sample i
+    of word w is taken at record time
+
+        t = (w·P + i)·(1 + ppm·1e-6) + phase − s(w)/(step_div/2),
+
+    in samples, where s(w) is the number of advances less the number of delays
+    that apply to word w. A step that belongs to word a applies to words
+    a + step_latency and later, so word w depends only on steps up to
+    w − step_latency.
+    """
+
+    def __init__(self, config, words, samples_per_word, seed=0, ppm=0.0, phase=None,
+                 step_div=128, step_latency=8, taps=48, max_steps=2048):
+        rng = np.random.default_rng(seed + 7919)
+        self.P = samples_per_word
+        self.words = words
+        self.ppm = ppm
+        self.phase = float(rng.uniform(0.0, 2.0)) if phase is None else float(phase)
+        self.samples_per_step = 2.0 / step_div
+        self.step_latency = step_latency
+        self.taps = taps
+        drift = abs(ppm) * 1e-6 * words * samples_per_word
+        self.lead = taps + int(np.ceil(max_steps * self.samples_per_step)) + 4
+        extra = self.lead + int(np.ceil(drift)) + 2 + taps
+        extra_words = -(-(2 * extra) // samples_per_word)
+        record = replace(config, sampling_phase=0.0, quantize=False)
+        self.out = generate(record, words + extra_words, samples_per_word, seed=seed)
+        self.codes = adc_to_lanes(self.out.adc)
+        self.offset = extra_words * samples_per_word // 2
+        self.top = 2 ** (config.adc_bits - 1)
+        self.quantize = config.quantize
+        self.applied = {}
+        self.steps = []
+
+    def step(self, word, advance):
+        """A step that belongs to ADC word `word`; 1 advances the sampling instant."""
+        self.steps.append((int(word), 1 if advance else -1))
+
+    def net_steps(self, word):
+        return sum(sign for belongs, sign in self.steps if belongs + self.step_latency <= word)
+
+    def instants(self, word):
+        n = word * self.P + np.arange(self.P)
+        shift = self.net_steps(word) * self.samples_per_step
+        return n * (1.0 + self.ppm * 1e-6) + self.phase - shift
+
+    def word(self, w):
+        """ADC word w (4, P); every step that applies to it must have been given."""
+        t = self.instants(w) + self.offset
+        base = np.floor(t).astype(np.int64)
+        frac = t - base
+        k = np.arange(-self.taps // 2 + 1, self.taps // 2 + 1)
+        index = base[:, None] + k[None, :]
+        x = k[None, :] - frac[:, None]
+        kernel = np.sinc(x) * np.i0(8.0 * np.sqrt(np.clip(1.0 - (2.0 * x / self.taps) ** 2, 0.0, None))) / np.i0(8.0)
+        if index.min() < 0 or index.max() >= self.codes.shape[1]:
+            raise ValueError(f"word {w} runs past the generated record")
+        values = np.einsum("lpk,pk->lp", self.codes[:, index], kernel)
+        self.applied[w] = self.net_steps(w)
+        if not self.quantize:
+            return values
+        return np.clip(np.floor(values + 0.5), -self.top, self.top - 1).astype(np.int8)
+
+    def timing_error(self, word):
+        """Sampling instant of sample 0 of a word against the nearest symbol instant, in symbols."""
+        t = self.instants(word)[0]
+        return ((t / 2.0 + 0.5) % 1.0) - 0.5
