@@ -176,11 +176,88 @@ def carrier(kind, modulation, size, seed, names, jobs):
         print()
 
 
+ACQ_SWEEPS = {
+    "matrix_w": (9, 10, 11, 12, 13, 14),
+    "scale_w": (10, 12, 14, 16, 18),
+    "det_w": (10, 12, 14, 16, 18),
+    "iterations": (8, 10, 12, 14, 16, 18),
+    "power_w": (6, 8, 10, 12, 14),
+}
+
+ACQ_LABELS = {
+    "matrix_w": "tone matrix components",
+    "scale_w": "scaled matrix parts",
+    "det_w": "scaled determinant",
+    "iterations": "CORDIC iterations",
+    "power_w": "centroid components",
+}
+
+
+def acquisition(size, seed, esn0_db):
+    """Error of θ and δ at each tone and timing width against the same arithmetic in floating point."""
+    from dsc_model import channel as ch
+    from dsc_model import timing as timing_model
+    from dsc_model import tone as tone_model
+    from dsc_model.chain import DscModel, Schedule, Sizes
+
+    P, N = (160, 2048) if size == "full" else (16, 256)
+    blocks = 64 if size == "full" else 256
+    cd = int(ch.max_cd_for_overlap(N - 10 * P) // 100) * 100
+    config = ch.reference_channel("16qam", esn0_db=esn0_db, cd_ps_nm=float(cd), rotation_rad_s=0.0)
+    out = ch.generate(config, 10 * (blocks + 2), P, seed=seed)
+    configs = {0: {"CD_VALUE": cd & 0x3_FFFF}}
+    fe = DscModel(P, N).run(out.adc, configs)
+    spectra = tone_model.block_spectra(P, N, fe.fe_x, fe.fe_y, Schedule(Sizes(P, N), configs), blocks)[1:]
+    sizes = tone_model.Sizes(P, N)
+    regs = Schedule(Sizes(P, N), configs).for_block(0)
+    fields = tone_model.Fields(sizes, regs["TONE_CTRL"], regs["CD_DELTA"])
+
+    turn = 65536 / (2 * np.pi)
+    reference = np.array([np.angle(np.linalg.det(tone_model.wide_matrix_float(sizes, fields, x, y))) * turn for x, y in spectra])
+    spread = np.std(np.angle(np.exp(1j * (reference - np.mean(reference)) / turn)) * turn)
+    window = 16
+    float_sums = np.array([tone_model.centroid_float(sizes, x, y, b + 1) for b, (x, y) in enumerate(spectra)])
+    sums = float_sums[: len(spectra) // window * window].reshape(-1, window, 2).sum(axis=1)
+    float_delta = sums[:, 1] / sums[:, 0]
+
+    def theta_error(matrix_w=12, **phase):
+        theta = []
+        for x, y in spectra:
+            wide = tone_model.matrices(sizes, fields, x, y, matrix_w)[1]
+            theta.append(timing_model.phase_error(wide, **phase))
+        difference = (np.array(theta) - reference + 32768) % 65536 - 32768
+        return float(np.sqrt(np.mean(difference**2)))
+
+    def delta_error(power_w=10):
+        fixed_sums = np.array([tone_model.centroid_sums(sizes, x, y, b + 1, power_w) for b, (x, y) in enumerate(spectra)])
+        grouped = fixed_sums[: len(spectra) // window * window].reshape(-1, window, 2).sum(axis=1)
+        # the quotient before its rounding to whole bins, which adds 0.29 bin rms at every width
+        return float(np.sqrt(np.mean((grouped[:, 1] / grouped[:, 0] - float_delta) ** 2)))
+
+    print(f"P = {P}, N = {N}, 16QAM at {esn0_db} dB, CD {cd} ps/nm, {len(spectra)} blocks, seed {seed}")
+    print(f"detector spread of θ in floating point: {spread:.0f} units rms per block")
+    print(f"{'width':26s} {'value':>6s} {'θ error':>8s} {'to spread':>9s} {'δ error':>8s}")
+    shipped = {"matrix_w": 12, "scale_w": 16, "det_w": 16, "iterations": 16, "power_w": 10}
+    for name, values in ACQ_SWEEPS.items():
+        for value in values:
+            mark = "*" if value == shipped[name] else " "
+            if name == "power_w":
+                print(f"{ACQ_LABELS[name]:26s} {value:5d}{mark} {'':>8s} {'':>9s} {delta_error(value):8.3f}")
+                continue
+            theta = theta_error(**{name: value})
+            ratio = 10 * np.log10(1 + (theta / spread) ** 2)
+            print(f"{ACQ_LABELS[name]:26s} {value:5d}{mark} {theta:8.1f} {ratio:9.4f}")
+        print()
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--size", choices=sorted(set(wd.SIZES) | set(wd.CARRIER_SIZES)), default="reduced")
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--table", choices=("sweep", "budget", "loading", "trimmed", "carrier", "mimo"), default="sweep")
+    parser.add_argument(
+        "--table", choices=("sweep", "budget", "loading", "trimmed", "carrier", "mimo", "acquisition"), default="sweep"
+    )
+    parser.add_argument("--esn0", type=float, default=16.0, help="Es/N0 of the acquisition table")
     parser.add_argument("--modulation", choices=("16qam", "qpsk"), default="16qam")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--cd", type=int, help="dispersion in ps/nm instead of the largest the overlap holds")
@@ -189,6 +266,9 @@ def main():
     if args.table in ("carrier", "mimo"):
         size = args.size if args.size in wd.CARRIER_SIZES else "reduced"
         carrier(args.table, args.modulation, size, args.seed, args.width or list(CARRIER_SWEEPS), args.jobs)
+        return
+    if args.table == "acquisition":
+        acquisition("full" if args.size == "full" else "reduced", args.seed, args.esn0)
         return
     if args.table == "loading":
         loading(args.size, args.seed, args.cd)

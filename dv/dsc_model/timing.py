@@ -25,15 +25,20 @@ def highest(values):
     return folded.bit_length() - 1
 
 
-def phase_error(parts):
-    """θ of one wide matrix (eight signed parts), in 2^-16 turn of the determinant."""
-    shift = max(0, highest(parts) - 14)
+def phase_error(parts, scale_w=16, det_w=16, z_bits=20, iterations=16):
+    """θ of one wide matrix (eight signed parts), in 2^-16 turn of the determinant.
+
+    The keyword arguments are the widths of the scaled parts and of the
+    scaled determinant and the CORDIC's angle width and iterations.
+    """
+    shift = max(0, highest(parts) - (scale_w - 2))
     xr, xi, ar, ai, br, bi, yr, yi = [v >> shift for v in parts]
     d_re = (xr * yr - xi * yi) - (ar * br - ai * bi)
     d_im = (xr * yi + xi * yr) - (ar * bi + ai * br)
-    shift = max(0, highest([d_re, d_im]) - 14)
-    z = cordic(d_re >> shift, d_im >> shift)
-    return fixed.to_signed((z + 8) >> 4, 16)
+    shift = max(0, highest([d_re, d_im]) - (det_w - 2))
+    z = cordic(d_re >> shift, d_im >> shift, z_bits, iterations)
+    drop = z_bits - 16
+    return fixed.to_signed((z + (1 << drop >> 1)) >> drop, 16)
 
 
 class Fields:

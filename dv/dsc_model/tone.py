@@ -2,6 +2,7 @@
 
 import numpy as np
 
+from . import cd as cd_unit
 from . import fft, fixed
 
 SPEC_W = 14
@@ -37,19 +38,21 @@ class Fields:
         self.base = min(max((self.centre - self.wide) // 8, 0), sizes.row // 2 - sizes.lanes)
 
 
-def matrices(sizes, fields, x, y):
+def matrices(sizes, fields, x, y, matrix_w=12):
     """Narrow and wide matrices of one block as two lists of eight parts.
 
     x and y are the H multiply outputs of the block in the row layout, complex
-    integer arrays (8, N/8) with bin k1 + 8·k2 at [k1, k2].
+    integer arrays (8, N/8) with bin k1 + 8·k2 at [k1, k2]. matrix_w is the
+    width of the rounded components, 12 in the design.
     """
+    shift = SPEC_W - matrix_w
     lanes = np.arange(fields.base, fields.base + sizes.lanes)
     partner = lanes + sizes.row // 2
     bins = np.arange(8)[:, None] + 8 * lanes[None, :]
 
     def rounded(spectrum, columns):
-        re = fft.sat(fft.rnd(np.real(spectrum[:, columns]).astype(np.int64), 2), 12)
-        im = fft.sat(fft.rnd(np.imag(spectrum[:, columns]).astype(np.int64), 2), 12)
+        re = fft.sat(fft.rnd(np.real(spectrum[:, columns]).astype(np.int64), shift), matrix_w)
+        im = fft.sat(fft.rnd(np.imag(spectrum[:, columns]).astype(np.int64), shift), matrix_w)
         return re, im
 
     low = {"x": rounded(x, lanes), "y": rounded(y, lanes)}
@@ -69,8 +72,34 @@ def matrices(sizes, fields, x, y):
     return result[0], result[1]
 
 
-def centroid_sums(sizes, x, y, block):
-    """Σ P' and Σ f·P' of one block over its rotating quarter of the lanes."""
+def wide_matrix_float(sizes, fields, x, y):
+    """The wide matrix in double precision from the unrounded spectra, as a 2x2 array."""
+    lanes = np.arange(fields.base, fields.base + sizes.lanes)
+    bins = np.arange(8)[:, None] + 8 * lanes[None, :]
+    mask = (bins >= fields.centre - fields.wide) & (bins <= fields.centre + fields.wide)
+    low = (x[:, lanes], y[:, lanes])
+    high = (x[:, lanes + sizes.row // 2], y[:, lanes + sizes.row // 2])
+    return np.array([[np.sum(np.where(mask, low[p] * np.conj(high[q]), 0)) for q in range(2)] for p in range(2)])
+
+
+def centroid_float(sizes, x, y, block):
+    """Σ |X|² and Σ f·|X|² over the block's quarter of the lanes, in double precision."""
+    s = block % 4
+    i = np.arange(sizes.row // 4)
+    m = np.where(i < sizes.row // 8, i, i - sizes.row // 4)
+    power = np.abs(x[:, 4 * i + s]) ** 2 + np.abs(y[:, 4 * i + s]) ** 2
+    f = np.arange(8)[:, None] + 8 * s + 32 * m[None, :]
+    return float(np.sum(power)), float(np.sum(f * power))
+
+
+def centroid_sums(sizes, x, y, block, power_w=10):
+    """Σ P' and Σ f·P' of one block over its rotating quarter of the lanes.
+
+    power_w is the width of the rounded components, 10 in the design, and
+    P' keeps the headroom of the sums at other widths.
+    """
+    shift = SPEC_W - power_w
+    reduce = 6 + 2 * (power_w - 10)
     s = block % 4
     count = sizes.row // 4
     i = np.arange(count)
@@ -79,9 +108,9 @@ def centroid_sums(sizes, x, y, block):
     power = np.zeros((8, count), dtype=np.int64)
     for spectrum in (x, y):
         for part in (np.real(spectrum[:, lanes]), np.imag(spectrum[:, lanes])):
-            e = fft.sat(fft.rnd(part.astype(np.int64), 4), 10)
+            e = fft.sat(fft.rnd(part.astype(np.int64), shift), power_w)
             power += e * e
-    reduced = power >> 6
+    reduced = power >> reduce if reduce >= 0 else power << -reduce
     f = np.arange(8)[:, None] + 8 * s + 32 * m[None, :]
     return int(np.sum(reduced)), int(np.sum(f * reduced))
 
@@ -151,3 +180,26 @@ class ToneModel:
             self.window_count = 0
         self.blocks += 1
         return record
+
+
+def block_spectra(P, N, fe_x, fe_y, schedule, blocks):
+    """H multiply output of every block in the row layout, by the CD model's own steps.
+
+    fe_x and fe_y are the FE words of the CD model, and schedule gives the
+    committed set of each block.
+    """
+    comp = cd_unit.CdComp(P, N)
+    row = N // 8
+    result = []
+    for b in range(blocks):
+        hr, hi = comp.coefficients(schedule.for_block(b))
+        pair = []
+        for stream in (fe_x, fe_y):
+            samples = comp.block(np.asarray(stream).reshape(-1), b)
+            xr = np.real(samples).astype(np.int64).reshape(8, row)
+            xi = np.imag(samples).astype(np.int64).reshape(8, row)
+            fr, fi = fft.forward(xr, xi, N, cd_unit.FE_W, cd_unit.SPEC_W)
+            yr, yi = cd_unit.hmul(fr, fi, hr, hi)
+            pair.append(yr + 1j * yi)
+        result.append(pair)
+    return result
