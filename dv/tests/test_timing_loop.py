@@ -1,0 +1,111 @@
+import numpy as np
+import pytest
+
+from dsc_model import clock_loop
+from dsc_model import channel as ch
+from dsc_model import fixed
+from dsc_model.frontend import FrontEnd
+from dsc_model.regs import shadow_reset
+
+# the detector scatters by about 5,500 units per block at the reduced size
+# (80 symbols a block) against 1,000 to 1,500 at full size, so the reset
+# threshold of 4,096 is not met sixteen times in a row there; the reduced size
+# runs with a threshold of 16,384, and with KP = 5, KI = 12 and KF = 8 because
+# its clock offset moves θ by a tenth as much per block
+REDUCED_LOCK = (16 << 16) | 16384
+REDUCED_CTRL = 0x0008_C501
+
+
+def wander_bound(lock_field):
+    """The lock threshold as time, in symbol periods (θ is 2^-17 of a period)."""
+    return (lock_field & 0xFFFF) / 2**17
+
+
+def loop_run(P, N, words, ppm, seed, lock_field=None, ctrl=None, esn0_db=20.0):
+    cd = 25_000.0 if N == 2048 else float(int(ch.max_cd_for_overlap(N - 10 * P) // 100) * 100)
+    config = ch.ChannelConfig(
+        modulation="qpsk",
+        cd_ps_nm=cd,
+        dgd_ps=20.0,
+        random_polarization=True,
+        rotation_rad_s=50e3,
+        freq_offset_hz=150e6,
+        linewidth_hz=100e3,
+        esn0_db=esn0_db,
+    )
+    clock = ch.AdcClock(config, words, P, seed=seed, ppm=ppm)
+    regs = {"CD_VALUE": int(cd) & 0x3_FFFF}
+    if lock_field is not None:
+        regs["TIMING_LOCK"] = lock_field
+    if ctrl is not None:
+        regs["TIMING_CTRL"] = ctrl
+    loop = clock_loop.ClockLoop(P, N, clock, regs)
+    for r in range(words):
+        loop.word(r)
+        loop.tick(r)
+    return clock, loop
+
+
+def check_lock(P, clock, loop, ppm, words, lock_field):
+    bound = wander_bound(lock_field)
+    lock = [s["lock"] for s in loop.status]
+    assert 1 in lock, "no lock declared"
+    first = lock.index(1)
+    assert all(lock[words // 2 :]), "lock not held through the second half of the run"
+    errors = np.array([clock.timing_error(w) for w in range(max(first, words // 2), words)])
+    wander = np.max(np.abs(errors - np.mean(errors)))
+    assert wander <= bound, (wander, bound)
+    advances = sum(1 for _, d in loop.steps if d)
+    delays = len(loop.steps) - advances
+    # the steps follow the clock offset to within the wander
+    drift_steps = ppm * 1e-6 * words * P * 64
+    assert abs((advances - delays) - drift_steps) <= 64 * 2 * bound + 2, (advances, delays, drift_steps)
+    assert len({r for r, _ in loop.steps}) == len(loop.steps), "two steps on one word"
+    return first
+
+
+def test_front_end_passes_twice_the_codes():
+    out = ch.generate(ch.ChannelConfig(esn0_db=20.0), 40, 16, seed=1)
+    fe_x, fe_y = FrontEnd(16).run(out.adc, [shadow_reset(256)] * 40)
+    x, y = clock_loop.fe_words(np.moveaxis(out.adc, 0, 1))
+    assert np.array_equal(fe_x, x) and np.array_equal(fe_y, y)
+
+
+def test_matrix_tick_follows_tone_timing():
+    # t7(b) of tone.rst plus the ten words of the front end and its register, plus six
+    assert clock_loop.matrix_tick(256, 0) == 36 + 10 + 6
+    assert clock_loop.matrix_tick(2048, 3) == 30 + 40 + 10 + 6
+
+
+@pytest.mark.parametrize("ppm", [20.0, -20.0])
+@pytest.mark.parametrize("seed", [1, 2, 3])
+def test_loop_locks_reduced(ppm, seed):
+    words = 3000
+    clock, loop = loop_run(16, 256, words, ppm, seed, REDUCED_LOCK, REDUCED_CTRL)
+    first = check_lock(16, clock, loop, ppm, words, REDUCED_LOCK)
+    assert first < 2000, first
+
+
+@pytest.mark.xfail(
+    strict=False,
+    reason="known issue: with the reset gains at the reduced size the frequency term slips on the detector scatter "
+    "and the loop runs off after about 2,400 words",
+)
+def test_reset_gains_hold_lock_reduced():
+    words = 3000
+    clock, loop = loop_run(16, 256, words, 20.0, 2, REDUCED_LOCK)
+    check_lock(16, clock, loop, 20.0, words, REDUCED_LOCK)
+
+
+def test_reset_threshold_never_met_at_reduced_size():
+    clock, loop = loop_run(16, 256, 2000, 20.0, 4)
+    assert not any(s["lock"] for s in loop.status)
+
+
+@pytest.mark.slow
+@pytest.mark.parametrize("ppm", [20.0, -20.0])
+def test_loop_locks_full(ppm):
+    words = 2500
+    clock, loop = loop_run(160, 2048, words, ppm, 5)
+    first = check_lock(160, clock, loop, ppm, words, 0x0010_1000)
+    assert first < 2000, first
