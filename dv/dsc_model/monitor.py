@@ -187,6 +187,7 @@ class MonitorModel:
             for p, word in enumerate((x, y)):
                 for k in self.positions:
                     for r in word[k]:
+                        r = int(r)
                         q = decide(r, fmt, level_a, level_d)
                         self.sums[p][0] += q * q
                         self.sums[p][1] += (r - q) ** 2
@@ -232,6 +233,6 @@ class MonitorModel:
         self.sums = [[0, 0], [0, 0]]
         self.window_slips = 0
         if not snapshot_blocked:
-            self.snapshot = [(signed(re, 12), signed(im, 12)) for re, im in taps]
+            self.snapshot = [(signed(int(re), 12), signed(int(im), 12)) for re, im in taps]
             dgd, pdl = tap_results(self.snapshot)
             self.pending.append((self.ticks + TAP_DELAY, "taps", dict(dgd=dgd, pdl=pdl)))

@@ -1,0 +1,354 @@
+"""Closed-loop model of the whole chain under the acquisition sequencer.
+
+The sequencer changes the CD value, δ, the NCO preload, the adaptation mode
+and the LLR scale through the owned-field commits of the register file, and
+its decisions depend on what the tone, the clock recovery, the CD estimator,
+the adaptation and the monitor report. Every unit is therefore stepped tick
+by tick, and each one reads the registered outputs of the others as they
+were after the previous tick. The front end has no field that the sequencer
+owns, and with its corrections off (the reset ``FE_CTRL``) it keeps no state
+from word to word, so each word is put through it on its own.
+
+The ADC words come from a source with ``word(n)`` and ``step(n, advance)``,
+the clock synthesizer model of ``channel.AdcClock``, so the steps of the
+clock recovery move the sampling instant of later words. An array of ADC
+words can be given instead, and its steps are then only counted.
+"""
+
+import bisect
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import adapt as adapt_unit
+from . import cd as cd_unit
+from . import cpr as cpr_unit
+from . import demap as demap_unit
+from . import fft
+from . import foe as foe_unit
+from . import frontend as fe_unit
+from . import mimo as mimo_unit
+from . import regs as regs_unit
+from .cd_est import CdEstModel
+from .chain import Sizes
+from .eqchain import EQ_SIDEBAND_NONE, Timing, cfg_words
+from .monitor import MonitorModel
+from .seq import TRACK, SeqInputs, SeqModel
+from .timing import TimingModel
+from .tone import ToneModel, delta_ticks
+
+COMMIT_HOLD = {(16, 256): 127, (160, 2048): 129}
+CHAIN_LATENCY = {(16, 256): 117, (160, 2048): 122}
+# root ticks between FE word w and the tick on which dsc_cd takes it
+FE_TO_CD = 10
+
+SEQ_CFG = dict(
+    ctrl="SEQ_CTRL", cd="SEQ_CD", timeout_a="SEQ_TIMEOUT_A", timeout_b="SEQ_TIMEOUT_B",
+    timeout_c="SEQ_TIMEOUT_C", timeout_d="SEQ_TIMEOUT_D", dwell="SEQ_DWELL", lock="SEQ_LOCK",
+    lol="SEQ_LOL", demap_ctrl="DEMAP_CTRL",
+)
+MON_CFG = dict(
+    mon_ctrl="MON_CTRL", mon_llr_gain="MON_LLR_GAIN", cd_value="CD_VALUE", eq_dd_level="EQ_DD_LEVEL",
+    demap_ctrl="DEMAP_CTRL", demap_level="DEMAP_LEVEL",
+)
+
+
+def t7(N, b):
+    """FE-named tick on which dsc_tone takes the last row of block b (tone.rst)."""
+    return 10 * b + {2048: 40, 256: 36}[N]
+
+
+class Schedule:
+    """Committed sets by block, growing as commits are latched."""
+
+    def __init__(self, base):
+        self.blocks = [0]
+        self.sets = [dict(base)]
+
+    def add(self, block, regs):
+        assert block > self.blocks[-1], (block, self.blocks[-1])
+        self.blocks.append(block)
+        self.sets.append(dict(regs))
+
+    def index(self, b):
+        return bisect.bisect_right(self.blocks, b) - 1
+
+    def for_block(self, b):
+        return self.sets[self.index(b)]
+
+    def block_epoch(self, b):
+        return self.index(b) % 4
+
+
+@dataclass
+class AcqResult:
+    words: int
+    states: list
+    lock_word: int
+    llr_zero_until: int
+    events: list = field(default_factory=list)
+    seq_status: list = field(default_factory=list)
+    mon_status: list = field(default_factory=list)
+    llr: list = field(default_factory=list)
+    steps: int = 0
+
+
+class AcqModel:
+    """Runs one segment from the end of a reset with the firmware's committed set."""
+
+    def __init__(self, P, N, committed):
+        self.P = P
+        self.N = N
+        self.sizes = Sizes(P, N)
+        self.timing = Timing(P, N)
+        self.lead = self.sizes.lead
+        self.hold = COMMIT_HOLD[(P, N)]
+        self.committed = dict(committed)
+        self.t7_offset = t7(N, 0)
+
+    def run(self, source, max_words, stop_at_track=True, keep=False):
+        P, N, t = self.P, self.N, self.timing
+        ticks = max_words
+        base = dict(self.committed)
+        if base["FE_CTRL"] & 0xF:
+            raise ValueError("the front end is modelled word by word, which needs DC_EN to AGC_EN clear")
+        sched = Schedule(base)
+        recorded = isinstance(source, np.ndarray)
+
+        fe = fe_unit.FrontEnd(P)
+        flat = (np.zeros(ticks * P, dtype=complex), np.zeros(ticks * P, dtype=complex))
+        cdc = cd_unit.CdComp(P, N)
+        cd_words = {}
+
+        def cd_block(b):
+            if b in cd_words:
+                return cd_words[b]
+            regs = sched.for_block(b)
+            out, spectra = [], []
+            for stream in flat:
+                samples = cdc.block(stream[: 10 * P * (b + 1)], b)
+                xr = np.real(samples).astype(np.int64).reshape(8, cdc.row)
+                xi = np.imag(samples).astype(np.int64).reshape(8, cdc.row)
+                fr, fi = fft.forward(xr, xi, N, cd_unit.FE_W, cd_unit.SPEC_W)
+                hr, hi = cdc.coefficients(regs)
+                yr, yi = cd_unit.hmul(fr, fi, hr, hi)
+                spectra.append(yr + 1j * yi)
+                tr, ti = fft.inverse(yr, yi, N, cd_unit.SPEC_W, cd_unit.CD_W)
+                out.append(cdc.kept((tr + 1j * ti).reshape(N)).reshape(10, P))
+            cd_words[b] = (out, spectra, sched.block_epoch(b))
+            return cd_words[b]
+
+        # units
+        adapt = adapt_unit.AdaptModel(P, ph_delay=t.ph_delay, cfg=cfg_words(base, adapt_unit.CFG_NAMES))
+        mimo = mimo_unit.MimoModel(P)
+        foe = foe_unit.FoeModel(P)
+        foe.reset(base["FOE_CTRL"], base["FOE_NCO"])
+        cpr = cpr_unit.CprModel(P, base["CPR_CTRL"], base["DEMAP_CTRL"], base["DEMAP_LEVEL"])
+        demap = demap_unit.DemapModel(P)
+        demap.reset(base["DEMAP_CTRL"], base["DEMAP_SCALE"], base["DEMAP_LEVEL"])
+        tone = ToneModel(P, N)
+        timing = TimingModel(base["TIMING_CTRL"], base["TIMING_LOCK"])
+        cd_est = CdEstModel()
+        monitor = MonitorModel(P)
+        monitor.reset({k: base[v] for k, v in MON_CFG.items()})
+        seq = SeqModel(P, N)
+
+        # commit tracker of the owned fields
+        copy_words, copy_values = 0, [0] * 6
+        busy_until = None
+
+        def view():
+            return regs_unit.overlay(self.committed, copy_words, copy_values)
+
+        zeros = np.zeros(P, dtype=np.int64)
+        half = np.zeros(P // 2, dtype=np.int64)
+        empty_cd = ((zeros, zeros), (zeros, zeros))
+        empty_eq = ((half, half), (half, half))
+        eq_line = [(EQ_SIDEBAND_NONE, empty_eq)] * mimo_unit.LATENCY
+        foe_line = [(EQ_SIDEBAND_NONE, empty_eq, 0, 0)] * foe_unit.LATENCY
+        cpr_ports = cpr.output
+        cpr_index = []
+        split = lambda z: (np.real(z).astype(np.int64), np.imag(z).astype(np.int64))
+
+        tone_matrix = {}
+        tone_delta = {}
+        delta_delay = delta_ticks(N)
+        previous = dict(
+            timing_lock=0, cand=None, done=None, mon=None, reinit=0, foe=(0, 0), slips=0,
+            taps=adapt.tap_next,
+        )
+        states = [(0, 0)]
+        events = []
+        seq_status, mon_status, llr_words = [], [], []
+        lock_word = None
+        zero_until = None
+        steps = 0
+
+        for n in range(ticks):
+            # adc word and front end
+            adc_word = source[n] if recorded else source.word(n)
+            fe_x, fe_y = fe.run(np.asarray(adc_word, dtype=np.int64)[None], [base])
+            flat[0][n * P : (n + 1) * P] = fe_x[0]
+            flat[1][n * P : (n + 1) * P] = fe_y[0]
+
+            # commit tracker at the latch point, ahead of the sequencer's step
+            own_words, own_values = seq.out.own_words, seq.out.own_value
+            if busy_until is not None and n >= busy_until:
+                busy_until = None
+            if (n + self.lead) % 10 == 0 and n + self.lead >= 10 and busy_until is None:
+                differs = own_words != copy_words or any(
+                    own_words >> k & 1 and own_values[k] != copy_values[k] for k in range(6)
+                )
+                if differs:
+                    copy_words, copy_values = own_words, list(own_values)
+                    sched.add((n + self.lead) // 10, view())
+                    busy_until = n + self.hold
+                    events.append((n, "COMMIT", (n + self.lead) // 10))
+            in_force = int(own_words == copy_words and all(
+                own_values[k] == copy_values[k] for k in range(6) if own_words >> k & 1))
+            now = view()
+
+            # spectra of a block reach the tone on the tick of its last row
+            b_tone, rem = divmod(n - FE_TO_CD - self.t7_offset, 10)
+            if rem == 0 and b_tone >= 0 and 10 * b_tone + 9 < ticks:
+                _, spectra, epoch = cd_block(b_tone)
+                regs = sched.for_block(b_tone)
+                record = tone.block(spectra[0], spectra[1], epoch, regs["TONE_CTRL"], regs["CD_DELTA"])
+                tone_matrix[n + 5] = (record["block"], record["narrow"], record["wide"], record["epoch"])
+                if record["delta"] is not None:
+                    tone_delta[n + delta_delay] = record["delta"]
+            matrix = tone_matrix.pop(n - 1, None)
+
+            # cd bus
+            c = n - t.cd_take
+            if c >= 0 and c // 10 * 10 + 9 < ticks:
+                out, _, epoch = cd_block(c // 10)
+                side = (1, int(c % 10 == 0), epoch, c)
+                cd_word = (split(out[0][c % 10]), split(out[1][c % 10]))
+            else:
+                side = EQ_SIDEBAND_NONE
+                cd_word = empty_cd
+
+            eq_side, eq_word = eq_line[0]
+            foe_side, foe_word, foe_nco, foe_freq = foe_line[0]
+            ph = cpr_ports
+
+            taps_now = adapt.mimo_taps()
+            out_x, out_y = mimo.step(side[0], cd_word[0], cd_word[1], taps_now)
+            eq_line = eq_line[1:] + [(side, (out_x, out_y))]
+
+            eq_regs = sched.for_block(eq_side[3] // 10) if eq_side[0] else base
+            ph_x = ph.ph_x if ph.valid else half
+            ph_y = ph.ph_y if ph.valid else half
+            result = adapt.step(
+                (side[0], cd_word[0], cd_word[1]),
+                (eq_side[0], eq_side[1], eq_side[2], eq_word[0], eq_word[1]),
+                (ph.valid, ph_x, ph_y),
+                cfg_words(eq_regs, adapt_unit.CFG_NAMES),
+                None,
+            )
+            if result.reinit:
+                events.append((n, "EQ_REINIT", None))
+
+            x_rot, y_rot, nco, freq = foe.step(
+                eq_side[0], eq_side[1], eq_side[2], eq_word[0], eq_word[1],
+                eq_regs["FOE_CTRL"], eq_regs["FOE_NCO"],
+            )
+            foe_line = foe_line[1:] + [(eq_side, (x_rot, y_rot), nco, freq)]
+
+            cpr_regs = sched.for_block(foe_side[3] // 10) if foe_side[0] else base
+            if foe_side[0]:
+                cpr_index.append(foe_side[3])
+            cpr_ports = cpr.step(
+                foe_side[0], foe_side[1], foe_side[2], foe_word[0], foe_word[1],
+                foe_nco, foe_freq, cpr_regs["CPR_CTRL"], cpr_regs["DEMAP_CTRL"], cpr_regs["DEMAP_LEVEL"],
+            )
+
+            # demapper and monitor take the carrier output word
+            mon_word = None
+            if ph.valid:
+                word_index = cpr_index.pop(0)
+                regs = sched.for_block(word_index // 10)
+                mode, word_llr = demap.step(
+                    1, ph.first, ph.epoch, ph.x, ph.y,
+                    regs["DEMAP_CTRL"], regs["DEMAP_SCALE"], regs["DEMAP_LEVEL"],
+                )
+                if keep:
+                    llr_words.append((word_index, mode, word_llr))
+                if zero_until is None and np.any(word_llr):
+                    zero_until = word_index
+                mon_word = (regs, ph.first, ph.epoch, list(zip(*ph.x)), list(zip(*ph.y)))
+            else:
+                demap.step(0, ph.first, ph.epoch, None, None, 0, 0, 0)
+            taps = list(zip(np.ravel(previous["taps"][0]).tolist(), np.ravel(previous["taps"][1]).tolist()))
+            estimate, nco_freq = previous["foe"]
+            if mon_word is not None:
+                regs, first, epoch, xs, ys = mon_word
+                mon = monitor.tick({k: regs[v] for k, v in MON_CFG.items()}, 1, first, epoch, xs, ys, taps,
+                                   estimate, nco_freq, previous["slips"], seq.out.lol)
+            else:
+                mon = monitor.tick({}, 0, 0, 0, None, None, taps, estimate, nco_freq, previous["slips"],
+                                   seq.out.lol)
+
+            # clock recovery and CD estimator take the matrices of the tone
+            if matrix is not None:
+                block, narrow, wide, epoch = matrix
+                regs = sched.for_block(block)
+                clock = timing.tick(1, epoch, wide, seq.out.timing_hold, regs["TIMING_CTRL"], regs["TIMING_LOCK"])
+            else:
+                clock = timing.tick(0, 0, None, seq.out.timing_hold, 0, 0)
+            if clock["step_valid"]:
+                steps += 1
+                if not recorded:
+                    source.step(n, clock["step_dir"] == 1)
+            estimator = cd_est.tick(
+                seq.out.sweep_start, seq.out.sweep_abort,
+                (matrix[0], matrix[1], matrix[2]) if matrix is not None else None,
+                seq.out.cand_applied, seq.out.cand_block,
+                now["CDEST_CTRL"], now["CDEST_COARSE"], now["CDEST_FINE"], now["CDEST_CENTER"],
+            )
+
+            # sequencer
+            inputs = SeqInputs(
+                tone=tone_delta.pop(n - 1, None),
+                cand=previous["cand"],
+                done=previous["done"],
+                mon=previous["mon"],
+                timing_lock=previous["timing_lock"],
+                eq_reinit_count=previous["reinit"],
+                own_in_force=in_force,
+            )
+            before = seq.state
+            out = seq.tick({k: now[v] for k, v in SEQ_CFG.items()}, inputs)
+            if seq.state != before:
+                states.append((n, seq.state))
+            if out.evt_seq_timeout:
+                events.append((n, "SEQ_TIMEOUT", before))
+            if out.evt_loss_of_lock:
+                events.append((n, "LOSS_OF_LOCK", None))
+            if keep:
+                seq_status.append(list(out.stat))
+                mon_status.append(list(mon.stat))
+
+            # registered outputs for the next tick
+            eq_status, reinit_count, _ = adapt.status()
+            estimate_now, freq_now = foe.status()
+            previous = dict(
+                timing_lock=clock["lock"],
+                cand=estimator["req_value"] if estimator["req_valid"] else None,
+                done=estimator["result"] if estimator["done_valid"] else None,
+                mon=(mon.evm_x, mon.evm_y, mon.slips, mon.scale) if mon.valid else None,
+                reinit=int(reinit_count),
+                foe=(int(estimate_now), int(freq_now)),
+                slips=int(cpr_ports.stat & 0xFFFF_FFFF),
+                taps=adapt.tap_next,
+            )
+            if seq.state == TRACK and lock_word is None:
+                lock_word = n
+                if stop_at_track:
+                    break
+
+        return AcqResult(
+            words=n + 1, states=states, lock_word=lock_word, llr_zero_until=zero_until, events=events,
+            seq_status=seq_status, mon_status=mon_status, llr=llr_words, steps=steps,
+        )

@@ -1,0 +1,133 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import re
+import sys
+import time
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "dv"))
+
+from dsc_model import channel  # noqa: E402
+from dsc_model.acq import AcqModel  # noqa: E402
+from dsc_model.chain import reset_values  # noqa: E402
+from dsc_model.seq import CTRL_CD_PROV, CTRL_ENABLE, CTRL_SCALE_AUTO, STATE_NAMES  # noqa: E402
+
+SIZES = {"reduced": (16, 256), "full": (160, 2048)}
+TARGET_CYCLES = {"provisioned": 40_000, "sweep": 200_000}
+ESN0_DB = {"qpsk": 14.0, "16qam": 20.0}
+LEVEL_16QAM = 57
+# cycles from an ADC word at the port to the unit tick that reads it
+TICK_DEPTH = 3
+
+
+def acq_constant(name):
+    text = (Path(__file__).resolve().parents[1] / "rtl" / "include" / "dsc_acq.vh").read_text()
+    return int(re.search(rf"`define\s+{name}\s+(\d+)", text).group(1))
+
+
+class Clock(channel.AdcClock):
+    """The synthesizer model, with the steps in force counted as the words go by."""
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.taken = 0
+        self.net = 0
+
+    def net_steps(self, word):
+        while self.taken < len(self.steps) and self.steps[self.taken][0] + self.step_latency <= word:
+            self.net += self.steps[self.taken][1]
+            self.taken += 1
+        return self.net
+
+
+def reference_cd(P):
+    if P == 160:
+        return 25_000.0
+    return 5_300.0
+
+
+def firmware_set(N, modulation, path, cd):
+    """Committed set that firmware provisions before traffic."""
+    regs = reset_values(N)
+    ctrl = CTRL_ENABLE | CTRL_SCALE_AUTO | (CTRL_CD_PROV if path == "provisioned" else 0)
+    regs.update({
+        "SEQ_CTRL": ctrl,
+        "SEQ_CD": int(cd) & 0x3_FFFF,
+        "FE_GAIN_X": 0x2000,
+        "FE_GAIN_Y": 0x2000,
+    })
+    if modulation == "16qam":
+        regs.update({
+            "DEMAP_CTRL": 1,
+            "EQ_STEP": 0x0402,
+            "EQ_CMA_RADIUS": int(13.2 * LEVEL_16QAM * LEVEL_16QAM),
+            "EQ_DD_LEVEL": LEVEL_16QAM,
+            "DEMAP_LEVEL": LEVEL_16QAM,
+        })
+    return regs
+
+
+def run_case(size, modulation, path, seed, words=None):
+    P, N = SIZES[size]
+    cd = reference_cd(P)
+    limit = words or TARGET_CYCLES[path]
+    config = channel.reference_channel(modulation, esn0_db=ESN0_DB[modulation], cd_ps_nm=cd)
+    clock = Clock(config, limit, P, seed=seed, step_div=acq_constant("DSC_CLK_STEP_DIV"),
+                  step_latency=acq_constant("DSC_CLK_STEP_LATENCY"))
+    started = time.time()
+    result = AcqModel(P, N, firmware_set(N, modulation, path, cd)).run(clock, limit)
+    cycles = None if result.lock_word is None else result.lock_word + 1 + TICK_DEPTH
+    return {
+        "size": size,
+        "modulation": modulation,
+        "path": path,
+        "seed": seed,
+        "cd_ps_nm": cd,
+        "esn0_db": ESN0_DB[modulation],
+        "words_run": result.words,
+        "lock_cycles": cycles,
+        "target_cycles": TARGET_CYCLES[path],
+        "states": [(word, STATE_NAMES[state]) for word, state in result.states],
+        "timeouts": [(word, STATE_NAMES[state]) for word, name, state in result.events if name == "SEQ_TIMEOUT"],
+        "losses": [word for word, name, _ in result.events if name == "LOSS_OF_LOCK"],
+        "first_nonzero_llr_word": result.llr_zero_until,
+        "sampling_phase": clock.phase,
+        "clock_steps": result.steps,
+        "seconds": round(time.time() - started, 1),
+    }
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Acquisition time from reset on the closed-loop model.")
+    parser.add_argument("--size", choices=sorted(SIZES), default="reduced")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--case", action="append", help="modulation:path, e.g. qpsk:provisioned")
+    parser.add_argument("--words", type=int, help="shorter record, for a trial run")
+    parser.add_argument("--out", default="build/targets_acq.json")
+    args = parser.parse_args()
+    cases = args.case or ["qpsk:provisioned", "16qam:provisioned", "qpsk:sweep", "16qam:sweep"]
+
+    rows = []
+    failed = 0
+    for case in cases:
+        modulation, path = case.split(":")
+        row = run_case(args.size, modulation, path, args.seed, args.words)
+        row["pass"] = row["lock_cycles"] is not None and row["lock_cycles"] <= row["target_cycles"]
+        failed += not row["pass"]
+        rows.append(row)
+        print(f"{args.size} {modulation} {path}: carrier lock at {row['lock_cycles']} cycles "
+              f"(target {row['target_cycles']}), {row['words_run']} words in {row['seconds']} s, "
+              f"{'pass' if row['pass'] else 'FAIL'}")
+        print(f"  states {row['states']}")
+    Path(args.out).parent.mkdir(parents=True, exist_ok=True)
+    Path(args.out).write_text(json.dumps(rows, indent=1) + "\n")
+    if args.size != "full":
+        print("figures at the reduced size; the full size was not run")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
