@@ -419,12 +419,20 @@ async def random_traffic(dut):
         if rng.random() < 0.002 * storm:
             h.drive_cfg(ctrl=rng.choice((0, 1, 3, 5, 7, 9, 11, 15, 15, 15)))
         if rng.random() < 0.005 * storm:
-            # a timeout is never lowered below the age of the state here (see timeout_lowered_in_state)
+            # outside IDLE a timeout is only raised, never lowered below the age of a state
+            # (see timeout_lowered_in_state)
+            def timeout(name):
+                fields = []
+                for shift in (0, 16):
+                    old = h.cfg[name] >> shift & 0xFFFF
+                    low = 25 if h.state == seqm.IDLE else max(old, 25)
+                    fields.append(rng.randint(low, max(low, 40)) << shift)
+                return fields[0] | fields[1]
             h.drive_cfg(
-                timeout_a=rng.randint(25, 40) << 16 | rng.randint(25, 40),
-                timeout_b=rng.randint(25, 40) << 16 | rng.randint(25, 40),
-                timeout_c=rng.randint(25, 40) << 16 | rng.randint(25, 40),
-                timeout_d=rng.randint(25, 40),
+                timeout_a=timeout("timeout_a"),
+                timeout_b=timeout("timeout_b"),
+                timeout_c=timeout("timeout_c"),
+                timeout_d=timeout("timeout_d") & 0xFFFF,
                 dwell=rng.randint(0, 3) << 16 | rng.randint(0, 3),
                 lock=rng.randint(0, 2) << 24 | rng.randint(0, 3) << 16 | rng.choice((0x4000, 0x6000)),
                 lol=rng.randint(0, 3) << 16 | rng.choice((0x6000, 0x8000)),
