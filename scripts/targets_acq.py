@@ -95,7 +95,7 @@ def run_case(size, modulation, path, seed, words=None):
         "losses": [word for word, name, _ in result.events if name == "LOSS_OF_LOCK"],
         "first_nonzero_llr_word": result.llr_zero_until,
         "sampling_phase": clock.phase,
-        "clock_steps": result.steps,
+        "clock_steps": len(result.steps),
         "seconds": round(time.time() - started, 1),
     }
 

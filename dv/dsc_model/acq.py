@@ -90,7 +90,7 @@ class AcqResult:
     seq_status: list = field(default_factory=list)
     mon_status: list = field(default_factory=list)
     llr: list = field(default_factory=list)
-    steps: int = 0
+    steps: list = field(default_factory=list)
 
 
 class AcqModel:
@@ -182,7 +182,7 @@ class AcqModel:
         seq_status, mon_status, llr_words = [], [], []
         lock_word = None
         zero_until = None
-        steps = 0
+        steps = []
 
         for n in range(ticks):
             # adc word and front end
@@ -273,10 +273,12 @@ class AcqModel:
                     1, ph.first, ph.epoch, ph.x, ph.y,
                     regs["DEMAP_CTRL"], regs["DEMAP_SCALE"], regs["DEMAP_LEVEL"],
                 )
-                if keep:
-                    llr_words.append((word_index, mode, word_llr))
-                if zero_until is None and np.any(word_llr):
-                    zero_until = word_index
+                # the output registers take the word demap_unit.LATENCY - 1 ticks later
+                if n + demap_unit.LATENCY - 1 < ticks:
+                    if keep:
+                        llr_words.append((word_index, mode, word_llr))
+                    if zero_until is None and np.any(word_llr):
+                        zero_until = word_index
                 mon_word = (regs, ph.first, ph.epoch, list(zip(*ph.x)), list(zip(*ph.y)))
             else:
                 demap.step(0, ph.first, ph.epoch, None, None, 0, 0, 0)
@@ -298,7 +300,7 @@ class AcqModel:
             else:
                 clock = timing.tick(0, 0, None, seq.out.timing_hold, 0, 0)
             if clock["step_valid"]:
-                steps += 1
+                steps.append((n, clock["step_dir"]))
                 if not recorded:
                     source.step(n, clock["step_dir"] == 1)
             estimator = cd_est.tick(

@@ -1,0 +1,268 @@
+"""Acquisition from reset on dsc_top, every sequencer status word and LLR word against the closed-loop model."""
+
+import os
+import re
+from pathlib import Path
+
+import cocotb
+import numpy as np
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+
+from dsc_model import channel as ch
+from dsc_model import fixed
+from dsc_model.acq import AcqModel
+from dsc_model.chain import reset_values
+from dsc_model.regs import register_table
+from dsc_model.seq import CTRL_CD_PROV, CTRL_ENABLE, CTRL_SCALE_AUTO, STATE_NAMES, TRACK
+from dsc_tb.apb import ApbMaster
+from dsc_tb.env import GapPattern, pack_adc, start_clock, value_of
+from tb_top_llr import PORT_TO_LLR_CYCLES
+
+P = int(os.environ.get("DSC_P", "16"))
+N = int(os.environ.get("DSC_N", "256"))
+SEED = int(os.environ.get("DSC_SEED", "1"))
+CASE = os.environ.get("DSC_CASE", "qpsk:provisioned:150e6")
+ADDR = {reg.name: reg.addr for reg in register_table(P, N)}
+ROOT = Path(__file__).resolve().parents[2]
+TEST_CD = 25_000.0 if N == 2048 else 5_300.0
+LEVEL_16QAM = 57
+LOSS_OF_LOCK = 1 << 7
+
+
+def acq_constant(name):
+    text = (ROOT / "rtl" / "include" / "dsc_acq.vh").read_text()
+    return int(re.search(rf"`define\s+{name}\s+(\d+)", text).group(1))
+
+
+class Clock(ch.AdcClock):
+    """The synthesizer model, with the steps in force counted as the words go by."""
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.taken = 0
+        self.net = 0
+
+    def net_steps(self, word):
+        while self.taken < len(self.steps) and self.steps[self.taken][0] + self.step_latency <= word:
+            self.net += self.steps[self.taken][1]
+            self.taken += 1
+        return self.net
+
+
+def find(dut, *names):
+    for name in names:
+        handle = getattr(dut, name, None)
+        if handle is not None:
+            return handle
+    raise AssertionError(f"none of {names} in dsc_top")
+
+
+class TopSeq:
+    """dsc_top from reset with the ADC words sampled by the synthesizer model, moved by the DUT's own steps."""
+
+    def __init__(self, dut, clock, words, gaps):
+        self.dut = dut
+        self.clock = clock
+        self.limit = words
+        self.gaps = gaps
+        self.sent = 0
+        self.cycle = 0
+        self.presented = {}
+        self.words = []
+        self.steps = []
+        self.llr = []
+        self.seq_status = []
+        self.mon_status = []
+        self.irq = []
+        self.hold = None
+        self.error = None
+        self.seq = find(dut, "u_seq", "u_ctrl_seq", "u_sequencer")
+        self.mon = find(dut, "u_mon", "u_monitor")
+
+    async def start(self, changes):
+        dut = self.dut
+        dut.rst.value = 1
+        dut.s_adc_valid.value = 0
+        dut.s_adc_data.value = 0
+        for name in ("psel", "penable", "pwrite", "paddr", "pwdata"):
+            getattr(dut, "s_apb_" + name).value = 0
+        start_clock(dut.clk)
+        for _ in range(8):
+            await RisingEdge(dut.clk)
+        dut.rst.value = 0
+        self.apb = ApbMaster(dut)
+        await RisingEdge(dut.clk)
+        # provisioning before traffic: the pending commit is applied by the soft reset
+        committed = reset_values(N)
+        for name, value in changes.items():
+            await self.write(name, value)
+            committed[name] = value
+        await self.write("COMMIT", 1)
+        await self.write("CTRL", 1)
+        status = await self.read("STATUS")
+        assert status & 0x8, f"STATUS 0x{status:x}: the commit was not applied by the soft reset"
+        await self.write("CTRL", 0)
+        self.committed = committed
+        cocotb.start_soon(self._drive())
+        cocotb.start_soon(self._watch())
+
+    async def write(self, name, value):
+        _, error = await self.apb.write(ADDR[name], int(value) & 0xFFFF_FFFF)
+        assert not error, f"write of {name} failed"
+
+    async def read(self, name):
+        data, error = await self.apb.read(ADDR[name])
+        assert not error, f"read of {name} failed"
+        return data
+
+    async def _drive(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            held = self.hold is not None and self.sent >= self.hold
+            if self.sent < self.limit and not held and self.gaps.send():
+                word = np.asarray(self.clock.word(self.sent), dtype=np.int64)
+                self.words.append(word)
+                dut.s_adc_valid.value = 1
+                dut.s_adc_data.value = pack_adc(word, P)
+                self.presented[self.cycle] = self.sent
+                self.sent += 1
+            else:
+                dut.s_adc_valid.value = 0
+
+    async def _watch(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            if value_of(dut.m_clk_step_valid):
+                word = self.presented.get(self.cycle - PORT_TO_LLR_CYCLES)
+                if word is None:
+                    self.error = self.error or f"cycle {self.cycle}: a step with no ADC word {PORT_TO_LLR_CYCLES} cycles before"
+                else:
+                    advance = value_of(dut.m_clk_step_dir)
+                    self.steps.append((word, advance))
+                    self.clock.step(word, advance == 1)
+            if value_of(dut.m_llr_valid):
+                data = fixed.unpack(value_of(dut.m_llr_data), 4 * P, 5).reshape(P, 4)
+                self.llr.append((value_of(dut.m_llr_mode), data))
+            if value_of(self.seq.tick):
+                self.seq_status.append(value_of(self.seq.stat_seq))
+            if value_of(self.mon.tick):
+                self.mon_status.append(value_of(self.mon.stat_mon))
+            self.irq.append(value_of(dut.irq))
+
+    async def run_until(self, words):
+        while self.sent < words:
+            await RisingEdge(self.dut.clk)
+            if self.error:
+                raise AssertionError(self.error)
+        for _ in range(8):
+            await RisingEdge(self.dut.clk)
+
+    def state_after(self, ticks):
+        return self.seq_status[ticks][0] & 0xF if ticks < len(self.seq_status) else None
+
+    def compare(self, log, until=None):
+        """Every step, sequencer status word and LLR word of the run against the model on the same ADC words."""
+        words = np.array(self.words)
+        result = AcqModel(P, N, self.committed).run(words, len(words), stop_at_track=False, keep=True)
+        assert self.steps == [(w, d) for w, d in result.steps], (
+            f"clock steps differ: first DUT {self.steps[:5]}, model {result.steps[:5]}")
+        ticks = min(len(self.seq_status) - 1, len(result.seq_status))
+        for k in range(ticks):
+            seen = [(self.seq_status[k + 1] >> (32 * i)) & 0xFFFF_FFFF for i in range(6)]
+            if seen != result.seq_status[k]:
+                raise AssertionError(f"sequencer status after tick {k}: {[hex(v) for v in seen]}, "
+                                     f"model {[hex(v) for v in result.seq_status[k]]}")
+        for k in range(min(len(self.mon_status) - 1, len(result.mon_status))):
+            seen = [(self.mon_status[k + 1] >> (32 * i)) & 0xFFFF_FFFF for i in range(11)]
+            if seen != result.mon_status[k]:
+                raise AssertionError(f"monitor status after tick {k}: {[hex(v) for v in seen]}, "
+                                     f"model {[hex(v) for v in result.mon_status[k]]}")
+        expected = {index: (mode, llr) for index, mode, llr in result.llr}
+        assert len(self.llr) == len(expected), (len(self.llr), len(expected))
+        for w, (mode, data) in enumerate(self.llr):
+            want_mode, want = expected[w]
+            if mode != want_mode or not np.array_equal(data, want):
+                raise AssertionError(f"LLR word {w}: mode {mode}, model {want_mode}; first difference at symbol "
+                                     f"{int(np.argmax(np.any(data != want, axis=1)))}")
+        log.info(f"states {[(w, STATE_NAMES[s]) for w, s in result.states]}, {len(self.llr)} LLR words, "
+                 f"{len(self.steps)} steps, all equal to the model")
+        return result
+
+
+def firmware(modulation, path):
+    changes = {
+        "SEQ_CTRL": CTRL_ENABLE | CTRL_SCALE_AUTO | (CTRL_CD_PROV if path == "provisioned" else 0),
+        "SEQ_CD": int(TEST_CD) & 0x3_FFFF,
+        "FE_GAIN_X": 0x2000,
+        "FE_GAIN_Y": 0x2000,
+        # shorter dwells than the full-size budget keep the run within reach of simulation
+        "SEQ_DWELL": 0x0040_0100,
+    }
+    if modulation == "16qam":
+        changes.update({
+            "DEMAP_CTRL": 1,
+            "EQ_STEP": 0x0402,
+            "EQ_CMA_RADIUS": int(13.2 * LEVEL_16QAM * LEVEL_16QAM),
+            "EQ_DD_LEVEL": LEVEL_16QAM,
+            "DEMAP_LEVEL": LEVEL_16QAM,
+        })
+    return changes
+
+
+def make_clock(modulation, offset, words, **changes):
+    esn0 = 14.0 if modulation == "qpsk" else 20.0
+    config = ch.reference_channel(modulation, esn0_db=esn0, cd_ps_nm=TEST_CD, freq_offset_hz=offset, **changes)
+    return Clock(config, words, P, seed=SEED, step_div=acq_constant("DSC_CLK_STEP_DIV"),
+                 step_latency=acq_constant("DSC_CLK_STEP_LATENCY"))
+
+
+@cocotb.test()
+async def acquisition_from_reset(dut):
+    """Reset to carrier lock with the case's modulation, CD path and offset; everything equal to the model."""
+    modulation, path, offset = CASE.split(":")
+    words = int(os.environ.get("DSC_WORDS", "8000"))
+    clock = make_clock(modulation, float(offset), words + 64)
+    top = TopSeq(dut, clock, words, GapPattern("random", seed=SEED, density=0.8))
+    await top.start(firmware(modulation, path))
+    await top.run_until(words)
+    result = top.compare(dut._log)
+    assert result.lock_word is not None, f"no carrier lock within {words} words: {result.states}"
+    lock_block = (result.lock_word + 6) // 10 + 1
+    for w, (_, data) in enumerate(top.llr):
+        if w < 10 * lock_block - 10:
+            assert not np.any(data), f"LLR word {w} is not zero before carrier lock"
+
+
+@cocotb.test()
+async def loss_of_lock_and_reacquisition(dut):
+    """Signal drop and a phase jump after lock: loss of lock counted, interrupt raised and cleared, LLRs zero, lock again."""
+    modulation, path, offset = "qpsk", "provisioned", 150e6
+    words = int(os.environ.get("DSC_WORDS", "8000"))
+    jump = 5 * words // 8
+    clock = make_clock(modulation, offset, words + 64, phase_steps=((jump * P, 2.0),))
+    top = TopSeq(dut, clock, words, GapPattern("none"))
+    await top.start(firmware(modulation, path))
+    await top.write("IRQ_ENABLE", LOSS_OF_LOCK)
+    await top.run_until(words // 3)
+    # the signal drops: the ADC sees zero for 3000 words
+    drop = top.sent
+    real_word = clock.word
+
+    def dropped(w):
+        return np.zeros((4, P), dtype=np.int8) if drop <= w < drop + 3000 else real_word(w)
+
+    clock.word = dropped
+    await top.run_until(words)
+    result = top.compare(dut._log)
+    losses = [w for w, name, _ in result.events if name == "LOSS_OF_LOCK"]
+    assert losses, f"no loss of lock: {result.states}"
+    assert any(top.irq), "irq never raised"
+    count = await top.read("MON_LOL_COUNT")
+    assert count == len(losses), (count, losses)
+    status = await top.read("IRQ_STATUS")
+    assert status & LOSS_OF_LOCK
+    await top.write("IRQ_STATUS", LOSS_OF_LOCK)
+    assert not value_of(dut.irq)
