@@ -11,7 +11,17 @@ N = 256
 WORDS = 2500
 SETTLED_WORD = 1200
 ESN0_DB = 10.0
-CHAIN_LOSS = "known issue: at P = 16 the equalizer output of the chain model is about 1.8 dB below the channel Es/N0"
+ESN0_POINTS = (9.0, 10.0, 11.0)
+DD_BLOCK = 60
+BANK_ONE = 1 << 22
+TAP_WRITE = 1
+START_FILTERS = (0, 3)
+# one LLR step per output LSB, so no sign is lost to the rounding of the scale
+LLR_SCALE = 0x0400_0400
+CHAIN_LOSS = (
+    "known issue: the 15-tap equalizer, its gradient noise and the 28-symbol Viterbi-Viterbi window "
+    "raise the chain BER by 25 to 70 percent at 9 to 11 dB"
+)
 
 
 def pure_awgn(esn0_db, words, seed):
@@ -29,12 +39,44 @@ def pure_awgn(esn0_db, words, seed):
     return channel.generate(config, words, P, seed=seed)
 
 
+PROVISION = {
+    "CD_VALUE": 0,
+    "CD_DELTA": 0,
+    "FOE_NCO": 0,
+    "FOE_CTRL": 0x0602,
+    "FE_GAIN_X": 0x2000,
+    "FE_GAIN_Y": 0x2000,
+    "DEMAP_SCALE": LLR_SCALE,
+}
+DECISION = {"EQ_CTRL": 2, "FOE_CTRL": 0x0A01}
+
+
 def chain_registers():
     start = reset_values(N)
-    start.update({"CD_VALUE": 0, "CD_DELTA": 0, "FOE_NCO": 0, "FOE_CTRL": 0x0602, "FE_GAIN_X": 0x2000, "FE_GAIN_Y": 0x2000})
+    start.update(PROVISION)
     decision = dict(start)
-    decision.update({"EQ_CTRL": 2, "FOE_CTRL": 0x0A01})
-    return {0: start, 60: decision}
+    decision.update(DECISION)
+    return {0: start, DD_BLOCK: decision}
+
+
+def start_taps():
+    """The receive matched filter at T/2, cut to the 15 taps around tap 7, in bank units (1.0 = 2^22)."""
+    response = channel.rrc_impulse((np.arange(15) - 7) / 2.0, 0.1) / 2.0
+    return np.round(response * BANK_ONE).astype(np.int64)
+
+
+def start_commands():
+    """WRITE commands (tick, bits, address, (re, im)) that load the start filter into XX and YY, one per tick from tick 0.
+
+    From the center spike the equalizer passes the noise outside the signal band,
+    and LMS removes it only at the rate that noise power sets, thousands of words
+    at the reset step, so firmware loads the matched filter before traffic.
+    """
+    commands = []
+    for f in START_FILTERS:
+        for j, value in enumerate(start_taps()):
+            commands.append((len(commands), TAP_WRITE, 15 * f + j, (int(value), 0)))
+    return commands
 
 
 def errors_at_best_alignment(llr, sent):
@@ -53,15 +95,9 @@ def errors_at_best_alignment(llr, sent):
     return best
 
 
-@pytest.mark.xfail(
-    strict=False,
-    raises=AssertionError,
-    reason=CHAIN_LOSS,
-)
-def test_chain_qpsk_ber_matches_theory():
-    """QPSK over pure AWGN through the bit-accurate chain, LLR signs against Q(sqrt(Es/N0)), Clopper-Pearson 99 %."""
-    out = pure_awgn(ESN0_DB, WORDS, seed=11)
-    result = eqchain.ChainModel(P, N).run(out.adc, chain_registers())
+def chain_errors(esn0_db):
+    out = pure_awgn(esn0_db, WORDS, seed=11)
+    result = eqchain.ChainModel(P, N).run(out.adc, chain_registers(), start_commands())
     syms = P // 2
     errors, trials = 0, 0
     for pol in range(2):
@@ -69,7 +105,14 @@ def test_chain_qpsk_ber_matches_theory():
         counted, lag, quarter = errors_at_best_alignment(llr, out.symbols[pol])
         errors += counted
         trials += 2 * (llr.shape[0] - SETTLED_WORD * syms)
-    theory = float(floatchain.ber_qpsk(ESN0_DB))
+    return errors, trials
+
+
+@pytest.mark.parametrize("esn0_db", ESN0_POINTS)
+def test_chain_qpsk_ber_matches_theory(esn0_db):
+    """QPSK over pure AWGN through the bit-accurate chain, LLR signs against Q(sqrt(Es/N0)), Clopper-Pearson 99 %."""
+    errors, trials = chain_errors(esn0_db)
+    theory = float(floatchain.ber_qpsk(esn0_db))
     low, high = floatchain.binomial_interval(errors, trials)
     assert errors < trials / 10, f"{errors} errors in {trials} bits, the chain did not converge"
     assert low <= theory <= high, f"{errors} errors in {trials} bits, theory {theory:.3e}, interval {low:.3e} to {high:.3e}"
