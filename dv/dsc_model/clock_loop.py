@@ -33,8 +33,9 @@ class ClockLoop:
     codes, and the registers hold one committed set from block 0.
     """
 
-    def __init__(self, P, N, clock, regs):
+    def __init__(self, P, N, clock, regs, feedback=True):
         self.P = P
+        self.feedback = feedback
         self.N = N
         self.clock = clock
         self.sizes = Sizes(P, N)
@@ -69,7 +70,7 @@ class ClockLoop:
             pair.append(yr + 1j * yi)
         return pair
 
-    def tick(self, r, hold=0):
+    def tick(self, r, hold=0, enable=0):
         block, offset = divmod(r - T7[self.N] - 6, 10)
         valid = block >= 0 and offset == 0
         parts = None
@@ -78,9 +79,10 @@ class ClockLoop:
             record = self.tone.block(x, y, 0, self.regs["TONE_CTRL"], self.regs["CD_DELTA"])
             parts = record["wide"]
             self.matrices.append((r, block, parts))
-        result = self.timing.tick(valid, 0, parts, hold, self.regs["TIMING_CTRL"], self.regs["TIMING_LOCK"])
+        result = self.timing.tick(valid, 0, parts, hold, self.regs["TIMING_CTRL"], self.regs["TIMING_LOCK"], enable)
         if result["step_valid"]:
-            self.clock.step(r, result["step_dir"])
+            if self.feedback:
+                self.clock.step(r, result["step_dir"])
             self.steps.append((r, result["step_dir"]))
         self.status.append(result)
         return result

@@ -130,18 +130,20 @@ class ToneModel:
     """Blocks are taken in order from the last reset.
 
     ``block`` takes the spectra of one block with the epoch it carries and the
-    committed words in force when its row 0 is taken. It returns the matrices
+    committed words in force when its row 0 is taken, which are loaded when
+    the epoch differs from the unit's own. It returns the matrices
     and, when the block closes a centroid window, the estimate record.
     """
 
-    def __init__(self, P, N):
+    def __init__(self, P, N, tone_ctrl=None, cd_delta=0):
         self.sizes = Sizes(P, N)
-        self.reset()
+        self.reset(tone_ctrl, cd_delta)
 
-    def reset(self):
+    def reset(self, tone_ctrl=None, cd_delta=0):
+        """The fields are those committed at the reset; without them, those of block 0."""
         self.blocks = 0
         self.epoch = 0
-        self.fields = None
+        self.fields = None if tone_ctrl is None else Fields(self.sizes, tone_ctrl, cd_delta)
         self.window_power = 0
         self.window_moment = 0
         self.window_count = 0

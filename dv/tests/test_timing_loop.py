@@ -14,6 +14,9 @@ from dsc_model.regs import shadow_reset
 # its clock offset moves θ by a tenth as much per block
 REDUCED_LOCK = (16 << 16) | 16384
 REDUCED_CTRL = 0x0008_C501
+# the reset gains with ENABLE set, which firmware sets when it runs the loop
+# without the sequencer
+RESET_GAINS = 0x0005_A601
 
 
 def wander_bound(lock_field):
@@ -93,12 +96,12 @@ def test_loop_locks_reduced(ppm, seed):
 )
 def test_reset_gains_hold_lock_reduced():
     words = 3000
-    clock, loop = loop_run(16, 256, words, 20.0, 2, REDUCED_LOCK)
+    clock, loop = loop_run(16, 256, words, 20.0, 2, REDUCED_LOCK, RESET_GAINS)
     check_lock(16, clock, loop, 20.0, words, REDUCED_LOCK)
 
 
 def test_reset_threshold_never_met_at_reduced_size():
-    clock, loop = loop_run(16, 256, 2000, 20.0, 4)
+    clock, loop = loop_run(16, 256, 2000, 20.0, 4, ctrl=RESET_GAINS)
     assert not any(s["lock"] for s in loop.status)
 
 
@@ -106,6 +109,6 @@ def test_reset_threshold_never_met_at_reduced_size():
 @pytest.mark.parametrize("ppm", [20.0, -20.0])
 def test_loop_locks_full(ppm):
     words = 2500
-    clock, loop = loop_run(160, 2048, words, ppm, 5)
+    clock, loop = loop_run(160, 2048, words, ppm, 5, ctrl=RESET_GAINS)
     first = check_lock(160, clock, loop, ppm, words, 0x0010_1000)
     assert first < 2000, first
