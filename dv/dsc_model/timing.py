@@ -84,14 +84,14 @@ class TimingModel:
     def _schedule(self, offset, action, value=None):
         self.pending.setdefault(self.ticks + offset, []).append((action, value))
 
-    def tick(self, valid, epoch, parts, hold, ctrl, lock):
+    def tick(self, valid, epoch, parts, hold, ctrl, lock, enable=0):
         if valid:
             if epoch != self.epoch:
                 self.fields = Fields(ctrl, lock)
                 self.epoch = epoch
             self._schedule(THETA_TICKS, "theta", phase_error(parts))
         fields = self.fields
-        held = bool(hold) or not fields.enable
+        held = bool(hold) or not (fields.enable or enable)
         actions = self.pending.pop(self.ticks, [])
         term = 0
         lock_before = self.lock
