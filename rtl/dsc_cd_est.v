@@ -309,7 +309,7 @@ module dsc_cd_est (
           req_valid_reg <= 1'b1;
           req_value_reg <= saturate_cd(candidate_reg);
           requested_index_reg <= index_reg;
-          waiting_reg   <= 1'b1;
+          waiting_reg <= 1'b1;
         end
 
         if (finish_reg) begin

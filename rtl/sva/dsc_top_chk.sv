@@ -58,16 +58,16 @@ bind dsc_top dsc_top_chk #(
     .P(P),
     .N(N)
 ) u_dsc_top_chk (
-    .clk             (clk),
-    .rst             (rst),
-    .adapt_rst       (unit_rst[UNIT_ADAPT]),
-    .adapt_tick      (unit_tick[UNIT_ADAPT]),
-    .demap_tick      (unit_tick[UNIT_DEMAP]),
-    .eq_valid        (eq_valid),
-    .ph_valid        (ph_valid),
-    .tap_busy        (tap_busy),
-    .stat_words      (stat_words),
-    .m_llr_valid     (m_llr_valid)
+    .clk        (clk),
+    .rst        (rst),
+    .adapt_rst  (unit_rst[UNIT_ADAPT]),
+    .adapt_tick (unit_tick[UNIT_ADAPT]),
+    .demap_tick (unit_tick[UNIT_DEMAP]),
+    .eq_valid   (eq_valid),
+    .ph_valid   (ph_valid),
+    .tap_busy   (tap_busy),
+    .stat_words (stat_words),
+    .m_llr_valid(m_llr_valid)
 );
 
 `endif
