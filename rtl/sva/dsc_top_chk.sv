@@ -17,6 +17,9 @@ module dsc_top_chk #(
     input                        ph_valid,
     input                        tap_busy,
     input [32*`DSC_NUM_STAT-1:0] stat_words,
+    input [    `DSC_NUM_OWN-1:0] own_words,
+    input                        timing_hold,
+    input                        timing_enable,
     input                        m_llr_valid
 );
 
@@ -49,6 +52,21 @@ module dsc_top_chk #(
   assert property (@(posedge clk) disable iff (rst || !reset_seen)
       tap_busy == stat_words[32*`DSC_STAT_EQ_STATUS+`DSC_EQ_STATUS_TAP_BUSY]);
 
+  // acquisition wiring
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] seq_state = stat_words[32*`DSC_STAT_SEQ_STATE+:32];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hold_within_enable :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) timing_hold |-> timing_enable);
+
+  hold_in_seq_state :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) seq_state[6] == timing_hold);
+
+  idle_owns_nothing :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      seq_state[3:0] == 4'd0 |-> own_words == '0 && !timing_enable);
+
   llr_after_demap_tick :
   assert property (@(posedge clk) disable iff (!reset_seen) m_llr_valid |-> $past(demap_tick));
 
@@ -58,16 +76,19 @@ bind dsc_top dsc_top_chk #(
     .P(P),
     .N(N)
 ) u_dsc_top_chk (
-    .clk        (clk),
-    .rst        (rst),
-    .adapt_rst  (unit_rst[UNIT_ADAPT]),
-    .adapt_tick (unit_tick[UNIT_ADAPT]),
-    .demap_tick (unit_tick[UNIT_DEMAP]),
-    .eq_valid   (eq_valid),
-    .ph_valid   (ph_valid),
-    .tap_busy   (tap_busy),
-    .stat_words (stat_words),
-    .m_llr_valid(m_llr_valid)
+    .clk          (clk),
+    .rst          (rst),
+    .adapt_rst    (unit_rst[UNIT_ADAPT]),
+    .adapt_tick   (unit_tick[UNIT_ADAPT]),
+    .demap_tick   (unit_tick[UNIT_DEMAP]),
+    .eq_valid     (eq_valid),
+    .ph_valid     (ph_valid),
+    .tap_busy     (tap_busy),
+    .stat_words   (stat_words),
+    .own_words    (own_words),
+    .timing_hold  (timing_hold),
+    .timing_enable(timing_enable),
+    .m_llr_valid  (m_llr_valid)
 );
 
 `endif
