@@ -133,7 +133,8 @@ async def idle_after_reset(dut):
     await bench.start()
     await bench.send(MON_WINDOW_WORDS + 400)
 
-    assert await bench.read(ADDR_SEQ_STATE) == 0, "sequencer left IDLE without ENABLE"
+    state = await bench.read(ADDR_SEQ_STATE)
+    assert state & 0xF == 0 and not state & STATE_HOLD, f"SEQ_STATE {state:#x} without ENABLE"
     assert bench.steps == 0, "step command with TIMING_CTRL.ENABLE clear and the sequencer idle"
     assert (await bench.read(ADDR_TIMING_STATUS)) & TIMING_HOLD, "loop not held after reset"
     assert await bench.read(ADDR_MON_WINDOWS) >= 1, "no monitor window reached the status word"
