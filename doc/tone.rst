@@ -75,6 +75,12 @@ after the end of the reset, so a reset of any length loads the committed set
 of that time. Blocks of epoch 0 after the reset use these fields. A committed
 set that changes after the reset reaches the unit only with a new epoch.
 
+The load takes the fields from a three-stage preparation pipeline that
+advances on every tick, so the committed words must be stable for three ticks
+before the row that loads them. The commit path ensures this, because a commit
+is latched on the word that brings the first sample of its block, many ticks
+before that block's first spectrum row.
+
 .. list-table::
    :header-rows: 1
 

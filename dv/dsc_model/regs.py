@@ -183,6 +183,9 @@ def overlay(committed, own_words, own_values):
 
 # registers whose value comes from outside the register file
 EXTERNAL = ("EQ_TAP_RRE", "EQ_TAP_RIM")
+# status registers that a read changes: counters cleared by a read, and the
+# snapshot pointer of MON_TAP
+READ_ACTION = ("SEQ_TIMEOUT_COUNT", "MON_SLIP_COUNT", "MON_LOL_COUNT", "MON_TAP")
 TAP_BUSY = 1 << 3
 
 

@@ -27,6 +27,8 @@ STAT_REGS = [r for r in regs.register_table(P, N) if 0x200 <= r.addr < 0x300]
 STAT_INDEX = {r.name: (r.addr - 0x200) // 4 for r in STAT_REGS}
 # transfers that use the status words or the tap read data
 STAT_ADDRS = {r.addr for r in STAT_REGS} | {ADDR[name] for name in ("EQ_TAP_CMD", "EQ_TAP_RRE", "EQ_TAP_RIM")}
+# SEQ_CTRL.ENABLE, from sequencer.rst
+SEQ_ENABLE = 0x1
 
 
 def stat_flat(values):
@@ -447,7 +449,14 @@ def expected_block(word):
 
 
 def random_shadow(rng):
-    return {r.name: rng.getrandbits(32) & r.mask for r in regs.register_table(P, N) if r.shadow}
+    """Random shadow values with the sequencer left disabled.
+
+    The commit model does not play the sequencer, so an enabled sequencer on
+    dsc_top would latch its owned fields at latch points of its own.
+    """
+    values = {r.name: rng.getrandbits(32) & r.mask for r in regs.register_table(P, N) if r.shadow}
+    values["SEQ_CTRL"] &= ~SEQ_ENABLE
+    return values
 
 
 async def write_shadow(bench, values):
@@ -546,7 +555,7 @@ async def access_types(dut):
             assert not rerr, reg.name
             if reg.access == "RO":
                 assert err, f"write to read-only {reg.name} accepted"
-                if before is not None:
+                if before is not None and reg.name not in regs.READ_ACTION:
                     assert data == before & reg.mask, f"{reg.name} changed by a refused write"
             elif reg.access == "WO":
                 # on dsc_top a tap command waits for a tick, so with no words the next write meets
