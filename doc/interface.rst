@@ -458,7 +458,8 @@ commit sets ``BUSY``, ``EPOCH`` and ``COMMIT_BLOCK`` and raises
 A firmware commit of an owned bit is deferred. It is accepted, the value goes
 into the committed set, and the units see it from the commit that gives the
 field back to firmware. The shadow register reads back as written. Both resets
-clear the committed copy, so the units see the firmware's values on release.
+clear the committed copy, so the units see the firmware's values on release,
+except for the zero scale of an enabled sequencer (see LLR scale and lock).
 
 The sequencer is disabled after reset (``SEQ_CTRL.ENABLE`` = 0) and then owns
 nothing, so the block runs on the firmware's fields alone.
@@ -466,9 +467,14 @@ nothing, so the block runs on the firmware's fields alone.
 LLR scale and lock
 ~~~~~~~~~~~~~~~~~~
 
-The LLRs are zero until carrier lock is declared. While the sequencer is
-enabled and in any state other than ``TRACK`` it owns ``DEMAP_SCALE`` with the
-value 0, which makes every LLR 0. ``m_llr_valid`` and ``m_llr_mode`` follow
+The LLRs are zero from the block at which a commit that sets
+``SEQ_CTRL.ENABLE`` takes effect until carrier lock is declared. The sequencer
+leaves ``IDLE`` only at its step tick after that commit, so the register file
+takes the scale as owned with the value 0 in the same commit when the
+committed set enables the sequencer and the sequencer still owns nothing. The
+same holds after a soft reset that leaves ``ENABLE`` committed. From then on
+the sequencer owns ``DEMAP_SCALE`` with the value 0 in every state other than
+``TRACK``, and a scale of 0 makes every LLR 0. ``m_llr_valid`` and ``m_llr_mode`` follow
 their usual rules, so LLR words still leave once per word with the format of
 their block. In ``TRACK`` the scale of each polarization is ``MON_SCALE`` of
 the newest monitor window when ``SEQ_CTRL.SCALE_AUTO`` is set, so the SNR

@@ -76,7 +76,13 @@ with ``nco(δ) = clamp(δ·2^(21 − log2 N), −2^19, 2^19 − 1)``, which turn
 offset in FFT bins into the NCO frequency in 2^−20 turn per symbol.
 
 In ``IDLE`` the sequencer owns no word. In every other state it owns words 0
-to 4, and word 5 as stated. The owned value of a word takes the place of the
+to 4, and word 5 as stated. Because the sequencer leaves ``IDLE`` only at the
+step tick after the commit that enables it, ``dsc_ctrl`` closes the gap. While
+``SEQ_CTRL.ENABLE`` is set in the committed set and the sequencer owns no word,
+the register file treats word 5 as owned with the value 0, in the commit that
+sets ``ENABLE`` and after a reset that leaves it set. The LLRs are therefore
+zero from the block of that commit. The sequencer's own values take over at
+the next owned commit. The owned value of a word takes the place of the
 owned bits of the firmware's committed word, and the other bits of the word
 still come from firmware. A scale of 0 makes every LLR zero, which is how the
 LLRs are held at zero until carrier lock is declared while the mode tag
@@ -107,7 +113,8 @@ after the one that entered it, at which ``own_in_force`` is set, and stays
 settled until it is left.
 
 The hardware reset and the soft reset clear the committed copy to no owned
-words, which is also the sequencer's reset state.
+words, which is also the sequencer's reset state, apart from the scale gate
+above when the committed set keeps ``ENABLE`` through a soft reset.
 
 States
 ------
@@ -356,7 +363,10 @@ ticks):
 
 The EVM thresholds are in the units of ``MON_EVM``. The reset timeouts and
 dwells follow the acquisition budget at full size, where a step tick is ten
-words.
+words. ``SEQ_LOCK.SLIPS`` resets to 0, so a window with a cycle slip is never
+good and counts as bad in ``TRACK``. A monitor window at full size holds
+163,840 symbols, and at the specified rate of at most one slip per 10^7
+symbols a locked receiver sees a slip in fewer than 2 % of its windows.
 
 Status (read-only, *dp*):
 

@@ -306,6 +306,10 @@ module dsc_ctrl #(
   wire [32*NUM_CFG-1:0] shadow_words;
   wire [32*NUM_CFG-1:0] reset_words;
   wire [32*NUM_CFG-1:0] committed_words;
+  // only the sequencer enable of the pending set is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [32*NUM_CFG-1:0] pending_words;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // apb decode, sampled in every cycle of a transfer before it completes
   wire                  apb_access = s_apb_psel & s_apb_penable & ~rst;
@@ -618,10 +622,12 @@ module dsc_ctrl #(
         assign shadow_words[32*word+:32]    = shadow_reg;
         assign reset_words[32*word+:32]     = RESET;
         assign committed_words[32*word+:32] = committed_reg;
+        assign pending_words[32*word+:32]   = pending_set_reg;
       end else begin : g_unmapped
         assign shadow_words[32*word+:32]    = 32'd0;
         assign reset_words[32*word+:32]     = 32'd0;
         assign committed_words[32*word+:32] = 32'd0;
+        assign pending_words[32*word+:32]   = 32'd0;
       end
     end
   endgenerate
@@ -632,11 +638,29 @@ module dsc_ctrl #(
   wire [32*NUM_CFG-1:0] own_overlay;
   wire [32*NUM_CFG-1:0] own_select;
 
+  // The sequencer leaves IDLE only at its step tick after the commit that
+  // enables it. Until then the copy owns the scale with the value 0, so the
+  // LLRs are zero from the block of that commit.
+  localparam [NUM_OWN-1:0] SCALE_ONLY = 1 << `DSC_OWN_DEMAP_SCALE;
+
+  localparam ENABLE_BIT = 32 * `DSC_CFG_SEQ_CTRL + `DSC_SEQ_CTRL_ENABLE;
+
+  wire enable_loaded = latch_from_shadow ? shadow_words[ENABLE_BIT] : pending_words[ENABLE_BIT];
+  wire enable_now = committed_words[ENABLE_BIT];
+  wire enable_next = firmware_load ? enable_loaded : enable_now;
+  wire seq_idle = own_words == {NUM_OWN{1'b0}};
+  wire scale_gate_now = enable_now & seq_idle;
+  wire scale_gate_next = enable_next & seq_idle;
+  wire [NUM_OWN-1:0] own_words_now = scale_gate_now ? SCALE_ONLY : own_words;
+  wire [NUM_OWN-1:0] own_words_latch = scale_gate_next ? SCALE_ONLY : own_words;
+
   always @(posedge clk) begin
-    if (rst || tracker_clear) begin
+    if (rst) begin
       own_words_reg <= {NUM_OWN{1'b0}};
+    end else if (tracker_clear) begin
+      own_words_reg <= enable_next ? SCALE_ONLY : {NUM_OWN{1'b0}};
     end else if (latch_take) begin
-      own_words_reg <= own_words;
+      own_words_reg <= own_words_latch;
     end
   end
 
@@ -647,16 +671,19 @@ module dsc_ctrl #(
       localparam integer WORD = own_word(owned);
       reg [31:0] own_value_reg;
 
+      localparam GATED = owned == `DSC_OWN_DEMAP_SCALE;
+      wire [31:0] value_now = (GATED && scale_gate_now) ? 32'd0 : own_value[32*owned+:32] & BITS;
+      wire [31:0] value_latch = (GATED && scale_gate_next) ? 32'd0 : own_value[32*owned+:32] & BITS;
+
       always @(posedge clk) begin
         if (rst || tracker_clear) begin
           own_value_reg <= 32'd0;
         end else if (latch_take) begin
-          own_value_reg <= own_value[32*owned+:32] & BITS;
+          own_value_reg <= value_latch;
         end
       end
 
-      assign own_equal[owned] = ~own_words[owned] |
-          ((own_value[32*owned+:32] & BITS) == own_value_reg);
+      assign own_equal[owned] = ~own_words_now[owned] | (value_now == own_value_reg);
       assign own_overlay[32*WORD+:32] = own_value_reg;
       assign own_select[32*WORD+:32] = own_words_reg[owned] ? BITS : 32'd0;
     end
@@ -680,7 +707,7 @@ module dsc_ctrl #(
     if (rst || latch_take) begin
       own_differs_reg <= 1'b0;
     end else begin
-      own_differs_reg <= (own_words != own_words_reg) | ~&own_equal;
+      own_differs_reg <= (own_words_now != own_words_reg) | ~&own_equal;
     end
   end
 

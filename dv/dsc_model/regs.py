@@ -172,6 +172,23 @@ OWNED = (
 )
 
 
+SCALE_OWNED = 1 << [name for name, _ in OWNED].index("DEMAP_SCALE")
+
+
+def effective_own(committed, own_words, own_values):
+    """Owned words and values as the register file commits them.
+
+    A sequencer that is enabled in the committed set but still owns nothing
+    (it leaves IDLE at its next step tick) is taken to own DEMAP_SCALE with the
+    value 0, so the LLRs are zero from the block that enables it.
+    """
+    if committed["SEQ_CTRL"] & 1 and own_words == 0:
+        values = list(own_values)
+        values[-1] = 0
+        return SCALE_OWNED, values
+    return own_words, list(own_values)
+
+
 def overlay(committed, own_words, own_values):
     """Committed set as the units see it, with the owned bits taken from the owned copy."""
     view = dict(committed)
@@ -256,9 +273,9 @@ class RegModel:
         self.epoch = 0
         self.commit_block = 0
         self.done_word = None
-        self.own_words = 0
-        self.own_values = [0] * len(OWNED)
-        self.view = dict(self.committed)
+        # the sequencer restarts from IDLE, owning nothing
+        self.own_words, self.own_values = effective_own(self.committed, 0, [0] * len(OWNED))
+        self.view = overlay(self.committed, self.own_words, self.own_values)
         self.configs = {0: dict(self.view)}
         self.latches = []
         self.stat = {r.name: r.reset for r in self.table if r.addr >= 0x200 and r.addr < 0x300}
@@ -443,10 +460,11 @@ class RegModel:
 
     def own_differs(self):
         """The sequencer's owned words or values differ from the committed copy."""
-        if self.own_words_in != self.own_words:
+        words, values = effective_own(self.committed, self.own_words_in, self.own_values_in)
+        if words != self.own_words:
             return True
         return any(
-            self.own_words_in >> index & 1 and (self.own_values_in[index] & bits) != self.own_values[index]
+            words >> index & 1 and (values[index] & bits) != self.own_values[index]
             for index, (_, bits) in enumerate(OWNED)
         )
 
@@ -464,8 +482,9 @@ class RegModel:
             if self.pending is not None:
                 self.committed = self.pending
                 self.pending = None
-            self.own_words = self.own_words_in
-            self.own_values = [value & bits for value, (_, bits) in zip(self.own_values_in, OWNED)]
+            words, values = effective_own(self.committed, self.own_words_in, self.own_values_in)
+            self.own_words = words
+            self.own_values = [value & bits for value, (_, bits) in zip(values, OWNED)]
             self.view = overlay(self.committed, self.own_words, self.own_values)
             self.busy = True
             self.busy_block = block

@@ -49,6 +49,8 @@ module dsc_ctrl_chk #(
     input                        tracker_clear,
     input                        release_now,
     input [    `DSC_NUM_OWN-1:0] own_words,
+    input [    `DSC_NUM_OWN-1:0] own_words_latch,
+    input                        enable_next,
     input [ 32*`DSC_NUM_OWN-1:0] own_value,
     input                        own_in_force,
     input [    `DSC_NUM_OWN-1:0] own_words_reg,
@@ -121,7 +123,7 @@ module dsc_ctrl_chk #(
     epoch_last_reg       <= epoch_reg;
     pos_last_reg         <= pos_reg;
     latch_last_reg       <= latch_take;
-    own_words_last_reg   <= own_words;
+    own_words_last_reg   <= own_words_latch;
     own_copy_last_reg    <= own_words_reg;
     pending_last_reg     <= pending_reg;
   end
@@ -294,8 +296,14 @@ module dsc_ctrl_chk #(
   a_own_copy_taken :
   assert property (latch_take && !tracker_clear |=> own_words_reg == own_words_last_reg);
 
+  // a reset leaves only the scale gate of a sequencer enabled in the committed set
   a_own_clear :
-  assert property (tracker_clear |=> own_words_reg == 0);
+  assert property (tracker_clear |=> own_words_reg == ($past(
+      enable_next
+  ) ? (`DSC_NUM_OWN'(1) << `DSC_OWN_DEMAP_SCALE) : '0));
+
+  a_own_gate_scale_only :
+  assert property (own_words == 0 |-> (own_words_latch & ~(`DSC_NUM_OWN'(1) << `DSC_OWN_DEMAP_SCALE)) == 0);
 
   a_own_latch_when_free :
   assert property (latch_take && !firmware_take |-> own_differs_reg && !pending_reg);
