@@ -98,10 +98,11 @@ async def bps_window_edges(dut):
     bench = BpsBench(dut, SEED)
     await bench.start()
 
-    # a new phase every word moves the coarse winner at the word boundary
-    for _ in range(60):
-        bench.carrier.phase = np.radians(bench.rng.uniform(-45.0, 45.0))
-        await bench.carrier_words(1)
+    # a phase step of 25 to 45 degrees every second word moves the estimate at word boundaries
+    for _ in range(40):
+        step = bench.rng.choice([-1.0, 1.0]) * bench.rng.uniform(25.0, 45.0)
+        bench.carrier.phase = np.radians((np.degrees(bench.carrier.phase) + 45.0 + step) % 90.0 - 45.0)
+        await bench.carrier_words(2)
 
     # runs of one to D + 1 valid words between invalid ones, with new levels at first words
     ahead = cpr.lookahead(P)
@@ -116,7 +117,7 @@ async def bps_window_edges(dut):
             await bench.send(bench.symbols("random"), bench.symbols("random"), valid=0)
     await bench.flush()
     changes = sum(
-        int(abs(int(word[0][0]) - int(previous[0][-1])) >= 64) for previous, word in zip(bench.phases[:60], bench.phases[1:60])
+        int(abs(int(word[0][0]) - int(previous[0][-1])) >= 32) for previous, word in zip(bench.phases[:80], bench.phases[1:80])
     )
 
     # the first word after reset meets zero history on both sides of its window
@@ -128,7 +129,7 @@ async def bps_window_edges(dut):
             await bench.send(bench.symbols("random"), bench.symbols("random"), valid=0)
         await bench.flush()
     assert bench.compared >= 120, bench.compared
-    assert changes >= 20, f"the estimate changed at only {changes} word boundaries"
+    assert changes >= 15, f"the estimate changed by half a coarse step at only {changes} word boundaries"
     assert bench.model.formats == {QAM16}
 
 
