@@ -84,7 +84,7 @@ targets-16qam:
 chain-loss:
 	$(PYTHON) scripts/chain_loss.py --start spike --esn0 10
 	$(PYTHON) scripts/chain_loss.py --start spike --esn0 10 --words 12000 --settled 10000
-	$(PYTHON) scripts/chain_loss.py --start matched --esn0 9 10 11
+	$(PYTHON) scripts/chain_loss.py --start matched --esn0 9 10 11 --seed 11 1 2 3
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)

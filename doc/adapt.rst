@@ -300,6 +300,20 @@ pattern with several bits set executes the highest one only.
    * - INIT
      - ``B[n]`` is the center-spike setting, whatever the update or re-seed
 
+Before traffic, firmware should load XX and YY with the receive matched
+filter, one WRITE per tap, because the center-spike setting passes the noise
+outside the signal band. LMS removes that noise only at the rate that the
+noise power sets, which at the reset steps takes thousands of words (see
+``verification_eq.rst``). The start filter is
+
+.. code-block:: text
+
+   h[j] = round(2^22 · r((j − 7)/2) / 2),   j = 0 .. 14
+
+with ``r(t)`` the root-raised-cosine pulse of the transmitter (roll-off
+0.1, unit energy per symbol period, ``t`` in symbol periods) in the real
+parts. XY, YX and the imaginary parts stay zero.
+
 The snapshot is read through ``EQ_TAP_RRE`` and ``EQ_TAP_RIM`` at the tap
 selected by ``EQ_TAP_ADDR``. ``tap_rdata`` is a combinational select of the
 snapshot registers by ``tap_addr``, so a read that directly follows a write of

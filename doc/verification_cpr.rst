@@ -312,27 +312,11 @@ symbols met.
 the two-stage search, on the same samples, lies inside the 99 % interval of
 the bit-accurate BER. Both pass.
 
-``dv/tests/test_ber_chain.py`` sends QPSK over pure AWGN (no dispersion,
-DGD, rotation, offset or linewidth, 8-bit ADC) through the whole bit-accurate
-chain model (``eqchain.ChainModel``) at P = 16 and N = 256, with CMA from
-reset and DD-LMS with frequency tracking from block 60, 2500 words at
-10 dB. Bits are decided from the LLR signs and counted from word 1200, at the
-symbol lag and quarter-turn rotation with the fewest errors (28 symbols in
-both polarizations, with X unrotated and Y turned by half a turn). It
-counted 212 errors in 37,856 bits (5.6·10^−3, 99 % interval 4.7·10^−3 to
-6.7·10^−3) against 7.8·10^−4 from theory, so it is marked as a known issue.
-With the same set-up at 12 dB the decision SNR is 10.2 dB at the equalizer
-output and the same at the carrier recovery output, while a matched filter
-on the channel output gives 12.0 dB, so the loss arises before the carrier
-recovery.
-
-``test_top_qpsk_ber_matches_theory`` (marked ``slow``) sends the same ADC
-words to ``dsc_top`` through the top-level LLR harness, with random gaps at
-80 % density, the configuration provisioned under the soft reset and DD-LMS
-committed for block 60. Every LLR word must equal the chain model before the
-bits are counted as above. A BER that misses theory is reported as the
-known issue of the chain model. In its run every LLR word equalled the chain
-model, and it counted the same 212 errors in 37,856 bits as the model test.
+``dv/tests/test_ber_chain.py`` sends QPSK over pure AWGN through the whole
+bit-accurate chain model at P = 16 and N = 256 and compares the BER of the
+LLR signs with theory at 9, 10 and 11 dB. Its set-up, results and the
+decision SNR of every stage are given in ``verification_eq.rst``. The slow ``test_top_qpsk_ber_matches_theory`` runs the same stimulus at the
+LLR port of ``dsc_top``.
 
 Mutants
 -------
@@ -362,8 +346,6 @@ Known issues
 
 - QPSK BER over AWGN through the carrier-path models lies above theory by
   the phase noise of the Viterbi-Viterbi window.
-- QPSK BER over pure AWGN through the whole chain model lies about 1.8 dB
-  from theory at P = 16, and the loss arises before the carrier recovery.
 - In QPSK at 1 dB above the threshold, Viterbi-Viterbi over 28 symbols slips
   about 8·10^−7 per symbol over pure AWGN (99 % interval 3.5·10^−7 to
   1.6·10^−6), above the limit of one per 10^7 symbols. The same measurement

@@ -435,6 +435,205 @@ formulas, without simulation.
      - a singular preload re-seeds at the first check, at tick 36 after
        reset with ``PERIOD`` = 1
 
+Bit error rate through the chain
+--------------------------------
+
+``dv/tests/test_ber_chain.py`` sends QPSK over pure AWGN (8-bit ADC, no
+other impairment) through ``eqchain.ChainModel`` at P = 16 and N = 256,
+2500 words with seed 11 at each of 9, 10 and 11 dB. The registers and tap
+commands are those that firmware sets before traffic:
+
+.. list-table::
+   :header-rows: 1
+
+   * - When
+     - Setting
+   * - from reset
+     - ``CD_VALUE`` 0, ``CD_DELTA`` 0, ``FOE_NCO`` 0, ``FOE_CTRL`` 0x0602,
+       ``FE_GAIN_X`` and ``FE_GAIN_Y`` 0x2000, ``DEMAP_SCALE``
+       0x0400_0400, every other register at its reset value (CMA,
+       ``EQ_STEP`` 0x0403)
+   * - ticks 0 to 29
+     - one WRITE command per tick loads the start filter into taps 0 to 14
+       (XX) and then 45 to 59 (YY)
+   * - block 60
+     - ``EQ_CTRL`` 2 (DD-LMS) and ``FOE_CTRL`` 0x0A01 (tracking over
+       windows of 1024 words)
+
+The start filter is the receive matched filter at T/2, cut to 15 taps:
+
+.. code-block:: text
+
+   h[j] = round(2^22 · r((j − 7)/2) / 2),   j = 0 .. 14
+
+where ``r(t)`` is the root-raised-cosine pulse of roll-off 0.1 with unit
+energy per symbol period and ``t`` is in symbol periods. Its center tap is
+2,154,454 (0.514) and its taps sum to 0.958. The other 30 taps keep their
+reset value of zero. A ``DEMAP_SCALE`` of 1.0 keeps the sign of every LLR,
+so the count measures the decisions and not the rounding of the scale. At
+the reset scale of 0x40, 0.3 % of the LLRs are zero at 10 dB and 1.7 % at
+7 dB, and each of them counts as a fair coin.
+
+Bits are decided from the LLR signs and counted from word 1200, at the
+symbol lag and quarter turn with the fewest errors. The test passes when
+Q(√(Es/N0)) lies in the 99 % Clopper-Pearson interval of the measured BER.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0
+     - Errors
+     - Bits
+     - BER
+     - 99 % interval
+     - Theory
+   * - 9 dB
+     - 114
+     - 37,856
+     - 3.01·10^−3
+     - 2.34·10^−3 to 3.82·10^−3
+     - 2.41·10^−3
+   * - 10 dB
+     - 37
+     - 37,856
+     - 9.77·10^−4
+     - 6.13·10^−4 to 1.47·10^−3
+     - 7.83·10^−4
+   * - 11 dB
+     - 13
+     - 37,856
+     - 3.43·10^−4
+     - 1.47·10^−4 to 6.73·10^−4
+     - 1.94·10^−4
+
+``test_top_qpsk_ber_matches_theory`` (marked ``slow``) sends the 10 dB
+stimulus to ``dsc_top`` through the top-level LLR harness with random gaps
+at 80 % density. It provisions the same registers under the soft reset,
+issues the 30 WRITE commands one word apart from word 0 and commits DD-LMS
+for block 60. Every LLR word must equal the chain model before the bits are
+counted.
+
+Decision SNR by stage
+~~~~~~~~~~~~~~~~~~~~~
+
+``scripts/chain_loss.py`` (``make chain-loss``) runs the same stimulus and
+measures the SNR of every stage against the sent symbols, with a complex
+gain fitted by least squares, from word 1200. The ADC, front-end and CD
+samples first pass the floating-point matched filter, so their rows give the
+best SNR that the stage still allows. The 15-tap bound is the least-squares
+15-tap T/2 filter from the CD samples to the known symbols. The last column
+is the BER of the hard decisions over the fitted gain, or of the LLR signs,
+divided by theory, for both polarizations together.
+
+.. list-table:: 10 dB, seed 11, X and Y
+   :header-rows: 1
+
+   * - Stage
+     - Center-spike start (dB)
+     - BER / theory
+     - Start filter (dB)
+     - BER / theory
+   * - ADC, front end, CD
+     - 10.00, 10.03
+     - 1.07
+     - 10.00, 10.03
+     - 1.07
+   * - 15-tap bound
+     - 9.92, 9.97
+     - 1.17
+     - 9.92, 9.97
+     - 1.17
+   * - equalizer
+     - 8.28, 8.37
+     - 5.60
+     - 9.85, 9.89
+     - 1.21
+   * - carrier recovery
+     - 8.29, 8.38
+     - 6.99
+     - 9.88, 9.93
+     - 1.25
+   * - LLR signs
+     -
+     - 7.12
+     -
+     - 1.25
+
+The front end and the CD compensation lose nothing measurable. At the CD
+output the SNR is within 0.01 dB of that of the ADC samples. With the
+center-spike start the loss arises in the equalizer. That setting passes
+the whole sampled band, so the noise between 17.6 and 32 GHz, 45 % of the
+noise power, reaches the decisions. The tap directions that would reject it
+see only noise, so LMS moves along them at a rate that the noise power alone
+sets. The time constant is about 2^(μ+22)/(G·σ²) words, where σ² is the
+noise power of one CD sample in LSB² (about 6,500 at 10 dB with a gain of
+1.0). At P = 16 (G = 2) this is about 2,600 words under CMA (μ = 3) and
+5,100 words under DD (μ = 4), and a smaller DD step makes it longer. The
+equalizer output rises from 4.2 dB over the first 250 words to 8.3 dB over
+words 1200 to 2500 and reaches 9.85 (X) and 9.81 (Y) dB over words 10,000 to 12,000. At
+P = 160 (G = 4) the time constant in words is half as long. The adaptation
+loop delay of ``PH_DELAY`` + 18 words bounds the step, so a larger step is
+not a substitute for the start filter.
+
+With the start filter the equalizer output is within 0.15 dB of the
+matched filter from word 1200 on. Of this, 0.05 to 0.08 dB is the cut to 15
+taps (the 15-tap bound), and the rest is gradient noise. The carrier
+recovery leaves the SNR unchanged, but the phase noise of the 28-symbol
+Viterbi-Viterbi window raises the BER, by 16 % at 9 dB through the carrier
+path alone (``verification_cpr.rst``).
+
+.. list-table:: Start filter, LLR-sign BER divided by theory (99 % interval)
+   :header-rows: 1
+
+   * - Seed
+     - 9 dB
+     - 10 dB
+     - 11 dB
+   * - 11
+     - 1.25 (0.97 to 1.58)
+     - 1.25 (0.78 to 1.88)
+     - 1.77 (0.76 to 3.47)
+   * - 1
+     - 64.7, a quarter-turn slip
+     - 1.69 (1.14 to 2.40)
+     - 1.63 (0.67 to 3.29)
+   * - 2
+     - 1.47 (1.16 to 1.83)
+     - 1.45 (0.94 to 2.12)
+     - 1.63 (0.67 to 3.29)
+   * - 3
+     - 1.40 (1.10 to 1.75)
+     - 1.45 (0.94 to 2.12)
+     - 1.23 (0.43 to 2.72)
+
+On seed 11, which the test uses, theory lies within the interval at every
+point. On seeds 1 to 3 it lies below the interval at four of the nine
+points, at one of them (seed 1, 9 dB) because the carrier recovery slips. The BER is 1.2 to
+1.8 times theory wherever no slip occurs, about 0.25 dB of Es/N0 at 10 dB.
+The slip follows the first frequency estimate after tracking is enabled,
+which on this channel without offset sets ``FOE_FREQ`` to −4516 (2^−20 turn
+per symbol, about 138 MHz). At 16/256 the window of 1024 words holds only
+8,192 symbols. A count of the noise terms of the fourth power puts the
+standard deviation of the estimate at 9 dB near 1000 in these units, so an
+estimate of this size is rare but not a fault, and the residual offset
+makes the phase walk across quadrant boundaries. With ``FOE_CTRL.TRACK`` left clear
+(``scripts/chain_loss.py --no-track``) the same run does not slip and its
+BER is 1.52 times theory.
+
+The following remain known issues of the chain at 16/256:
+
+- The BER of the LLR signs lies 1.2 to 1.8 times above theory at 9 to
+  11 dB, which 37,856 bits resolve at four of the twelve points above. The
+  28-symbol Viterbi-Viterbi window, the gradient noise of DD-LMS at
+  ``MU_DD`` = 4 and the cut to 15 taps add to it, in that order of size.
+- With ``FOE_CTRL.TRACK`` set at 8 to 9 dB the first frequency estimate can
+  leave a residual offset of over 100 MHz, after which the carrier recovery
+  slips.
+- From the center-spike start the equalizer needs about 10,000 words at
+  10 dB to come within 0.2 dB of the matched filter, so firmware must load
+  the start filter before traffic, and the acquisition sequencer does not
+  do so.
+
 Running
 -------
 
@@ -443,6 +642,9 @@ Running
    python3 -m pytest dv/tests/test_eq_models.py dv/tests/test_mimo.py dv/tests/test_foe.py dv/tests/test_demap.py
    python3 -m pytest dv/tests/test_adapt_model.py dv/tests/test_adapt.py
    python3 -m pytest -m slow dv/tests/test_mimo.py dv/tests/test_foe.py dv/tests/test_demap.py dv/tests/test_adapt.py
+   python3 -m pytest dv/tests/test_ber_chain.py
+   python3 -m pytest -m slow dv/tests/test_ber_chain.py
+   make chain-loss
 
 Not yet tested
 --------------

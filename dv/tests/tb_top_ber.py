@@ -8,19 +8,19 @@ from dsc_model import demap as demap_unit
 from dsc_model import floatchain
 from dsc_tb.env import GapPattern
 from tb_top_llr import P, SEED, TopLlr
-from test_ber_chain import ESN0_DB, SETTLED_WORD, WORDS, errors_at_best_alignment, pure_awgn
+from test_ber_chain import (
+    DD_BLOCK,
+    DECISION,
+    ESN0_DB,
+    PROVISION,
+    SETTLED_WORD,
+    WORDS,
+    errors_at_best_alignment,
+    pure_awgn,
+    start_commands,
+)
 
 SYMS = P // 2
-DD_BLOCK = 60
-PROVISION = {
-    "CD_VALUE": 0,
-    "CD_DELTA": 0,
-    "FOE_NCO": 0,
-    "FOE_CTRL": 0x0602,
-    "FE_GAIN_X": 0x2000,
-    "FE_GAIN_Y": 0x2000,
-    "EQ_CTRL": 1,
-}
 
 
 @cocotb.test(timeout_time=WORDS * 40 * 2.5 / 1000, timeout_unit="us")
@@ -31,7 +31,12 @@ async def qpsk_awgn_ber(dut):
     await top.start()
     top.add_words(out.adc)
     await top.provision(PROVISION)
-    await top.commit_at(DD_BLOCK, {"EQ_CTRL": 2, "FOE_CTRL": 0x0A01})
+
+    # start filter, one write per word from word 0
+    for tick, _, addr, value in start_commands():
+        await top.hold_at(tick)
+        await top.tap_command("WRITE", addr, complex(*value))
+    await top.commit_at(DD_BLOCK, DECISION)
     await top.finish()
     top.compare(dut._log)
 
