@@ -511,7 +511,8 @@ stimulus to ``dsc_top`` through the top-level LLR harness with random gaps
 at 80 % density. It provisions the same registers under the soft reset,
 issues the 30 WRITE commands one word apart from word 0 and commits DD-LMS
 for block 60. Every LLR word must equal the chain model before the bits are
-counted.
+counted. In its run every LLR word equalled the chain model and theory lay
+within the interval.
 
 Decision SNR by stage
 ~~~~~~~~~~~~~~~~~~~~~
