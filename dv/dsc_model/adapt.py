@@ -102,29 +102,37 @@ def clamp(value, low, high):
     return np.clip(fixed.as_int(value), low, high)
 
 
-def cma_error(yr, yi, radius):
+def floor_shift(value, shift):
+    """Arithmetic right shift, or an exact left shift for a negative shift."""
+    return value >> shift if shift >= 0 else value << -shift
+
+
+def cma_error(yr, yi, radius, error_w=ERROR_W):
+    """A wider error keeps more fraction bits of the same product, a narrower one fewer."""
     yr = fixed.as_int(yr)
     yi = fixed.as_int(yi)
     power = yr * yr + yi * yi
     d = (radius - power) >> 8
-    er = fixed.sat((yr * d) >> 6, ERROR_W)
-    ei = fixed.sat((yi * d) >> 6, ERROR_W)
+    drop = 6 - (error_w - ERROR_W)
+    er = fixed.sat(floor_shift(yr * d, drop), error_w)
+    ei = fixed.sat(floor_shift(yi * d, drop), error_w)
     return er, ei
 
 
-def rde_error(yr, yi, level):
+def rde_error(yr, yi, level, error_w=ERROR_W):
     yr = fixed.as_int(yr)
     yi = fixed.as_int(yi)
     power = yr * yr + yi * yi
     q = level * level
     target = np.where(power < 6 * q, 2 * q, np.where(power < 14 * q, 10 * q, 18 * q))
     d = fixed.sat((target - power) >> 8, ERROR_W)
-    er = fixed.sat((yr * d) >> 6, ERROR_W)
-    ei = fixed.sat((yi * d) >> 6, ERROR_W)
+    drop = 6 - (error_w - ERROR_W)
+    er = fixed.sat(floor_shift(yr * d, drop), error_w)
+    ei = fixed.sat(floor_shift(yi * d, drop), error_w)
     return er, ei
 
 
-def dd_error(yr, yi, phi, level):
+def dd_error(yr, yi, phi, level, error_w=ERROR_W):
     yr = fixed.as_int(yr)
     yi = fixed.as_int(yi)
     a = ((fixed.as_int(phi) + 8) >> 4) % 256
@@ -136,53 +144,65 @@ def dd_error(yr, yi, phi, level):
     si = np.where(vi >= 0, 1, -1)
     ur = sr * level * c - si * level * s
     ui = sr * level * s + si * level * c
-    er = ((ur + 256) >> 9) - yr
-    ei = ((ui + 256) >> 9) - yi
-    return er, ei
+    if error_w == ERROR_W:
+        return ((ur + 256) >> 9) - yr, ((ui + 256) >> 9) - yi
+    extra = error_w - ERROR_W
+    if extra > 0:
+        er = (((ur << extra) + 256) >> 9) - (yr << extra)
+        ei = (((ui << extra) + 256) >> 9) - (yi << extra)
+    else:
+        er = (((ur + 256) >> 9) - yr) >> -extra
+        ei = (((ui + 256) >> 9) - yi) >> -extra
+    return fixed.sat(er, error_w), fixed.sat(ei, error_w)
 
 
-def step_update(gradient, mu):
+def step_update(gradient, mu, shift=None, rounding_mode=fixed.ROUND_HALF_UP):
+    """Step of 2^-mu; ``shift`` is the shift that gives it at other widths, mu when None."""
     if mu >= 25:
         return np.zeros_like(gradient)
-    rounding = (1 << (mu - 1)) if mu >= 1 else 0
-    return (gradient + rounding) >> mu
+    shift = mu if shift is None else shift
+    if shift <= 0:
+        return gradient << -shift
+    rounding = (1 << (shift - 1)) if rounding_mode == fixed.ROUND_HALF_UP else 0
+    return (gradient + rounding) >> shift
 
 
-def broadcast(bank_re, bank_im):
-    return bank_re >> TAP_SHIFT, bank_im >> TAP_SHIFT
+def broadcast(bank_re, bank_im, shift=TAP_SHIFT):
+    return bank_re >> shift, bank_im >> shift
 
 
-def metric(bank_re, bank_im):
+def metric(bank_re, bank_im, shift=TAP_SHIFT, tap_w=TAP_W):
     """Singularity metric of a bank, 1.0 = 4096."""
-    t_re, t_im = broadcast(bank_re, bank_im)
-    a_re = [int(v) >> 4 for v in t_re.sum(axis=1)]
-    a_im = [int(v) >> 4 for v in t_im.sum(axis=1)]
+    t_re, t_im = broadcast(bank_re, bank_im, shift)
+    scale = tap_w - 8
+    a_re = [int(v) >> scale for v in t_re.sum(axis=1)]
+    a_im = [int(v) >> scale for v in t_im.sum(axis=1)]
     det_re = a_re[0] * a_re[3] - a_im[0] * a_im[3] - (a_re[1] * a_re[2] - a_im[1] * a_im[2])
     det_im = a_re[0] * a_im[3] + a_im[0] * a_re[3] - (a_re[1] * a_im[2] + a_im[1] * a_re[2])
     return abs(det_re) + abs(det_im)
 
 
-def center_spike():
+def center_spike(one=BANK_ONE):
     re = np.zeros((FILTERS, NUM_TAPS), dtype=np.int64)
     im = np.zeros((FILTERS, NUM_TAPS), dtype=np.int64)
-    re[0, CENTER] = BANK_ONE
-    re[3, CENTER] = BANK_ONE
+    re[0, CENTER] = one
+    re[3, CENTER] = one
     return re, im
 
 
-def negate(value):
-    return np.minimum(-fixed.as_int(value), BANK_MAX)
+def negate(value, high=BANK_MAX):
+    return np.minimum(-fixed.as_int(value), high)
 
 
-def reseed(bank_re, bank_im):
+def reseed(bank_re, bank_im, high=BANK_MAX):
     """Y-output taps orthogonal to the X-output taps."""
     re = bank_re.copy()
     im = bank_im.copy()
     xx_re, xx_im = bank_re[0][::-1], bank_im[0][::-1]
     xy_re, xy_im = bank_re[1][::-1], bank_im[1][::-1]
     re[3] = xx_re
-    im[3] = negate(xx_im)
-    re[2] = negate(xy_re)
+    im[3] = negate(xx_im, high)
+    re[2] = negate(xy_re, high)
     im[2] = xy_im
     return re, im
 
@@ -253,13 +273,57 @@ class Tick:
     late_check: bool = False
 
 
+@dataclass(frozen=True)
+class Widths:
+    """Word widths and decimation of the unit; the defaults are those of dsc_adapt.
+
+    A bank of ``bank_w`` bits and a tap word of ``tap_w`` bits keep two
+    integer bits. ``error_w`` moves the LSB of the error, ``gradient_w`` keeps
+    the upper bits of the gradient sum (all of them when None), ``groups`` is
+    G (``positions_per_word`` when None) and ``ph_w`` the phase bus, rounded
+    half up to that many bits. The step shift is corrected so that a setting
+    of ``mu`` gives the same step at every width.
+    """
+
+    bank_w: int = BANK_W
+    tap_w: int = TAP_W
+    error_w: int = ERROR_W
+    gradient_w: int = None
+    rounding: str = fixed.ROUND_HALF_UP
+    groups: int = None
+    ph_w: int = PH_W
+
+    @property
+    def gradient_full(self):
+        return 25 + self.error_w - ERROR_W
+
+    def shift(self, mu):
+        drop = 0 if self.gradient_w is None else self.gradient_full - self.gradient_w
+        return mu + (self.error_w - ERROR_W) - drop + (BANK_W - self.bank_w)
+
+
+SHIPPED = Widths()
+
+
+def round_phase(phi, ph_w):
+    """The 12-bit phase as a bus of ph_w bits carries it, rounded half up, back in 4096 per turn."""
+    if ph_w >= PH_W:
+        return phi
+    drop = PH_W - ph_w
+    return (((phi + (1 << (drop - 1))) >> drop) << drop) % (1 << PH_W)
+
+
 class AdaptModel:
-    def __init__(self, P, ph_delay=12, cfg=CFG_RESET):
+    def __init__(self, P, ph_delay=12, cfg=CFG_RESET, widths=SHIPPED):
         self.P = P
         self.syms = P // 2
         self.ph_delay = ph_delay
-        self.groups = positions_per_word(P)
+        self.widths = widths
+        self.groups = positions_per_word(P) if widths.groups is None else widths.groups
         self.spacing = self.syms // self.groups
+        self.bank_max = (1 << (widths.bank_w - 1)) - 1
+        self.bank_min = -(1 << (widths.bank_w - 1))
+        self.tap_shift = widths.bank_w - widths.tap_w
         self.reset(cfg)
 
     def reset(self, cfg=CFG_RESET):
@@ -270,8 +334,8 @@ class AdaptModel:
         self.cd_count = 0
         zero = np.zeros(HISTORY, dtype=np.int64)
         self.history = {"x": (zero, zero), "y": (zero, zero)}
-        self.bank = center_spike()
-        spike = broadcast(*self.bank)
+        self.bank = center_spike(1 << (self.widths.bank_w - 2))
+        spike = broadcast(*self.bank, self.tap_shift)
         # banks after the last ticks, newest last, for the metric and m_tap
         self.past = [self.bank] * (METRIC_AGE + 1)
         self.tap_out = spike
@@ -334,21 +398,25 @@ class AdaptModel:
             mode = MODE_CMA
             forced = True
         k = entry.positions
-        word = Captured(entry, mode, fixed.as_int(phi_x)[k], fixed.as_int(phi_y)[k], windows, forced)
+        ph_w = self.widths.ph_w
+        phi_x = round_phase(fixed.as_int(phi_x)[k], ph_w)
+        phi_y = round_phase(fixed.as_int(phi_y)[k], ph_w)
+        word = Captured(entry, mode, phi_x, phi_y, windows, forced)
         self.last_capture = (forced, forced and entry.fields.mode == MODE_DD and not ph_valid, entry.loaded)
         return word
 
     def _errors(self, word):
         entry = word.entry
+        width = self.widths.error_w
         if word.mode == MODE_CMA:
-            ex = cma_error(*entry.out_x, entry.fields.radius)
-            ey = cma_error(*entry.out_y, entry.fields.radius)
+            ex = cma_error(*entry.out_x, entry.fields.radius, width)
+            ey = cma_error(*entry.out_y, entry.fields.radius, width)
         elif word.mode == MODE_RDE:
-            ex = rde_error(*entry.out_x, entry.fields.level)
-            ey = rde_error(*entry.out_y, entry.fields.level)
+            ex = rde_error(*entry.out_x, entry.fields.level, width)
+            ey = rde_error(*entry.out_y, entry.fields.level, width)
         else:
-            ex = dd_error(*entry.out_x, word.phi_x, entry.fields.level)
-            ey = dd_error(*entry.out_y, word.phi_y, entry.fields.level)
+            ex = dd_error(*entry.out_x, word.phi_x, entry.fields.level, width)
+            ey = dd_error(*entry.out_y, word.phi_y, entry.fields.level, width)
         return ex, ey
 
     def gradient(self, word):
@@ -361,23 +429,29 @@ class AdaptModel:
             s_re, s_im = word.windows[FILTER_INPUT[f]]
             g_re[f] = (er[:, None] * s_re + ei[:, None] * s_im).sum(axis=0)
             g_im[f] = (ei[:, None] * s_re - er[:, None] * s_im).sum(axis=0)
+        w = self.widths
+        if w.gradient_w is not None and w.gradient_w < w.gradient_full:
+            drop = w.gradient_full - w.gradient_w
+            g_re, g_im = g_re >> drop, g_im >> drop
         return g_re, g_im
 
     def _apply(self, word):
         mu = word.entry.fields.mu_dd if word.mode == MODE_DD else word.entry.fields.mu_cma
         g_re, g_im = self.gradient(word)
-        sum_re = self.bank[0] + step_update(g_re, mu)
-        sum_im = self.bank[1] + step_update(g_im, mu)
-        saturated = bool(np.any((sum_re > BANK_MAX) | (sum_re < BANK_MIN)
-                                | (sum_im > BANK_MAX) | (sum_im < BANK_MIN)))
-        self.bank = (clamp(sum_re, BANK_MIN, BANK_MAX), clamp(sum_im, BANK_MIN, BANK_MAX))
+        shift = self.widths.shift(mu)
+        rounding = self.widths.rounding
+        sum_re = self.bank[0] + step_update(g_re, mu, shift, rounding)
+        sum_im = self.bank[1] + step_update(g_im, mu, shift, rounding)
+        low, high = self.bank_min, self.bank_max
+        saturated = bool(np.any((sum_re > high) | (sum_re < low) | (sum_im > high) | (sum_im < low)))
+        self.bank = (clamp(sum_re, low, high), clamp(sum_im, low, high))
         return saturated
 
     def _command(self, command, before):
         bits, addr, wdata = command
         bits = int(bits) & 0x7
         if bits & CMD_INIT:
-            self.bank = center_spike()
+            self.bank = center_spike(1 << (self.widths.bank_w - 2))
             return CMD_INIT
         if bits & CMD_SNAP:
             self.snapshot = (before[0].copy(), before[1].copy())
@@ -430,12 +504,13 @@ class AdaptModel:
                 self.check_count += 1
             if result.check:
                 self.checks += 1
-                self.sing_metric = metric(*self.past[-METRIC_AGE])
+                self.sing_metric = metric(*self.past[-METRIC_AGE], self.tap_shift, self.widths.tap_w)
                 if word.mode in UPDATING and self.sing_metric < word.entry.fields.threshold:
                     reseeded = True
             if reseeded:
-                self.bank = reseed(*before)
-                result.negation_saturated = bool(np.any(before[0][1] == BANK_MIN) or np.any(before[1][0] == BANK_MIN))
+                self.bank = reseed(*before, self.bank_max)
+                low = self.bank_min
+                result.negation_saturated = bool(np.any(before[0][1] == low) or np.any(before[1][0] == low))
             elif word.mode in UPDATING:
                 result.saturated = self._apply(word)
                 result.updated = True
@@ -454,7 +529,7 @@ class AdaptModel:
 
         # output registers
         self.tap_out = self.tap_next
-        self.tap_next = broadcast(*before)
+        self.tap_next = broadcast(*before, self.tap_shift)
         self.past = self.past[1:] + [self.bank]
         self.ticks += 1
         return result

@@ -50,9 +50,11 @@ def scale_llr(metric, scale):
 class DemapModel:
     """LLR words from symbol words, with the epoch-loaded fields and the differential history."""
 
-    def __init__(self, P):
+    def __init__(self, P, in_w=EQ_W):
+        """``in_w`` narrows the symbol input, headroom kept and LSB moved up."""
         self.P = P
         self.syms = P // 2
+        self.in_w = in_w
         self.reset(CTRL_RESET, SCALE_RESET, LEVEL_RESET)
 
     def reset(self, ctrl, scale, level):
@@ -67,8 +69,8 @@ class DemapModel:
 
     def _polarization(self, name, re, im, scale):
         f = self.fields
-        re = fixed.as_int(re)
-        im = fixed.as_int(im)
+        re = self._narrow(fixed.as_int(re))
+        im = self._narrow(fixed.as_int(im))
         llr = np.zeros((self.syms, LLR_PER_SYM), dtype=np.int64)
         if f.format == MODE_16QAM:
             sign_i, amp_i = metric_16qam(re, f.level)
@@ -84,6 +86,13 @@ class DemapModel:
             llr[:, j] = scale_llr(metric, scale)
         self.previous[name] = (int(re[-1]), int(im[-1]))
         return llr
+
+    def _narrow(self, value):
+        drop = EQ_W - self.in_w
+        if drop <= 0:
+            return value
+        rounded = np.where(value < 0, -((-value + (1 << (drop - 1))) >> drop), (value + (1 << (drop - 1))) >> drop)
+        return fixed.sat(rounded << drop, EQ_W)
 
     def step(self, valid, first, epoch, x, y, ctrl, scale, level):
         """One symbol word (x, y as (re, im) of P/2 symbols) with the committed words at its tick.

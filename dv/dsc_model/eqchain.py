@@ -17,7 +17,7 @@ from . import cpr as cpr_unit
 from . import demap as demap_unit
 from . import foe as foe_unit
 from . import mimo as mimo_unit
-from .chain import DscModel, Schedule, Sizes
+from .chain import DscModel, ModelOutput, Schedule, Sizes
 
 FE_LATENCY = 9
 EQ_SIDEBAND_NONE = (0, 0, 0, -1)
@@ -77,6 +77,44 @@ class ChainOutput:
         return values
 
 
+@dataclass(frozen=True)
+class LoopWidths:
+    """Widths and decimations of the loop units; the defaults are the shipped ones.
+
+    ``tap_w``, ``bank_w``, ``error_w``, ``gradient_w``, ``rounding``,
+    ``groups`` and ``ph_w`` are those of ``adapt.Widths`` (the MIMO takes the
+    same tap word), ``nco_w``, ``foe_est_w`` and ``foe_taps`` those of
+    ``foe.FoeModel`` and ``demap_in_w`` the symbol input of the demapper.
+    """
+
+    tap_w: int = adapt_unit.TAP_W
+    bank_w: int = adapt_unit.BANK_W
+    error_w: int = adapt_unit.ERROR_W
+    gradient_w: int = None
+    rounding: str = adapt_unit.SHIPPED.rounding
+    groups: int = None
+    ph_w: int = adapt_unit.PH_W
+    nco_w: int = foe_unit.PHASE_W
+    foe_est_w: int = foe_unit.ESTIMATOR_W
+    foe_taps: int = None
+    demap_in_w: int = demap_unit.EQ_W
+
+    @property
+    def adapt(self):
+        return adapt_unit.Widths(
+            bank_w=self.bank_w,
+            tap_w=self.tap_w,
+            error_w=self.error_w,
+            gradient_w=self.gradient_w,
+            rounding=self.rounding,
+            groups=self.groups,
+            ph_w=self.ph_w,
+        )
+
+
+SHIPPED = LoopWidths()
+
+
 def cfg_words(regs, names):
     return tuple(int(regs[name]) for name in names)
 
@@ -91,31 +129,48 @@ class ChainModel:
     order, with its mode tag, and the status after every tick.
     """
 
-    def __init__(self, P, N):
+    def __init__(self, P, N, widths=SHIPPED):
         self.P = P
         self.N = N
         self.sizes = Sizes(P, N)
         self.timing = Timing(P, N)
+        self.widths = widths
 
-    def run(self, adc_words, configs=None, commands=(), trace=False):
+    def cd_front(self, cd_words, sched):
+        """CD words (x, y), each (W, P) complex, on the CD bus as the CD compensation would send them."""
+        cd_x, cd_y = (np.asarray(v) for v in cd_words)
+        count = cd_x.shape[0]
+        first = (np.arange(count) % 10 == 0).astype(np.int64)
+        epoch = np.array([sched.block_epoch(c // 10) for c in range(count)], dtype=np.int64)
+        return ModelOutput(None, None, None, None, cd_x, cd_y, first, epoch)
+
+    def run(self, adc_words, configs=None, commands=(), trace=False, cd_words=None):
         """With trace set, every LLR word also keeps a record of the EQ word,
         the phase word returned to the adaptation with it and the symbols that
-        the demapper took."""
+        the demapper took. With ``cd_words`` given, the front end and CD
+        compensation are left out, ``adc_words`` is ignored and the CD words
+        enter at the ticks at which the CD compensation would send them, for
+        as many ticks as every LLR word needs to leave."""
         t = self.timing
         P = self.P
-        adc = np.asarray(adc_words, dtype=np.int64)
-        ticks = adc.shape[0]
+        w = self.widths
         sched = Schedule(self.sizes, configs)
-        front = DscModel(P, self.N).run(adc, configs)
+        if cd_words is None:
+            adc = np.asarray(adc_words, dtype=np.int64)
+            ticks = adc.shape[0]
+            front = DscModel(P, self.N).run(adc, configs)
+        else:
+            front = self.cd_front(cd_words, sched)
+            ticks = t.llr_tick + len(front.cd_x) + 1
         cd_count = min(len(front.cd_x), max(0, ticks - t.cd_take))
         base = sched.for_block(0)
 
-        mimo = mimo_unit.MimoModel(P)
-        adapt = adapt_unit.AdaptModel(P, ph_delay=t.ph_delay, cfg=cfg_words(base, adapt_unit.CFG_NAMES))
-        foe = foe_unit.FoeModel(P)
+        mimo = mimo_unit.MimoModel(P, tap_w=w.tap_w)
+        adapt = adapt_unit.AdaptModel(P, ph_delay=t.ph_delay, cfg=cfg_words(base, adapt_unit.CFG_NAMES), widths=w.adapt)
+        foe = foe_unit.FoeModel(P, nco_w=w.nco_w, est_w=w.foe_est_w, taps=w.foe_taps)
         foe.reset(base["FOE_CTRL"], base["FOE_NCO"])
         cpr = cpr_unit.CprModel(P, base["CPR_CTRL"], base["DEMAP_CTRL"], base["DEMAP_LEVEL"])
-        demap = demap_unit.DemapModel(P)
+        demap = demap_unit.DemapModel(P, in_w=w.demap_in_w)
         demap.reset(base["DEMAP_CTRL"], base["DEMAP_SCALE"], base["DEMAP_LEVEL"])
         by_tick = {}
         for tick, bits, addr, (re, im) in commands:

@@ -16,6 +16,7 @@ CTRL_RESET = 0x0603
 NCO_RESET = 0
 CORDIC_Z = 20
 CORDIC_ITERATIONS = 16
+ESTIMATOR_W = 12
 
 
 def sin_table():
@@ -69,14 +70,21 @@ def rotate(re, im, angles):
     return np.clip(vr >> 9, -511, 511), np.clip(vi >> 9, -511, 511)
 
 
-def fourth_power(a_re, a_im, b_re, b_im):
+def fourth_power(a_re, a_im, b_re, b_im, est_w=ESTIMATOR_W):
+    """A wider estimator word keeps more fraction bits in both squarings, a narrower one fewer."""
+    extra = est_w - ESTIMATOR_W
+    high = (1 << (est_w - 1)) - 1
     dr = a_re * b_re + a_im * b_im
     di = a_im * b_re - a_re * b_im
-    er = np.clip((dr + 64) >> 7, -2047, 2047)
-    ei = np.clip((di + 64) >> 7, -2047, 2047)
-    qr = np.clip((er * er - ei * ei + 256) >> 9, -2047, 2047)
-    qi = np.clip((2 * er * ei + 256) >> 9, -2047, 2047)
+    er = np.clip(_round_shift(dr, 7 - extra), -high, high)
+    ei = np.clip(_round_shift(di, 7 - extra), -high, high)
+    qr = np.clip(_round_shift(er * er - ei * ei, 9 + extra), -high, high)
+    qi = np.clip(_round_shift(2 * er * ei, 9 + extra), -high, high)
     return qr * qr - qi * qi, 2 * qr * qi
+
+
+def _round_shift(value, shift):
+    return (value + (1 << (shift - 1))) >> shift if shift > 0 else value << -shift
 
 
 class Fields:
@@ -94,18 +102,29 @@ class FoeModel:
     and ``freq`` hold the status values after the tick's edge.
     """
 
-    def __init__(self, P):
+    def __init__(self, P, nco_w=PHASE_W, est_w=ESTIMATOR_W, taps=None):
+        """``nco_w`` is the NCO phase and frequency width (the frequency is
+        rounded to it), ``est_w`` the estimator word and ``taps`` the estimator
+        positions per word (8 from P = 80, else 2, when None)."""
         self.P = P
         self.syms = P // 2
-        self.taps = 8 if P >= 80 else 2
+        self.nco_w = nco_w
+        self.est_w = est_w
+        self.taps = (8 if P >= 80 else 2) if taps is None else taps
         self.positions = np.arange(self.taps) * (self.syms // self.taps)
         self.reset(CTRL_RESET, NCO_RESET)
+
+    def _nco(self, freq):
+        drop = PHASE_W - self.nco_w
+        if drop <= 0:
+            return freq
+        return fixed.to_signed(((freq + (1 << (drop - 1))) >> drop << drop) % (1 << PHASE_W), PHASE_W)
 
     def reset(self, ctrl, nco):
         self.fields = Fields(ctrl, nco)
         self.epoch = 0
         self.phase = 0
-        self.freq = self.fields.freq
+        self.freq = self._nco(self.fields.freq)
         self.previous = {"x": (0, 0), "y": (0, 0)}
         self.count = 0
         self.sum = (0, 0)
@@ -121,7 +140,7 @@ class FoeModel:
         prev_re = np.concatenate([[self.previous[name][0]], re[:-1]])
         prev_im = np.concatenate([[self.previous[name][1]], im[:-1]])
         k = self.positions
-        fr, fi = fourth_power(re[k], im[k], prev_re[k], prev_im[k])
+        fr, fi = fourth_power(re[k], im[k], prev_re[k], prev_im[k], self.est_w)
         self.previous[name] = (int(re[-1]), int(im[-1]))
         return int(fr.sum()), int(fi.sum())
 
@@ -135,7 +154,7 @@ class FoeModel:
             self.count = 0
             self.sum = (0, 0)
             if self.fields.preload:
-                self.freq = self.fields.freq
+                self.freq = self._nco(self.fields.freq)
         phase, freq = self.phase, self.freq
         k = np.arange(self.syms, dtype=np.int64)
         angles = (((phase + k * freq + 512) >> 10) % (1 << ANGLE_W)).astype(np.int64)
@@ -165,7 +184,7 @@ class FoeModel:
                 if loaded and self.fields.preload:
                     self.overridden += 1
                 else:
-                    self.freq = est
+                    self.freq = self._nco(est)
         self.pending = [p for p in self.pending if p[1] > self.tick]
         self.tick += 1
         return x_out, y_out, phase, freq

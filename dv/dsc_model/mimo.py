@@ -19,19 +19,21 @@ def pack_taps(re, im):
     return fixed.pack_complex(np.ravel(re), np.ravel(im), TAP_W)
 
 
-def round_output(acc):
-    return fixed.sat(fixed.shift_round(acc, TAP_SHIFT, fixed.ROUND_HALF_UP), EQ_W)
+def round_output(acc, shift=TAP_SHIFT):
+    return fixed.sat(fixed.shift_round(acc, shift, fixed.ROUND_HALF_UP), EQ_W)
 
 
 class MimoModel:
     """One EQ word per CD word, with 14 samples of history per polarization.
 
     Samples and taps are (real, imaginary) pairs of int64 arrays. Taps are
-    indexed [filter, j] with filters XX, XY, YX, YY.
+    indexed [filter, j] with filters XX, XY, YX, YY. A tap word of ``tap_w``
+    bits keeps two integer bits, so 1.0 = 2^(tap_w - 2).
     """
 
-    def __init__(self, P):
+    def __init__(self, P, tap_w=TAP_W):
         self.P = P
+        self.tap_shift = tap_w - 2
         self.reset()
 
     def reset(self):
@@ -65,8 +67,9 @@ class MimoModel:
         xy_re, xy_im = fir(1, yr, yi)
         yx_re, yx_im = fir(2, xr, xi)
         yy_re, yy_im = fir(3, yr, yi)
-        out_x = (round_output(xx_re + xy_re), round_output(xx_im + xy_im))
-        out_y = (round_output(yx_re + yy_re), round_output(yx_im + yy_im))
+        shift = self.tap_shift
+        out_x = (round_output(xx_re + xy_re, shift), round_output(xx_im + xy_im, shift))
+        out_y = (round_output(yx_re + yy_re, shift), round_output(yx_im + yy_im, shift))
         if valid:
             self.history["x"] = (x_hist_re, x_hist_im)
             self.history["y"] = (y_hist_re, y_hist_im)
