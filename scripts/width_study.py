@@ -115,6 +115,8 @@ CARRIER_SWEEPS = {
     "clamp": (31, 63, 127, 255, 511),
     "scale_w": (4, 6, 8, 12),
     "tap_w": (5, 6, 7, 8, 10, 12),
+    "trial_w": (7, 8, 9, 10, 12),
+    "llr_in_w": (6, 7, 8, 9, 10),
 }
 
 CARRIER_LABELS = {
@@ -125,10 +127,12 @@ CARRIER_LABELS = {
     "clamp": "BPS distance clamp",
     "scale_w": "demapper scale",
     "tap_w": "MIMO taps (DSC_TAP_W)",
+    "trial_w": "BPS trial entries",
+    "llr_in_w": "demapper input",
 }
 
 # the Viterbi-Viterbi has no distance and the QPSK decision no amplitude
-QPSK_WIDTHS = ("eq_w", "table_w", "group", "window_half")
+QPSK_WIDTHS = ("eq_w", "table_w", "group", "window_half", "llr_in_w")
 MIMO_WIDTHS = ("tap_w", "eq_w")
 
 
@@ -176,16 +180,148 @@ def carrier(kind, modulation, size, seed, names, jobs):
         print()
 
 
+LOOP_SWEEPS = {
+    "tap_w": (8, 9, 10, 11, 12, 14),
+    "bank_w": (16, 18, 20, 22, 24, 28),
+    "error_w": (5, 6, 8, 10, 12, 14),
+    "gradient_w": (12, 14, 16, 18, 20, 25),
+    "rounding": ("half_up", "floor"),
+    "groups": (1, 2, 4),
+    "ph_w": (5, 6, 7, 8, 12),
+    "nco_w": (10, 12, 14, 16, 20),
+    "step": {"16qam": (6, 7, 8, 9, 10), "qpsk": (2, 3, 4, 5, 6)},
+    "group": (2, 4, 8),
+    "window_half": (2, 3, 4),
+    "clamp": (127, 255),
+    "trial_w": (8, 9, 10, 12),
+    "llr_in_w": (7, 8, 9, 10),
+}
+
+LOOP_LABELS = {
+    "tap_w": "MIMO taps (DSC_TAP_W)",
+    "bank_w": "tap bank",
+    "error_w": "adaptation error",
+    "gradient_w": "gradient sum",
+    "rounding": "update rounding",
+    "groups": "gradient positions G",
+    "ph_w": "phase bus (DSC_PH_W)",
+    "nco_w": "NCO phase and frequency",
+    "step": "step shift mu",
+    "group": "CPR group, symbols",
+    "window_half": "CPR window, groups each side",
+    "clamp": "BPS distance clamp",
+    "trial_w": "BPS trial entries",
+    "llr_in_w": "demapper input",
+}
+
+# the rde error needs no phase and the qpsk chain has no distance or trials
+LOOP_SKIP = {"16qam": ("ph_w",), "qpsk": ("clamp", "trial_w")}
+
+
+def loop_shipped(name, modulation, P=16):
+    if name == "step":
+        return wd.LOOP_STEP[modulation]
+    if name == "gradient_w":
+        return 25
+    if name == "groups":
+        return 4 if P >= 80 else 2
+    if name in wd.CarrierWidths.__dataclass_fields__:
+        return getattr(wd.CARRIER_SHIPPED, name)
+    from dsc_model import eqchain
+
+    return getattr(eqchain.SHIPPED, name)
+
+
+def loop_config(changes):
+    from dsc_model import eqchain
+
+    if changes is None:
+        return None
+    loop, carrier, step = {}, {}, None
+    for name, value in changes.items():
+        if name == "step":
+            step = value
+        elif name in wd.CarrierWidths.__dataclass_fields__ and name != "tap_w":
+            carrier[name] = value
+        else:
+            loop[name] = value
+    return wd.LoopConfig(eqchain.LoopWidths(**loop), wd.CARRIER_SHIPPED.varied(**carrier), step)
+
+
+def loop_point(job):
+    modulation, size, seed, changes = job
+    case = wd.LoopCase(modulation, size, seed)
+    return job, case.curve(loop_config(changes))
+
+
+def loop(modulation, size, seed, names, jobs):
+    names = [n for n in names if n in LOOP_SWEEPS and n not in LOOP_SKIP[modulation]]
+    configs = [None, {}]
+    for name in names:
+        values = LOOP_SWEEPS[name][modulation] if name == "step" else LOOP_SWEEPS[name]
+        configs += [{name: v} for v in values if v != loop_shipped(name, modulation)]
+    work = [(modulation, size, seed, c) for c in configs]
+    with multiprocessing.Pool(jobs) as pool:
+        results = dict((repr(job[3]), curve) for job, curve in pool.map(loop_point, work))
+
+    case = wd.LoopCase(modulation, size, seed)
+    trials = case.trials()
+    print(f"closed loop, {modulation}, P = {case.P}, N = {case.N}, {case.words} words, errors counted over"
+          f" {trials} bits per point, seed {seed}, threshold BER {wd.BER_THRESHOLD}")
+    float_req = wd.required_esn0(results[repr(None)])
+    shipped_req = wd.required_esn0(results[repr({})])
+    for label, key in (("float chain", repr(None)), ("shipped", repr({}))):
+        low, high = wd.esn0_interval(results[key], trials)
+        print(f"{label}: threshold {wd.required_esn0(results[key]):.3f} dB, 99 % interval {low:.3f} to {high:.3f} dB")
+
+    def show(label, value, mark, curve):
+        req = wd.required_esn0(curve)
+        bers = " ".join(f"{ber:.3e}" for _, ber, _ in curve)
+        slips = sum(s for _, _, s in curve)
+        print(f"{label:30s} {value:>8s}{mark} {bers}  {slips:5d} {req:8.3f} {req - shipped_req:8.3f} {req - float_req:8.3f}")
+
+    points = " ".join(f"{e:9.2f}" for e in wd.LOOP_POINTS[modulation])
+    print(f"{'width':30s} {'value':>9s} {points}  {'slips':>5s} {'Es/N0':>8s} {'penalty':>8s} {'to float':>8s}")
+    show("float chain", "-", " ", results[repr(None)])
+    show("shipped", "-", " ", results[repr({})])
+    for name in names:
+        values = LOOP_SWEEPS[name][modulation] if name == "step" else LOOP_SWEEPS[name]
+        for value in values:
+            shipped = value == loop_shipped(name, modulation)
+            curve = results[repr({})] if shipped else results[repr({name: value})]
+            show(LOOP_LABELS[name], str(value), "*" if shipped else " ", curve)
+        print()
+
+
+def foe_table(modulation, size, seed, jobs):
+    print(f"frequency estimator, {modulation}, P = 16, offset {wd.LOOP_OFFSET_HZ / 1e6:.0f} MHz, seed {seed}")
+    print(f"{'estimator':24s} {'value':>6s} {'estimates':>9s} {'mean (MHz)':>11s} {'rms (MHz)':>10s}")
+    rows = [("float", "-", {"est_w": None})]
+    rows += [("estimator word", str(v), {"est_w": v}) for v in (6, 8, 10, 12, 14)]
+    rows += [("positions per word", str(v), {"taps": v}) for v in (1, 2, 4)]
+    for label, value, changes in rows:
+        errors = wd.foe_errors(modulation, size, seed, **changes)
+        mark = "*" if changes in ({"est_w": 12}, {"taps": 2}) else " "
+        print(f"{label:24s} {value:>5s}{mark} {errors.size:9d} {errors.mean() / 1e6:11.3f} {np.sqrt(np.mean(errors ** 2)) / 1e6:10.3f}")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--size", choices=sorted(set(wd.SIZES) | set(wd.CARRIER_SIZES)), default="reduced")
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--table", choices=("sweep", "budget", "loading", "trimmed", "carrier", "mimo"), default="sweep")
+    parser.add_argument("--table", choices=("sweep", "budget", "loading", "trimmed", "carrier", "mimo", "loop", "foe"), default="sweep")
     parser.add_argument("--modulation", choices=("16qam", "qpsk"), default="16qam")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--cd", type=int, help="dispersion in ps/nm instead of the largest the overlap holds")
-    parser.add_argument("--width", action="append", choices=sorted(SWEEPS) + sorted(CARRIER_SWEEPS), help="sweep only these widths")
+    parser.add_argument("--width", action="append", choices=sorted(set(SWEEPS) | set(CARRIER_SWEEPS) | set(LOOP_SWEEPS)), help="sweep only these widths")
     args = parser.parse_args()
+    if args.table in ("loop", "foe"):
+        size = args.size if args.size in wd.LOOP_SIZES else "reduced"
+        if args.table == "loop":
+            loop(args.modulation, size, args.seed, args.width or list(LOOP_SWEEPS), args.jobs)
+        else:
+            foe_table(args.modulation, size, args.seed, args.jobs)
+        return
     if args.table in ("carrier", "mimo"):
         size = args.size if args.size in wd.CARRIER_SIZES else "reduced"
         carrier(args.table, args.modulation, size, args.seed, args.width or list(CARRIER_SWEEPS), args.jobs)

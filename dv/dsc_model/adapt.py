@@ -461,8 +461,9 @@ class AdaptModel:
             if addr < TAP_COUNT:
                 re = self.bank[0].copy()
                 im = self.bank[1].copy()
-                re[addr // NUM_TAPS, addr % NUM_TAPS] = fixed.to_signed(int(wdata), BANK_W)
-                im[addr // NUM_TAPS, addr % NUM_TAPS] = fixed.to_signed(int(wdata) >> BANK_W, BANK_W)
+                drop = BANK_W - self.widths.bank_w
+                re[addr // NUM_TAPS, addr % NUM_TAPS] = floor_shift(fixed.to_signed(int(wdata), BANK_W), drop)
+                im[addr // NUM_TAPS, addr % NUM_TAPS] = floor_shift(fixed.to_signed(int(wdata) >> BANK_W, BANK_W), drop)
                 self.bank = (re, im)
             return CMD_WRITE
         return 0

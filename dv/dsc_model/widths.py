@@ -13,6 +13,7 @@ from dataclasses import dataclass, fields as dc_fields, replace
 
 import numpy as np
 
+from . import adapt as adapt_unit
 from . import channel
 from . import cpr as cpr_unit
 from . import demap as demap_unit
@@ -622,6 +623,8 @@ class CarrierWidths:
     clamp: int = 255          # BPS distance clamp per component
     scale_w: int = 12         # demapper scale
     tap_w: int = 12           # MIMO taps, DSC_TAP_W
+    trial_w: int = 12         # BPS trial rotation entries, 1.0 = 1024
+    llr_in_w: int = 10        # demapper symbol input
 
     def varied(self, **changes):
         return replace(self, **changes)
@@ -638,9 +641,15 @@ def carrier_constants(w):
     values the run is the model itself.
     """
     saved = (cpr_unit.GROUP, cpr_unit.WINDOW_HALF, cpr_unit.DISTANCE_CLAMP, foe_unit.COS, foe_unit.SIN)
+    tables = (cpr_unit.COARSE_COS, cpr_unit.COARSE_SIN, cpr_unit.FINE_COS, cpr_unit.FINE_SIN)
     cpr_unit.GROUP = w.group
     cpr_unit.WINDOW_HALF = w.window_half
     cpr_unit.DISTANCE_CLAMP = w.clamp
+    if w.trial_w < 12:
+        # entries keep 1.0 = 1024 and lose their lower bits
+        drop = 12 - w.trial_w
+        cpr_unit.COARSE_COS, cpr_unit.COARSE_SIN = (rnd(v, drop) << drop for v in tables[:2])
+        cpr_unit.FINE_COS, cpr_unit.FINE_SIN = (rnd(v, drop) << drop for v in tables[2:])
     if w.table_w < foe_unit.ANGLE_W:
         step = 1 << (foe_unit.ANGLE_W - w.table_w)
         address = ((np.arange(1 << foe_unit.ANGLE_W) + step // 2) // step * step) % (1 << foe_unit.ANGLE_W)
@@ -650,6 +659,7 @@ def carrier_constants(w):
         yield
     finally:
         cpr_unit.GROUP, cpr_unit.WINDOW_HALF, cpr_unit.DISTANCE_CLAMP, foe_unit.COS, foe_unit.SIN = saved
+        cpr_unit.COARSE_COS, cpr_unit.COARSE_SIN, cpr_unit.FINE_COS, cpr_unit.FINE_SIN = tables
 
 
 def narrow_bus(v, width, bus_w=10):
@@ -704,7 +714,7 @@ class CarrierCase:
 
     def __init__(self, modulation, size, seed):
         self.modulation = modulation
-        self.P, self.words = CARRIER_SIZES[size]
+        self.P, self.words = CARRIER_SIZES[size] if isinstance(size, str) else size
         self.syms = self.P // 2
         count = self.words * self.syms
         rng = np.random.default_rng(seed)
@@ -739,7 +749,7 @@ class CarrierCase:
         llrs = []
         with carrier_constants(w):
             carrier = cpr_unit.CprModel(self.P, cpr_unit.CTRL_RESET, fmt, QAM_LEVEL)
-            demapper = demap_unit.DemapModel(self.P)
+            demapper = demap_unit.DemapModel(self.P, in_w=w.llr_in_w)
             demapper.reset(fmt, scale_word, QAM_LEVEL)
             for tick in range(self.words + carrier.latency):
                 valid = int(tick < self.words)
@@ -820,17 +830,20 @@ class MimoCase(CarrierCase):
 
     def __init__(self, modulation, size, seed):
         super().__init__(modulation, size, seed)
+        self.set_channel()
+        clean = self.channel(self.sent)
+        self.taps = self.fit_taps(clean)
+
+    def set_channel(self, angles=JONES_ANGLES, dgd=DGD_SYMBOLS):
         count = self.sent.shape[1]
         bins = np.fft.fftfreq(2 * count)
-        delay = np.exp(1j * np.pi * bins * 2 * DGD_SYMBOLS)
-        first, phase, second = JONES_ANGLES
+        delay = np.exp(1j * np.pi * bins * 2 * dgd)
+        first, phase, second = angles
         rotate1 = np.array([[math.cos(first), -math.sin(first)], [math.sin(first), math.cos(first)]])
         rotate2 = np.array([[math.cos(second), -math.sin(second) * np.exp(1j * phase)],
                             [math.sin(second) * np.exp(-1j * phase), math.cos(second)]])
         self.response = np.einsum("ij,jkf,kl->ilf", rotate2, np.array([[delay, 0 * delay], [0 * delay, 1 / delay]]), rotate1)
         self.gain = CD_RMS / math.sqrt(SYMBOL_ENERGY / 2.0)
-        clean = self.channel(self.sent)
-        self.taps = self.fit_taps(clean)
 
     def channel(self, symbols):
         """Two-sample-per-symbol CD bus samples (float) of symbols (2, K)."""
@@ -875,3 +888,213 @@ class MimoCase(CarrierCase):
         # the equalizer output of symbol k - 4 leaves at k
         out = np.roll(out, -4, axis=2)
         return narrow_bus(out[:, 0], w.eq_w), narrow_bus(out[:, 1], w.eq_w)
+
+
+# closed loop of the equalizer and carrier path
+
+LOOP_SIZES = {"quick": (16, 256, 900), "reduced": (16, 256, 3000)}
+LOOP_SETTLED_WORDS = {"quick": 400, "reduced": 1000}
+LOOP_LEVEL = {"16qam": 57, "qpsk": 128}
+LOOP_POINTS = {"16qam": (14.0, 15.0), "qpsk": (7.25, 8.0)}
+LOOP_STEP = {"16qam": 8, "qpsk": 4}
+LOOP_OFFSET_HZ = 150e6
+# channel of the preloaded taps in qpsk, which the loop must adapt away from.
+# 16qam starts from the taps of the channel itself, because the rde loop
+# leaves a start this far off only slowly and to a worse error than the
+# float rde, at every width.
+START_ANGLES = {"qpsk": (0.7, 0.4, 0.9), "16qam": JONES_ANGLES}
+START_DGD_SYMBOLS = {"qpsk": 0.16, "16qam": DGD_SYMBOLS}
+
+
+def loop_registers(modulation, N, step=None, scale_w=12):
+    """Committed set of the loop: RDE (16QAM) or DD-LMS (QPSK) from reset, NCO preset to the offset."""
+    from .chain import reset_values
+
+    level = LOOP_LEVEL[modulation]
+    qam = modulation == "16qam"
+    mu = LOOP_STEP[modulation] if step is None else step
+    scale = narrow_scale(demap_unit.SCALE_RESET & 0xFFF, scale_w)
+    regs = reset_values(N)
+    regs.update({
+        "FOE_NCO": round(LOOP_OFFSET_HZ * 2**20 / SYMBOL_RATE) & 0xF_FFFF,
+        "FOE_CTRL": 0x0602,
+        "EQ_CTRL": 3 if qam else 2,
+        "EQ_STEP": (mu << 8) | mu,
+        "EQ_CMA_RADIUS": int(round(13.2 * level * level)) if qam else 2 * level * level,
+        "EQ_DD_LEVEL": level,
+        "DEMAP_CTRL": int(qam),
+        "DEMAP_LEVEL": level,
+        "DEMAP_SCALE": scale | scale << 16,
+    })
+    return {0: regs}
+
+
+@dataclass(frozen=True)
+class LoopConfig:
+    """One point of the loop sweeps: the loop widths (``eqchain.LoopWidths``), the carrier widths and the step shift."""
+
+    loop: object = None
+    carrier: CarrierWidths = CARRIER_SHIPPED
+    step: int = None
+
+
+class LoopCase(MimoCase):
+    """The MIMO case with the taps adapted by the bit-accurate closed loop.
+
+    The symbols also carry a frequency offset of ``LOOP_OFFSET_HZ``, which
+    the NCO is preset to remove. The CD words enter the closed-loop model of
+    ``eqchain.py`` at the reduced size. The bank is preloaded through tap
+    commands with the least-squares taps of a nearby channel in QPSK
+    (``START_ANGLES``, ``START_DGD_SYMBOLS``) or of the channel itself in
+    16QAM, and the unit adapts in RDE
+    (16QAM) or DD-LMS (QPSK) from the start, so the errors counted from
+    ``LOOP_SETTLED_WORDS`` on are those of a bank that has adapted to the
+    channel and tracks it.
+    """
+
+    def __init__(self, modulation, size, seed):
+        P, self.N, words = LOOP_SIZES[size]
+        super().__init__(modulation, (P, words), seed)
+        self.set_channel(START_ANGLES[modulation], START_DGD_SYMBOLS[modulation])
+        self.taps = self.fit_taps(self.channel(self.sent))
+        self.set_channel()
+        self.first = LOOP_SETTLED_WORDS[size] * self.syms
+        self.offset = np.exp(2j * np.pi * LOOP_OFFSET_HZ / SYMBOL_RATE * np.arange(self.sent.shape[1]))
+
+    def received(self, esn0_db):
+        return super().received(esn0_db) * self.offset
+    def cd_words(self, esn0_db):
+        samples = self.channel(self.received(esn0_db))
+        re = np.clip(np.round(samples.real), -511, 511).astype(np.int64)
+        im = np.clip(np.round(samples.imag), -511, 511).astype(np.int64)
+        return [(re[pol] + 1j * im[pol]).reshape(self.words, self.P) for pol in range(2)]
+
+    def preload(self):
+        """Tap write commands of the fitted taps at the bank scale, one per tick from tick 0."""
+        scale = (1 << (adapt_unit.BANK_W - mimo_unit.TAP_W)) * self.level_gain()
+        re, im = self.taps
+        return [(tick, 1, tick, (round(re.flat[tick] * scale), round(im.flat[tick] * scale))) for tick in range(re.size)]
+
+    def level_gain(self):
+        """Gain from the fitted taps, whose output has the symbol energy of the carrier case, to the level of the loop."""
+        level = LOOP_LEVEL[self.modulation]
+        return level * (math.sqrt(10.0) if self.modulation == "16qam" else math.sqrt(2.0)) / math.sqrt(SYMBOL_ENERGY)
+
+    def fixed_bits(self, esn0_db, config=LoopConfig()):
+        from . import eqchain
+
+        loop = eqchain.SHIPPED if config.loop is None else config.loop
+        w = config.carrier
+        configs = loop_registers(self.modulation, self.N, config.step, w.scale_w)
+        with carrier_constants(w):
+            model = eqchain.ChainModel(self.P, self.N, loop)
+            result = model.run(None, configs, commands=self.preload(), cd_words=self.cd_words(esn0_db))
+        used = self.bits.shape[-1]
+        llr = result.llr.reshape(-1, 2, self.syms, 4).transpose(1, 0, 2, 3).reshape(2, -1, 4)[..., :used]
+        coin = self.coin[:, : llr.shape[1]]
+        return np.where(llr == 0, coin, (llr < 0).astype(np.int64)).astype(np.uint8), result
+
+    def lag(self, decided):
+        """Symbol lag of the decisions, with the fewest errors over the last 2,000 symbols of X."""
+        used = self.bits.shape[-1]
+        tail = np.arange(decided.shape[1] - 2000, decided.shape[1])
+        padded = np.zeros((tail.size, 4), dtype=np.uint8)
+        padded[:, :used] = decided[0, tail]
+        points = channel.map_bits(padded, self.modulation)
+        best = None
+        for lag in range(-8, 64):
+            if (tail - lag).max() >= self.bits.shape[1]:
+                continue
+            for quarter in range(4):
+                turned = decide(points * 1j**quarter, self.modulation)
+                errors = int(np.count_nonzero(turned != self.bits[0, tail - lag]))
+                if best is None or errors < best[0]:
+                    best = (errors, lag)
+        return best[1]
+
+    def errors(self, decided):
+        lag = self.lag(decided)
+        kept = np.arange(max(self.first, lag), min(decided.shape[1], self.bits.shape[1] + lag))
+        errors, slips = quadrant_aligned_errors(self.bits[:, kept - lag], decided[:, kept], self.modulation)
+        return errors, self.bits[:, kept].size, slips
+
+    def float_bits(self, esn0_db):
+        """The floating-point chain on the unrounded CD-bus samples, from the fitted taps: RDE or CMA, then the phase search."""
+        samples = self.channel(self.received(esn0_db)) / CD_RMS / math.sqrt(2.0)
+        equalizer = floatchain.Equalizer()
+        re, im = self.taps
+        taps = (re + 1j * im) / float(1 << mimo_unit.TAP_SHIFT) * CD_RMS * math.sqrt(2.0) / math.sqrt(SYMBOL_ENERGY)
+        # the float filter takes its output one sample later than the mimo
+        taps = np.concatenate([taps[:, 1:], np.zeros((4, 1))], axis=1)
+        equalizer.h = np.array([[taps[0], taps[1]], [taps[2], taps[3]]])
+        qam = self.modulation == "16qam"
+        # the float dd update needs the carrier phase, so qpsk adapts with cma
+        symbols = equalizer.adapt(samples, "rde" if qam else "cma", 2e-4, radius=1.0)
+        symbols = symbols / np.sqrt(np.mean(np.abs(symbols[:, self.first:]) ** 2, axis=1, keepdims=True))
+        symbols = symbols * np.conj(self.offset)
+        if qam:
+            phase = floatchain.blind_phase_search(symbols, window=FLOAT_WINDOW)
+        else:
+            phase = floatchain.viterbi_viterbi(symbols, window=FLOAT_WINDOW)
+        return decide(symbols * np.exp(-1j * phase), self.modulation)
+
+    def curve(self, config=None):
+        """BER and slips at every Es/N0 point, of the fixed loop at ``config`` or of the float chain."""
+        rows = []
+        for esn0_db in LOOP_POINTS[self.modulation]:
+            decided = self.float_bits(esn0_db) if config is None else self.fixed_bits(esn0_db, config)[0]
+            errors, trials, slips = self.errors(decided)
+            rows.append((esn0_db, errors / trials, slips))
+        return rows
+
+    def trials(self):
+        """Bits counted per point, both polarizations, at the lag of the shipped loop."""
+        return 2 * (self.bits.shape[1] - self.first) * self.bits.shape[-1]
+
+
+def esn0_interval(curve, trials, threshold=BER_THRESHOLD):
+    """Threshold Es/N0 from the two ends of the 99 % interval of every measured BER."""
+    ends = []
+    for end in (1, 0):
+        bounds = [(e, float(floatchain.binomial_interval(round(b * trials), trials)[end]), s) for e, b, s in curve]
+        ends.append(required_esn0(bounds, threshold))
+    return tuple(ends)
+
+
+FOE_AVERAGE = 6
+FOE_WORDS = 6400
+
+
+def foe_errors(modulation, size, seed, est_w=foe_unit.ESTIMATOR_W, taps=None):
+    """Errors (Hz) of the fourth-power estimates of the FOE model, or of its float counterpart when
+    ``est_w`` is None, on EQ-bus symbols with the loop offset, the phase noise and the lower Es/N0 point."""
+    P = LOOP_SIZES[size][0]
+    syms = P // 2
+    case = CarrierCase(modulation, (P, FOE_WORDS), seed)
+    level = LOOP_LEVEL[modulation] * (math.sqrt(10.0) if modulation == "16qam" else math.sqrt(2.0))
+    offset = np.exp(2j * np.pi * LOOP_OFFSET_HZ / SYMBOL_RATE * np.arange(case.sent.shape[1]))
+    z = case.received(LOOP_POINTS[modulation][0]) * offset * level / math.sqrt(SYMBOL_ENERGY)
+    hz = SYMBOL_RATE / (1 << foe_unit.PHASE_W)
+    per_estimate = 1 << FOE_AVERAGE
+    if est_w is None:
+        model = foe_unit.FoeModel(P, taps=taps)
+        k = model.positions
+        previous = np.concatenate([np.zeros((2, 1)), z[:, :-1]], axis=1)
+        products = (z * np.conj(previous)) ** 4
+        words = products.reshape(2, FOE_WORDS, syms)[:, :, k].sum(axis=(0, 2))
+        sums = words[: FOE_WORDS // per_estimate * per_estimate].reshape(-1, per_estimate).sum(axis=1)
+        return np.angle(sums[1:]) / 4.0 / (2 * np.pi) * SYMBOL_RATE - LOOP_OFFSET_HZ
+    re = np.clip(np.round(z.real), -511, 511).astype(np.int64)
+    im = np.clip(np.round(z.imag), -511, 511).astype(np.int64)
+    model = foe_unit.FoeModel(P, est_w=est_w, taps=taps)
+    ctrl = 1 | FOE_AVERAGE << 8
+    model.reset(ctrl, 0)
+    found = []
+    for word in range(FOE_WORDS):
+        span = slice(word * syms, (word + 1) * syms)
+        count = model.estimates
+        model.step(1, int(word == 0), 0, (re[0, span], im[0, span]), (re[1, span], im[1, span]), ctrl, 0)
+        if model.estimates > count:
+            found.append(model.pending[-1][2])
+    # the first estimate also holds the product across the reset, so it is left out
+    return np.array(found[1:], dtype=float) * hz - LOOP_OFFSET_HZ
