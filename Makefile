@@ -92,6 +92,10 @@ width-study:
 	$(PYTHON) scripts/width_study.py --table carrier --modulation 16qam --size full
 	$(PYTHON) scripts/width_study.py --table carrier --modulation qpsk --size full
 	$(PYTHON) scripts/width_study.py --table mimo --modulation 16qam --size full
+	$(PYTHON) scripts/width_study.py --table loop --modulation qpsk --size reduced
+	$(PYTHON) scripts/width_study.py --table loop --modulation 16qam --size reduced
+	$(PYTHON) scripts/width_study.py --table foe --modulation qpsk --size reduced
+	$(PYTHON) scripts/width_study.py --table foe --modulation 16qam --size reduced
 
 # synthesis per unit, at most SYNTH_JOBS flow runs at once
 FLOW_HOME ?= /opt/orfs/flow

@@ -302,8 +302,12 @@ Carrier path
 ------------
 
 The equalizer and carrier path hold the remaining 0.40 dB of the
-implementation budget. It is allocated as follows, and the carrier recovery
-and demapper widths are measured against it below.
+implementation budget. It is allocated as follows. The carrier recovery and
+demapper widths are measured on the carrier path alone, and every width of
+the equalizer, the adaptation, the NCO and again the carrier recovery in the
+closed loop of the chain model (Closed loop, below). The measured column
+gives the cost of the shipped widths against the same unit four or more bits
+wider, and for the carrier recovery against the floating-point search.
 
 .. list-table::
    :header-rows: 1
@@ -314,16 +318,16 @@ and demapper widths are measured against it below.
      - Fits
    * - MIMO equalizer
      - 0.10
-     - 0.00 (taps and EQ bus, fixed channel)
-     - yes, for the taps and the bus
+     - 0.00 (taps and EQ bus, fixed and adapted taps)
+     - yes
    * - adaptation
      - 0.05
-     - not measured
-     - not measured
+     - 0.00 (bank, error and gradient words, closed loop)
+     - yes
    * - FOE and NCO
      - 0.05
-     - not measured
-     - not measured
+     - 0.00 (NCO word in the closed loop, estimator word against float)
+     - yes
    * - carrier recovery
      - 0.15
      - 0.17 in 16QAM, 0.02 in QPSK, against the float chain
@@ -332,13 +336,6 @@ and demapper widths are measured against it below.
      - 0.05
      - 0.00
      - yes
-
-The fraction bits of the adaptation bank, the adaptation error width, the
-number of gradient positions G and the NCO phase width (``DSC_PH_W``) are not
-part of this study. They need the closed-loop chain model of ``eqchain.py``
-with an adapted equalizer for each width, and that model has no width
-parameters. The MIMO taps are measured with fixed taps, so the error of an
-adapting bank is not in the MIMO figure.
 
 Carrier path method
 ~~~~~~~~~~~~~~~~~~~

@@ -214,8 +214,11 @@ LOOP_LABELS = {
     "llr_in_w": "demapper input",
 }
 
-# the rde error needs no phase and the qpsk chain has no distance or trials
-LOOP_SKIP = {"16qam": ("ph_w",), "qpsk": ("clamp", "trial_w")}
+# the rde error needs no phase and the qpsk chain has no distance or trials.
+# the update rounding and G act on the gradient alike in both formats and the
+# group is measured in 16qam on the carrier path, so the slower 16qam loop
+# leaves them out
+LOOP_SKIP = {"16qam": ("ph_w", "rounding", "groups", "group"), "qpsk": ("clamp", "trial_w")}
 
 
 def loop_shipped(name, modulation, P=16):
@@ -294,15 +297,20 @@ def loop(modulation, size, seed, names, jobs):
 
 
 def foe_table(modulation, size, seed, jobs):
-    print(f"frequency estimator, {modulation}, P = 16, offset {wd.LOOP_OFFSET_HZ / 1e6:.0f} MHz, seed {seed}")
-    print(f"{'estimator':24s} {'value':>6s} {'estimates':>9s} {'mean (MHz)':>11s} {'rms (MHz)':>10s}")
-    rows = [("float", "-", {"est_w": None})]
-    rows += [("estimator word", str(v), {"est_w": v}) for v in (6, 8, 10, 12, 14)]
+    print(f"frequency estimator, {modulation}, P = 16, offset {wd.LOOP_OFFSET_HZ / 1e6:.0f} MHz,"
+          f" {1 << wd.FOE_AVERAGE} words per estimate, Es/N0 {wd.LOOP_POINTS[modulation][0]} dB, seed {seed}")
+    print(f"{'estimator':24s} {'value':>6s} {'estimates':>9s} {'mean (MHz)':>11s} {'rms (MHz)':>10s} {'to float rms (MHz)':>18s}")
+    reference = wd.foe_errors(modulation, size, seed, est_w=None)
+    rows = [("estimator word", str(v), {"est_w": v}) for v in (6, 8, 10, 12, 14)]
     rows += [("positions per word", str(v), {"taps": v}) for v in (1, 2, 4)]
+    print(f"{'float':24s} {'-':>6s} {reference.size:9d} {reference.mean() / 1e6:11.3f} {np.sqrt(np.mean(reference ** 2)) / 1e6:10.3f}")
     for label, value, changes in rows:
         errors = wd.foe_errors(modulation, size, seed, **changes)
         mark = "*" if changes in ({"est_w": 12}, {"taps": 2}) else " "
-        print(f"{label:24s} {value:>5s}{mark} {errors.size:9d} {errors.mean() / 1e6:11.3f} {np.sqrt(np.mean(errors ** 2)) / 1e6:10.3f}")
+        line = f"{label:24s} {value:>5s}{mark} {errors.size:9d} {errors.mean() / 1e6:11.3f} {np.sqrt(np.mean(errors ** 2)) / 1e6:10.3f}"
+        if "est_w" in changes:
+            line += f" {wd.rms_hz(errors - reference) / 1e6:18.3f}"
+        print(line)
 
 
 def main():

@@ -892,8 +892,8 @@ class MimoCase(CarrierCase):
 
 # closed loop of the equalizer and carrier path
 
-LOOP_SIZES = {"quick": (16, 256, 900), "reduced": (16, 256, 3000)}
-LOOP_SETTLED_WORDS = {"quick": 400, "reduced": 1000}
+LOOP_SIZES = {"tiny": (16, 256, 300), "quick": (16, 256, 900), "reduced": (16, 256, 3000)}
+LOOP_SETTLED_WORDS = {"tiny": 200, "quick": 400, "reduced": 1000}
 LOOP_LEVEL = {"16qam": 57, "qpsk": 128}
 LOOP_POINTS = {"16qam": (14.0, 15.0), "qpsk": (7.25, 8.0)}
 LOOP_STEP = {"16qam": 8, "qpsk": 4}
@@ -1058,7 +1058,7 @@ def esn0_interval(curve, trials, threshold=BER_THRESHOLD):
     for end in (1, 0):
         bounds = [(e, float(floatchain.binomial_interval(round(b * trials), trials)[end]), s) for e, b, s in curve]
         ends.append(required_esn0(bounds, threshold))
-    return tuple(ends)
+    return tuple(sorted(ends))
 
 
 FOE_AVERAGE = 6
@@ -1098,3 +1098,10 @@ def foe_errors(modulation, size, seed, est_w=foe_unit.ESTIMATOR_W, taps=None):
             found.append(model.pending[-1][2])
     # the first estimate also holds the product across the reset, so it is left out
     return np.array(found[1:], dtype=float) * hz - LOOP_OFFSET_HZ
+
+
+def rms_hz(errors):
+    """RMS of frequency differences, taken modulo the quarter-turn ambiguity of the fourth power."""
+    span = SYMBOL_RATE / 4.0
+    wrapped = (np.asarray(errors) + span / 2) % span - span / 2
+    return float(np.sqrt(np.mean(wrapped**2)))

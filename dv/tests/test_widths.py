@@ -181,3 +181,75 @@ def test_short_mimo_taps_exceed_share(mimo_case):
     shipped = wd.required_esn0(mimo_case.curve(wd.CARRIER_SHIPPED))
     short = wd.required_esn0(mimo_case.curve(wd.CARRIER_SHIPPED.varied(tap_w=4)))
     assert short - shipped > wd.CARRIER_SHARE_DB["MIMO equalizer"], f"{short - shipped:.3f} dB"
+
+
+# closed loop
+
+
+@pytest.fixture(scope="module")
+def tiny_loop():
+    case = wd.LoopCase("qpsk", "tiny", seed=9)
+    return case, case.fixed_bits(7.25)[1].llr
+
+
+def test_loop_entry_equals_chain_from_cd_words(tiny_loop):
+    from dsc_model import eqchain
+
+    case, llr = tiny_loop
+    configs = wd.loop_registers("qpsk", case.N)
+    explicit = eqchain.ChainModel(case.P, case.N, eqchain.LoopWidths()).run(
+        None, configs, commands=case.preload(), cd_words=case.cd_words(7.25)
+    )
+    assert np.array_equal(explicit.llr, llr)
+    assert len(llr) == case.words
+
+
+def test_phase_bus_of_eight_bits_is_exact(tiny_loop):
+    from dsc_model import eqchain
+
+    case, llr = tiny_loop
+    eight = case.fixed_bits(7.25, wd.LoopConfig(eqchain.LoopWidths(ph_w=8)))[1].llr
+    assert np.array_equal(eight, llr)
+    seven = case.fixed_bits(7.25, wd.LoopConfig(eqchain.LoopWidths(ph_w=7)))[1].llr
+    assert not np.array_equal(seven, llr)
+
+
+@pytest.mark.parametrize(
+    "changes",
+    [
+        {"tap_w": 10},
+        {"bank_w": 18},
+        {"error_w": 8},
+        {"gradient_w": 16},
+        {"rounding": "floor"},
+        {"groups": 4},
+        {"nco_w": 12},
+        {"demap_in_w": 8},
+    ],
+)
+def test_loop_width_reaches_output(tiny_loop, changes):
+    from dsc_model import eqchain
+
+    case, llr = tiny_loop
+    varied = case.fixed_bits(7.25, wd.LoopConfig(eqchain.LoopWidths(**changes)))[1].llr
+    assert varied.shape == llr.shape and not np.array_equal(varied, llr)
+
+
+def test_loop_adapts_to_the_channel():
+    """The preloaded taps are those of another channel, so a held bank must lose to the adapting one."""
+    case = wd.LoopCase("qpsk", "quick", seed=9)
+    reference, _, _ = case.errors(case.float_bits(7.25))
+    shipped, _, _ = case.errors(case.fixed_bits(7.25)[0])
+    held, _, _ = case.errors(case.fixed_bits(7.25, wd.LoopConfig(step=25))[0])
+    assert shipped <= 1.5 * reference, f"{shipped} errors against {reference} in the float chain"
+    assert held >= 1.2 * shipped, f"a held bank makes {held} errors against {shipped}"
+
+
+def test_frequency_estimator_word_matches_float():
+    reference = wd.foe_errors("qpsk", "reduced", 3, est_w=None)
+    shipped = wd.foe_errors("qpsk", "reduced", 3)
+    assert shipped.size == reference.size > 50
+    spread = wd.rms_hz(reference)
+    assert wd.rms_hz(shipped - reference) < 0.02 * spread, f"{wd.rms_hz(shipped - reference) / 1e6:.1f} MHz to float"
+    short = wd.foe_errors("qpsk", "reduced", 3, est_w=6)
+    assert wd.rms_hz(short - reference) > 0.1 * spread
