@@ -10,7 +10,7 @@ size_n = $(word 2,$(subst _, ,$(1)))
 
 TOP_SOURCES = $(shell $(PYTHON) scripts/filelist.py dsc_top)
 
-.PHONY: all lint lint-verilator lint-slang elab test test-slow formal width-study targets-16qam mutants synth synth-units clean
+.PHONY: all lint lint-verilator lint-slang elab test test-slow formal width-study targets-16qam targets-acq chain-loss mutants synth synth-units clean
 
 all: lint elab test
 
@@ -81,6 +81,15 @@ targets-16qam:
 	@mkdir -p $(BUILD)
 	$(PYTHON) scripts/targets_16qam.py --out $(BUILD)/targets_16qam.json
 
+targets-acq:
+	@mkdir -p $(BUILD)
+	$(PYTHON) scripts/targets_acq.py --out $(BUILD)/targets_acq.json
+
+chain-loss:
+	$(PYTHON) scripts/chain_loss.py --start spike --esn0 10
+	$(PYTHON) scripts/chain_loss.py --start spike --esn0 10 --words 12000 --settled 10000
+	$(PYTHON) scripts/chain_loss.py --start matched --esn0 9 10 11 --seed 11 1 2 3
+
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
 
@@ -92,6 +101,10 @@ width-study:
 	$(PYTHON) scripts/width_study.py --table carrier --modulation 16qam --size full
 	$(PYTHON) scripts/width_study.py --table carrier --modulation qpsk --size full
 	$(PYTHON) scripts/width_study.py --table mimo --modulation 16qam --size full
+	$(PYTHON) scripts/width_study.py --table loop --modulation qpsk --size reduced
+	$(PYTHON) scripts/width_study.py --table loop --modulation 16qam --size reduced
+	$(PYTHON) scripts/width_study.py --table foe --modulation qpsk --size reduced
+	$(PYTHON) scripts/width_study.py --table foe --modulation 16qam --size reduced
 
 # synthesis per unit, at most SYNTH_JOBS flow runs at once
 FLOW_HOME ?= /opt/orfs/flow

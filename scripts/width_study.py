@@ -115,6 +115,8 @@ CARRIER_SWEEPS = {
     "clamp": (31, 63, 127, 255, 511),
     "scale_w": (4, 6, 8, 12),
     "tap_w": (5, 6, 7, 8, 10, 12),
+    "trial_w": (7, 8, 9, 10, 12),
+    "llr_in_w": (6, 7, 8, 9, 10),
 }
 
 CARRIER_LABELS = {
@@ -125,10 +127,12 @@ CARRIER_LABELS = {
     "clamp": "BPS distance clamp",
     "scale_w": "demapper scale",
     "tap_w": "MIMO taps (DSC_TAP_W)",
+    "trial_w": "BPS trial entries",
+    "llr_in_w": "demapper input",
 }
 
 # the Viterbi-Viterbi has no distance and the QPSK decision no amplitude
-QPSK_WIDTHS = ("eq_w", "table_w", "group", "window_half")
+QPSK_WIDTHS = ("eq_w", "table_w", "group", "window_half", "llr_in_w")
 MIMO_WIDTHS = ("tap_w", "eq_w")
 
 
@@ -176,19 +180,241 @@ def carrier(kind, modulation, size, seed, names, jobs):
         print()
 
 
+ACQ_SWEEPS = {
+    "matrix_w": (9, 10, 11, 12, 13, 14),
+    "scale_w": (10, 12, 14, 16, 18),
+    "det_w": (10, 12, 14, 16, 18),
+    "iterations": (8, 10, 12, 14, 16, 18),
+    "power_w": (6, 8, 10, 12, 14),
+}
+
+ACQ_LABELS = {
+    "matrix_w": "tone matrix components",
+    "scale_w": "scaled matrix parts",
+    "det_w": "scaled determinant",
+    "iterations": "CORDIC iterations",
+    "power_w": "centroid components",
+}
+
+
+def acquisition(size, seed, esn0_db):
+    """Error of θ and δ at each tone and timing width against the same arithmetic in floating point."""
+    from dsc_model import channel as ch
+    from dsc_model import timing as timing_model
+    from dsc_model import tone as tone_model
+    from dsc_model.chain import DscModel, Schedule, Sizes
+
+    P, N = (160, 2048) if size == "full" else (16, 256)
+    blocks = 64 if size == "full" else 256
+    cd = int(ch.max_cd_for_overlap(N - 10 * P) // 100) * 100
+    config = ch.reference_channel("16qam", esn0_db=esn0_db, cd_ps_nm=float(cd), rotation_rad_s=0.0)
+    out = ch.generate(config, 10 * (blocks + 2), P, seed=seed)
+    configs = {0: {"CD_VALUE": cd & 0x3_FFFF}}
+    fe = DscModel(P, N).run(out.adc, configs)
+    spectra = tone_model.block_spectra(P, N, fe.fe_x, fe.fe_y, Schedule(Sizes(P, N), configs), blocks)[1:]
+    sizes = tone_model.Sizes(P, N)
+    regs = Schedule(Sizes(P, N), configs).for_block(0)
+    fields = tone_model.Fields(sizes, regs["TONE_CTRL"], regs["CD_DELTA"])
+
+    turn = 65536 / (2 * np.pi)
+    reference = np.array([np.angle(np.linalg.det(tone_model.wide_matrix_float(sizes, fields, x, y))) * turn for x, y in spectra])
+    spread = np.std(np.angle(np.exp(1j * (reference - np.mean(reference)) / turn)) * turn)
+    window = 16
+    float_sums = np.array([tone_model.centroid_float(sizes, x, y, b + 1) for b, (x, y) in enumerate(spectra)])
+    sums = float_sums[: len(spectra) // window * window].reshape(-1, window, 2).sum(axis=1)
+    float_delta = sums[:, 1] / sums[:, 0]
+
+    def theta_error(matrix_w=12, **phase):
+        theta = []
+        for x, y in spectra:
+            wide = tone_model.matrices(sizes, fields, x, y, matrix_w)[1]
+            theta.append(timing_model.phase_error(wide, **phase))
+        difference = (np.array(theta) - reference + 32768) % 65536 - 32768
+        return float(np.sqrt(np.mean(difference**2)))
+
+    def delta_error(power_w=10):
+        fixed_sums = np.array([tone_model.centroid_sums(sizes, x, y, b + 1, power_w) for b, (x, y) in enumerate(spectra)])
+        grouped = fixed_sums[: len(spectra) // window * window].reshape(-1, window, 2).sum(axis=1)
+        # the quotient before its rounding to whole bins, which adds 0.29 bin rms at every width
+        return float(np.sqrt(np.mean((grouped[:, 1] / grouped[:, 0] - float_delta) ** 2)))
+
+    print(f"P = {P}, N = {N}, 16QAM at {esn0_db} dB, CD {cd} ps/nm, {len(spectra)} blocks, seed {seed}")
+    print(f"detector spread of θ in floating point: {spread:.0f} units rms per block")
+    print(f"{'width':26s} {'value':>6s} {'θ error':>8s} {'to spread':>9s} {'δ error':>8s}")
+    shipped = {"matrix_w": 12, "scale_w": 16, "det_w": 16, "iterations": 16, "power_w": 10}
+    for name, values in ACQ_SWEEPS.items():
+        for value in values:
+            mark = "*" if value == shipped[name] else " "
+            if name == "power_w":
+                print(f"{ACQ_LABELS[name]:26s} {value:5d}{mark} {'':>8s} {'':>9s} {delta_error(value):8.3f}")
+                continue
+            theta = theta_error(**{name: value})
+            ratio = 10 * np.log10(1 + (theta / spread) ** 2)
+            print(f"{ACQ_LABELS[name]:26s} {value:5d}{mark} {theta:8.1f} {ratio:9.4f}")
+        print()
+
+
+LOOP_SWEEPS = {
+    "tap_w": (8, 9, 10, 11, 12, 14),
+    "bank_w": (16, 18, 20, 22, 24, 28),
+    "error_w": (5, 6, 8, 10, 12, 14),
+    "gradient_w": (12, 14, 16, 18, 20, 25),
+    "rounding": ("half_up", "floor"),
+    "groups": (1, 2, 4),
+    "ph_w": (5, 6, 7, 8, 12),
+    "nco_w": (10, 12, 14, 16, 20),
+    "step": {"16qam": (6, 7, 8, 9, 10), "qpsk": (2, 3, 4, 5, 6)},
+    "group": (2, 4, 8),
+    "window_half": (2, 3, 4),
+    "clamp": (127, 255),
+    "trial_w": (8, 9, 10, 12),
+    "llr_in_w": (7, 8, 9, 10),
+}
+
+LOOP_LABELS = {
+    "tap_w": "MIMO taps (DSC_TAP_W)",
+    "bank_w": "tap bank",
+    "error_w": "adaptation error",
+    "gradient_w": "gradient sum",
+    "rounding": "update rounding",
+    "groups": "gradient positions G",
+    "ph_w": "phase bus (DSC_PH_W)",
+    "nco_w": "NCO phase and frequency",
+    "step": "step shift mu",
+    "group": "CPR group, symbols",
+    "window_half": "CPR window, groups each side",
+    "clamp": "BPS distance clamp",
+    "trial_w": "BPS trial entries",
+    "llr_in_w": "demapper input",
+}
+
+# the rde error needs no phase and the qpsk chain has no distance or trials.
+# the update rounding and G act on the gradient alike in both formats and the
+# group is measured in 16qam on the carrier path, so the slower 16qam loop
+# leaves them out
+LOOP_SKIP = {"16qam": ("ph_w", "rounding", "groups", "group"), "qpsk": ("clamp", "trial_w")}
+
+
+def loop_shipped(name, modulation, P=16):
+    if name == "step":
+        return wd.LOOP_STEP[modulation]
+    if name == "gradient_w":
+        return 25
+    if name == "groups":
+        return 4 if P >= 80 else 2
+    if name in wd.CarrierWidths.__dataclass_fields__:
+        return getattr(wd.CARRIER_SHIPPED, name)
+    from dsc_model import eqchain
+
+    return getattr(eqchain.SHIPPED, name)
+
+
+def loop_config(changes):
+    from dsc_model import eqchain
+
+    if changes is None:
+        return None
+    loop, carrier, step = {}, {}, None
+    for name, value in changes.items():
+        if name == "step":
+            step = value
+        elif name in wd.CarrierWidths.__dataclass_fields__ and name != "tap_w":
+            carrier[name] = value
+        else:
+            loop[name] = value
+    return wd.LoopConfig(eqchain.LoopWidths(**loop), wd.CARRIER_SHIPPED.varied(**carrier), step)
+
+
+def loop_point(job):
+    modulation, size, seed, changes = job
+    case = wd.LoopCase(modulation, size, seed)
+    return job, case.curve(loop_config(changes))
+
+
+def loop(modulation, size, seed, names, jobs):
+    names = [n for n in names if n in LOOP_SWEEPS and n not in LOOP_SKIP[modulation]]
+    configs = [None, {}]
+    for name in names:
+        values = LOOP_SWEEPS[name][modulation] if name == "step" else LOOP_SWEEPS[name]
+        configs += [{name: v} for v in values if v != loop_shipped(name, modulation)]
+    work = [(modulation, size, seed, c) for c in configs]
+    with multiprocessing.Pool(jobs) as pool:
+        results = dict((repr(job[3]), curve) for job, curve in pool.map(loop_point, work))
+
+    case = wd.LoopCase(modulation, size, seed)
+    trials = case.trials()
+    print(f"closed loop, {modulation}, P = {case.P}, N = {case.N}, {case.words} words, errors counted over"
+          f" {trials} bits per point, seed {seed}, threshold BER {wd.BER_THRESHOLD}")
+    float_req = wd.required_esn0(results[repr(None)])
+    shipped_req = wd.required_esn0(results[repr({})])
+    for label, key in (("float chain", repr(None)), ("shipped", repr({}))):
+        low, high = wd.esn0_interval(results[key], trials)
+        print(f"{label}: threshold {wd.required_esn0(results[key]):.3f} dB, 99 % interval {low:.3f} to {high:.3f} dB")
+
+    def show(label, value, mark, curve):
+        req = wd.required_esn0(curve)
+        bers = " ".join(f"{ber:.3e}" for _, ber, _ in curve)
+        slips = sum(s for _, _, s in curve)
+        print(f"{label:30s} {value:>8s}{mark} {bers}  {slips:5d} {req:8.3f} {req - shipped_req:8.3f} {req - float_req:8.3f}")
+
+    points = " ".join(f"{e:9.2f}" for e in wd.LOOP_POINTS[modulation])
+    print(f"{'width':30s} {'value':>9s} {points}  {'slips':>5s} {'Es/N0':>8s} {'penalty':>8s} {'to float':>8s}")
+    show("float chain", "-", " ", results[repr(None)])
+    show("shipped", "-", " ", results[repr({})])
+    for name in names:
+        values = LOOP_SWEEPS[name][modulation] if name == "step" else LOOP_SWEEPS[name]
+        for value in values:
+            shipped = value == loop_shipped(name, modulation)
+            curve = results[repr({})] if shipped else results[repr({name: value})]
+            show(LOOP_LABELS[name], str(value), "*" if shipped else " ", curve)
+        print()
+
+
+def foe_table(modulation, size, seed, jobs):
+    print(f"frequency estimator, {modulation}, P = 16, offset {wd.LOOP_OFFSET_HZ / 1e6:.0f} MHz,"
+          f" {1 << wd.FOE_AVERAGE} words per estimate, Es/N0 {wd.LOOP_POINTS[modulation][0]} dB, seed {seed}")
+    print(f"{'estimator':24s} {'value':>6s} {'estimates':>9s} {'mean (MHz)':>11s} {'rms (MHz)':>10s} {'to float rms (MHz)':>18s}")
+    reference = wd.foe_errors(modulation, size, seed, est_w=None)
+    rows = [("estimator word", str(v), {"est_w": v}) for v in (6, 8, 10, 12, 14)]
+    rows += [("positions per word", str(v), {"taps": v}) for v in (1, 2, 4)]
+    print(f"{'float':24s} {'-':>6s} {reference.size:9d} {reference.mean() / 1e6:11.3f} {np.sqrt(np.mean(reference ** 2)) / 1e6:10.3f}")
+    for label, value, changes in rows:
+        errors = wd.foe_errors(modulation, size, seed, **changes)
+        mark = "*" if changes in ({"est_w": 12}, {"taps": 2}) else " "
+        line = f"{label:24s} {value:>5s}{mark} {errors.size:9d} {errors.mean() / 1e6:11.3f} {np.sqrt(np.mean(errors ** 2)) / 1e6:10.3f}"
+        if "est_w" in changes:
+            line += f" {wd.rms_hz(errors - reference) / 1e6:18.3f}"
+        print(line)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--size", choices=sorted(set(wd.SIZES) | set(wd.CARRIER_SIZES)), default="reduced")
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--table", choices=("sweep", "budget", "loading", "trimmed", "carrier", "mimo"), default="sweep")
+    parser.add_argument(
+        "--table",
+        choices=("sweep", "budget", "loading", "trimmed", "carrier", "mimo", "loop", "foe", "acquisition"),
+        default="sweep",
+    )
+    parser.add_argument("--esn0", type=float, default=16.0, help="Es/N0 of the acquisition table")
     parser.add_argument("--modulation", choices=("16qam", "qpsk"), default="16qam")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--cd", type=int, help="dispersion in ps/nm instead of the largest the overlap holds")
-    parser.add_argument("--width", action="append", choices=sorted(SWEEPS) + sorted(CARRIER_SWEEPS), help="sweep only these widths")
+    parser.add_argument("--width", action="append", choices=sorted(set(SWEEPS) | set(CARRIER_SWEEPS) | set(LOOP_SWEEPS)), help="sweep only these widths")
     args = parser.parse_args()
+    if args.table in ("loop", "foe"):
+        size = args.size if args.size in wd.LOOP_SIZES else "reduced"
+        if args.table == "loop":
+            loop(args.modulation, size, args.seed, args.width or list(LOOP_SWEEPS), args.jobs)
+        else:
+            foe_table(args.modulation, size, args.seed, args.jobs)
+        return
     if args.table in ("carrier", "mimo"):
         size = args.size if args.size in wd.CARRIER_SIZES else "reduced"
         carrier(args.table, args.modulation, size, args.seed, args.width or list(CARRIER_SWEEPS), args.jobs)
+        return
+    if args.table == "acquisition":
+        acquisition("full" if args.size == "full" else "reduced", args.seed, args.esn0)
         return
     if args.table == "loading":
         loading(args.size, args.seed, args.cd)
