@@ -73,6 +73,15 @@ slips of the tracking NCO in that format.
      - the round trip under burst gaps with ``DIFF`` set in every commit
      - as above; ``DIFF`` has no effect in 16QAM, and the first QPSK word
        after 16QAM decodes against the last 16QAM symbol
+   * - ``qam16_resets_in_traffic``
+     - 620 words provisioned in 16QAM; ``rst`` for 4 to 9 cycles near word
+       195 with a ``STATUS`` read in the first cycle after it, 16QAM
+       committed again for block 3; ``CTRL.SRST`` for 3 to 9 cycles near
+       word 195 of the new segment, RDE written during it and committed in
+       the first cycle after its release
+     - every segment exact; mode tag 1 in the first segment, 0 up to LLR
+       word 29 and 1 from word 30 after the hardware reset, 1 after the soft
+       reset; at least 250 LLR words
 
 The commits are 14 blocks apart because a commit stays in flight for
 ``COMMIT_HOLD`` words and the next one must wait for its release. The
@@ -80,7 +89,7 @@ transmitted format is switched by splicing two records of the channel
 generator with the same seed, so fibre, lasers and polarization are the same
 on both sides of the switch.
 
-``dv/tests/test_top_16qam.py`` runs the four cases at 16/256 with seeds 1 and
+``dv/tests/test_top_16qam.py`` runs the five cases at 16/256 with seeds 1 and
 2, and ``test_top_16qam_full`` runs ``qam16_reference_channel`` at 160/2048
 with 500 words and RDE at block 25 (marked slow).
 
@@ -177,7 +186,7 @@ Results
      - both seeds pass: every output word, phase word, status word and slip
        event equals the model, and every case meets its own checks
    * - ``python3 -m pytest -q -n 2 dv/tests/test_top_16qam.py``
-     - all eight cases pass: every LLR word, mode tag and status read of
+     - all ten cases pass: every LLR word, mode tag and status read of
        every segment equals the model, the mode tag changes exactly at LLR
        words 280 and 560 in both round trips, and no checker assertion fails
    * - ``python3 -m pytest -q -m slow dv/tests/test_top_16qam.py::test_top_16qam_full``
@@ -188,8 +197,9 @@ Results
      - M31 killed; M32 and M33 survived, and ``eqy`` proved both equivalent
 
 At 16/256 the first top-level case took 26 minutes, of which the Verilator
-build on two compile jobs of a loaded machine took most, and the other seven
-cases took 2.5 minutes on two workers. The unit cases take about a minute
+build on two compile jobs of a loaded machine took most. With the build in
+place the ten cases and the two unit seeds take about seven minutes on two
+workers. The unit cases take about a minute
 per seed once ``dsc_cpr`` is built.
 
 Not tested

@@ -14,6 +14,8 @@ from tb_top_llr import (
     channel_words,
     gaps_for,
     provision_config,
+    read_status_first,
+    seen_llrs,
 )
 
 # inner level of the grid; 13.2 A^2 still fits EQ_CMA_RADIUS
@@ -175,3 +177,52 @@ async def round_trip_differential(dut):
     format, so the first QPSK word after 16QAM steps from a 16QAM symbol.
     """
     await round_trip(dut, SEED + 30, gaps_for("burst", SEED + 30), qam16_ctrl=MODE_16QAM | 2, back_ctrl=2)
+
+
+def segment_modes(top, segment):
+    times = np.array(top.llr.times)
+    seg = top.segments[segment]
+    next_start = top.segments[segment + 1].start_time if segment + 1 < len(top.segments) else np.inf
+    w0, w1 = np.searchsorted(times, [seg.start_time, next_start])
+    return np.array([mode for mode, _ in top.llr.words[w0:w1]], dtype=np.int64)
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def qam16_resets_in_traffic(dut):
+    """rst and then SRST in mid-traffic while in 16QAM, each with an access in its first cycle after.
+
+    The hardware reset returns every register to QPSK, so 16QAM is committed
+    again for block 3. The soft reset keeps the committed set, and RDE is
+    written during it and committed in the first cycle after its release.
+    """
+    rng = np.random.default_rng(SEED + 40)
+    config = ch.reference_channel("16qam", esn0_db=ESN0_DB, cd_ps_nm=TEST_CD)
+    out = channel_words(config, 10 * 62, int(rng.integers(1 << 30)))
+    top = TopLlr(dut, gaps_for("random", SEED + 40))
+    await top.start()
+    top.add_words(out.adc)
+    qam16 = {**provision_config(), **qam16_fields(), "DEMAP_CTRL": MODE_16QAM}
+    await top.provision(qam16)
+    await top.send_until(10 * 19 + int(rng.integers(0, 10)))
+    await top.hard_reset(int(rng.integers(4, 10)), read_status_first)
+    await top.commit_at(3, qam16)
+    await top.send_until(10 * 19 + int(rng.integers(0, 10)))
+    await top.soft_reset(int(rng.integers(3, 10)), commit_after={"EQ_CTRL": 3})
+    await top.finish()
+    top.compare(dut._log)
+    assert len(top.segments) == 4, len(top.segments)
+
+    expected = {1: (MODE_16QAM, None), 2: (MODE_QPSK, 30), 3: (MODE_16QAM, None)}
+    for segment, (mode, switch) in expected.items():
+        modes = segment_modes(top, segment)
+        want = np.full(modes.size, mode)
+        if switch is not None:
+            want[switch:] = MODE_16QAM
+        wrong = np.flatnonzero(modes != want)
+        assert modes.size > 40 and wrong.size == 0, (
+            f"segment {segment}: {modes.size} LLR words, mode tag of word "
+            f"{wrong[0] if wrong.size else None} differs from the committed format"
+        )
+    llrs = np.asarray(seen_llrs(top, 3))
+    assert np.any(llrs[:, :, 2:] != 0), "no amplitude LLR after the soft reset"
+    assert top.compared >= 250, top.compared

@@ -10,6 +10,7 @@ CASES = [
     "qam16_burst_gaps",
     "qpsk_16qam_round_trip",
     "round_trip_differential",
+    "qam16_resets_in_traffic",
 ]
 FULL_CASES = ["qam16_reference_channel"]
 
