@@ -110,12 +110,12 @@ stimulus is 16QAM with Gaussian noise of 2 LSB per component.
      - Stimulus
      - Checks beyond the model comparison
    * - ``bps_window_edges``
-     - 60 words, each at a new phase in ±45 degrees; runs of 1 to D + 1
-       valid words between 1 to D + 1 invalid words on a slow ramp, with a
-       new ``DEMAP_LEVEL`` of 80 to 100 at half of the first words; three
-       times a lone valid word after a reset
-     - the estimate moves at 20 or more word boundaries; at least 120 words
-       compared
+     - 80 words with a phase step of 25 to 45 degrees every second word;
+       runs of 1 to D + 1 valid words between 1 to D + 1 invalid words on a
+       slow ramp, with a new ``DEMAP_LEVEL`` of 80 to 100 at half of the
+       first words; three times a lone valid word after a reset
+     - the estimate moves by half a coarse step or more at 15 or more word
+       boundaries; at least 120 words compared
    * - ``bps_trial_ties``
      - words filled with one symbol whose coarse distances tie at several
        trials, the least of them not trial 0 (X), or whose coarse minimum is
@@ -157,7 +157,7 @@ Mutants
    * - M31
      - ``dsc_cpr_bps.v``, fine search index below the centre
      - ``test_cpr_bps.py::test_cpr_bps_16[1]``
-     - killed, every case fails on ``CPR_PHASE`` within 33 ticks
+     - killed, every case fails on ``CPR_PHASE`` within 46 ticks
    * - M32
      - ``dsc_adapt_err.v``, lower clamp of the CMA error
      - ``test_adapt.py::test_adapt_16[1]``
@@ -168,11 +168,12 @@ Mutants
      - survived, proved equivalent by ``dv/mutants/M33.eqy`` and waived
 
 M32 and M33 make a clamp also catch the value that it would write anyway, so
-no test can kill them. Both were first drawn against
-``test_top_16qam.py::test_top_16qam[round_trip_differential-1]`` and named
-the unit benches of their modules before their first run, because a
-``dsc_top`` test costs a Verilator build of the whole block in ``make
-mutants``. Every partition of both ``eqy`` runs is proved by k-induction.
+no test can kill them. Both were drawn with
+``test_top_16qam.py::test_top_16qam[round_trip_differential-1]`` as their
+test and given the unit benches of their modules before their first run,
+because a ``dsc_top`` test costs a Verilator build of the whole block in
+``make mutants``. Every partition of both ``eqy`` runs is proved by
+k-induction.
 
 Results
 -------
@@ -199,8 +200,7 @@ Results
 At 16/256 the first top-level case took 26 minutes, of which the Verilator
 build on two compile jobs of a loaded machine took most. With the build in
 place the ten cases and the two unit seeds take about seven minutes on two
-workers. The unit cases take about a minute
-per seed once ``dsc_cpr`` is built.
+workers.
 
 Not tested
 ----------
@@ -215,8 +215,8 @@ Not tested
   count at the top level is compared with the model only as it comes.
 - ``bps_ramp_across_quadrants`` reaches two quadrant changes inside one
   word only at P = 160, where NG = 20. At P = 16 a word has two groups.
-- Levels below 57 and above 100 reach the phase search only in the ties
-  case (64) and in ``tb_cpr.py``.
+- These tests slice at levels of 57 (top level), 64 and 80 to 100 only.
+  Other levels reach the phase search in ``tb_cpr.py``.
 
 Running
 -------
