@@ -88,7 +88,7 @@ targets-acq:
 chain-loss:
 	$(PYTHON) scripts/chain_loss.py --start spike --esn0 10
 	$(PYTHON) scripts/chain_loss.py --start spike --esn0 10 --words 12000 --settled 10000
-	$(PYTHON) scripts/chain_loss.py --start matched --esn0 9 10 11
+	$(PYTHON) scripts/chain_loss.py --start matched --esn0 9 10 11 --seed 11 1 2 3
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
@@ -101,6 +101,10 @@ width-study:
 	$(PYTHON) scripts/width_study.py --table carrier --modulation 16qam --size full
 	$(PYTHON) scripts/width_study.py --table carrier --modulation qpsk --size full
 	$(PYTHON) scripts/width_study.py --table mimo --modulation 16qam --size full
+	$(PYTHON) scripts/width_study.py --table loop --modulation qpsk --size reduced
+	$(PYTHON) scripts/width_study.py --table loop --modulation 16qam --size reduced
+	$(PYTHON) scripts/width_study.py --table foe --modulation qpsk --size reduced
+	$(PYTHON) scripts/width_study.py --table foe --modulation 16qam --size reduced
 
 # synthesis per unit, at most SYNTH_JOBS flow runs at once
 FLOW_HOME ?= /opt/orfs/flow
