@@ -324,7 +324,8 @@ offset, CD and window count with the formulas above, and the write tick with
 ``t + 128``. It checks DGD and PDL of a centre-spike snapshot and of random
 taps, a readout of the snapshot that spans a window end, and the slip and
 loss-of-lock counters with their clear on read. These tests use closed
-formulas, not the reference model.
+formulas. ``dv/tests/test_mon_model.py`` compares every output of
+``dsc_monitor`` with the reference model ``dv/dsc_model/monitor.py``.
 
 Assertions
 ----------

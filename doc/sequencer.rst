@@ -510,8 +510,10 @@ path up to ``TRACK``, the lock count that a bad window clears,
 ``SEQ_LOCK_WORDS``, a timeout with the fallback to the sweep and the abort of
 a timed-out sweep, the clear on read, the sweep handshake with an
 acknowledgement held back until the candidate is in force, a loss of lock in
-``TRACK``, and a reset in each acquisition state. The reference model of the
-sequencer is not part of these tests.
+``TRACK``, and a reset in each acquisition state. These checks use the
+bench's own expectations. ``dv/tests/test_seq_model.py`` compares every output
+of ``dsc_ctrl_seq`` with the reference model ``dv/dsc_model/seq.py`` in every
+cycle.
 
 Progress proof
 --------------
