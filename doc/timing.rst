@@ -122,7 +122,7 @@ slip. The Δθ term adds a frequency detector, which is not affected by the
 slips and brings the integrator to the clock offset within a few tens of
 blocks. The reset gains, KP = 6, KI = 10 and KF = 5, are chosen for this
 delay, a clock offset of ±20 ppm and a phase noise of about 2,000 units RMS
-per block. They have not yet been measured at the top level.
+per block. They have not been measured at the top level at full size.
 
 Hold
 ~~~~
