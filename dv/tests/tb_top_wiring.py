@@ -13,6 +13,7 @@ SEED = int(os.environ.get("DSC_SEED", "1"))
 
 ADDR_COMMIT = 0x00C
 ADDR_STATUS = 0x010
+ADDR_COMMIT_BLOCK = 0x014
 ADDR_SEQ_CTRL = 0x160
 ADDR_SEQ_CD = 0x164
 ADDR_TIMING_STATUS = 0x288
@@ -149,18 +150,21 @@ async def provisioned_acquisition(dut):
     await bench.send(50)
 
     await bench.commit([(ADDR_SEQ_CD, 1000), (ADDR_SEQ_CTRL, SEQ_ENABLE | SEQ_CD_PROV)])
-    enabled_at = bench.words
+    block = await bench.read(ADDR_COMMIT_BLOCK)
     state = await bench.until_state({STATE_CLOCK}, 3 * COARSE_WORDS)
     assert not state & STATE_HOLD, "clock loop held in CLOCK"
     assert await bench.read(ADDR_SEQ_OWN_CD) == 1000, "CD_SET did not take SEQ_CD"
 
-    # the owned scale of 0 is latched within two hops of leaving IDLE and
-    # reaches the LLR port one chain latency later
+    # LLR word w belongs to block w // 10, and the LLRs are zero from the block
+    # of the commit that sets ENABLE until TRACK
     await bench.send(300)
     assert (await bench.read(ADDR_SEQ_STATE)) & 0xF != STATE_TRACK
-    late = [entry for entry in bench.llr_words if entry[0] > enabled_at + 200 + 140]
-    assert late, "no LLR word after the owned scale took effect"
-    assert all(data == 0 for _, _, data in late), "nonzero LLR before carrier lock"
+    before = bench.llr_words[: 10 * block]
+    late = bench.llr_words[10 * block :]
+    assert any(data for _, _, data in before), "firmware scale gave only zero LLRs"
+    assert len(late) > 300, "too few LLR words after the enabling commit"
+    first = next((index for index, entry in enumerate(late) if entry[2]), None)
+    assert first is None, f"nonzero LLR word {10 * block + first} after the commit at block {block}"
     assert all(mode == 0 for _, mode, _ in late), "mode tag changed"
     assert not (await bench.read(ADDR_TIMING_STATUS)) & TIMING_HOLD, "loop held in CLOCK"
 
