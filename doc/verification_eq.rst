@@ -522,7 +522,9 @@ measures the SNR of every stage against the sent symbols, with a complex
 gain fitted by least squares, from word 1200. The ADC, front-end and CD
 samples first pass the floating-point matched filter, so their rows give the
 best SNR that the stage still allows. The 15-tap bound is the least-squares
-15-tap T/2 filter from the CD samples to the known symbols. The last column
+15-tap T/2 filter from the CD samples to the known symbols. The float-chain
+row runs ``floatchain.Equalizer`` with CMA at a step of 10^−3 at every
+symbol from the center spike on the floating-point front end. The last column
 is the BER of the hard decisions over the fitted gain, or of the LLR signs,
 divided by theory, for both polarizations together.
 
@@ -544,6 +546,11 @@ divided by theory, for both polarizations together.
      - 1.17
      - 9.92, 9.97
      - 1.17
+   * - float-chain equalizer, CMA from the center spike
+     - 9.59, 9.65
+     - 1.78
+     - 9.59, 9.65
+     - 1.78
    * - equalizer
      - 8.28, 8.37
      - 5.60
@@ -571,17 +578,19 @@ noise power of one CD sample in LSB² (about 6,500 at 10 dB with a gain of
 1.0). At P = 16 (G = 2) this is about 2,600 words under CMA (μ = 3) and
 5,100 words under DD (μ = 4), and a smaller DD step makes it longer. The
 equalizer output rises from 4.2 dB over the first 250 words to 8.3 dB over
-words 1200 to 2500 and reaches 9.85 (X) and 9.81 (Y) dB over words 10,000 to 12,000. At
-P = 160 (G = 4) the time constant in words is half as long. The adaptation
-loop delay of ``PH_DELAY`` + 18 words bounds the step, so a larger step is
-not a substitute for the start filter.
+words 1200 to 2500 and reaches 9.85 dB (X) and 9.81 dB (Y) over words
+10,000 to 12,000. The float-chain equalizer updates at every symbol instead
+of once per word from G positions, so it converges several times faster in
+words. At P = 160 (G = 4) the time constant in words is half as long. The
+adaptation loop delay of ``PH_DELAY`` + 18 words bounds the step, so a
+larger step is not a substitute for the start filter.
 
 With the start filter the equalizer output is within 0.15 dB of the
-matched filter from word 1200 on. Of this, 0.05 to 0.08 dB is the cut to 15
-taps (the 15-tap bound), and the rest is gradient noise. The carrier
-recovery leaves the SNR unchanged, but the phase noise of the 28-symbol
-Viterbi-Viterbi window raises the BER, by 16 % at 9 dB through the carrier
-path alone (``verification_cpr.rst``).
+matched filter from word 1200 on. Of this, 0.05 to 0.08 dB is the cut to
+15 taps (the 15-tap bound), and the rest is the noise of the adaptation.
+The carrier recovery leaves the SNR unchanged, but the phase noise of the
+28-symbol Viterbi-Viterbi window raises the BER, by 16 % at 9 dB through
+the carrier path alone (``verification_cpr.rst``).
 
 .. list-table:: Start filter, LLR-sign BER divided by theory (99 % interval)
    :header-rows: 1
@@ -609,27 +618,29 @@ path alone (``verification_cpr.rst``).
 
 On seed 11, which the test uses, theory lies within the interval at every
 point. On seeds 1 to 3 it lies below the interval at four of the nine
-points, at one of them (seed 1, 9 dB) because the carrier recovery slips. The BER is 1.2 to
-1.8 times theory wherever no slip occurs, about 0.25 dB of Es/N0 at 10 dB.
+points, at one of them (seed 1, 9 dB) because the carrier recovery slips.
+The BER is 1.2 to 1.8 times theory wherever no slip occurs, about 0.25 dB
+of Es/N0 at 10 dB.
 The slip follows the first frequency estimate after tracking is enabled,
 which on this channel without offset sets ``FOE_FREQ`` to −4516 (2^−20 turn
-per symbol, about 138 MHz). At 16/256 the window of 1024 words holds only
-8,192 symbols. A count of the noise terms of the fourth power puts the
-standard deviation of the estimate at 9 dB near 1000 in these units, so an
-estimate of this size is rare but not a fault, and the residual offset
-makes the phase walk across quadrant boundaries. With ``FOE_CTRL.TRACK`` left clear
-(``scripts/chain_loss.py --no-track``) the same run does not slip and its
-BER is 1.52 times theory.
+per symbol, about 138 MHz). At 16/256 a window of 1024 words holds only
+8,192 symbols per polarization, and every estimate replaces ``F``, so the
+noise of each window moves the NCO. In the 12,000-word run of
+``make chain-loss`` at 10 dB the eleven estimates range from −5336 to 3908,
+and the carrier recovery counts 47 slip events. With ``FOE_CTRL.TRACK``
+left clear (``scripts/chain_loss.py --no-track``) the seed 1 run at 9 dB
+does not slip and its BER is 1.52 times theory.
 
 The following remain known issues of the chain at 16/256:
 
 - The BER of the LLR signs lies 1.2 to 1.8 times above theory at 9 to
   11 dB, which 37,856 bits resolve at four of the twelve points above. The
-  28-symbol Viterbi-Viterbi window, the gradient noise of DD-LMS at
-  ``MU_DD`` = 4 and the cut to 15 taps add to it, in that order of size.
-- With ``FOE_CTRL.TRACK`` set at 8 to 9 dB the first frequency estimate can
-  leave a residual offset of over 100 MHz, after which the carrier recovery
-  slips.
+  28-symbol Viterbi-Viterbi window, the noise of DD-LMS at ``MU_DD`` = 4
+  and the cut to 15 taps add to it.
+- With ``FOE_CTRL.TRACK`` set, a single estimate at 9 to 10 dB can leave a
+  residual offset of over 100 MHz at 16/256, after which the carrier
+  recovery slips. The full size, with ten times the symbols per window, has
+  not been run.
 - From the center-spike start the equalizer needs about 10,000 words at
   10 dB to come within 0.2 dB of the matched filter, so firmware must load
   the start filter before traffic, and the acquisition sequencer does not

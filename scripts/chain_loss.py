@@ -20,6 +20,7 @@ TAPS = 15
 MAX_LAG = 64
 ALIGN_SYMBOLS = 2000
 CHUNK_WORDS = 250
+FLOAT_CMA_STEP = 1e-3
 
 
 def fitted(seen, sent):
@@ -71,6 +72,14 @@ def least_squares_bound(samples, sent, first_symbol, offset):
     return fitted(window @ taps, sent[symbols])
 
 
+def float_equalizer(adc, sent, first, offset):
+    """The floating-point equalizer of the float chain, CMA over every symbol from the center spike."""
+    pols = floatchain.frontend(channel.adc_to_lanes(adc))
+    pols = np.roll(pols / np.sqrt(np.mean(np.abs(pols) ** 2)), -offset, axis=1)
+    outputs = floatchain.Equalizer().adapt(pols, "cma", FLOAT_CMA_STEP)
+    return [symbol_stage(outputs[pol], sent[pol], first) for pol in range(2)]
+
+
 def lanes_of(adc, pol):
     lanes = channel.adc_to_lanes(adc).astype(float)
     return lanes[2 * pol] + 1j * lanes[2 * pol + 1]
@@ -102,16 +111,19 @@ def measure(esn0_db, words, seed, start, settled, track):
     chunk = CHUNK_WORDS * SYMS
     stages = {}
     trajectory = []
+    adc_results = [sample_stage(lanes_of(out.adc, pol), out.symbols[pol], first) for pol in range(2)]
+    float_results = float_equalizer(out.adc, out.symbols, first, adc_results[0][1])
     for pol in range(2):
         sent = out.symbols[pol]
         cd = (front.cd_x, front.cd_y)[pol].reshape(-1)
         cd_result, offset = sample_stage(cd, sent, first)
         equalized = stream([record.eq[1] for record in result.trace], pol)
         found = {
-            "ADC": sample_stage(lanes_of(out.adc, pol), sent, first)[0],
+            "ADC": adc_results[pol][0],
             "front end": sample_stage((front.fe_x, front.fe_y)[pol].reshape(-1), sent, first)[0],
             "CD": cd_result,
             "15-tap bound": least_squares_bound(cd, sent, first, offset),
+            "float CMA": float_results[pol],
             "equalizer": symbol_stage(equalized, sent, first),
             "carrier recovery": symbol_stage(stream([record.symbols for record in result.trace], pol), sent, first),
         }

@@ -13,6 +13,8 @@ SETTLED_WORD = 1200
 ESN0_DB = 10.0
 ESN0_POINTS = (9.0, 10.0, 11.0)
 DD_BLOCK = 60
+NUM_TAPS = 15
+CENTER_TAP = 7
 BANK_ONE = 1 << 22
 TAP_WRITE = 1
 START_FILTERS = (0, 3)
@@ -61,7 +63,7 @@ def chain_registers():
 
 def start_taps():
     """The receive matched filter at T/2, cut to the 15 taps around tap 7, in bank units (1.0 = 2^22)."""
-    response = channel.rrc_impulse((np.arange(15) - 7) / 2.0, 0.1) / 2.0
+    response = channel.rrc_impulse((np.arange(NUM_TAPS) - CENTER_TAP) / 2.0, 0.1) / 2.0
     return np.round(response * BANK_ONE).astype(np.int64)
 
 
@@ -75,7 +77,7 @@ def start_commands():
     commands = []
     for f in START_FILTERS:
         for j, value in enumerate(start_taps()):
-            commands.append((len(commands), TAP_WRITE, 15 * f + j, (int(value), 0)))
+            commands.append((len(commands), TAP_WRITE, NUM_TAPS * f + j, (int(value), 0)))
     return commands
 
 
