@@ -89,6 +89,7 @@ chain-loss:
 	$(PYTHON) scripts/chain_loss.py --start spike --esn0 10
 	$(PYTHON) scripts/chain_loss.py --start spike --esn0 10 --words 12000 --settled 10000
 	$(PYTHON) scripts/chain_loss.py --start matched --esn0 9 10 11 --seed 11 1 2 3
+	$(PYTHON) scripts/chain_loss.py --start matched --esn0 9 --seed 1 --smooth 0
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)

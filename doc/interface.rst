@@ -860,7 +860,7 @@ Carrier path configuration
      - ``FOE_CTRL``
      - RW sh
      - 0x0603
-     - [0] ``TRACK``, [1] ``PRELOAD``, [11:8] ``AVG``
+     - [0] ``TRACK``, [1] ``PRELOAD``, [11:8] ``AVG``, [15:12] ``SMOOTH``
    * - 0x1C4
      - ``FOE_NCO``
      - RW sh

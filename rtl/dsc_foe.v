@@ -39,11 +39,13 @@ module dsc_foe #(
   wire            cfg_track = ctrl_word[0];
   wire            cfg_preload = ctrl_word[1];
   wire [     3:0] cfg_avg = ctrl_word[11:8] > MAX_AVG ? MAX_AVG : ctrl_word[11:8];
+  wire [     3:0] cfg_smooth = ctrl_word[15:12];
   wire [    19:0] cfg_freq = nco_word[19:0];
 
   reg  [     1:0] epoch_reg;
   reg             track_reg;
   reg  [     3:0] avg_reg;
+  reg  [     3:0] smooth_reg;
 
   wire            load = s_eq_valid && s_eq_first && s_eq_epoch != epoch_reg;
   wire [     3:0] avg_word = load ? cfg_avg : avg_reg;
@@ -68,11 +70,23 @@ module dsc_foe #(
   reg             estimate_seen_reg;
   reg             estimate_new_reg;
 
+  // tracking step, 2^-smooth of the distance to the estimate, rounded half up
+  wire [    20:0] track_error = {estimate_reg[19], estimate_reg} - {freq_reg[19], freq_reg};
+  wire [    20:0] track_round = smooth_reg == 4'd0 ? 21'd0 : 21'd1 << (smooth_reg - 4'd1);
+  wire [    20:0] track_sum = track_error + track_round;
+  // the new frequency lies between the old one and the estimate, so the sum
+  // wraps correctly at 20 bits and the sign of the step is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [    20:0] track_step = $signed(track_sum) >>> smooth_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [    19:0] freq_tracked = freq_reg + track_step[19:0];
+
   always @(posedge clk) begin
     if (rst) begin
       epoch_reg <= 2'd0;
       track_reg <= cfg_track;
       avg_reg <= cfg_avg;
+      smooth_reg <= cfg_smooth;
       nco_reg <= 20'd0;
       freq_reg <= cfg_freq;
       count_reg <= 12'd0;
@@ -83,12 +97,13 @@ module dsc_foe #(
     end else if (tick) begin
       if (load) begin
         epoch_reg <= s_eq_epoch;
-        track_reg <= cfg_track;
-        avg_reg   <= cfg_avg;
+        track_reg  <= cfg_track;
+        avg_reg    <= cfg_avg;
+        smooth_reg <= cfg_smooth;
       end
 
       if (load && cfg_preload) freq_reg <= cfg_freq;
-      else if (estimate_new_reg && track_reg) freq_reg <= estimate_reg;
+      else if (estimate_new_reg && track_reg) freq_reg <= freq_tracked;
 
       if (s_eq_valid) begin
         nco_reg <= nco_reg + STEP * freq_word;

@@ -99,11 +99,13 @@ def frequency_words(result):
     return values
 
 
-def measure(esn0_db, words, seed, start, settled, track):
+def measure(esn0_db, words, seed, start, settled, track, smooth):
     out = bench.pure_awgn(esn0_db, words, seed)
     registers = bench.chain_registers()
     if not track:
         registers[bench.DD_BLOCK]["FOE_CTRL"] &= ~1
+    if smooth is not None:
+        registers[bench.DD_BLOCK]["FOE_CTRL"] = registers[bench.DD_BLOCK]["FOE_CTRL"] & ~0xF000 | smooth << 12
     commands = bench.start_commands() if start == "matched" else []
     front = DscModel(P, N).run(out.adc, registers)
     result = eqchain.ChainModel(P, N).run(out.adc, registers, commands, trace=True)
@@ -150,6 +152,7 @@ def main():
     parser.add_argument("--settled", type=int, default=bench.SETTLED_WORD, help="first word counted")
     parser.add_argument("--start", choices=("spike", "matched"), default="matched", help="equalizer taps at the start")
     parser.add_argument("--no-track", action="store_true", help="leave FOE_CTRL.TRACK clear after the DD commit")
+    parser.add_argument("--smooth", type=int, choices=range(16), help="FOE_CTRL.SMOOTH after the DD commit")
     args = parser.parse_args()
     if args.settled >= args.words - CHUNK_WORDS:
         parser.error("the settled word leaves no words to count")
@@ -157,10 +160,11 @@ def main():
     for seed in args.seed:
         for esn0_db in args.esn0:
             stages, trajectory, errors, trials, (frequencies, slips) = measure(
-                esn0_db, args.words, seed, args.start, args.settled, not args.no_track
+                esn0_db, args.words, seed, args.start, args.settled, not args.no_track, args.smooth
             )
             theory = float(floatchain.ber_qpsk(esn0_db))
-            print(f"Es/N0 {esn0_db:.2f} dB, {args.start} start, seed {seed}, words {args.settled} to {args.words}")
+            smooth = "" if args.smooth is None else f", SMOOTH {args.smooth}"
+            print(f"Es/N0 {esn0_db:.2f} dB, {args.start} start, seed {seed}, words {args.settled} to {args.words}{smooth}")
             print(f"  {'stage':18s} {'X (dB)':>8s} {'Y (dB)':>8s} {'BER/theory':>11s}")
             for name, (x, y) in stages.items():
                 ratio = (x[1] + y[1]) / (x[2] + y[2]) / theory

@@ -92,6 +92,7 @@ class Fields:
         self.track = fixed.field(ctrl, 0, 1)
         self.preload = fixed.field(ctrl, 1, 1)
         self.avg = min(fixed.field(ctrl, 8, 4), 12)
+        self.smooth = fixed.field(ctrl, 12, 4)
         self.freq = fixed.field(nco, 0, PHASE_W, signed=True)
 
 
@@ -144,9 +145,17 @@ class FoeModel:
         self.previous[name] = (int(re[-1]), int(im[-1]))
         return int(fr.sum()), int(fi.sum())
 
+    def tracked(self, est, shift):
+        """F moved towards the estimate by 2^-shift of the difference, rounded half up."""
+        difference = est - self.freq
+        if shift:
+            difference = (difference + (1 << (shift - 1))) >> shift
+        return self.freq + difference
+
     def step(self, valid, first, epoch, x, y, ctrl, nco):
         """One tick; x, y are (re, im) of P/2 symbols. Returns (x, y, A, F) of the word."""
         held_track = self.fields.track
+        held_smooth = self.fields.smooth
         loaded = bool(valid and first and epoch != self.epoch)
         if loaded:
             self.fields = Fields(ctrl, nco)
@@ -184,7 +193,7 @@ class FoeModel:
                 if loaded and self.fields.preload:
                     self.overridden += 1
                 else:
-                    self.freq = self._nco(est)
+                    self.freq = self._nco(self.tracked(est, held_smooth))
         self.pending = [p for p in self.pending if p[1] > self.tick]
         self.tick += 1
         return x_out, y_out, phase, freq

@@ -14,8 +14,8 @@ SYMS = P // 2
 EQ_W = foe.EQ_W
 
 
-def ctrl_word(track, preload, avg):
-    return track | (preload << 1) | (avg << 8)
+def ctrl_word(track, preload, avg, smooth=0):
+    return track | (preload << 1) | (avg << 8) | (smooth << 12)
 
 
 class FoeBench:
@@ -208,6 +208,32 @@ async def tracking(dut):
     error = abs(bench.model.freq - bench.offset)
     # the last estimate alone drives F, so allow about four standard deviations of one window
     assert error < 4000, f"F = {bench.model.freq}, applied offset {bench.offset}"
+
+
+@cocotb.test()
+async def smoothed_tracking(dut):
+    """With SMOOTH set, F moves by the rounded fraction of its distance to each estimate, in both directions."""
+    bench = FoeBench(dut, SEED + 70, ctrl_word(1, 1, 1, 2), 30000)
+    bench.offset = -20000
+    await bench.start()
+    await bench.traffic(200, density=0.8, kind="offset", invalid=0.0)
+    assert bench.model.estimates >= 80
+    error = abs(bench.model.freq - bench.offset)
+    assert error < 4000, f"F = {bench.model.freq}, applied offset {bench.offset}"
+
+    # every shift loaded in traffic, the window short so estimates meet the loads
+    order = [int(k) for k in bench.rng.permutation(16)] * 4
+    shifts = []
+
+    def load_cfg():
+        shifts.append(order[len(shifts)])
+        return ctrl_word(1, int(bench.rng.random() < 0.2), int(bench.rng.integers(0, 2)), shifts[-1]), 40000
+
+    bench.offset = 35000
+    await bench.traffic(400, density=0.8, kind="offset", invalid=0.05, loads=0.8, load_cfg=load_cfg)
+    await bench.flush()
+    assert bench.compared >= 500
+    assert len(set(shifts)) == 16, f"shifts loaded: {sorted(set(shifts))}"
 
 
 @cocotb.test()

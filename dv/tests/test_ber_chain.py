@@ -20,6 +20,8 @@ TAP_WRITE = 1
 START_FILTERS = (0, 3)
 # one LLR step per output LSB, so no sign is lost to the rounding of the scale
 LLR_SCALE = 0x0400_0400
+# tracking over windows of 1024 words, F moving a sixteenth of the way to each estimate
+FOE_TRACKING = 0x4A01
 CHAIN_LOSS = (
     "known issue: the 15-tap equalizer, its gradient noise and the 28-symbol Viterbi-Viterbi window "
     "raise the chain BER by 25 to 70 percent at 9 to 11 dB"
@@ -50,7 +52,7 @@ PROVISION = {
     "FE_GAIN_Y": 0x2000,
     "DEMAP_SCALE": LLR_SCALE,
 }
-DECISION = {"EQ_CTRL": 2, "FOE_CTRL": 0x0A01}
+DECISION = {"EQ_CTRL": 2, "FOE_CTRL": FOE_TRACKING}
 
 
 def chain_registers():

@@ -2,7 +2,15 @@ import pytest
 
 from dsc_tb.runner import run
 
-PASSING = ["nco_rotation", "tracking", "reset_in_traffic", "track_with_loads", "capture_edge", "longest_window"]
+PASSING = [
+    "nco_rotation",
+    "tracking",
+    "smoothed_tracking",
+    "reset_in_traffic",
+    "track_with_loads",
+    "capture_edge",
+    "longest_window",
+]
 
 
 def run_foe(P, seed=1, testcase=None, build_name=None):

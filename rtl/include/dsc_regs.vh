@@ -192,7 +192,7 @@
 `define DSC_EQ_DD_LEVEL_RESET     32'h0000_0080
 `define DSC_EQ_SING_MASK          32'h00FF_FFFF
 `define DSC_EQ_SING_RESET         32'h0004_0400
-`define DSC_FOE_CTRL_MASK          32'h0000_0F03
+`define DSC_FOE_CTRL_MASK          32'h0000_FF03
 `define DSC_FOE_CTRL_RESET         32'h0000_0603
 `define DSC_FOE_NCO_MASK           32'h000F_FFFF
 `define DSC_FOE_NCO_RESET          32'h0000_0000
@@ -267,6 +267,7 @@
 `define DSC_FOE_CTRL_TRACK     0
 `define DSC_FOE_CTRL_PRELOAD   1
 `define DSC_FOE_CTRL_AVG       11:8
+`define DSC_FOE_CTRL_SMOOTH    15:12
 `define DSC_FOE_NCO_FREQ       19:0
 `define DSC_CPR_CTRL_TRACK_SHIFT 3:0
 `define DSC_DEMAP_CTRL_FORMAT  0

@@ -327,6 +327,8 @@
 #define DSC_FOE_CTRL_PRELOAD_MASK        UINT32_C(0x00000002)
 #define DSC_FOE_CTRL_AVG_SHIFT           8
 #define DSC_FOE_CTRL_AVG_MASK            UINT32_C(0x00000F00)
+#define DSC_FOE_CTRL_SMOOTH_SHIFT        12
+#define DSC_FOE_CTRL_SMOOTH_MASK         UINT32_C(0x0000F000)
 
 /* signed 20 bits in 2^-20 turn per symbol, read back without sign extension */
 #define DSC_FOE_NCO_FREQ_SHIFT           0
