@@ -148,6 +148,13 @@ the demapper tests.
      - QPSK at a frequency offset of 41000 (2^−20 turn per symbol) with
        Gaussian noise of 4 LSB, ``TRACK`` set, windows of 8 words, no load
      - at least 20 estimates, and the final ``F`` within 4000 of the offset
+   * - ``smoothed_tracking``
+     - ``SMOOTH`` = 2 with windows of 2 words, ``F`` preloaded to 30000 and
+       an offset of −20000, then an offset of 35000 with loads at 80 % of
+       the first words that take every ``SMOOTH`` value from 0 to 15 in
+       random order, ``PRELOAD`` in a fifth of them
+     - at least 80 estimates and ``F`` within 4000 of −20000 after the first
+       part, every shift loaded, at least 500 words compared
    * - ``reset_in_traffic``
      - resets of 2 and 4 cycles that load new fields, each followed by a
        valid word in the first cycle after the reset
