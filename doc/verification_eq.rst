@@ -464,8 +464,8 @@ commands are those that firmware sets before traffic:
      - one WRITE command per tick loads the start filter into taps 0 to 14
        (XX) and then 45 to 59 (YY)
    * - block 60
-     - ``EQ_CTRL`` 2 (DD-LMS) and ``FOE_CTRL`` 0x0A01 (tracking over
-       windows of 1024 words)
+     - ``EQ_CTRL`` 2 (DD-LMS) and ``FOE_CTRL`` 0x4A01 (tracking over
+       windows of 1024 words with ``SMOOTH`` = 4)
 
 The start filter is the receive matched filter at T/2, cut to 15 taps:
 
@@ -501,10 +501,10 @@ Q(√(Es/N0)) lies in the 99 % Clopper-Pearson interval of the measured BER.
      - 2.34·10^−3 to 3.82·10^−3
      - 2.41·10^−3
    * - 10 dB
-     - 37
+     - 38
      - 37,856
-     - 9.77·10^−4
-     - 6.13·10^−4 to 1.47·10^−3
+     - 1.00·10^−3
+     - 6.34·10^−4 to 1.50·10^−3
      - 7.83·10^−4
    * - 11 dB
      - 13
@@ -562,17 +562,17 @@ divided by theory, for both polarizations together.
      - 8.28, 8.37
      - 5.60
      - 9.85, 9.89
-     - 1.21
+     - 1.25
    * - carrier recovery
      - 8.29, 8.38
-     - 6.99
-     - 9.88, 9.93
-     - 1.25
+     - 6.82
+     - 9.89, 9.93
+     - 1.32
    * - LLR signs
      -
-     - 7.12
+     - 6.95
      -
-     - 1.25
+     - 1.28
 
 The front end and the CD compensation lose nothing measurable. At the CD
 output the SNR is within 0.01 dB of that of the ADC samples. With the
@@ -585,7 +585,7 @@ noise power of one CD sample in LSB² (about 6,500 at 10 dB with a gain of
 1.0). At P = 16 (G = 2) this is about 2,600 words under CMA (μ = 3) and
 5,100 words under DD (μ = 4), and a smaller DD step makes it longer. The
 equalizer output rises from 4.2 dB over the first 250 words to 8.3 dB over
-words 1200 to 2500 and reaches 9.85 dB (X) and 9.81 dB (Y) over words
+words 1200 to 2500 and reaches 9.85 dB (X) and 9.82 dB (Y) over words
 10,000 to 12,000. The float-chain equalizer updates at every symbol instead
 of once per word from G positions, so it converges several times faster in
 words. At P = 160 (G = 4) the time constant in words is half as long. The
@@ -608,35 +608,33 @@ the carrier path alone (``verification_cpr.rst``).
      - 11 dB
    * - 11
      - 1.25 (0.97 to 1.58)
-     - 1.25 (0.78 to 1.88)
+     - 1.28 (0.81 to 1.92)
      - 1.77 (0.76 to 3.47)
    * - 1
-     - 64.7, a quarter-turn slip
-     - 1.69 (1.14 to 2.40)
-     - 1.63 (0.67 to 3.29)
+     - 1.53 (1.22 to 1.90)
+     - 1.79 (1.22 to 2.52)
+     - 1.36 (0.51 to 2.91)
    * - 2
      - 1.47 (1.16 to 1.83)
-     - 1.45 (0.94 to 2.12)
+     - 1.48 (0.97 to 2.16)
      - 1.63 (0.67 to 3.29)
    * - 3
-     - 1.40 (1.10 to 1.75)
+     - 1.42 (1.12 to 1.78)
      - 1.45 (0.94 to 2.12)
      - 1.23 (0.43 to 2.72)
 
 On seed 11, which the test uses, theory lies within the interval at every
 point. On seeds 1 to 3 it lies below the interval at four of the nine
-points, at one of them (seed 1, 9 dB) because the carrier recovery slips.
-The BER is 1.2 to 1.8 times theory wherever no slip occurs, about 0.25 dB
-of Es/N0 at 10 dB.
-The slip follows the first frequency estimate after tracking is enabled,
-which on this channel without offset sets ``FOE_FREQ`` to −4516 (2^−20 turn
-per symbol, about 138 MHz). At 16/256 a window of 1024 words holds only
-8,192 symbols per polarization, and every estimate replaces ``F``, so the
-noise of each window moves the NCO. In the 12,000-word run of
-``make chain-loss`` at 10 dB the eleven estimates range from −5336 to 3908,
-and the carrier recovery counts 47 slip events. With ``FOE_CTRL.TRACK``
-left clear (``scripts/chain_loss.py --no-track``) the seed 1 run at 9 dB
-does not slip and its BER is 1.52 times theory.
+points. The BER is 1.2 to 1.8 times theory at every point, about 0.25 dB of
+Es/N0 at 10 dB. No run slips after the DD commit, and ``FOE_FREQ`` stays
+within 300 of zero.
+
+``SMOOTH`` is needed here. With ``SMOOTH`` = 0, its reset value, each
+window's estimate replaces ``F``, and at 16/256 a window of 1024 words gives
+the estimator only 4,096 differences. In the seed 1 run at 9 dB the first
+estimate then sets ``FOE_FREQ`` to −4516 (2^−20 turn per symbol, about
+138 MHz) on this channel without offset, the carrier recovery slips, and
+the BER is 65 times theory (``make chain-loss``, last run).
 
 The following remain known issues of the chain at 16/256:
 
@@ -644,10 +642,11 @@ The following remain known issues of the chain at 16/256:
   11 dB, which 37,856 bits resolve at four of the twelve points above. The
   28-symbol Viterbi-Viterbi window, the noise of DD-LMS at ``MU_DD`` = 4
   and the cut to 15 taps add to it.
-- With ``FOE_CTRL.TRACK`` set, a single estimate at 9 to 10 dB can leave a
-  residual offset of over 100 MHz at 16/256, after which the carrier
-  recovery slips. The full size, with ten times the symbols per window, has
-  not been run.
+- ``FOE_CTRL`` resets with ``SMOOTH`` = 0, under which a single estimate
+  at 9 dB can leave a residual offset of over 100 MHz at 16/256, after
+  which the carrier recovery slips. Firmware must set ``SMOOTH`` with
+  ``TRACK``. The full size, with ten times the symbols per window, has not
+  been run.
 - From the center-spike start the equalizer needs about 10,000 words at
   10 dB to come within 0.2 dB of the matched filter, so firmware must load
   the start filter before traffic, and the acquisition sequencer does not
