@@ -626,8 +626,8 @@ the carrier path alone (``verification_cpr.rst``).
 On seed 11, which the test uses, theory lies within the interval at every
 point. On seeds 1 to 3 it lies below the interval at four of the nine
 points. The BER is 1.2 to 1.8 times theory at every point, about 0.25 dB of
-Es/N0 at 10 dB. No run slips after the DD commit, and ``FOE_FREQ`` stays
-within 300 of zero.
+Es/N0 at 10 dB. No count shows a quarter-turn slip in the counted words,
+and ``FOE_FREQ`` stays within 300 of zero in these runs.
 
 ``SMOOTH`` is needed here. With ``SMOOTH`` = 0, its reset value, each
 window's estimate replaces ``F``, and at 16/256 a window of 1024 words gives
