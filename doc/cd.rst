@@ -300,8 +300,8 @@ ticks after the start at full size and 11 at N = 256. Inside ``dsc_cd`` the
 load is on the word carrying the first sample of block b (10b − LEAD) when
 its epoch differs from the epoch of the last load, and the start is on the
 first word of hop b (10b, ``s_fe_first``). Block b's first coefficient request
-is on the tick of word 10b + 26 at full size and 10b + 23 at the reduced size,
-so a set is ready 12 ticks before it is first used. Counted from the latch
+is on the tick of word 10b + 25 at full size and 10b + 22 at the reduced size,
+so a set is ready 11 ticks before it is first used. Counted from the latch
 point, word 10b − LEAD, the set is ready after 14 + LEAD words at full size
 and 11 + LEAD at the reduced size (17 in both cases), while block b's first
 multiply is on word 10b + 29 (full size) or 10b + 26 (reduced size), 32 words
@@ -374,8 +374,8 @@ takes effect at block 1, which uses the two sets in turn.
      - 2·ROW·12
      - element k2 = h at bin k1 + 8·k2
 
-A request taken on tick τ is answered on ``m_*`` after tick τ + 2, so the
-H multiply takes it on tick τ + 3. A request for an epoch must come on or
+A request taken on tick τ is answered on ``m_*`` after tick τ + 3, so the
+H multiply takes it on tick τ + 4. A request for an epoch must come on or
 after tick S + 9 + LV of that epoch's preparation.
 
 H multiply
@@ -504,7 +504,7 @@ N = 256).
        multiply
      - the input row 8b + 7 + q was taken on tick T, plus L_F
    * - coefficient request for that row
-     - 3 ticks earlier
+     - 4 ticks earlier
    * - same row into the inverse transform
      - 2 ticks later than into the H multiply
    * - CD word w on ``m_cd_*``
@@ -529,13 +529,13 @@ three ticks of the deframer gives
      - First coefficient request of block b
    * - 160/2048
      - 63
-     - 10b + 26
+     - 10b + 25
    * - 16/256
      - 56
-     - 10b + 23
+     - 10b + 22
    * - 20/256
      - 57
-     - 10b + 23
+     - 10b + 22
 
 So CD word w is taken by the next unit on the tick of FE word w + Λ + 1. CD
 output sample 10·P·b + t corresponds to FE sample 10·P·b − OVL/2 + t, and CD
@@ -559,8 +559,8 @@ and the framer's record of which stored words are written, so the overlap of
 block 0 is zero. The transforms drop rows in flight as stated in ``fft.rst``.
 The coefficient generator forgets both sets, loads the committed set as epoch
 0 during the reset and prepares it from word 0, which is ready from tick 14
-(full size) or 11 (reduced), well before block 0's first request on tick 26
-or 23. ``m_cd_valid`` is low until CD word 0. Pipeline data registers are
+(full size) or 11 (reduced), well before block 0's first request on tick 25
+or 22. ``m_cd_valid`` is low until CD word 0. Pipeline data registers are
 not reset.
 
 Assertions
@@ -577,7 +577,8 @@ Bound checkers in ``rtl/sva`` compile into every simulation:
   taken from a shadow copy of the rows, ``m_first`` marks word 10b, and
   ``m_valid`` stays high once set.
 - ``dsc_cd_coef_chk``: every request is answered from a ready set of its own
-  epoch, and a preparation seeds only after the previous one has written its
+  epoch, that set stays ready with the same epoch through the two ticks that
+  read it, and a preparation seeds only after the previous one has written its
   last lanes.
 - ``dsc_cd_chk``: ``s_fe_first`` marks words 10b; the coefficient row and
   epoch match the forward output row and tag on every tick; both

@@ -307,44 +307,67 @@ module dsc_cd_coef #(
     end
   endgenerate
 
-  // C1: set select, row offset, row term and cross term
+  // C0: set select and row offset
   wire                           sel = set_ready_reg[1] & (set_epoch_reg[1] == s_req_epoch);
   wire        [             2:0] sel_dl = set_dl_reg[sel];
   wire signed [             3:0] offset = $signed({1'b0, s_req_row}) - $signed({1'b0, sel_dl});
-  wire        [             5:0] offset_square = offset * offset;
-  // the row term keeps bits 31:16 of the phase
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire        [            37:0] row_product = set_beta_reg[sel] * offset_square;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  reg                            c1_valid_reg;
-  reg         [             2:0] c1_row_reg;
-  reg         [`DSC_EPOCH_W-1:0] c1_epoch_reg;
-  reg                            c1_sel_reg;
-  reg         [            15:0] c1_row_term_reg;
-  reg         [      ROW*16-1:0] c1_cross_reg;
+  reg                            c0_valid_reg;
+  reg         [             2:0] c0_row_reg;
+  reg         [`DSC_EPOCH_W-1:0] c0_epoch_reg;
+  reg                            c0_sel_reg;
+  reg signed  [             3:0] c0_offset_reg;
+  reg         [             5:0] c0_offset_square_reg;
 
   always @(posedge clk) begin
-    if (rst) c1_valid_reg <= 1'b0;
-    else if (tick) c1_valid_reg <= s_req_valid;
+    if (rst) c0_valid_reg <= 1'b0;
+    else if (tick) c0_valid_reg <= s_req_valid;
   end
 
   always @(posedge clk) begin
     if (tick & s_req_valid) begin
-      c1_row_reg      <= s_req_row;
-      c1_epoch_reg    <= s_req_epoch;
-      c1_sel_reg      <= sel;
+      c0_row_reg           <= s_req_row;
+      c0_epoch_reg         <= s_req_epoch;
+      c0_sel_reg           <= sel;
+      c0_offset_reg        <= offset;
+      c0_offset_square_reg <= offset * offset;
+    end
+  end
+
+  // C1: row term and cross term
+  // the row term keeps bits 31:16 of the phase
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [            37:0] row_product = set_beta_reg[c0_sel_reg] * c0_offset_square_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg                     c1_valid_reg;
+  reg  [             2:0] c1_row_reg;
+  reg  [`DSC_EPOCH_W-1:0] c1_epoch_reg;
+  reg                     c1_sel_reg;
+  reg  [            15:0] c1_row_term_reg;
+  reg  [      ROW*16-1:0] c1_cross_reg;
+
+  always @(posedge clk) begin
+    if (rst) c1_valid_reg <= 1'b0;
+    else if (tick) c1_valid_reg <= c0_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (tick & c0_valid_reg) begin
+      c1_row_reg      <= c0_row_reg;
+      c1_epoch_reg    <= c0_epoch_reg;
+      c1_sel_reg      <= c0_sel_reg;
       c1_row_term_reg <= row_product[31:16];
     end
   end
 
   generate
     for (k = 0; k < ROW; k = k + 1) begin : g_cross
-      wire signed [15:0] slope16 = set_slope_reg[sel][k*16+:16];
-      wire signed [15:0] cross_term = slope16 * offset;
+      wire signed [15:0] slope16 = set_slope_reg[c0_sel_reg][k*16+:16];
+      wire signed [15:0] cross_term = slope16 * c0_offset_reg;
 
       always @(posedge clk) begin
-        if (tick & s_req_valid) c1_cross_reg[k*16+:16] <= cross_term;
+        if (tick & c0_valid_reg) c1_cross_reg[k*16+:16] <= cross_term;
       end
     end
   endgenerate

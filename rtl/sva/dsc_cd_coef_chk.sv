@@ -10,6 +10,12 @@ module dsc_cd_coef_chk #(
     input [       1:0] set_ready,
     input [       1:0] set_epoch_0,
     input [       1:0] set_epoch_1,
+    input              c0_valid,
+    input              c0_sel,
+    input [       1:0] c0_epoch,
+    input              c1_valid,
+    input              c1_sel,
+    input [       1:0] c1_epoch,
     input              seed,
     input [STAGES-1:0] stage
 );
@@ -31,6 +37,18 @@ module dsc_cd_coef_chk #(
   assert property (@(posedge clk) disable iff (unchecked)
       (tick && s_req_valid) |-> (set_ready[sel] && sel_epoch == s_req_epoch));
 
+  // the set stays ready and keeps its epoch while the answer reads it
+  wire [1:0] c0_set_epoch = c0_sel ? set_epoch_1 : set_epoch_0;
+  wire [1:0] c1_set_epoch = c1_sel ? set_epoch_1 : set_epoch_0;
+
+  set_held_for_row_terms :
+  assert property (@(posedge clk) disable iff (unchecked)
+      (tick && c0_valid) |-> (set_ready[c0_sel] && c0_set_epoch == c0_epoch));
+
+  set_held_for_base_terms :
+  assert property (@(posedge clk) disable iff (unchecked)
+      (tick && c1_valid) |-> (set_ready[c1_sel] && c1_set_epoch == c1_epoch));
+
   // a new preparation seeds only after the previous one has written its last lanes
   preparations_do_not_overlap :
   assert property (@(posedge clk) disable iff (unchecked) seed |-> (stage[STAGES-1:4] == '0));
@@ -49,6 +67,12 @@ bind dsc_cd_coef dsc_cd_coef_chk #(
     .set_ready  (set_ready_reg),
     .set_epoch_0(set_epoch_reg[0]),
     .set_epoch_1(set_epoch_reg[1]),
+    .c0_valid   (c0_valid_reg),
+    .c0_sel     (c0_sel_reg),
+    .c0_epoch   (c0_epoch_reg),
+    .c1_valid   (c1_valid_reg),
+    .c1_sel     (c1_sel_reg),
+    .c1_epoch   (c1_epoch_reg),
     .seed       (seed),
     .stage      (stage_reg)
 );
