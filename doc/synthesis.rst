@@ -140,12 +140,12 @@ has not completed a run, and ``make synth`` fails until every unit of
      - 754768
    * - ``dsc_cd_coef``
      - reduced size (N = 256)
-     - -266.3
-     - 16
-     - 70673
-     - 7804
+     - 1103.3
+     - 0
+     - 70854
+     - 7855
      - 8
-     - 62431
+     - 62841
    * - ``dsc_cd_hmul``
      - 8 of 256 lanes
      - 404.0
@@ -213,13 +213,12 @@ has not completed a run, and ``make synth`` fails until every unit of
 
 The units above add up to 3.04 mm² at full size. These units of ``syn/units.tsv`` have no completed run yet: ``dsc_fe_stat``, ``dsc_fe_skew``, ``dsc_fe_iq``, ``dsc_fe_gain``, ``dsc_fe_agc``, ``dsc_cd_framer``, ``dsc_cd_deframer``, ``dsc_ifft``, ``dsc_fft_row_stage``, ``dsc_adapt_err``, ``dsc_adapt_sing``, ``dsc_adapt_sincos``, ``dsc_foe_est``, ``dsc_foe_angle``, ``dsc_cpr_vv``, ``dsc_adapt``, ``dsc_cpr_bps``, ``dsc_tone``, ``dsc_timing``, ``dsc_cd_est``, ``dsc_ctrl_seq``, ``dsc_monitor``.
 
-``dsc_cd_coef`` misses by 266 ps on 16 endpoints. Its worst path starts at
-``s_req_epoch``, selects the coefficient set of that epoch, fans the select
-out to 42 loads, and runs through the 4 by 16 multiply and the row-term sum
-into ``c1_row_term_reg``, 2.24 ns of logic after the 500 ps input delay. The
-proposed fix registers the decoded set select before the multiply, either
-one tick ahead of the request or as one more stage with the answer latency
-raised by a tick. Neither is made yet.
+``dsc_cd_coef`` missed by 266 ps on 16 endpoints when the set select, the
+4 by 16 multiply and the row-term sum shared one stage after the request
+port. The set select, the row offset and its square are now registered in a
+stage of their own (C0), and the answer comes one tick later, which
+``dsc_cd`` absorbs by issuing each request one tick earlier. The worst path is
+now the request port into that stage, with 1,103 ps of slack.
 
 The worst path of ``dsc_fe_dc`` (219 ps) is the enable ``dc_en`` gated onto
 160 samples through one NAND2 with a 1.8 ns slew, which buffering in

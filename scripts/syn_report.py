@@ -106,10 +106,28 @@ def read_usage(log_dir):
     return seconds, peak_kb / 2**20
 
 
+def format_rst(table):
+    widths = [max(len(row[i]) for row in table) for i in range(len(table[0]))]
+    rule = "  ".join("=" * width for width in widths)
+    lines = [rule, "  ".join(cell.ljust(width) for cell, width in zip(table[0], widths)).rstrip(), rule]
+    for row in table[1:]:
+        lines.append("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
+    lines.append(rule)
+    return lines
+
+
+def format_markdown(table):
+    lines = ["| " + " | ".join(table[0]) + " |", "|" + "|".join("---" for _ in table[0]) + "|"]
+    lines += ["| " + " | ".join(row) + " |" for row in table[1:]]
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("units", type=Path)
     parser.add_argument("build", type=Path)
+    parser.add_argument("--output", type=Path, help="table file, build/summary.rst unless given")
+    parser.add_argument("--format", choices=("rst", "markdown"), default="rst")
     args = parser.parse_args()
 
     rows = []
@@ -136,16 +154,15 @@ def main():
                       str(timing["failing_endpoints"]), str(stat["cells"]), f"{stat['area']:.0f}",
                       sequential, str(copies), f"{stat['area'] * copies:.0f}", f"{seconds:.0f}",
                       f"{memory:.1f}"))
-    widths = [max(len(row[i]) for row in table) for i in range(len(header))]
-    rule = "  ".join("=" * width for width in widths)
-    lines = [rule, "  ".join(cell.ljust(width) for cell, width in zip(header, widths)).rstrip(), rule]
-    for row in table[1:]:
-        lines.append("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
-    lines.append(rule)
+    lines = format_markdown(table) if args.format == "markdown" else format_rst(table)
     total = sum(stat["area"] * int(unit["copies"]) for unit, _, stat, *_ in rows)
     lines.append(f"\nfull-size area of the units listed: {total / 1e6:.2f} mm2")
+    missing = [error.split(":", 1)[0] for error in errors]
+    if missing:
+        lines.append(f"\nunits without a complete run: {' '.join(missing)}")
     text = "\n".join(lines) + "\n"
-    (args.build / "summary.rst").write_text(text)
+    output = args.output or args.build / "summary.rst"
+    output.write_text(text)
     print(text, end="")
 
     for error in errors:
