@@ -64,9 +64,10 @@ Tick and reset distribution
 
 ``dsc_tick`` registers ``s_adc_valid`` and ``s_adc_data`` once (the root
 stage). The registered valid is the root tick. The tick then passes through
-two more register levels to every unit, and the ADC data, the hop flags from
-``dsc_ctrl`` and the datapath reset are delayed to match, so every unit sees
-its tick in the same cycle as the word it belongs to.
+one more register level to every unit, and the ADC data and the datapath
+reset are delayed to match, so every unit sees its tick in the same cycle as
+the word it belongs to. The hop flags from ``dsc_ctrl`` are registered on the
+root tick and need no further delay.
 
 The datapath reset is ``rst`` or ``CTRL.SRST``. It is registered at the root
 and fanned out with the same depth as the tick. The root clears the registered
@@ -306,7 +307,9 @@ The ports below are fixed. Widths use the names of ``dsc_defs.vh`` and
    );
 
 ``root_first`` and ``root_epoch`` are registered by ``dsc_ctrl`` from its word
-counter in the cycle of ``root_tick`` and are valid one cycle later. The last
+counter in the cycle of ``root_tick`` and are valid one cycle later, in the
+cycle of the unit tick, so ``dsc_tick`` passes them to ``m_adc_first`` and
+``m_adc_epoch`` unregistered. The last
 level of the tick and reset registers is replicated, one register per unit,
 and kept apart in synthesis so every unit has its own enable tree.
 
@@ -435,8 +438,8 @@ root word w" is word w of the numbering above. The constants are in
      - 160/2048
      - 16/256
    * - ``dsc_tick``, ADC port to front-end input
-     - 3 cycles
-     - 3 cycles
+     - 2 cycles
+     - 2 cycles
    * - ``dsc_frontend`` (``FE_LATENCY``)
      - 9
      - 9
@@ -468,8 +471,8 @@ Because every unit advances on its own copy of the same tick, LLR word w is
 written to the demapper output registers by the tick of ADC word
 w + ``CHAIN_LATENCY``, and ``m_llr_valid`` is high in the next cycle. In
 cycles, an ADC word presented on ``s_adc_data`` in cycle c makes its unit tick
-in cycle c + 3, and the LLR word that this tick completes is on the LLR port
-with ``m_llr_valid`` high in cycle c + 4.
+in cycle c + 2, and the LLR word that this tick completes is on the LLR port
+with ``m_llr_valid`` high in cycle c + 3.
 
 Adaptation loop
 ---------------

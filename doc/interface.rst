@@ -243,13 +243,13 @@ latency (``CHAIN_LATENCY``).
      - 127
 
 In cycles, when ADC word w + L is presented with ``s_adc_valid`` in cycle c,
-LLR word w is on the port with ``m_llr_valid`` high in cycle c + 4. No other
+LLR word w is on the port with ``m_llr_valid`` high in cycle c + 3. No other
 cycle has ``m_llr_valid`` high. After k ADC words since the reset, k − L LLR
 words leave (none while k ≤ L), and the last L words stay in the chain until
 later ADC words push them out. The rule also holds when a reset begins
-within those four cycles, because the reset follows the word down the tick
+within those three cycles, because the reset follows the word down the tick
 tree. LLR words completed by words presented before a reset can therefore
-still leave in the first four cycles with ``rst`` high, or in the four cycles
+still leave in the first three cycles with ``rst`` high, or in the three cycles
 after the access cycle of the write that sets ``SRST`` (see Resets for which
 words are dropped). The latencies of the units that make up L
 are listed in ``architecture.rst``.

@@ -100,12 +100,12 @@ has not completed a run, and ``make synth`` fails until every unit of
      - full size (um2)
    * - ``dsc_tick``
      - full
-     - 1767.5
+     - 1478.6
      - 0
-     - 64882
-     - 10315
+     - 43251
+     - 7288
      - 1
-     - 10315
+     - 7288
    * - ``dsc_ctrl``
      - full
      - 1100.1
@@ -220,6 +220,14 @@ stage of their own (C0), and the answer comes one tick later, which
 ``dsc_cd`` absorbs by issuing each request one tick earlier. The worst path is
 now the request port into that stage, with 1,103 ps of slack.
 
+``dsc_tick`` registered the 5,120-bit ADC word three times on its way to the
+front end (64,882 cells, 10,315 µm²). With the unit tick three cycles after the
+port, three words are in flight when words come back to back, so the copies
+could only go with a shorter tick tree. The tree now has two levels, the root
+register and one register per unit, and the word is registered twice
+(43,251 cells, 7,288 µm²). An ADC word now reaches the front end two cycles
+after the port, and its LLR word leaves three cycles after it.
+
 The worst path of ``dsc_fe_dc`` (219 ps) is the enable ``dc_en`` gated onto
 160 samples through one NAND2 with a 1.8 ns slew, which buffering in
 placement removes.
@@ -241,10 +249,6 @@ MIMO equalizer are formed once and shared by every filter that reads them.
 
 These structures are out of proportion to what they do:
 
-- ``dsc_tick`` registers the 5,120-bit ADC word three times on its way to the
-  front end (root, middle and unit stages), 15,369 flip-flops that are 65% of
-  its area. Only the tick and reset need the extra stages for fan-out, and
-  the ADC word could be registered once and aligned by the front end.
 - The H_CD multiply takes 12-bit coefficients, and the width study measures
   10 bits at 0.0005 dB. Its three products per lane scale with that width
   across 512 lanes.

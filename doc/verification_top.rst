@@ -136,11 +136,11 @@ Firmware actions are placed in word time by holding the stream:
 
 The monitor checks the port in every cycle:
 
-- ``m_llr_valid`` and ``m_clk_step_valid`` are high only four cycles after a
-  cycle with ``s_adc_valid`` high (three cycles of tick fan-out and one of
+- ``m_llr_valid`` and ``m_clk_step_valid`` are high only three cycles after a
+  cycle with ``s_adc_valid`` high (two cycles of tick fan-out and one of
   output register), so an LLR word or a step is never repeated in a gap;
 - ``m_llr_data`` and ``m_llr_mode`` change only with ``m_llr_valid``;
-- neither valid is high once a reset has been held for four cycles.
+- neither valid is high once a reset has been held for three cycles.
 
 Two watchdogs fail a hang. The monitor fails a test when no LLR word leaves
 for 8 · 117 + 400 cycles while ADC words are offered, and every test has a

@@ -38,46 +38,28 @@ module dsc_tick #(
     if (s_adc_valid) adc_data_reg <= s_adc_data;
   end
 
-  // first fan-out level
-  reg                tick_mid_reg;
-  reg                rst_mid_reg;
-  reg [ADC_BITS-1:0] data_mid_reg;
-
-  always @(posedge clk) begin
-    tick_mid_reg <= adc_valid_reg;
-    rst_mid_reg  <= root_rst_reg;
-  end
-
-  always @(posedge clk) begin
-    if (adc_valid_reg) data_mid_reg <= adc_data_reg;
-  end
-
   // unit level, one register per unit so the enable trees stay separate
-  (* keep = "true" *)reg [   NUM_UNITS-1:0] tick_unit_reg;
-  (* keep = "true" *)reg [   NUM_UNITS-1:0] rst_unit_reg;
-  reg                    first_unit_reg;
-  reg [`DSC_EPOCH_W-1:0] epoch_unit_reg;
-  reg [    ADC_BITS-1:0] data_unit_reg;
+  (* keep = "true" *)reg [NUM_UNITS-1:0] tick_unit_reg;
+  (* keep = "true" *)reg [NUM_UNITS-1:0] rst_unit_reg;
+  reg [ ADC_BITS-1:0] data_unit_reg;
 
   always @(posedge clk) begin
-    tick_unit_reg <= {NUM_UNITS{tick_mid_reg}};
-    rst_unit_reg  <= {NUM_UNITS{rst_mid_reg}};
+    tick_unit_reg <= {NUM_UNITS{adc_valid_reg}};
+    rst_unit_reg  <= {NUM_UNITS{root_rst_reg}};
   end
 
   always @(posedge clk) begin
-    if (tick_mid_reg) begin
-      first_unit_reg <= root_first;
-      epoch_unit_reg <= root_epoch;
-      data_unit_reg  <= data_mid_reg;
-    end
+    if (adc_valid_reg) data_unit_reg <= adc_data_reg;
   end
 
   assign root_tick   = adc_valid_reg;
   assign root_rst    = root_rst_reg;
   assign unit_tick   = tick_unit_reg;
   assign unit_rst    = rst_unit_reg;
-  assign m_adc_first = first_unit_reg;
-  assign m_adc_epoch = epoch_unit_reg;
+
+  // dsc_ctrl registers the hop flags on the root tick, so they already line up with the unit tick
+  assign m_adc_first = root_first;
+  assign m_adc_epoch = root_epoch;
   assign m_adc_data  = data_unit_reg;
 
 endmodule

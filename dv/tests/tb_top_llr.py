@@ -24,9 +24,9 @@ TIMING = eqchain.Timing(P, N)
 FULL_SIZE = N == 2048
 TEST_CD = 25_000.0 if FULL_SIZE else float(int(ch.max_cd_for_overlap(OVL) // 100) * 100)
 
-# an LLR word leaves one cycle after the unit tick, which is three cycles
+# an LLR word leaves one cycle after the unit tick, which is two cycles
 # after the ADC port
-PORT_TO_LLR_CYCLES = 4
+PORT_TO_LLR_CYCLES = 3
 
 STATUS_PENDING = 1
 STATUS_BUSY = 2
@@ -129,7 +129,7 @@ class LlrMonitor:
             if value_of(dut.m_clk_step_valid):
                 self.steps += 1
                 if not self.adc_history[0]:
-                    self.fail("m_clk_step_valid without an ADC word four cycles before")
+                    self.fail(f"m_clk_step_valid without an ADC word {PORT_TO_LLR_CYCLES} cycles before")
                 if self.srst_cycles > PORT_TO_LLR_CYCLES:
                     self.fail("clock step during the soft reset")
             valid = value_of(dut.m_llr_valid)
@@ -137,7 +137,7 @@ class LlrMonitor:
             data = value_of(dut.m_llr_data)
             if valid:
                 if not self.adc_history[0]:
-                    self.fail("m_llr_valid without an ADC word four cycles before")
+                    self.fail(f"m_llr_valid without an ADC word {PORT_TO_LLR_CYCLES} cycles before")
                 if self.srst_cycles > PORT_TO_LLR_CYCLES:
                     self.fail("LLR word during the soft reset")
                 self.words.append((mode, data))

@@ -6,6 +6,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from dsc_tb.apb import ApbMaster
+from tb_top_llr import PORT_TO_LLR_CYCLES
 
 P = int(os.environ.get("DSC_P", "16"))
 N = int(os.environ.get("DSC_N", "256"))
@@ -101,8 +102,8 @@ class Smoke:
             if rst or self.srst:
                 self.words = 0
             elif bits(dut.s_adc_valid):
-                self.expected[self.cycle + 4] = self.words >= CHAIN_LATENCY
-                self.ticked.add(self.cycle + 4)
+                self.expected[self.cycle + PORT_TO_LLR_CYCLES] = self.words >= CHAIN_LATENCY
+                self.ticked.add(self.cycle + PORT_TO_LLR_CYCLES)
                 self.words += 1
 
             # a write of CTRL takes effect at the end of its access cycle

@@ -22,9 +22,16 @@ module dsc_tick_chk #(
   assert property (@(posedge clk) disable iff (rst)
       (unit_tick == '0 || unit_tick == '1) && (unit_rst == '0 || unit_rst == '1));
 
-  // a reset request reaches the units three cycles later
+  // every root tick reaches the units in the next cycle, and nothing else does
+  unit_tick_follows_root :
+  assert property (@(posedge clk) disable iff (rst) root_tick |=> (unit_tick == '1));
+
+  no_unit_tick_without_root :
+  assert property (@(posedge clk) disable iff (rst) !root_tick |=> (unit_tick == '0));
+
+  // a reset request reaches the units two cycles later
   reset_reaches_units :
-  assert property (@(posedge clk) (rst || srst) |-> ##3 (unit_rst == '1));
+  assert property (@(posedge clk) (rst || srst) |-> ##2 (unit_rst == '1));
 
 endmodule
 
