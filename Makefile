@@ -10,7 +10,7 @@ size_n = $(word 2,$(subst _, ,$(1)))
 
 TOP_SOURCES = $(shell $(PYTHON) scripts/filelist.py dsc_top)
 
-.PHONY: all lint lint-verilator lint-slang elab test test-slow formal width-study targets-16qam mutants synth synth-units clean
+.PHONY: all lint lint-verilator lint-slang elab test test-slow formal width-study targets-16qam mutants mutants-slow synth synth-units clean
 
 all: lint elab test
 
@@ -57,10 +57,10 @@ elab:
 	done
 
 test:
-	$(PYTHON) -m pytest -n $(JOBS) -q dv/tests
+	$(PYTHON) -m pytest -n $(JOBS) -q --durations=20 dv/tests
 
 test-slow:
-	$(PYTHON) -m pytest -n $(JOBS) -q -m slow dv/tests
+	$(PYTHON) -m pytest -n $(JOBS) -q --durations=20 -m slow dv/tests
 
 # every proof must pass; sby exits nonzero on a failed or undecided proof
 FORMAL_PROOFS := dsc_ctrl_seq
@@ -81,8 +81,12 @@ targets-16qam:
 	@mkdir -p $(BUILD)
 	$(PYTHON) scripts/targets_16qam.py --out $(BUILD)/targets_16qam.json
 
+# mutants killed by a unit bench run in CI, those that need a dsc_top build of their own in mutants-slow
 mutants:
-	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
+	$(PYTHON) scripts/mutants.py run --scope unit --jobs $(JOBS)
+
+mutants-slow:
+	$(PYTHON) scripts/mutants.py run --scope top --jobs $(JOBS)
 
 width-study:
 	$(PYTHON) scripts/width_study.py --table sweep --size reduced

@@ -12,6 +12,12 @@ checkers of ``rtl/sva`` compiled in (``--assert``). ``dv/dsc_tb/runner.py``
 builds each distinct configuration once and shares it among the tests that use
 it. Tests run on fixed seeds.
 
+The runner compiles the model's hot code with ``-O1`` where Verilator's
+makefile uses ``-Os`` (``OPT_FAST``). On the ``dsc_top`` model at 16/256 one
+of its largest files compiled in 21 s of CPU time at ``-O1`` against 81 s at
+``-Os``, and the ``qpsk_reference_channel`` case of ``tb_top_llr`` took 8 s of
+CPU time against 9 s.
+
 Test sets
 ---------
 
@@ -47,7 +53,11 @@ Test sets
 
 ``make test`` runs every test not marked slow. ``make test-slow`` runs the
 full-size tests, which take 10 to 20 minutes each because of the Verilator
-build.
+build. Both print the 20 longest tests. The tests of ``dsc_top`` (every test
+with "top" in its file or test name) share one build per size, so
+``dv/tests/conftest.py`` runs the first of them before every other test and
+the rest after all the unit tests. One worker then compiles ``dsc_top`` while
+the others run the unit tests.
 
 Mutants
 -------
@@ -60,8 +70,17 @@ each line from a fixed list of operators. ``scripts/mutants.py run`` applies
 each fault to a copy of ``rtl/`` under ``build/mutants`` and runs the named
 test there. A mutant that fails its test is killed. A mutant whose test passes
 has survived and needs a new test, or a waiver with its reason in
-``dv/mutants/waivers.tsv``. A mutant that does not build is no kill and leaves
-the table, as does one whose line is gone.
+``dv/mutants/waivers.tsv``. A mutant whose Verilator build fails (the runner
+raises ``BuildError``) is no kill and leaves the table, as does one whose
+line is gone. A run that passes the 30-minute limit is no kill either.
+
+The mutant budget is split by the cost of the killing test. A mutant whose
+test is in a ``test_top_*.py`` file needs a build of ``dsc_top`` of its own,
+so it runs under ``make mutants-slow``, which is run before a release with
+``make test-slow`` and is not part of CI. Every other mutant is killed by a unit bench and runs under
+``make mutants`` in CI. M08 to M11 (the H_CD multiply, the tick root and two
+in the front end) are the ones in ``make mutants-slow``, because the CD path
+and the front end have no bench of their own below ``dsc_top``.
 
 The 30 mutants of the block are allocated across the units in
 ``dv/mutants/allocation.tsv``, half in control logic. A unit's share is drawn

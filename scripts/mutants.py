@@ -7,7 +7,11 @@ row must fail on it.
 
   mutants.py draw --unit NAME --kind control|datapath --count K --seed S
                   --test NODEID FILE...
-  mutants.py run [--jobs J] [ID...]
+  mutants.py run [--jobs J] [--scope unit|top|all] [ID...]
+
+A mutant whose test is in a test_top_*.py file needs a build of dsc_top of
+its own. Those run under --scope top (make mutants-slow), the rest under
+--scope unit (make mutants).
 """
 
 import argparse
@@ -26,6 +30,8 @@ WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
 WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 TIMEOUT_S = 1800
+# written by dv/dsc_tb/runner.py into its build folder when a Verilator build fails
+BUILD_FAILED = "build_failed.txt"
 
 # fixed operator list: pattern, replacement
 OPERATORS = [
@@ -149,6 +155,10 @@ def apply(row, rtl_copy):
     return True
 
 
+def builds_top(row):
+    return Path(row["test"].split("::")[0]).name.startswith("test_top_")
+
+
 def run_one(row):
     work = WORK / row["id"]
     shutil.rmtree(work, ignore_errors=True)
@@ -156,20 +166,6 @@ def run_one(row):
     shutil.copytree(ROOT / "rtl", rtl_copy)
     if not apply(row, rtl_copy):
         return row["id"], "line gone"
-    lint = subprocess.run(
-        [sys.executable, str(ROOT / "scripts" / "filelist.py"), "dsc_top"],
-        capture_output=True,
-        text=True,
-        check=True,
-    ).stdout.split()
-    lint = [str(rtl_copy / Path(f).relative_to("rtl")) for f in lint]
-    built = subprocess.run(
-        ["verilator", "--lint-only", "-Wno-fatal", f"-I{rtl_copy / 'include'}"] + lint,
-        capture_output=True,
-        text=True,
-    )
-    if built.returncode != 0:
-        return row["id"], "does not build"
     env = dict(os.environ)
     env["DSC_RTL_ROOT"] = str(rtl_copy)
     env["DSC_BUILD_ROOT"] = str(work / "build")
@@ -186,6 +182,8 @@ def run_one(row):
     except subprocess.TimeoutExpired:
         return row["id"], "timed out"
     (work / "pytest.log").write_text(result.stdout + result.stderr)
+    if (work / "build" / BUILD_FAILED).exists():
+        return row["id"], "does not build"
     if result.returncode == 1:
         return row["id"], "killed"
     if result.returncode == 0:
@@ -197,6 +195,8 @@ def run(args):
     rows = read_table()
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
+    if args.scope != "all":
+        rows = [row for row in rows if builds_top(row) == (args.scope == "top")]
     if not rows:
         print("no mutant rows to run")
         return 1
@@ -237,6 +237,7 @@ def main():
     drawing.add_argument("files", nargs="+")
     running = sub.add_parser("run")
     running.add_argument("--jobs", type=int, default=2)
+    running.add_argument("--scope", choices=["unit", "top", "all"], default="all")
     running.add_argument("ids", nargs="*")
     args = parser.parse_args()
     if args.command == "draw":

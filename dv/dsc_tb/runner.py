@@ -4,19 +4,35 @@ import fcntl
 import hashlib
 import os
 import re
+import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 from cocotb_tools.check_results import get_results
 import cocotb_tools.runner
-from cocotb_tools.runner import get_runner
 
 # several builds run side by side under pytest-xdist
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
+
+# Verilator compiles the model's hot code with -Os. On dsc_top -O1 compiles
+# one such file four times faster and simulates as fast, so it is used instead.
+OPT_FAST = "-O1"
 
 ROOT = Path(__file__).resolve().parents[2]
 # a mutant run points these at a patched copy of rtl/ and its own build folder
 RTL = Path(os.environ.get("DSC_RTL_ROOT", ROOT / "rtl")).resolve()
 BUILD = Path(os.environ.get("DSC_BUILD_ROOT", ROOT / "build")).resolve()
+BUILD_FAILED = "build_failed.txt"
+
+
+class BuildError(RuntimeError):
+    """A Verilator build failed, which says nothing about the design's behaviour."""
+
+
+class Verilator(cocotb_tools.runner.Verilator):
+    def _build_command(self):
+        commands = super()._build_command()
+        commands[-1] = commands[-1] + [f"OPT_FAST={OPT_FAST}"]
+        return commands
 
 
 def read_filelist(name):
@@ -110,23 +126,29 @@ def run(
     args += list(build_args)
     parameters = parameters or {}
     defines = defines or {}
-    build_dir = shared_build_dir(toplevel, sources, parameters, defines, args)
+    build_dir = shared_build_dir(toplevel, sources, parameters, defines, args + [f"OPT_FAST={OPT_FAST}"])
     build_dir.mkdir(parents=True, exist_ok=True)
     test_dir.mkdir(parents=True, exist_ok=True)
-    runner = get_runner("verilator")
+    runner = Verilator()
     with open(build_dir.with_suffix(".lock"), "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        runner.build(
-            sources=sources,
-            includes=[str(RTL / "include")],
-            hdl_toplevel=toplevel,
-            parameters=parameters,
-            defines=defines,
-            build_args=args,
-            build_dir=str(build_dir),
-            always=False,
-            timescale=("1ns", "1ps"),
-        )
+        try:
+            runner.build(
+                sources=sources,
+                includes=[str(RTL / "include")],
+                hdl_toplevel=toplevel,
+                parameters=parameters,
+                defines=defines,
+                build_args=args,
+                build_dir=str(build_dir),
+                always=False,
+                timescale=("1ns", "1ps"),
+            )
+        except RuntimeError as error:
+            # left for scripts/mutants.py, which must not count a failed build as a kill
+            with open(BUILD / BUILD_FAILED, "a") as record:
+                record.write(f"{toplevel} {build_dir}: {error}\n")
+            raise BuildError(f"verilator build of {toplevel} in {build_dir} failed: {error}") from None
     plusargs = ["+verilator+rand+reset+2"] if random_init else []
     env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(ROOT / "dv" / "tests")])}
     env.update(extra_env or {})
@@ -144,3 +166,37 @@ def run(
     assert tests > 0, f"{test_module}: no test ran"
     assert failed == 0, f"{test_module}: {failed} of {tests} failed"
     return results
+
+
+def read_outcomes(results):
+    """Map each test case of a cocotb results file to its failure text, or to None where it passed."""
+    outcomes = {}
+    for case in ElementTree.parse(results).iter("testcase"):
+        problems = [child for child in case if child.tag in ("failure", "error")]
+        text = "; ".join((child.get("message") or child.text or child.tag) for child in problems)
+        outcomes[case.get("name")] = text or None
+    return outcomes
+
+
+def run_cases(toplevel, filelist, test_module, build_name, **options):
+    """Run the selected cases of a bench in one simulation and report each case on its own.
+
+    Returns the outcome of every case that ran, as read_outcomes() gives it,
+    and the failure of the run as a whole (None if it passed). A case missing
+    from the outcomes did not run. A failed build is raised, not reported.
+    """
+    folder = BUILD / build_name
+    folder.mkdir(parents=True, exist_ok=True)
+    for stale in folder.glob("*result*.xml"):
+        stale.unlink()
+    crash = None
+    try:
+        run(toplevel, filelist, test_module, build_name, **options)
+    except BuildError:
+        raise
+    except (AssertionError, RuntimeError, SystemExit) as error:
+        crash = str(error) or "simulation failed"
+    outcomes = {}
+    for results in folder.glob("*result*.xml"):
+        outcomes.update(read_outcomes(results))
+    return outcomes, crash

@@ -1,9 +1,8 @@
 import fcntl
-import xml.etree.ElementTree as ElementTree
 
 import pytest
 
-from dsc_tb.runner import BUILD, run
+from dsc_tb.runner import BUILD, run_cases
 
 SIZES = [
     pytest.param(16, 256, id="p16_n256"),
@@ -24,29 +23,15 @@ def top_outcomes(p, n):
     # one size take turns
     with open(build.parent / f"{name}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        for stale in build.glob("*result*.xml"):
-            stale.unlink()
-        crash = None
-        try:
-            run(
-                "dsc_top",
-                "dsc_top",
-                "tb_top_channel",
-                f"channel/{name}",
-                parameters={"P": p, "N": n},
-                extra_env={"DSC_P": str(p), "DSC_N": str(n)},
-                seed=1,
-            )
-        except (AssertionError, RuntimeError) as error:
-            # failed cases are reported by their own tests below
-            crash = str(error)
-        outcomes = {}
-        for results in build.glob("*result*.xml"):
-            for case in ElementTree.parse(results).iter("testcase"):
-                problems = [child for child in case if child.tag in ("failure", "error")]
-                outcomes[case.get("name")] = "; ".join(
-                    (child.get("message") or child.text or child.tag) for child in problems
-                ) or None
+        outcomes, crash = run_cases(
+            "dsc_top",
+            "dsc_top",
+            "tb_top_channel",
+            f"channel/{name}",
+            parameters={"P": p, "N": n},
+            extra_env={"DSC_P": str(p), "DSC_N": str(n)},
+            seed=1,
+        )
     outcomes["_crash"] = crash
     _outcomes[(p, n)] = outcomes
     return outcomes
