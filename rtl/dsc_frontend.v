@@ -237,8 +237,11 @@ module dsc_frontend #(
       // table lookup ahead of the load, so the multipliers only see a 2:1 mux
       reg [TAPS_W-1:0] taps_committed_reg;
 
+      // Follow the committed code in every cycle, not only on ticks. A reset of
+      // one cycle loads the field from this register, and the register file
+      // resets the committed set only a cycle earlier, with no tick between.
       always @(posedge clk) begin
-        if (rst || tick) taps_committed_reg <= dsc_skew_taps(code);
+        taps_committed_reg <= dsc_skew_taps(code);
       end
 
       /* verilator lint_off PINCONNECTEMPTY */
