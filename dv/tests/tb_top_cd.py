@@ -9,7 +9,8 @@ from dsc_model.chain import DscModel, reset_values
 from dsc_model.cd import word_latency
 from dsc_model.regs import register_table
 from dsc_tb.apb import ApbMaster
-from dsc_tb.env import DscEnv, GapPattern
+from dsc_tb.env import GapPattern
+from dsc_tb.top import TopBench
 
 P = int(os.environ.get("DSC_P", "16"))
 N = int(os.environ.get("DSC_N", "256"))
@@ -100,49 +101,16 @@ class Segment:
         self.status_reads = []
 
 
-class TopCd:
+class TopCd(TopBench):
+    SETTLE = 6
+
     def __init__(self, dut, gaps):
-        self.dut = dut
-        self.env = DscEnv(dut, P, N, gaps=gaps, watchdog_cycles=40 * (FE_LATENCY + CD_LATENCY))
-        self.apb = None
-        self.shadow = reset_values(N)
-        self.committed = dict(self.shadow)
-        self.all_words = []
-        self.segments = []
+        super().__init__(dut, P, N, gaps, watchdog_cycles=40 * (FE_LATENCY + CD_LATENCY))
 
     async def start(self):
         await self.env.start()
         self.apb = ApbMaster(self.dut)
         self.segments.append(Segment(self.env.reset_times[-1][1], self.committed))
-
-    def add_words(self, words):
-        self.all_words.extend(list(words))
-        self.env.adc.extend(words)
-
-    async def write(self, name, value):
-        _, error = await self.apb.write(ADDR[name], value & 0xFFFF_FFFF)
-        assert not error, f"write of {name} failed"
-
-    async def read(self, name):
-        data, error = await self.apb.read(ADDR[name])
-        assert not error, f"read of {name} failed"
-        return data
-
-    def first_index(self):
-        """Index in the driver's list of word 0 of the current segment."""
-        return int(np.searchsorted(self.env.adc.sent_times, self.segments[-1].start_time, side="left"))
-
-    def segment_word(self):
-        return self.env.adc.sent - self.first_index()
-
-    async def run_to(self, word):
-        """Send words up to segment word `word` - 1 and hold the stream there."""
-        target = self.first_index() + word
-        assert self.env.adc.sent <= target, f"already past word {word}"
-        self.env.adc.release(target)
-        await self.env.adc.wait_sent(target)
-        for _ in range(6):
-            await RisingEdge(self.dut.clk)
 
     async def commit_at(self, block, changes):
         """Commit `changes` so that they take effect at `block` of the current segment."""
@@ -156,7 +124,7 @@ class TopCd:
         while status & (STATUS_PENDING | STATUS_BUSY):
             assert self.segment_word() < latch, f"commit for block {block}: previous commit still busy"
             status = await self.read("STATUS")
-        await self.run_to(latch)
+        await self.hold_at(latch)
         await self.write("COMMIT", 1)
         self.env.adc.release()
         self.segments[-1].configs[block] = dict(self.shadow)
@@ -170,7 +138,7 @@ class TopCd:
     async def read_status(self):
         """Hold the stream and read the front-end status registers."""
         word = self.segment_word()
-        await self.run_to(word)
+        await self.hold_at(word)
         values = {name: await self.read(name) for name in STATUS_NAMES}
         self.segments[-1].status_reads.append((word, values))
         self.env.adc.release()

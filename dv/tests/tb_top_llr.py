@@ -11,7 +11,8 @@ from dsc_model import eqchain, fixed
 from dsc_model.chain import reset_values
 from dsc_model.regs import register_table
 from dsc_tb.apb import ApbMaster
-from dsc_tb.env import DscEnv, GapPattern, value_of
+from dsc_tb.env import GapPattern, value_of
+from dsc_tb.top import TopBench
 
 P = int(os.environ.get("DSC_P", "16"))
 N = int(os.environ.get("DSC_N", "256"))
@@ -157,16 +158,10 @@ class LlrMonitor:
             self.adc_history.pop(0)
 
 
-class TopLlr:
+class TopLlr(TopBench):
     def __init__(self, dut, gaps):
-        self.dut = dut
-        self.env = DscEnv(dut, P, N, gaps=gaps, watchdog_cycles=WATCHDOG_CYCLES)
+        super().__init__(dut, P, N, gaps, watchdog_cycles=WATCHDOG_CYCLES)
         self.llr = LlrMonitor(dut)
-        self.apb = None
-        self.shadow = reset_values(N)
-        self.committed = dict(self.shadow)
-        self.all_words = []
-        self.segments = []
         self.compared = 0
 
     async def start(self):
@@ -176,34 +171,6 @@ class TopLlr:
         self.apb = ApbMaster(self.dut)
         cocotb.start_soon(self.llr.run(self.env))
         self.segments.append(Segment(self.env.reset_times[-1][1], self.committed))
-
-    def add_words(self, words):
-        self.all_words.extend(list(words))
-        self.env.adc.extend(words)
-
-    async def write(self, name, value):
-        _, error = await self.apb.write(ADDR[name], field(value))
-        assert not error, f"write of {name} failed"
-
-    async def read(self, name):
-        data, error = await self.apb.read(ADDR[name])
-        assert not error, f"read of {name} failed"
-        return data
-
-    def first_index(self):
-        return int(np.searchsorted(self.env.adc.sent_times, self.segments[-1].start_time, side="left"))
-
-    def segment_word(self):
-        return self.env.adc.sent - self.first_index()
-
-    async def hold_at(self, word):
-        """Send the words before segment word `word` and hold the stream there."""
-        target = self.first_index() + word
-        assert self.env.adc.sent <= target, f"already past word {word}"
-        self.env.adc.release(target)
-        await self.env.adc.wait_sent(target)
-        for _ in range(8):
-            await RisingEdge(self.dut.clk)
 
     async def send_until(self, word):
         """Release the stream and wait until segment word `word` - 1 has been sent."""
