@@ -122,12 +122,19 @@ def format_markdown(table):
     return lines
 
 
+def format_list_table(table):
+    lines = [".. list-table::", "   :header-rows: 1", ""]
+    for row in table:
+        lines += [f"   * - {row[0]}"] + [f"     - {cell}" for cell in row[1:]]
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("units", type=Path)
     parser.add_argument("build", type=Path)
     parser.add_argument("--output", type=Path, help="table file, build/summary.rst unless given")
-    parser.add_argument("--format", choices=("rst", "markdown"), default="rst")
+    parser.add_argument("--format", choices=("rst", "list-table", "markdown"), default="rst")
     args = parser.parse_args()
 
     rows = []
@@ -154,7 +161,8 @@ def main():
                       str(timing["failing_endpoints"]), str(stat["cells"]), f"{stat['area']:.0f}",
                       sequential, str(copies), f"{stat['area'] * copies:.0f}", f"{seconds:.0f}",
                       f"{memory:.1f}"))
-    lines = format_markdown(table) if args.format == "markdown" else format_rst(table)
+    formats = {"rst": format_rst, "list-table": format_list_table, "markdown": format_markdown}
+    lines = formats[args.format](table)
     total = sum(stat["area"] * int(unit["copies"]) for unit, _, stat, *_ in rows)
     lines.append(f"\nfull-size area of the units listed: {total / 1e6:.2f} mm2")
     missing = [error.split(":", 1)[0] for error in errors]
