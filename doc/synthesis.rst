@@ -100,12 +100,12 @@ has not completed a run, and ``make synth`` fails until every unit of
      - full size (um2)
    * - ``dsc_tick``
      - full
-     - 1767.5
+     - 1478.6
      - 0
-     - 64882
-     - 10315
+     - 43251
+     - 7288
      - 1
-     - 10315
+     - 7288
    * - ``dsc_ctrl``
      - full
      - 1100.1
@@ -140,12 +140,12 @@ has not completed a run, and ``make synth`` fails until every unit of
      - 754768
    * - ``dsc_cd_coef``
      - reduced size (N = 256)
-     - -266.3
-     - 16
-     - 70673
-     - 7804
+     - 1103.3
+     - 0
+     - 70854
+     - 7855
      - 8
-     - 62431
+     - 62841
    * - ``dsc_cd_hmul``
      - 8 of 256 lanes
      - 404.0
@@ -213,13 +213,20 @@ has not completed a run, and ``make synth`` fails until every unit of
 
 The units above add up to 3.04 mm² at full size. These units of ``syn/units.tsv`` have no completed run yet: ``dsc_fe_stat``, ``dsc_fe_skew``, ``dsc_fe_iq``, ``dsc_fe_gain``, ``dsc_fe_agc``, ``dsc_cd_framer``, ``dsc_cd_deframer``, ``dsc_ifft``, ``dsc_fft_row_stage``, ``dsc_adapt_err``, ``dsc_adapt_sing``, ``dsc_adapt_sincos``, ``dsc_foe_est``, ``dsc_foe_angle``, ``dsc_cpr_vv``, ``dsc_adapt``, ``dsc_cpr_bps``, ``dsc_tone``, ``dsc_timing``, ``dsc_cd_est``, ``dsc_ctrl_seq``, ``dsc_monitor``.
 
-``dsc_cd_coef`` misses by 266 ps on 16 endpoints. Its worst path starts at
-``s_req_epoch``, selects the coefficient set of that epoch, fans the select
-out to 42 loads, and runs through the 4 by 16 multiply and the row-term sum
-into ``c1_row_term_reg``, 2.24 ns of logic after the 500 ps input delay. The
-proposed fix registers the decoded set select before the multiply, either
-one tick ahead of the request or as one more stage with the answer latency
-raised by a tick. Neither is made yet.
+``dsc_cd_coef`` missed by 266 ps on 16 endpoints when the set select, the
+4 by 16 multiply and the row-term sum shared one stage after the request
+port. The set select, the row offset and its square are now registered in a
+stage of their own (C0), and the answer comes one tick later, which
+``dsc_cd`` absorbs by issuing each request one tick earlier. The worst path is
+now the request port into that stage, with 1,103 ps of slack.
+
+``dsc_tick`` registered the 5,120-bit ADC word three times on its way to the
+front end (64,882 cells, 10,315 µm²). With the unit tick three cycles after the
+port, three words are in flight when words come back to back, so the copies
+could only go with a shorter tick tree. The tree now has two levels, the root
+register and one register per unit, and the word is registered twice
+(43,251 cells, 7,288 µm²). An ADC word now reaches the front end two cycles
+after the port, and its LLR word leaves three cycles after it.
 
 The worst path of ``dsc_fe_dc`` (219 ps) is the enable ``dc_en`` gated onto
 160 samples through one NAND2 with a 1.8 ns slew, which buffering in
@@ -242,10 +249,6 @@ MIMO equalizer are formed once and shared by every filter that reads them.
 
 These structures are out of proportion to what they do:
 
-- ``dsc_tick`` registers the 5,120-bit ADC word three times on its way to the
-  front end (root, middle and unit stages), 15,369 flip-flops that are 65% of
-  its area. Only the tick and reset need the extra stages for fan-out, and
-  the ADC word could be registered once and aligned by the front end.
 - The H_CD multiply takes 12-bit coefficients, and the width study measures
   10 bits at 0.0005 dB. Its three products per lane scale with that width
   across 512 lanes.
