@@ -40,7 +40,8 @@ the layout of ``s_tap`` of ``mimo.rst``. It is registered on the tick: the
 value on ``m_tap`` at tick ``n`` is ``T(B[n−2])``. With the two broadcast
 stages of the MIMO, the CD word that the MIMO takes on tick ``t`` is filtered
 with ``T(B[t−3])``, and the EQ word taken by this unit on tick ``t`` was
-filtered with ``T(B[t−9])``.
+filtered with ``T(B[t−9])``. The MIMO multiplies the upper ten bits of each
+tap (``B >> 14``), and the monitor takes all twelve.
 
 Chosen positions
 ----------------

@@ -37,24 +37,29 @@ Fixed point
      - Format
    * - input sample, real and imaginary
      - ``DSC_CD_W`` = 10 bits, two's complement
-   * - tap, real and imaginary
+   * - tap on ``s_tap``, real and imaginary
      - ``DSC_TAP_W`` = 12 bits, two's complement, 1.0 = 2^10
+   * - tap as multiplied, real and imaginary
+     - ``DSC_MIMO_TAP_W`` = 10 bits, two's complement, 1.0 = 2^8
    * - real product
-     - 23 bits, exact
+     - 21 bits, exact
    * - sum of one output component
-     - 27 bits, exact
+     - 25 bits, exact
    * - output symbol, real and imaginary
      - ``DSC_EQ_W`` = 10 bits, two's complement
 
-Every product and sum is exact. With ``acc`` the exact integer value of the
-real or the imaginary part of the sum above, the output component is
+The filters take the upper ten bits of each tap on ``s_tap``, so the tap
+they multiply is ``h = t >> 2`` for a bus tap ``t``. Every product and sum is
+exact. With ``acc`` the exact integer value of the real or the imaginary part
+of the sum above, the output component is
 
 .. code-block:: text
 
-   out = clamp((acc + 512) >> 10, −512, 511)
+   out = clamp((acc + 128) >> 8, −512, 511)
 
-where ``>>`` is an arithmetic shift (floor division by 1024). A tap of 1.0
-therefore passes a sample at unity gain.
+where ``>>`` is an arithmetic shift (floor). A tap of 1.0 therefore passes a
+sample at unity gain. The width study measured ten bits within 0.01 dB of
+twelve in the closed loop, and the bus keeps twelve bits for the monitor.
 
 Each complex product ``(a + j·b)·(c + j·d)`` of a sample and a tap is formed
 from three real products, ``k1 = (a + b)·c``, ``k2 = a·(d − c)`` and

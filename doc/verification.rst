@@ -42,8 +42,9 @@ Test sets
        mode tag of ``dsc_top`` against it under gaps, commits, each reset and
        the corner cases of the equalizer and carrier path
    * - ``width_study.rst``
-     - penalty of each width of the front end and CD compensation, and of the
-       carrier recovery and demapper widths and decimations
+     - penalty of each width of the front end and CD compensation, and of
+       every width and decimation of the equalizer, its adaptation, the
+       frequency and carrier recovery and the demapper
 
 ``make test`` runs every test not marked slow. ``make test-slow`` runs the
 full-size tests, which take 10 to 20 minutes each because of the Verilator

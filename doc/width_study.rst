@@ -305,9 +305,10 @@ The equalizer and carrier path hold the remaining 0.40 dB of the
 implementation budget. It is allocated as follows. The carrier recovery and
 demapper widths are measured on the carrier path alone, and every width of
 the equalizer, the adaptation, the NCO and again the carrier recovery in the
-closed loop of the chain model (Closed loop, below). The measured column
-gives the cost of the shipped widths against the same unit four or more bits
-wider, and for the carrier recovery against the floating-point search.
+closed loop of the chain model (Closed loop method, below). The measured
+column gives the cost of the shipped widths against the same unit two or
+more bits wider, and for the carrier recovery against the floating-point
+search.
 
 .. list-table::
    :header-rows: 1
@@ -318,7 +319,8 @@ wider, and for the carrier recovery against the floating-point search.
      - Fits
    * - MIMO equalizer
      - 0.10
-     - 0.00 (taps and EQ bus, fixed and adapted taps)
+     - 0.05 in 16QAM and 0.00 in QPSK for the 10-bit taps, closed loop;
+       0.00 to 0.01 for the EQ bus
      - yes
    * - adaptation
      - 0.05
@@ -450,14 +452,16 @@ The same 16QAM symbols, noise included, are interpolated to two samples per
 symbol with no excess band and sent through a fixed polarization rotation
 with 0.32 symbol (10 ps) of DGD, then rounded to the CD bus at an RMS of 128
 per component. The taps are the least-squares inverse over the noiseless
-signal, rounded to the 12-bit tap word (1.0 = 1024) and taken by the
+signal, rounded to the tap word with its headroom kept and taken by the
 bit-accurate MIMO model (``mimo.py``), whose output goes through the carrier
-path above. A narrower tap word keeps its headroom and moves its LSB, and a
-narrower EQ bus rounds the 10-bit output again. With 12-bit taps the
-equalized path needs 13.94 dB, 0.004 dB more than the carrier path alone.
+path above. A narrower EQ bus rounds the 10-bit output again. With 12-bit
+taps the equalized path needs 13.94 dB, 0.004 dB more than the carrier path
+alone.
 
 Measured by
-``python3 scripts/width_study.py --table mimo --modulation 16qam --size full``:
+``python3 scripts/width_study.py --table mimo --modulation 16qam --size full``
+when the MIMO multiplied 12-bit taps, so the penalty is given against 12
+bits:
 
 .. list-table::
    :header-rows: 1
@@ -465,8 +469,8 @@ Measured by
    * - Width
      - Shipped
      - Penalty (dB) at the values swept
-   * - MIMO taps (``DSC_TAP_W``)
-     - 12
+   * - MIMO taps (``DSC_MIMO_TAP_W``)
+     - 10 (12 when measured)
      - 5: 2.99 (76 slips), 6: 0.54, 7: 0.17, 8: 0.04, 10: 0.00
    * - EQ bus (``DSC_EQ_W``)
      - 10
@@ -474,8 +478,233 @@ Measured by
 
 The fixed taps are near unity, so a tap word of 8 bits still resolves them
 to 1/64. An adapting bank also needs the tap word to carry small taps and
-their updates, which this measurement does not cover, so the shipped 12 bits
-are not trimmed on this result alone.
+their updates, which the closed loop below measures.
+
+Closed loop method
+~~~~~~~~~~~~~~~~~~
+
+The widths of the equalizer and its adaptation only show in a loop, because
+the taps are formed from the errors that the taps produce. They are measured
+in the closed-loop chain model (``eqchain.py``), entered at the CD bus at the
+reduced size (P = 16, N = 256), with every width and decimation a parameter
+of the unit models (``eqchain.LoopWidths``) or of the carrier path above.
+
+The symbols are those of the MIMO case above (DP-QPSK with the inner level
+at 128, or DP-16QAM with the inner level at 57 so that the CMA radius of
+13.2·A² fits its register), with the same polarization rotation and 0.32
+symbol of DGD, the laser phase noise of the reference channel, additive
+white Gaussian noise and a frequency offset of 150 MHz, which the NCO is
+preset to remove (``FOE_NCO`` = 4915, no tracking). The CD bus is rounded at
+an RMS of 128 per component.
+
+The bank is preloaded through tap commands and adapts from the first word.
+In QPSK it is preloaded with the least-squares taps of a channel whose
+rotation angles differ by 0.1 to 0.2 rad and whose DGD is 0.16 symbol
+instead of 0.32, and adapts in DD-LMS with a step of 2^−4, so the loop must
+find the channel on its own. In 16QAM it is preloaded with the
+least-squares taps of the channel itself and adapts in RDE with a step of
+2^−8, because from a start that far off the RDE update of the model does
+not reach the error of the float RDE at the steps and widths tried (see
+Closed loop findings). Each run is 3,000 words (24,000 symbols per polarization), and
+the errors of the last 2,000 words are counted as for the carrier path, with
+every segment turned by the best quarter turn. The BER is measured at two
+points (7.25 and 8.0 dB Es/N0 in QPSK, 14.0 and 15.0 dB in 16QAM) and the
+Es/N0 at the threshold BER of 1.2e-2 is interpolated as above. Every
+configuration sees the same bits, phase noise and noise.
+
+A bank of ``bank_w`` bits and a tap word of ``tap_w`` bits keep two integer
+bits, so their LSB moves. A narrower error word drops fraction bits of the
+same product (floor, as the shipped error does) and a wider one keeps more.
+The gradient word keeps the upper bits of the exact 25-bit sum. In every
+case the step shift is corrected so that one ``mu`` gives the same step at
+every width, and a correction that would shift left multiplies the update.
+The phase bus is rounded half up to its width before the DD error takes it,
+and the NCO frequency is rounded to its width at every load. The BPS trial
+entries keep 1.0 = 1024 and lose their lower bits, and a narrower demapper
+input is rounded with its headroom kept.
+
+The reference is the floating-point chain on the unrounded CD-bus samples:
+the equalizer of ``floatchain.py`` from the same start, adapted once per
+symbol with a step of 2·10^−4 (RDE in 16QAM, CMA in QPSK because its DD
+update needs the carrier phase), the offset removed exactly, and the search
+or Viterbi-Viterbi estimate over 28 symbols as above. The 99 % interval of a
+threshold Es/N0 is the threshold of the two ends of the Clopper-Pearson
+intervals of its measured BERs. Two configurations share their noise, so a
+difference between them is known more closely than either interval.
+
+Closed loop results
+~~~~~~~~~~~~~~~~~~~
+
+Both tables were measured with 12-bit MIMO taps, before the tap word was
+trimmed to ten bits (Trims, below), so every penalty is the rise over that
+configuration, and a negative value is a gain. With the 10-bit taps the
+loop needs 7.51 dB in QPSK and 14.25 dB in 16QAM, 0.19 and 0.30 dB above
+the float chain, and ``make width-study`` now measures against them.
+
+QPSK at the reduced size, seed 1, 64,000 bits per point, measured by
+``python3 scripts/width_study.py --table loop --modulation qpsk``. The float
+chain needs 7.32 dB (99 % interval 7.20 to 7.46 dB) and the loop with 12-bit
+taps 7.51 dB (7.40 to 7.64 dB), 0.19 dB more.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Width
+     - Shipped
+     - Penalty (dB) at the values swept
+   * - MIMO taps (``DSC_MIMO_TAP_W``)
+     - 10 (12 when measured)
+     - 8: 0.056, 9: 0.017, 10: −0.001, 11: 0.002, 14: 0.003
+   * - tap bank
+     - 24
+     - 16: 0.003, 18: 0.003, 20: 0.005, 22: 0.003, 28: 0.011
+   * - adaptation error
+     - 12
+     - 5: 0.096, 6: 0.028, 8: 0.004, 10: −0.004, 14: 0.000
+   * - gradient sum
+     - 25
+     - 12: no threshold (155 slips), 14: 0.339, 16: 0.036, 18: 0.010, 20: 0.011
+   * - update rounding
+     - half up
+     - floor: −0.004
+   * - gradient positions G
+     - 2
+     - 1: 0.049, 4: −0.018
+   * - phase bus (``DSC_PH_W``)
+     - 12
+     - 5: −0.016, 6: 0.006, 7: 0.004, 8: 0.000 (equal LLRs)
+   * - NCO phase and frequency
+     - 20
+     - 10: 0.003, 12: −0.005, 14: 0.003, 16: 0.001
+   * - step shift ``MU_DD``
+     - 4
+     - 2: 0.245, 3: 0.032, 5: 0.030, 6: 0.196
+   * - CPR group, symbols
+     - 4
+     - 2: 0.448 (8 slips), 8: −0.108
+   * - CPR window, groups each side
+     - 3
+     - 2: 0.337 (3 slips), 4: −0.063
+   * - demapper input
+     - 10
+     - 7: 0.034, 8: 0.005, 9: −0.005 (measured with 10-bit taps)
+
+16QAM at the reduced size, seed 1, 128,000 bits per point, measured by
+``python3 scripts/width_study.py --table loop --modulation 16qam``. The float
+chain needs 13.94 dB (99 % interval 13.85 to 14.04 dB) and the loop with
+12-bit taps 14.20 dB (14.09 to 14.31 dB), 0.26 dB more. No run slipped
+except the gradient of 12 bits. The update rounding, G and the CPR group are
+left out, because they act alike in both formats or were measured on the
+carrier path.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Width
+     - Shipped
+     - Penalty (dB) at the values swept
+   * - MIMO taps (``DSC_MIMO_TAP_W``)
+     - 10 (12 when measured)
+     - 8: 0.649, 9: 0.146, 10: 0.048, 11: −0.019, 14: 0.002
+   * - tap bank
+     - 24
+     - 16: −0.013, 18: 0.003, 20: 0.001, 22: −0.017, 28: −0.005
+   * - adaptation error
+     - 12
+     - 5: −0.012, 6: −0.014, 8: −0.003, 10: 0.001, 14: −0.006
+   * - gradient sum
+     - 25
+     - 12: 0.864 (2 slips), 14: 0.071, 16: 0.015, 18: 0.000, 20: 0.000
+   * - step shift ``MU_CMA`` (RDE)
+     - 8
+     - 6: 0.269, 7: 0.083, 9: −0.092, 10: −0.100
+   * - NCO phase and frequency
+     - 20
+     - 10: −0.019, 12: −0.025, 14: 0.004, 16: −0.014
+   * - CPR window, groups each side
+     - 3
+     - 2: 0.052, 4: −0.038
+   * - BPS distance clamp
+     - 255
+     - 127: 0.000
+   * - BPS trial entries
+     - 12
+     - 8: 0.009, 9: −0.003, 10: 0.000
+   * - demapper input
+     - 10
+     - 7: 0.067, 8: −0.039, 9: −0.012 (measured with 10-bit taps)
+
+Frequency estimator
+~~~~~~~~~~~~~~~~~~~
+
+The estimator only acts on the NCO when ``FOE_CTRL.TRACK`` is set, which
+the loop above leaves clear, so its words are measured on the estimates
+themselves. The symbols of the loop, with the 150 MHz offset, are taken at
+the EQ-bus level to the FOE model with tracking set and 64 words per
+estimate (``FOE_CTRL.AVG`` = 6), at the lower Es/N0 point of each format. The
+reference is the same fourth-power sum over the same positions and windows
+in double precision on the unrounded symbols. The estimator word is the
+width of both squarings of ``foe.rst`` (shipped 12), varied with its
+fraction bits. The last column is the RMS difference from the float estimate
+of the same window, taken modulo the quarter-turn ambiguity, so it holds
+the error of the word alone.
+
+Measured by ``python3 scripts/width_study.py --table foe --modulation 16qam``
+(and ``qpsk``), 99 estimates each, seed 1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Estimator
+     - 16QAM at 14 dB, RMS error (MHz)
+     - 16QAM, RMS to float (MHz)
+     - QPSK at 7.25 dB, RMS error (MHz)
+     - QPSK, RMS to float (MHz)
+   * - float
+     - 651
+     - 0
+     - 400
+     - 0
+   * - word of 6 bits
+     - 744
+     - 210
+     - 437
+     - 93
+   * - word of 8 bits
+     - 655
+     - 39
+     - 402
+     - 21
+   * - word of 10 bits
+     - 658
+     - 16
+     - 401
+     - 6.8
+   * - word of 12 bits (shipped)
+     - 654
+     - 7.1
+     - 401
+     - 4.2
+   * - word of 14 bits
+     - 654
+     - 7.1
+     - 400
+     - 3.7
+   * - 1 position per word
+     - 1,035
+     -
+     - 711
+     -
+   * - 4 positions per word
+     - 499
+     -
+     - 270
+     -
+
+The shipped word adds 7 MHz RMS to a spread of 650 MHz, which is set by the
+noise and by the number of products in a window. At the reduced size the
+estimator takes two positions per word (eight at full size), and the spread
+falls with the square root of the positions and of the words averaged.
 
 Carrier path findings
 ~~~~~~~~~~~~~~~~~~~~~
@@ -495,21 +724,102 @@ the float chain holds the window at 28 symbols, so the 0.17 dB against it
 is the cost of the two-stage search with shared fine windows and of its
 rounding, not of the window length. It is over the 0.15 dB share of the
 carrier recovery, and a window of four groups each side would bring it
-within the share at the cost of a longer look-ahead.
+within the share at the cost of a longer look-ahead. No width swept lowers
+it: the EQ bus, the derotation table, the clamp and the trial entries cost
+nothing measurable at their shipped values, on the carrier path or in the
+closed loop.
 
 The demapper scale has no effect on the pre-FEC BER as long as the reset
 value survives. At 4 bits the reset scale of ``0x040`` rounds to zero and
 every LLR is zero.
 
+Closed loop findings
+~~~~~~~~~~~~~~~~~~~~
+
+The adaptation words have a wide margin. With the bank adapting away from a
+wrong start in QPSK, a bank of 16 bits, an error of 8 bits and an update
+rounded by floor each cost 0.005 dB or less against the 0.05 dB share, and
+an error of 6 bits costs 0.03 dB. The gradient sum needs its upper 16 to 18
+bits of 25 (0.01 to 0.04 dB at 16), and at 14 bits the update becomes coarse
+enough to cost 0.07 to 0.34 dB. The 16QAM loop starts at its solution, so it
+shows the cost of holding the taps there rather than of finding them, and
+there the adaptation words are free down to the narrowest values swept.
+
+The MIMO tap word costs 0.05 dB at ten bits and 0.15 dB at nine in 16QAM,
+and less in QPSK, where the decision regions are larger. Eleven bits cost
+nothing measurable in either format.
+
+One gradient position per word costs 0.05 dB at the reduced size and four
+gain 0.02 dB, so G = 2 at P = 16 is near the knee. At full size the shipped
+G = 4 takes one position in 20, and the same step per word gives a slower
+loop in symbols, which this reduced-size study does not measure.
+
+The phase bus needs eight bits. The DD error rounds the phase to 256 steps,
+so a bus of eight bits rounded half up gives the same LLRs as the shipped
+twelve (``test_widths.py`` checks this), and down to five bits the cost stays
+within 0.02 dB. The two lowest bits of the shipped bus are constant zero
+and synthesis removes them, so the bus width costs no area as it stands.
+
+The NCO holds the frequency to 20 bits, but ten bits leave at most 6 MHz of
+residual offset at 150 MHz, which the carrier recovery follows at no
+measurable cost in either format. The width is set by the resolution of the
+estimates that it takes in tracking, not by the penalty.
+
+The frequency estimator word of 12 bits adds 4 to 7 MHz RMS to estimates
+whose spread is 400 to 650 MHz at the threshold with 64 words per estimate,
+so the word is not what limits tracking. The spread is, and it is the
+reason the tracking loop moves the NCO by hundreds of megahertz at the
+reduced size.
+
+The tracking step decides more than any width. In QPSK a DD step of 2^−4 is
+best, and one step either way costs 0.03 dB. In 16QAM the RDE update gains
+0.09 to 0.10 dB with a step of 2^−9 or 2^−10 over the 2^−8 used here, and
+loses 0.27 dB at 2^−6. Started from the taps of a nearby channel, the RDE
+loop of the model settles at a higher BER than the float RDE from the same
+taps, at steps of 2^−6 and 2^−8 and with every adaptation word four bits
+wider alike, so that shortfall lies in the update and not in a width. This
+was found with runs of the same case that ``make width-study`` does not
+repeat, and it is why the 16QAM loop starts at its solution.
+
+The BPS trial entries could be 9 bits and the demapper input 8 bits at no
+measurable cost, and the clamp 127 as on the carrier path alone.
+
+Trims
+~~~~~
+
+The MIMO tap word is trimmed from twelve to ten bits (``DSC_MIMO_TAP_W``).
+The tap bus and the bank keep their widths, so the monitor, ``MON_TAP`` and
+the tap commands are unchanged, and the MIMO multiplies the upper ten bits
+of each bus tap. The trim costs 0.05 dB of the 0.10 dB share of the MIMO
+equalizer in 16QAM and nothing measurable in QPSK. Each of the 4,800
+complex multiplies of the MIMO filters at full size shrinks from 10 by 12 to
+10 by 10 bits, and the tap broadcast registers from 38 to 32 bits per tap.
+Scaled by operand width, the multiplies (80% of the 1.58 mm² measured for
+the MIMO filters in Synthesis and timing) shrink by about a sixth, about
+0.2 mm². The trimmed filters have not been synthesized yet.
+
+These trims are measured but not taken, because each changes a unit's
+arithmetic beyond its width definitions:
+
+- an adaptation error of 8 bits (0.004 dB in QPSK), which narrows the 720
+  gradient products of ``dsc_adapt_grad`` from 12 by 11 to 8 by 11 bits;
+- a gradient sum of 18 bits and a bank of 20 bits (0.01 dB or less);
+- a phase bus of 8 bits, exact, which saves wires only;
+- a BPS trial table of 9 bits and a clamp of 127 (no measurable cost);
+- the front-end and CD trims listed in Findings above.
+
 Running the study
 -----------------
 
 ``make width-study`` runs the sweep at the reduced size and the budget,
-trimmed and loading tables at full size, and then the carrier path in 16QAM
-and QPSK and the MIMO equalizer in 16QAM, also at full size. Every run is
-seeded (seed 1 unless ``--seed`` is given). A front-end or CD table takes under a minute, and a
-carrier path table about three minutes with two worker processes
-(``--jobs``) and 1.6 GB. ``dv/tests/test_widths.py``
+trimmed and loading tables at full size, the carrier path in 16QAM and QPSK
+and the MIMO equalizer in 16QAM, also at full size, and then the closed
+loop and the frequency estimator in both formats at the reduced size. Every
+run is seeded (seed 1 unless ``--seed`` is given). A front-end or CD table
+takes under a minute, a carrier path table about three minutes with two
+worker processes (``--jobs``) and 1.6 GB, a closed-loop table 30 to 40
+minutes with two workers on a loaded machine, and an estimator table about
+a minute. ``dv/tests/test_widths.py``
 checks that the parameterized model equals the model at the shipped widths,
 that the floating-point reference compensates the dispersion (and fails with
 the wrong sign), that the shipped widths stay within the share of each unit at
@@ -525,3 +835,14 @@ share of the carrier recovery. These checks run in ``make test`` on 400 words
 and take about a minute. The check of the carrier recovery against its own
 share runs on 1,500 words and is an expected failure, listed as a known
 issue.
+
+For the closed loop it checks that the CD-bus entry of the chain model gives
+the same LLRs with the widths given explicitly, that a phase bus of eight
+bits gives the same LLRs as twelve and one of seven does not, that every
+loop width (tap word, bank, error, gradient, rounding, G, NCO and demapper
+input) reaches the LLRs when narrowed, and that the adapting bank makes at
+most 1.5 times the errors of the float chain while a held bank makes at
+least 1.2 times those of the adapting one. For the estimator it checks that
+the estimates of the shipped word differ from the float estimates by less
+than 2% of their spread (RMS) and that those of a 6-bit word differ by more
+than 10%.

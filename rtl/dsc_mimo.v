@@ -11,7 +11,10 @@ module dsc_mimo #(
     input  [              `DSC_EPOCH_W-1:0] s_cd_epoch,
     input  [             2*P*`DSC_CD_W-1:0] s_cd_x,
     input  [             2*P*`DSC_CD_W-1:0] s_cd_y,
+    // the lower bits of every bus tap are below the multiplier width
+    /* verilator lint_off UNUSEDSIGNAL */
     input  [2*`DSC_NUM_TAPS*`DSC_TAP_W-1:0] s_tap,
+    /* verilator lint_on UNUSEDSIGNAL */
     output                                  m_eq_valid,
     output                                  m_eq_first,
     output [              `DSC_EPOCH_W-1:0] m_eq_epoch,
@@ -24,7 +27,9 @@ module dsc_mimo #(
   localparam HIST = TAPS - 1;
   localparam SW = `DSC_CD_W;
   localparam OW = `DSC_EQ_W;
-  localparam TW = `DSC_TAP_W;
+  localparam BUS_W = `DSC_TAP_W;
+  localparam TW = `DSC_MIMO_TAP_W;
+  localparam DROP = BUS_W - TW;
   localparam NT = `DSC_NUM_TAPS;
   localparam SAMPLE_W = 3 * SW + 1;
   localparam TAP_W = 3 * TW + 2;
@@ -82,14 +87,18 @@ module dsc_mimo #(
   // tap broadcast, each tap as {re + im, im - re, re}
   reg [TAP_BITS-1:0] tap_next;
   reg [TAP_BITS-1:0] tap_reg;
+  reg [TW-1:0] tap_re;
+  reg [TW-1:0] tap_im;
 
   always @* begin : tap_loop
     integer i;
     for (i = 0; i < NT; i = i + 1) begin
+      tap_re = s_tap[2*i*BUS_W+DROP+:TW];
+      tap_im = s_tap[(2*i+1)*BUS_W+DROP+:TW];
       tap_next[i*TAP_W+:TAP_W] = {
-        {s_tap[(2*i+2)*TW-1], s_tap[(2*i+1)*TW+:TW]} + {s_tap[(2*i+1)*TW-1], s_tap[2*i*TW+:TW]},
-        {s_tap[(2*i+2)*TW-1], s_tap[(2*i+1)*TW+:TW]} - {s_tap[(2*i+1)*TW-1], s_tap[2*i*TW+:TW]},
-        s_tap[2*i*TW+:TW]
+        {tap_im[TW-1], tap_im} + {tap_re[TW-1], tap_re},
+        {tap_im[TW-1], tap_im} - {tap_re[TW-1], tap_re},
+        tap_re
       };
     end
   end

@@ -3,17 +3,17 @@
 module dsc_mimo_fir #(
     parameter TAPS = 15
 ) (
-    input                              clk,
-    input                              tick,
-    input  [ TAPS*(3*`DSC_CD_W+1)-1:0] s_win_x,
-    input  [ TAPS*(3*`DSC_CD_W+1)-1:0] s_win_y,
-    input  [TAPS*(3*`DSC_TAP_W+2)-1:0] s_tap_x,
-    input  [TAPS*(3*`DSC_TAP_W+2)-1:0] s_tap_y,
-    output [          2*`DSC_EQ_W-1:0] m_out
+    input                                   clk,
+    input                                   tick,
+    input  [      TAPS*(3*`DSC_CD_W+1)-1:0] s_win_x,
+    input  [      TAPS*(3*`DSC_CD_W+1)-1:0] s_win_y,
+    input  [TAPS*(3*`DSC_MIMO_TAP_W+2)-1:0] s_tap_x,
+    input  [TAPS*(3*`DSC_MIMO_TAP_W+2)-1:0] s_tap_y,
+    output [               2*`DSC_EQ_W-1:0] m_out
 );
 
   localparam SW = `DSC_CD_W;
-  localparam TW = `DSC_TAP_W;
+  localparam TW = `DSC_MIMO_TAP_W;
   localparam OW = `DSC_EQ_W;
   localparam SAMPLE_W = 3 * SW + 1;
   localparam TAP_W = 3 * TW + 2;
@@ -24,7 +24,8 @@ module dsc_mimo_fir #(
   localparam PAIR_W = PROD_W + 2;
   localparam QUAD_W = PAIR_W + 2;
   localparam ACC_W = QUAD_W + 2;
-  localparam signed [ACC_W-1:0] HALF = 512;
+  localparam ONE_SHIFT = TW - 2;
+  localparam signed [ACC_W-1:0] HALF = 1 << (ONE_SHIFT - 1);
   localparam signed [ACC_W-1:0] OUT_MAX = (1 << (OW - 1)) - 1;
   localparam signed [ACC_W-1:0] OUT_MIN = -(1 << (OW - 1));
 
@@ -138,8 +139,8 @@ module dsc_mimo_fir #(
   end
 
   // round half up and saturate
-  wire signed [ACC_W-1:0] round_re = (acc_re_reg + HALF) >>> 10;
-  wire signed [ACC_W-1:0] round_im = (acc_im_reg + HALF) >>> 10;
+  wire signed [ACC_W-1:0] round_re = (acc_re_reg + HALF) >>> ONE_SHIFT;
+  wire signed [ACC_W-1:0] round_im = (acc_im_reg + HALF) >>> ONE_SHIFT;
 
   reg signed [OW-1:0] out_re_reg;
   reg signed [OW-1:0] out_im_reg;

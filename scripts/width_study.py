@@ -114,7 +114,7 @@ CARRIER_SWEEPS = {
     "window_half": (1, 2, 3, 4, 5),
     "clamp": (31, 63, 127, 255, 511),
     "scale_w": (4, 6, 8, 12),
-    "tap_w": (5, 6, 7, 8, 10, 12),
+    "tap_w": (5, 6, 7, 8, 10, 11, 12),
     "trial_w": (7, 8, 9, 10, 12),
     "llr_in_w": (6, 7, 8, 9, 10),
 }
@@ -126,7 +126,7 @@ CARRIER_LABELS = {
     "window_half": "CPR window, groups each side",
     "clamp": "BPS distance clamp",
     "scale_w": "demapper scale",
-    "tap_w": "MIMO taps (DSC_TAP_W)",
+    "tap_w": "MIMO taps (DSC_MIMO_TAP_W)",
     "trial_w": "BPS trial entries",
     "llr_in_w": "demapper input",
 }
@@ -198,7 +198,7 @@ LOOP_SWEEPS = {
 }
 
 LOOP_LABELS = {
-    "tap_w": "MIMO taps (DSC_TAP_W)",
+    "tap_w": "MIMO taps (DSC_MIMO_TAP_W)",
     "bank_w": "tap bank",
     "error_w": "adaptation error",
     "gradient_w": "gradient sum",
@@ -244,6 +244,8 @@ def loop_config(changes):
     for name, value in changes.items():
         if name == "step":
             step = value
+        elif name == "llr_in_w":
+            loop["demap_in_w"] = value
         elif name in wd.CarrierWidths.__dataclass_fields__ and name != "tap_w":
             carrier[name] = value
         else:

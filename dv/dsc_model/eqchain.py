@@ -81,13 +81,14 @@ class ChainOutput:
 class LoopWidths:
     """Widths and decimations of the loop units; the defaults are the shipped ones.
 
-    ``tap_w``, ``bank_w``, ``error_w``, ``gradient_w``, ``rounding``,
-    ``groups`` and ``ph_w`` are those of ``adapt.Widths`` (the MIMO takes the
-    same tap word), ``nco_w``, ``foe_est_w`` and ``foe_taps`` those of
+    ``tap_w`` is the tap word that the MIMO multiplies. Up to the 12-bit tap
+    bus it takes the upper bits of the bus, and a wider word widens the bus.
+    ``bank_w``, ``error_w``, ``gradient_w``, ``rounding``, ``groups`` and
+    ``ph_w`` are those of ``adapt.Widths``, ``nco_w``, ``foe_est_w`` and ``foe_taps`` those of
     ``foe.FoeModel`` and ``demap_in_w`` the symbol input of the demapper.
     """
 
-    tap_w: int = adapt_unit.TAP_W
+    tap_w: int = mimo_unit.MIMO_TAP_W
     bank_w: int = adapt_unit.BANK_W
     error_w: int = adapt_unit.ERROR_W
     gradient_w: int = None
@@ -100,10 +101,14 @@ class LoopWidths:
     demap_in_w: int = demap_unit.EQ_W
 
     @property
+    def bus_w(self):
+        return max(self.tap_w, adapt_unit.TAP_W)
+
+    @property
     def adapt(self):
         return adapt_unit.Widths(
             bank_w=self.bank_w,
-            tap_w=self.tap_w,
+            tap_w=self.bus_w,
             error_w=self.error_w,
             gradient_w=self.gradient_w,
             rounding=self.rounding,
@@ -165,7 +170,7 @@ class ChainModel:
         cd_count = min(len(front.cd_x), max(0, ticks - t.cd_take))
         base = sched.for_block(0)
 
-        mimo = mimo_unit.MimoModel(P, tap_w=w.tap_w)
+        mimo = mimo_unit.MimoModel(P, tap_w=w.tap_w, bus_w=w.bus_w)
         adapt = adapt_unit.AdaptModel(P, ph_delay=t.ph_delay, cfg=cfg_words(base, adapt_unit.CFG_NAMES), widths=w.adapt)
         foe = foe_unit.FoeModel(P, nco_w=w.nco_w, est_w=w.foe_est_w, taps=w.foe_taps)
         foe.reset(base["FOE_CTRL"], base["FOE_NCO"])

@@ -9,6 +9,7 @@ HISTORY = NUM_TAPS - 1
 FILTERS = 4
 CD_W = 10
 TAP_W = 12
+MIMO_TAP_W = 10
 EQ_W = 10
 TAP_SHIFT = 10
 LATENCY = 6
@@ -19,7 +20,7 @@ def pack_taps(re, im):
     return fixed.pack_complex(np.ravel(re), np.ravel(im), TAP_W)
 
 
-def round_output(acc, shift=TAP_SHIFT):
+def round_output(acc, shift=MIMO_TAP_W - 2):
     return fixed.sat(fixed.shift_round(acc, shift, fixed.ROUND_HALF_UP), EQ_W)
 
 
@@ -27,13 +28,15 @@ class MimoModel:
     """One EQ word per CD word, with 14 samples of history per polarization.
 
     Samples and taps are (real, imaginary) pairs of int64 arrays. Taps are
-    indexed [filter, j] with filters XX, XY, YX, YY. A tap word of ``tap_w``
-    bits keeps two integer bits, so 1.0 = 2^(tap_w - 2).
+    indexed [filter, j] with filters XX, XY, YX, YY, and given as on the tap
+    bus of ``bus_w`` bits (1.0 = 2^(bus_w - 2)). The filters multiply the
+    upper ``tap_w`` bits of each, 1.0 = 2^(tap_w - 2).
     """
 
-    def __init__(self, P, tap_w=TAP_W):
+    def __init__(self, P, tap_w=MIMO_TAP_W, bus_w=TAP_W):
         self.P = P
         self.tap_shift = tap_w - 2
+        self.drop = bus_w - tap_w
         self.reset()
 
     def reset(self):
@@ -56,7 +59,7 @@ class MimoModel:
         """
         xr, xi, x_hist_re, x_hist_im = self._windows("x", *x)
         yr, yi, y_hist_re, y_hist_im = self._windows("y", *y)
-        hr, hi = (fixed.as_int(t) for t in taps)
+        hr, hi = (fixed.as_int(t) >> self.drop for t in taps)
 
         def fir(f, sr, si):
             acc_re = sr @ hr[f] - si @ hi[f]
@@ -81,7 +84,7 @@ def direct(x, y, taps, P):
 
     x, y are complex int streams starting at sample 0 with zero history before.
     """
-    hr, hi = (fixed.as_int(t) for t in taps)
+    hr, hi = (fixed.as_int(t) >> (TAP_W - MIMO_TAP_W) for t in taps)
     h = hr + 1j * hi
     count = len(x) // 2
     out_x = np.zeros(count, dtype=complex)

@@ -622,7 +622,7 @@ class CarrierWidths:
     window_half: int = 3      # groups each side of the CPR window
     clamp: int = 255          # BPS distance clamp per component
     scale_w: int = 12         # demapper scale
-    tap_w: int = 12           # MIMO taps, DSC_TAP_W
+    tap_w: int = 10           # MIMO taps, DSC_MIMO_TAP_W
     trial_w: int = 12         # BPS trial rotation entries, 1.0 = 1024
     llr_in_w: int = 10        # demapper symbol input
 
@@ -878,7 +878,7 @@ class MimoCase(CarrierCase):
         re = np.clip(np.round(samples.real), -511, 511).astype(np.int64)
         im = np.clip(np.round(samples.imag), -511, 511).astype(np.int64)
         taps = tuple(narrow_taps(t, w.tap_w) for t in self.taps)
-        equalizer = unit.MimoModel(self.P)
+        equalizer = unit.MimoModel(self.P, tap_w=min(w.tap_w, unit.TAP_W))
         out = np.zeros((2, 2, self.sent.shape[1]), dtype=np.int64)
         for word in range(self.words):
             span = slice(word * self.P, (word + 1) * self.P)

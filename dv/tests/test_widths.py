@@ -217,7 +217,7 @@ def test_phase_bus_of_eight_bits_is_exact(tiny_loop):
 @pytest.mark.parametrize(
     "changes",
     [
-        {"tap_w": 10},
+        {"tap_w": 8},
         {"bank_w": 18},
         {"error_w": 8},
         {"gradient_w": 16},

@@ -15,9 +15,14 @@
 `define DSC_EQ_W 10
 `endif
 
-// equalizer taps at the mimo, 1.0 = 2^10
+// equalizer taps on the tap bus, 1.0 = 2^10
 `ifndef DSC_TAP_W
 `define DSC_TAP_W 12
+`endif
+
+// taps as the mimo multiplies them, the upper bits of the tap bus, 1.0 = 2^8
+`ifndef DSC_MIMO_TAP_W
+`define DSC_MIMO_TAP_W 10
 `endif
 `define DSC_NUM_TAPS 60
 
