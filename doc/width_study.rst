@@ -794,9 +794,12 @@ of each bus tap. The trim costs 0.05 dB of the 0.10 dB share of the MIMO
 equalizer in 16QAM and nothing measurable in QPSK. Each of the 4,800
 complex multiplies of the MIMO filters at full size shrinks from 10 by 12 to
 10 by 10 bits, and the tap broadcast registers from 38 to 32 bits per tap.
-Scaled by operand width, the multiplies (80% of the 1.58 mm² measured for
-the MIMO filters in Synthesis and timing) shrink by about a sixth, about
-0.2 mm². The trimmed filters have not been synthesized yet.
+Synthesized alone by ``make synth-dsc_mimo_fir``, one MIMO output takes
+8,694 µm² (83,640 cells) instead of the 9,887 µm² of Synthesis and timing,
+and its complex multiply 230 µm² instead of 263 µm², with a worst slack of
+926 ps at the slow corner. Over the 160 outputs at full size this saves
+0.19 mm² of 1.58 mm². The tap broadcast registers of ``dsc_mimo`` were not
+synthesized.
 
 These trims are measured but not taken, because each changes a unit's
 arithmetic beyond its width definitions:
