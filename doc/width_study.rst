@@ -489,7 +489,7 @@ in the closed-loop chain model (``eqchain.py``), entered at the CD bus at the
 reduced size (P = 16, N = 256), with every width and decimation a parameter
 of the unit models (``eqchain.LoopWidths``) or of the carrier path above.
 
-The symbols are those of the MIMO case above (DP-QPSK with the inner level
+The symbols are generated as in the MIMO case above (DP-QPSK with the inner level
 at 128, or DP-16QAM with the inner level at 57 so that the CMA radius of
 13.2·A² fits its register), with the same polarization rotation and 0.32
 symbol of DGD, the laser phase noise of the reference channel, additive
@@ -505,9 +505,9 @@ find the channel on its own. In 16QAM it is preloaded with the
 least-squares taps of the channel itself and adapts in RDE with a step of
 2^−8, because from a start that far off the RDE update of the model does
 not reach the error of the float RDE at the steps and widths tried (see
-Closed loop findings). Each run is 3,000 words (24,000 symbols per polarization), and
-the errors of the last 2,000 words are counted as for the carrier path, with
-every segment turned by the best quarter turn. The BER is measured at two
+Closed loop findings). Each run is 3,000 words (24,000 symbols per
+polarization), and the errors of the last 2,000 words are counted as for the
+carrier path, with every segment turned by the best quarter turn. The BER is measured at two
 points (7.25 and 8.0 dB Es/N0 in QPSK, 14.0 and 15.0 dB in 16QAM) and the
 Es/N0 at the threshold BER of 1.2e-2 is interpolated as above. Every
 configuration sees the same bits, phase noise and noise.
@@ -760,16 +760,14 @@ twelve (``test_widths.py`` checks this), and down to five bits the cost stays
 within 0.02 dB. The two lowest bits of the shipped bus are constant zero
 and synthesis removes them, so the bus width costs no area as it stands.
 
-The NCO holds the frequency to 20 bits, but ten bits leave at most 6 MHz of
-residual offset at 150 MHz, which the carrier recovery follows at no
-measurable cost in either format. The width is set by the resolution of the
+The NCO holds the frequency to 20 bits, but ten bits leave a residual offset
+of 6 MHz at 150 MHz (16 MHz at worst), which the carrier recovery follows at
+no measurable cost in either format. The width is set by the resolution of the
 estimates that it takes in tracking, not by the penalty.
 
 The frequency estimator word of 12 bits adds 4 to 7 MHz RMS to estimates
 whose spread is 400 to 650 MHz at the threshold with 64 words per estimate,
-so the word is not what limits tracking. The spread is, and it is the
-reason the tracking loop moves the NCO by hundreds of megahertz at the
-reduced size.
+so the spread, not the word, limits tracking at the reduced size.
 
 The tracking step decides more than any width. In QPSK a DD step of 2^−4 is
 best, and one step either way costs 0.03 dB. In 16QAM the RDE update gains

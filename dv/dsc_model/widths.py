@@ -899,9 +899,9 @@ LOOP_POINTS = {"16qam": (14.0, 15.0), "qpsk": (7.25, 8.0)}
 LOOP_STEP = {"16qam": 8, "qpsk": 4}
 LOOP_OFFSET_HZ = 150e6
 # channel of the preloaded taps in qpsk, which the loop must adapt away from.
-# 16qam starts from the taps of the channel itself, because the rde loop
-# leaves a start this far off only slowly and to a worse error than the
-# float rde, at every width.
+# 16qam starts from the taps of the channel itself, because from a start this
+# far off the rde loop settles at a worse error than the float rde, with the
+# adaptation words widened as well.
 START_ANGLES = {"qpsk": (0.7, 0.4, 0.9), "16qam": JONES_ANGLES}
 START_DGD_SYMBOLS = {"qpsk": 0.16, "16qam": DGD_SYMBOLS}
 
@@ -946,10 +946,9 @@ class LoopCase(MimoCase):
     ``eqchain.py`` at the reduced size. The bank is preloaded through tap
     commands with the least-squares taps of a nearby channel in QPSK
     (``START_ANGLES``, ``START_DGD_SYMBOLS``) or of the channel itself in
-    16QAM, and the unit adapts in RDE
-    (16QAM) or DD-LMS (QPSK) from the start, so the errors counted from
-    ``LOOP_SETTLED_WORDS`` on are those of a bank that has adapted to the
-    channel and tracks it.
+    16QAM, and the unit adapts in RDE (16QAM) or DD-LMS (QPSK) from the
+    start, so the errors counted from ``LOOP_SETTLED_WORDS`` on are those of
+    a bank that has adapted to the channel and tracks it.
     """
 
     def __init__(self, modulation, size, seed):
@@ -963,6 +962,7 @@ class LoopCase(MimoCase):
 
     def received(self, esn0_db):
         return super().received(esn0_db) * self.offset
+
     def cd_words(self, esn0_db):
         samples = self.channel(self.received(esn0_db))
         re = np.clip(np.round(samples.real), -511, 511).astype(np.int64)
