@@ -141,8 +141,10 @@ stimulus is 16QAM with Gaussian noise of 2 LSB per component.
 The tie symbols are found by an exhaustive search over every symbol value
 with the model's trial rotation and distance, so the stimulus itself is
 checked to tie before it is sent. ``dv/tests/test_cpr_bps.py`` runs the four
-cases at P = 16 with seeds 1 and 2, and ``test_cpr_bps_160`` runs them at
-P = 160 (marked slow).
+cases at P = 16 with seeds 1 and 2 and at P = 32 with seed 1, and
+``test_cpr_bps_160`` runs them at P = 160 (marked slow). P = 32 is not a
+shipped size, but it has the look-ahead of the full size (D = 1) and four
+groups per word, so the prefix sum of the unwrapping spans two levels.
 
 Mutants
 -------
@@ -184,8 +186,12 @@ Results
    * - Command
      - Result
    * - ``python3 -m pytest -q -n 2 dv/tests/test_cpr_bps.py``
-     - both seeds pass: every output word, phase word, status word and slip
-       event equals the model, and every case meets its own checks
+     - all three runs pass (P = 16 with two seeds, P = 32): every output
+       word, phase word, status word and slip event equals the model, and
+       every case meets its own checks
+   * - ``python3 -m pytest -q -m slow dv/tests/test_cpr_bps.py::test_cpr_bps_160``
+     - not run: the Verilator build of ``dsc_cpr`` at P = 160 had compiled
+       25 of 184 MB of generated C++ after about 20 minutes, and was stopped
    * - ``python3 -m pytest -q -n 2 dv/tests/test_top_16qam.py``
      - all ten cases pass: every LLR word, mode tag and status read of
        every segment equals the model, the mode tag changes exactly at LLR
@@ -213,8 +219,10 @@ Not tested
   penalty and slips are measured by ``make targets-16qam``.
 - The top-level runs do not place a cycle slip in 16QAM, and the 16QAM slip
   count at the top level is compared with the model only as it comes.
-- ``bps_ramp_across_quadrants`` reaches two quadrant changes inside one
-  word only at P = 160, where NG = 20. At P = 16 a word has two groups.
+- On the followed ramp, two quadrant changes inside one word need more than
+  15 groups per word, so only ``test_cpr_bps_160`` checks them, and it has
+  not run. At P = 16 and 32 the fast ramps put two changes into one word
+  (counting the jump from the word before).
 - These tests slice at levels of 57 (top level), 64 and 80 to 100 only.
   Other levels reach the phase search in ``tb_cpr.py``.
 

@@ -163,7 +163,7 @@ async def bps_trial_ties(dut):
     coarse_ties = bench.model.ties[0] - ties_before[0]
     fine_ties = bench.model.ties[1] - ties_before[1]
     assert coarse_ties >= 20 and fine_ties >= 20, f"coarse ties {coarse_ties}, fine ties {fine_ties}"
-    assert bench.compared >= 100, bench.compared
+    assert bench.compared >= 10 * (2 * cpr.lookahead(P) + 2), bench.compared
 
 
 @cocotb.test()
@@ -186,7 +186,8 @@ async def bps_ramp_across_quadrants(dut):
     offset = np.round(settled / 1024)
     assert np.all(offset == offset[0]), "the unwrapped phase lost a quarter turn on a ramp the search follows"
     inside = max(int(np.count_nonzero(np.diff(quadrants(word[0])))) for word in bench.phases)
-    needed = 1 if P == 16 else 2
+    # two crossings of a 6 degree ramp need more than 15 groups in a word
+    needed = 2 if cpr.groups_per_word(P) > 15 else 1
     assert inside >= needed, f"at most {inside} quadrant changes inside one word"
 
     # too fast to follow, so the jumps land in both groups of a word

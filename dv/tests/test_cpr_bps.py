@@ -27,6 +27,11 @@ def test_cpr_bps_16(seed):
     run_bps(16, seed)
 
 
+# P = 32 has the look-ahead of the full size (D = 1) and four groups per word
+def test_cpr_bps_32():
+    run_bps(32)
+
+
 @pytest.mark.slow
 def test_cpr_bps_160():
     run_bps(160)
