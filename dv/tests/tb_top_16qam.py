@@ -18,7 +18,7 @@ from tb_top_llr import (
     seen_llrs,
 )
 
-# inner level of the grid; 13.2 A^2 still fits EQ_CMA_RADIUS
+# inner grid level, small enough that 13.2 A^2 fits EQ_CMA_RADIUS
 LEVEL = 57
 ESN0_DB = 20.0
 MODE_QPSK = 0
