@@ -101,6 +101,7 @@ width-study:
 	$(PYTHON) scripts/width_study.py --table carrier --modulation 16qam --size full
 	$(PYTHON) scripts/width_study.py --table carrier --modulation qpsk --size full
 	$(PYTHON) scripts/width_study.py --table mimo --modulation 16qam --size full
+	$(PYTHON) scripts/width_study.py --table acquisition --size full
 
 # synthesis per unit, at most SYNTH_JOBS flow runs at once
 FLOW_HOME ?= /opt/orfs/flow

@@ -504,6 +504,75 @@ The demapper scale has no effect on the pre-FEC BER as long as the reset
 value survives. At 4 bits the reset scale of ``0x040`` rounds to zero and
 every LLR is zero.
 
+Acquisition widths
+------------------
+
+The tone and clock recovery widths set how well the timing phase θ and the
+offset estimate δ are measured, not the BER of the data path, so they are
+measured against the same arithmetic in double precision. The channel is the
+reference channel in 16QAM at Es/N0 = 16 dB without the rotation, with the
+CD provisioned at the largest value the overlap holds. The spectra are the H
+multiply outputs of the bit-accurate front-end and CD model, so both sides
+start from the same 14-bit words. θ in floating point is the argument of the
+determinant of the wide matrix formed from those words without rounding, and
+δ in floating point is the power centroid of the same lanes, over windows of
+16 blocks. One width at a time is varied, the others at their shipped
+values. A component width keeps its headroom, so one more bit is one more
+fraction bit, and the reduction of P' follows the square of the component
+width.
+
+The θ error is the rms difference from floating point in units of θ
+(2^−16 turn of the determinant), and its cost is the increase of the
+detector's own scatter, 10·log10(1 + (error/scatter)²) dB, where the scatter
+is the rms of θ in floating point from block to block (997 units at full
+size). The δ error is the rms difference of T/S0 before its rounding to whole
+bins, which adds 0.29 bin rms at every width. At full size, measured by
+``scripts/width_study.py --table acquisition --size full`` (63 blocks, seed
+1, part of ``make width-study``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Width
+     - Values
+     - θ error (units)
+     - Scatter increase (dB)
+   * - tone matrix components (12)
+     - 10, 11, **12**, 13, 14
+     - 39.9, 19.1, **9.0**, 6.6, 0.9
+     - 0.0069, 0.0016, **0.0004**, 0.0002, 0
+   * - scaled matrix parts (16)
+     - 10, 12, **16**, 18
+     - 18.0, 9.9, **9.0**, 8.9
+     - 0.0014, 0.0004, **0.0004**, 0.0003
+   * - scaled determinant (16)
+     - 10, 12, 14, **16**
+     - 33.8, 13.0, 9.6, **9.0**
+     - 0.0050, 0.0007, 0.0004, **0.0004**
+   * - CORDIC iterations (16)
+     - 8, 10, 12, **16**
+     - 43.4, 13.9, 9.4, **9.0**
+     - 0.0082, 0.0009, 0.0004, **0.0004**
+
+.. list-table::
+   :header-rows: 1
+
+   * - Width
+     - Values
+     - δ error (bins rms)
+   * - centroid components (10)
+     - 6, 8, **10**, 12, 14
+     - 0.837, 0.196, **0.098**, 0.093, 0.106
+
+The shipped widths add 9 units to a scatter of 997, 0.0004 dB, and 0.1 bin to
+an estimate whose own scatter is 0.9 bin over the reset window. Every width of
+the timing path could lose two bits (the tone matrix one) for less than
+0.01 dB. At the reduced size (``--size reduced``, 255 blocks) the scatter is
+6,070 units because a block holds 80 symbols, and the shipped widths add
+112 units (0.0015 dB) and 0.066 bin. That figure is not monotone in the
+matrix width (307 units at 10 bits, 325 at 11) because a few blocks with a
+determinant near zero dominate it.
+
 Running the study
 -----------------
 
