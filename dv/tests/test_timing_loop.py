@@ -58,10 +58,11 @@ def check_lock(P, clock, loop, ppm, words, lock_field):
     errors = np.array([clock.timing_error(w) for w in range(max(first, words // 2), words)])
     wander = np.max(np.abs(errors - np.mean(errors)))
     assert wander <= bound, (wander, bound)
-    advances = sum(1 for _, d in loop.steps if d)
-    delays = len(loop.steps) - advances
-    # the steps follow the clock offset to within the wander
-    drift_steps = ppm * 1e-6 * words * P * 64
+    # in the second half the steps follow the clock offset to within the wander
+    late = [d for r, d in loop.steps if r >= words // 2]
+    advances = sum(late)
+    delays = len(late) - advances
+    drift_steps = ppm * 1e-6 * (words - words // 2) * P * 64
     assert abs((advances - delays) - drift_steps) <= 64 * 2 * bound + 2, (advances, delays, drift_steps)
     assert len({r for r, _ in loop.steps}) == len(loop.steps), "two steps on one word"
     return first
@@ -108,7 +109,7 @@ def test_reset_threshold_never_met_at_reduced_size():
 @pytest.mark.slow
 @pytest.mark.parametrize("ppm", [20.0, -20.0])
 def test_loop_locks_full(ppm):
-    words = 2500
+    words = 4000
     clock, loop = loop_run(160, 2048, words, ppm, 5, ctrl=RESET_GAINS)
     first = check_lock(160, clock, loop, ppm, words, 0x0010_1000)
     assert first < 2000, first
