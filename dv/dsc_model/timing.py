@@ -3,7 +3,7 @@
 from . import fixed
 from .foe import cordic
 
-CTRL_RESET = 0x0005_A601
+CTRL_RESET = 0x0005_A600
 LOCK_RESET = 0x0010_1000
 STEP = 1 << 26
 THETA_TICKS = 16

@@ -84,7 +84,6 @@ class CdEstBench:
         self.previous_tick = 0
         self.previous_status = None
         self.expected = None
-        self.index_every_tick = False
 
     async def start(self, ctrl, coarse, fine, center):
         dut = self.dut
@@ -151,10 +150,6 @@ class CdEstBench:
             self.results.append(value)
         words = [int(v) for v in fixed.unpack(status, 3, 32, signed=False)]
         wanted = list(expected["status"])
-        if not (self.index_every_tick or seen["req_valid"]):
-            # INDEX is compared where a request is issued, and on every tick only in its own test
-            words[0] &= ~0xFF00
-            wanted[0] &= ~0xFF00
         assert words == wanted, f"status {[hex(w) for w in words]}, expected {[hex(w) for w in wanted]} {where}"
 
 
@@ -311,10 +306,9 @@ async def abort_restart_and_reset(dut):
 
 @cocotb.test()
 async def index_names_last_request(dut):
-    """INDEX names the candidate requested last on every tick, not the one about to be requested."""
+    """INDEX names the candidate requested last on every tick and is 0 until the first request."""
     rng = np.random.default_rng(SEED + 4)
     bench = CdEstBench(dut, SEED + 4, Link(rng, -2_000, 1 << 16))
-    bench.index_every_tick = True
     await bench.start(SMALL, 5_000 | (2 << 16), 250 | (2 << 16), 0)
     bench.start_next = True
     await bench.run_until_done(20_000)

@@ -41,13 +41,14 @@ class TimingBench:
         self.rng = random.Random(seed)
         self.nrng = np.random.default_rng(seed)
         self.density = density
-        self.ctrl = model.CTRL_RESET
+        self.ctrl = model.CTRL_RESET | 1
         self.lock = model.LOCK_RESET
         self.model = model.TimingModel(self.ctrl, self.lock)
         self.ticks = 0
         self.blocks = 0
         self.epoch = 0
         self.hold = 0
+        self.enable = 0
         self.phase = self.rng.uniform(-0.5, 0.5)
         self.drift = 0.0
         self.radius = 1 << 22
@@ -70,6 +71,7 @@ class TimingBench:
         dut.s_tone_epoch.value = 0
         dut.s_tone_wide.value = 0
         dut.s_hold.value = 0
+        dut.s_enable.value = 0
         dut.cfg_timing_ctrl.value = self.ctrl
         dut.cfg_timing_lock.value = self.lock
         start_clock(dut.clk)
@@ -128,7 +130,8 @@ class TimingBench:
         dut.tick.value = 1
         dut.s_tone_valid.value = int(valid)
         dut.s_hold.value = self.hold
-        expected = self.model.tick(valid, self.epoch, parts, self.hold, self.ctrl, self.lock)
+        dut.s_enable.value = self.enable
+        expected = self.model.tick(valid, self.epoch, parts, self.hold, self.ctrl, self.lock, self.enable)
         self.ticks += 1
         self.previous_tick = 1
         self.previous_expected = expected
@@ -194,8 +197,9 @@ async def hold_enable_and_fields(dut):
     await bench.start()
     bench.drift = 0.03
     await bench.run(30)
-    for _ in range(8):
+    for _ in range(10):
         bench.hold = int(bench.rng.random() < 0.4)
+        bench.enable = int(bench.rng.random() < 0.5)
         if bench.rng.random() < 0.6:
             ctrl = (
                 int(bench.rng.random() < 0.8)
@@ -208,8 +212,11 @@ async def hold_enable_and_fields(dut):
         bench.drift = bench.rng.uniform(-0.2, 0.2)
         await bench.run(bench.rng.randrange(5, 25))
     bench.hold = 0
+    bench.enable = 1
     bench.configure(model.CTRL_RESET, model.LOCK_RESET)
     await bench.run(20)
+    bench.enable = 0
+    await bench.run(10)
 
 
 @cocotb.test()

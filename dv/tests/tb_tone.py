@@ -58,10 +58,17 @@ class ToneBench:
         dut.s_spec_y.value = 0
         dut.cfg_tone_ctrl.value = self.cfg_tone_ctrl
         dut.cfg_cd_delta.value = 0
+        self.model.reset(self.cfg_tone_ctrl, 0)
         start_clock(dut.clk)
         for _ in range(4):
             await FallingEdge(dut.clk)
         dut.rst.value = 0
+        await self.settle()
+
+    async def settle(self):
+        # the unit goes on loading the committed set for three cycles after a reset
+        for _ in range(4):
+            await self.cycle(False)
 
     def outputs(self):
         dut = self.dut
@@ -138,11 +145,14 @@ class ToneBench:
                 (last + model.delta_ticks(N), record["delta"], record["delta_freq"], stat, record["power"])
             )
 
-    def set_config(self, tone_ctrl, cd_delta):
+    async def set_config(self, tone_ctrl, cd_delta):
         self.cfg_tone_ctrl = tone_ctrl
         self.cfg_cd_delta = cd_delta & 0xFFF
         self.dut.cfg_tone_ctrl.value = tone_ctrl
         self.dut.cfg_cd_delta.value = cd_delta & 0xFFF
+        # the committed words must be stable for three ticks before the row that loads them
+        for _ in range(3):
+            await self.next_tick()
 
     async def reset(self, cycles=3):
         dut = self.dut
@@ -157,12 +167,13 @@ class ToneBench:
             self.previous_tick = 1
         dut.rst.value = 0
         self.previous_outputs = None
-        self.model.reset()
+        self.model.reset(self.cfg_tone_ctrl, self.cfg_cd_delta)
         # results still in the pipeline are dropped with it
         self.expected_matrices = [m for m in self.expected_matrices if m[0] <= self.ticks]
         self.expected_deltas = [d for d in self.expected_deltas if d[0] <= self.ticks]
         assert value_of(dut.m_tone_valid) == 0 and value_of(dut.m_delta_valid) == 0
         assert value_of(dut.stat_tone) == 0, "status not cleared by reset"
+        await self.settle()
 
     async def drain(self, ticks=40):
         for _ in range(ticks):
@@ -201,7 +212,7 @@ async def random_spectra_and_loads(dut):
         await bench.block(*bench.random_block(), epoch)
 
     # a changed committed word without a new epoch is not loaded
-    bench.set_config(0x0002_0403, 17)
+    await bench.set_config(0x0002_0403, 17)
     for _ in range(4):
         await bench.block(*bench.random_block(), epoch)
 
@@ -212,7 +223,7 @@ async def random_spectra_and_loads(dut):
         wide = bench.rng.randrange(64)
         average = bench.rng.choice([0, 1, 2, 9])
         delta = bench.rng.randint(-limit, limit)
-        bench.set_config(narrow | (wide << 8) | (average << 16), delta)
+        await bench.set_config(narrow | (wide << 8) | (average << 16), delta)
         for _ in range(bench.rng.randrange(3, 9)):
             await bench.block(*bench.random_block(), epoch)
     await bench.drain()
@@ -231,12 +242,12 @@ async def clamps_saturation_and_silence(dut):
         x = spectrum(bench.nrng, 1500, N / 2 - N / 16, N / 32)
         await bench.block(x, x.copy(), epoch)
     epoch = 1
-    bench.set_config(2 | (5 << 8) | (1 << 16), -(N // 4) - 7)
+    await bench.set_config(2 | (5 << 8) | (1 << 16), -(N // 4) - 7)
     for _ in range(2):
         x = spectrum(bench.nrng, 50, -N / 2 + N / 16, N / 32)
         await bench.block(x, x, epoch)
     epoch = 2
-    bench.set_config(7 | (40 << 8) | (1 << 16), N // 4 + 9)
+    await bench.set_config(7 | (40 << 8) | (1 << 16), N // 4 + 9)
     zero = np.zeros((8, ROW), dtype=complex)
     for _ in range(2):
         await bench.block(zero, zero, epoch)
@@ -256,7 +267,7 @@ async def reset_in_traffic(dut):
     for _ in range(5):
         await bench.block(*bench.random_block(), 0)
     # not loaded before the reset, because the epoch does not change
-    bench.set_config(3 | (7 << 8) | (1 << 16), 5)
+    await bench.set_config(3 | (7 << 8) | (1 << 16), 5)
     for _ in range(2):
         await bench.block(*bench.random_block(), 0)
     await bench.block(*bench.random_block(), 0, rows=5)
@@ -269,24 +280,45 @@ async def reset_in_traffic(dut):
 
 
 @cocotb.test()
-async def first_block_after_reset_loads(dut):
-    """Fields written before a short reset, or after a reset and before block 0, reach block 0."""
+async def short_resets_and_later_sets(dut):
+    """A reset of any length loads the committed set, and a later set needs a new epoch."""
     bench = ToneBench(dut, SEED + 30)
     await bench.start()
     for _ in range(3):
         await bench.block(*bench.random_block(), 0)
-    bench.set_config(2 | (8 << 8) | (1 << 16), 3)
-    await bench.reset(2)
-    for _ in range(3):
-        await bench.block(*bench.random_block(), 0)
-    await bench.block(*bench.random_block(), 0, rows=2)
+    for cycles, fields in ((1, (2 | (8 << 8) | (1 << 16), 3)), (2, (6 | (7 << 8) | (1 << 16), -9))):
+        await bench.set_config(*fields)
+        await bench.reset(cycles)
+        for _ in range(3):
+            await bench.block(*bench.random_block(), 0)
+        await bench.block(*bench.random_block(), 0, rows=2)
+
+    # a set committed after the reset is not used by blocks of epoch 0
     await bench.reset(6)
-    bench.set_config(0 | (4 << 8) | (1 << 16), -6)
+    await bench.set_config(0 | (4 << 8) | (1 << 16), -6)
     for _ in range(3):
         await bench.block(*bench.random_block(), 0)
     await bench.block(*bench.random_block(), 0, rows=3)
+
+    # and it is used from the first block of a new epoch
     await bench.reset(6)
-    bench.set_config(5 | (9 << 8) | (1 << 16), 11)
+    await bench.block(*bench.random_block(), 0)
+    await bench.set_config(5 | (9 << 8) | (1 << 16), 11)
+    for _ in range(3):
+        await bench.block(*bench.random_block(), 1)
+    await bench.drain()
+    bench.compare()
+
+
+@cocotb.test()
+async def new_epoch_at_block_zero(dut):
+    """Block 0 after a reset that carries a new epoch loads the set committed since the reset."""
+    bench = ToneBench(dut, SEED + 40)
+    await bench.start()
+    for _ in range(2):
+        await bench.block(*bench.random_block(), 0)
+    await bench.reset(6)
+    await bench.set_config(5 | (9 << 8) | (1 << 16), 11)
     for _ in range(3):
         await bench.block(*bench.random_block(), 1)
     await bench.drain()

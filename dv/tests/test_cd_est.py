@@ -2,7 +2,13 @@ import pytest
 
 from dsc_tb.runner import run
 
-PASSING = ["sweep_matches_model", "reset_fields_and_block_wrap", "ties_and_saturated_candidates", "abort_restart_and_reset"]
+CASES = [
+    "sweep_matches_model",
+    "reset_fields_and_block_wrap",
+    "ties_and_saturated_candidates",
+    "abort_restart_and_reset",
+    "index_names_last_request",
+]
 
 
 def run_cd_est(seed, testcase):
@@ -18,12 +24,4 @@ def run_cd_est(seed, testcase):
 
 @pytest.mark.parametrize("seed", [1, 2])
 def test_cd_est(seed):
-    run_cd_est(seed, PASSING)
-
-
-@pytest.mark.xfail(
-    strict=False,
-    reason="known issue: CDEST_STATUS.INDEX moves to the next candidate one tick before its request is issued",
-)
-def test_cd_est_index():
-    run_cd_est(1, "index_names_last_request")
+    run_cd_est(seed, CASES)

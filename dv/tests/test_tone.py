@@ -2,10 +2,16 @@ import pytest
 
 from dsc_tb.runner import run
 
-PASSING = ["random_spectra_and_loads", "clamps_saturation_and_silence", "reset_in_traffic"]
+CASES = [
+    "random_spectra_and_loads",
+    "clamps_saturation_and_silence",
+    "reset_in_traffic",
+    "short_resets_and_later_sets",
+    "new_epoch_at_block_zero",
+]
 
 
-def run_tone(p, n, seed, testcase=PASSING):
+def run_tone(p, n, seed, testcase=CASES):
     run(
         toplevel="dsc_tone",
         filelist="dsc_tone",
@@ -20,15 +26,6 @@ def run_tone(p, n, seed, testcase=PASSING):
 @pytest.mark.parametrize("seed", [1, 2])
 def test_tone_16(seed):
     run_tone(16, 256, seed)
-
-
-@pytest.mark.xfail(
-    strict=False,
-    reason="known issue: dsc_tone keeps its old fields for block 0 when they change just before a reset "
-    "of fewer than four cycles or between the reset and block 0",
-)
-def test_tone_16_first_block_load():
-    run_tone(16, 256, 1, testcase="first_block_after_reset_loads")
 
 
 @pytest.mark.slow
