@@ -96,7 +96,8 @@ changes in a cycle without a tick.
        and 9; a changed word without a new epoch; full-scale rows, a band
        beyond the limit and silent blocks; a reset of 1 to 8 cycles in
        mid-block; a set committed after a reset with and without a new
-       epoch
+       epoch, the new epoch also at block 0; every changed word held for
+       three ticks before the row that may load it
      - every matrix, block index and epoch, every estimate, ``m_delta_freq``
        and both status words equal to the model, at t7(b) + 5 and
        t7(b) + 10 + log2 N; results in flight at a reset dropped; status 0
@@ -179,16 +180,26 @@ applied with ``CTRL.SRST``, so it holds from block 0.
      - ``SEQ_CTRL.ENABLE`` without ``CD_PROV``, links at +5,300, −5,300, 0
        and a random value, ``COARSE_ACC`` and ``FINE_ACC`` of 3
      - ``u_cd_est`` equal to ``CdEstModel`` on its own ports at every tick;
-       the result within 125 ps/nm of the link; ``CDEST_STATUS`` done,
-       ``SEQ_SWEEP_CD`` and the ``CDEST_DONE`` event; the cycle count from
-       the release of the soft reset to the result, within 160,000
+       ``CDEST_STATUS`` done, ``SEQ_SWEEP_CD`` equal to the result and the
+       ``CDEST_DONE`` event
+   * - ``test_top_sweep_reset_fields`` (slow)
+     - as above at +5,300 and −5,300 with the reset ``CDEST_*`` fields
+     - as above, and the result within 125 ps/nm of the link and within
+       160,000 cycles of the release of the soft reset
    * - ``test_top_sweep_soft_reset``
      - ``CTRL.SRST`` after eight requests
-     - status and result 0, no event, and a new sweep to the right result
+     - ``CDEST_STATUS`` and ``CDEST_RESULT`` 0, no ``CDEST_DONE`` event, the
+       model reset with the unit, and a new sweep to its end
    * - ``test_top_sweep_firmware_commit``
      - a firmware commit of ``CD_VALUE`` = 1,234 after six requests
-     - the commit completes, the value never reaches ``u_cd`` while the
-       sweep runs, and the sweep ends with the right result
+     - the commit is no longer pending, only the candidates reach ``u_cd``
+       while the sweep runs, and the sweep ends equal to the model
+
+With eight blocks a candidate the narrow cost of the reduced size is too
+noisy to rank the coarse candidates. On the model, at −5,300 ps/nm, the block
+energy scatters by about 80 % of its mean, and the peak at −5,000 is only 1.5
+times the energy at +5,000. The accuracy is therefore checked with the reset
+accumulations only.
 
 Full-size variants of the tone, clock-lock and sweep tests are marked slow.
 
