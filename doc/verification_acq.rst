@@ -183,7 +183,7 @@ applied with ``CTRL.SRST``, so it holds from block 0.
        ``CDEST_STATUS`` done, ``SEQ_SWEEP_CD`` equal to the result and the
        ``CDEST_DONE`` event
    * - ``test_top_sweep_reset_fields`` (slow)
-     - as above at +5,300 and −5,300 with the reset ``CDEST_*`` fields
+     - the four links above with the reset ``CDEST_*`` fields
      - as above, and the result within 125 ps/nm of the link and within
        160,000 cycles of the release of the soft reset
    * - ``test_top_sweep_soft_reset``
@@ -201,7 +201,8 @@ energy scatters by about 80 % of its mean, and the peak at −5,000 is only 1.5
 times the energy at +5,000. The accuracy is therefore checked with the reset
 accumulations only.
 
-Full-size variants of the tone, clock-lock and sweep tests are marked slow.
+Full-size variants of the clock-lock and sweep tests, and the reset-field
+sweeps at the reduced size, are marked slow.
 
 Mutants
 -------
@@ -235,18 +236,47 @@ Running
 Results
 -------
 
+The unit and top-level runs below were made on the RTL with the revised tone
+reset load, the enable level of the clock recovery and the ``INDEX`` timing
+of the estimator, at 16/256.
+
 .. list-table::
    :header-rows: 1
 
    * - Command
      - Outcome
    * - ``pytest -n 2 test_tone.py test_timing.py test_cd_est.py``
-     - every unit output equal to the model at 16/256 on seeds 1 and 2
+     - every unit output equal to the model on seeds 1 and 2
    * - ``pytest test_timing_clock.py test_timing_loop.py``
-     - pass at the reduced size; the full-size loop (slow) not run
+     - pass; lock at the reduced size at word 219 to 229 with the reduced
+       size's fields; the reset gains there lose lock after about 2,400
+       words on one of three states (expected failure)
+   * - ``pytest -m slow test_timing_loop.py``
+     - pass; lock at full size with the reset fields after about 1,300
+       words (130 blocks) at ±20 ppm, sampling phase within 1/32 symbol
    * - ``pytest -n 2 test_top_acq.py -k tone``
      - every matrix and estimate equal to the model in all four cases;
-       estimates of −11 and −13 bins at −3 GHz (target −11.76), 12 and 11
-       at +3 GHz, 0 and 0 at 0 Hz, −1 and 0 with −5,300 ps/nm
+       estimates of −11 and −13 bins at −3 GHz (target −11.76, expected
+       failure of the one-bin check), 12 and 11 at +3 GHz, 0 and 0 at 0 Hz,
+       −1 and 0 with −5,300 ps/nm
+   * - ``pytest -n 2 test_top_acq.py -k clock_lock``
+     - every step equal to the model in all three cases; lock at word 219,
+       219 and 229; 60, 63 and 64 steps; wander 0.016, 0.032 and 0.012 of a
+       symbol against a bound of 0.125
+   * - ``pytest -n 2 test_top_acq.py -k sweep``
+     - every ``u_cd_est`` output equal to the model in the four sweeps, the
+       soft reset and the firmware commit; with eight blocks a candidate the
+       results were +5,750, +6,250, −250 and −2,000 for links at +5,300,
+       −5,300, 0 and −2,012
+   * - ``pytest -m slow test_top_acq.py -k sweep_reset_fields``
+     - every ``u_cd_est`` output equal to the model; results +5,250,
+       −5,250 and −2,000 for links at +5,300, −5,300 and −2,012 ps/nm, and
+       −250 for a link at 0 (outside the 125 ps/nm bound, expected
+       failure); 30 requests and 51,896 cycles from the release of the soft
+       reset to the result in each run
    * - ``scripts/mutants.py run M34 M35``
      - both killed by their tests
+
+The full-size top-level tests (clock lock and sweep) were not run,
+because a full-size build of ``dsc_top`` does not finish within the time
+available on the shared machine.
