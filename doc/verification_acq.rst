@@ -201,8 +201,10 @@ energy scatters by about 80 % of its mean, and the peak at −5,000 is only 1.5
 times the energy at +5,000. The accuracy is therefore checked with the reset
 accumulations only.
 
-Full-size variants of the clock-lock and sweep tests, and the reset-field
-sweeps at the reduced size, are marked slow.
+``make test`` runs one case of each top-level test (+3 GHz, +20 ppm on the
+first state, the random link, the soft reset and the firmware commit), and
+``make test-slow`` runs the other cases, the reset-field sweeps and the
+full-size variants of the clock-lock and sweep tests.
 
 Mutants
 -------

@@ -10,6 +10,17 @@ TONE_CASES = {
 }
 
 
+# one case of each kind runs in make test, the others in make test-slow, to keep
+# the number of top-level simulations in the default target small
+def case_marks(name, quick, xfail=None):
+    marks = []
+    if name not in quick:
+        marks.append(pytest.mark.slow)
+    if xfail and name in xfail:
+        marks.append(pytest.mark.xfail(strict=False, reason=xfail[name]))
+    return pytest.param(name, marks=marks)
+
+
 def run_top(name, testcase, p=16, n=256, env=None):
     extra = {"DSC_P": str(p), "DSC_N": str(n), "DSC_SEED": "1"}
     extra.update(env or {})
@@ -27,23 +38,10 @@ def run_top(name, testcase, p=16, n=256, env=None):
 
 # one window at -3 GHz lands 1.24 bins from the target, within the estimator's
 # own scatter of about 0.45 bin rms over 64 blocks but outside one bin
-TONE_MISSES = {"minus_3ghz"}
+TONE_MISSES = {"minus_3ghz": "known issue: tone offset estimate more than one bin from the offset at -3 GHz"}
 
 
-@pytest.mark.parametrize(
-    "case",
-    [
-        pytest.param(
-            name,
-            marks=pytest.mark.xfail(
-                strict=False, reason="known issue: tone offset estimate more than one bin from the offset at -3 GHz"
-            ),
-        )
-        if name in TONE_MISSES
-        else name
-        for name in sorted(TONE_CASES)
-    ],
-)
+@pytest.mark.parametrize("case", [case_marks(name, {"plus_3ghz"}, TONE_MISSES) for name in sorted(TONE_CASES)])
 def test_top_tone(case):
     offset, cd_sign = TONE_CASES[case]
     run_top(f"tone_{case}", "tone_matches_model", env={"DSC_OFFSET_HZ": offset, "DSC_CD_SIGN": cd_sign})
@@ -52,7 +50,7 @@ def test_top_tone(case):
 LOCK_CASES = {"plus_20ppm_state1": ("20", "1"), "minus_20ppm_state2": ("-20", "2"), "plus_20ppm_state3": ("20", "3")}
 
 
-@pytest.mark.parametrize("case", sorted(LOCK_CASES))
+@pytest.mark.parametrize("case", [case_marks(name, {"plus_20ppm_state1"}) for name in sorted(LOCK_CASES)])
 def test_top_clock_lock(case):
     ppm, seed = LOCK_CASES[case]
     run_top(f"lock_{case}", "clock_lock", env={"DSC_PPM": ppm, "DSC_SEED": seed, "DSC_WORDS": "3000"})
@@ -64,7 +62,7 @@ def test_top_clock_lock_full(ppm):
     run_top(f"lock_full_{ppm}", "clock_lock", p=160, n=2048, env={"DSC_PPM": ppm, "DSC_WORDS": "4000"})
 
 
-@pytest.mark.parametrize("target", ["max", "min", "zero", "random"])
+@pytest.mark.parametrize("target", [case_marks(name, {"random"}) for name in ("max", "min", "zero", "random")])
 def test_top_sweep(target):
     run_top(f"sweep_{target}", "sweep", env={"DSC_SWEEP_CD": target, "DSC_SWEEP_ACC": "3", "DSC_WORDS": "9000"})
 
