@@ -249,6 +249,8 @@ of the estimator, at 16/256.
      - Outcome
    * - ``pytest -n 2 test_tone.py test_timing.py test_cd_est.py``
      - every unit output equal to the model on seeds 1 and 2
+   * - ``pytest -m slow test_tone.py``
+     - every tone output equal to the model at 160/2048
    * - ``pytest test_timing_clock.py test_timing_loop.py``
      - pass; lock at the reduced size at word 219 to 229 with the reduced
        size's fields; the reset gains there lose lock after about 2,400
