@@ -110,6 +110,7 @@ width-study:
 	$(PYTHON) scripts/width_study.py --table loop --modulation 16qam --size reduced
 	$(PYTHON) scripts/width_study.py --table foe --modulation qpsk --size reduced
 	$(PYTHON) scripts/width_study.py --table foe --modulation 16qam --size reduced
+	$(PYTHON) scripts/width_study.py --table acquisition --size full
 
 # synthesis per unit, at most SYNTH_JOBS flow runs at once
 FLOW_HOME ?= /opt/orfs/flow
