@@ -19,6 +19,8 @@ SIZES = {"reduced": (16, 256), "full": (160, 2048)}
 TARGET_CYCLES = {"provisioned": 40_000, "sweep": 200_000}
 ESN0_DB = {"qpsk": 14.0, "16qam": 20.0}
 LEVEL_16QAM = 57
+REDUCED_TIMING_CTRL = 0x0008_C501
+REDUCED_TIMING_LOCK = (16 << 16) | 16384
 # cycles from an ADC word at the port to the unit tick that reads it
 TICK_DEPTH = 3
 
@@ -59,6 +61,10 @@ def firmware_set(N, modulation, path, cd):
         "FE_GAIN_X": 0x2000,
         "FE_GAIN_Y": 0x2000,
     })
+    if N == 256:
+        # the detector scatters too much at 80 symbols a block for the reset lock threshold,
+        # so the reduced size runs the clock loop with the settings of its own closed-loop tests
+        regs.update({"TIMING_CTRL": REDUCED_TIMING_CTRL, "TIMING_LOCK": REDUCED_TIMING_LOCK})
     if modulation == "16qam":
         regs.update({
             "DEMAP_CTRL": 1,

@@ -84,6 +84,7 @@ class SeqOutputs:
     own_words: int = 0
     own_value: list = field(default_factory=lambda: [0] * 6)
     timing_hold: int = 0
+    timing_enable: int = 0
     sweep_start: int = 0
     cand_applied: int = 0
     cand_block: int = 0
@@ -358,6 +359,7 @@ class SeqModel:
             self.cfg = dict(CFG_DEFAULTS)
         out.own_words, out.own_value = self._owned()
         out.timing_hold = int(self.state in (COARSE, CD_SET, SWEEP))
+        out.timing_enable = int(self.state != IDLE)
         out.stat = self._status()
         out.evt_seq_timeout = self.pulse_timeout
         out.evt_loss_of_lock = self.pulse_lost

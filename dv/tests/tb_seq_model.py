@@ -214,6 +214,9 @@ class Harness:
                 problems.append(f"{name} {seen_stat[k]:#x}, expected {expected.stat[k]:#x}")
         if value_of(dut.timing_hold) != expected.timing_hold:
             problems.append(f"timing_hold {value_of(dut.timing_hold)}, expected {expected.timing_hold}")
+        enable = getattr(dut, "timing_enable", None)
+        if enable is not None and value_of(enable) != expected.timing_enable:
+            problems.append(f"timing_enable {value_of(enable)}, expected {expected.timing_enable}")
         for name in STROBES + EVENTS:
             seen = value_of(getattr(dut, name))
             if seen != getattr(expected, name):
