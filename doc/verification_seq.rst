@@ -48,6 +48,37 @@ the clock edge, and ``idle()`` stands for a cycle without a tick. A read of
 ``MON_SLIP_COUNT``, ``MON_LOL_COUNT`` or ``MON_TAP`` acts in its setup
 cycle, in or between ticks.
 
+Acquisition model
+-----------------
+
+``dv/dsc_model/acq.py`` holds ``AcqModel``, the whole chain under the
+sequencer, composed from the unit models. Every unit is stepped once per root
+word and reads the registered outputs of the others as they were after the
+previous tick, so a strobe registered on tick ``t`` is taken on tick
+``t + 1``. The commit tracker of the owned fields is modelled beside the
+committed set. At each latch point it copies the sequencer's owned words when
+they differ from its copy and no commit is in flight, adds the overlaid set
+to the block schedule, and stays busy for ``COMMIT_HOLD`` words. The chain
+after the CD compensation is stepped as in ``ChainModel`` of ``eqchain.py``.
+The CD compensation is computed block by block with the set of each block,
+and the output of its H multiply goes to the tone model on the tick of the
+block's last row (``t7`` of ``tone.rst`` plus the ten words of the front
+end). The clock recovery and the CD estimator take the tone matrices six
+ticks later, and the monitor takes the carrier output word on the tick on
+which the demapper takes it.
+
+The ADC words come from the synthesizer model ``channel.AdcClock``, and every
+step of the clock recovery is handed back to it, so the sampling instant of
+word ``w + 8`` and later moves. The front end runs word by word, which is
+exact only with its corrections off (the reset ``FE_CTRL``), and the model
+refuses any other setting.
+
+``dv/tests/test_acq_model.py`` checks the composition. With ``SEQ_CTRL``
+clear every LLR word and mode tag equals ``ChainModel`` on the same ADC
+words. With the sequencer enabled the path runs through ``COARSE``,
+``CD_SET`` and ``CLOCK``, and every LLR word is zero from the block of the
+first owned commit on.
+
 Benches
 -------
 
@@ -168,6 +199,61 @@ The full-size variants (marked slow) were not run.
 at the next step tick as the model does (checked once with the checker left
 out), but the checker assertion ``a_age_below_timeout`` fails in the cycle
 after the lower timeout arrives.
+
+Acquisition targets
+-------------------
+
+``make targets-acq`` runs ``scripts/targets_acq.py``, which counts the cycles
+from the release of the reset to the first cycle in which ``SEQ_STATE``
+reads ``TRACK``, on ``AcqModel``, for QPSK and 16QAM with the CD provisioned
+(target 40,000 cycles) and with the blind sweep (target 200,000 cycles).
+Firmware commits the sequencer fields before traffic, with ``SCALE_AUTO``
+set, both front-end gains at 2.0 and, for 16QAM, the levels and step sizes of
+``make targets-16qam``. Every other field keeps its reset value. Words arrive
+back to back, so a word is a cycle, and the three cycles from the ADC port to
+the unit tick are added. Each run stops at ``TRACK`` or at the target.
+
+The channel is the reference channel with its random sampling phase and
+polarization state, QPSK at an Es/N0 of 14 dB and 16QAM at 20 dB. At the
+reduced size the CD is 5,300 ps/nm, the largest that fits the reduced overlap,
+and the clock loop runs with ``TIMING_CTRL`` 0x0008_C501 and ``TIMING_LOCK``
+0x0010_4000, the settings of its own closed-loop tests, because the reset
+threshold is never met at 80 symbols a block. A case fails when carrier lock
+is not declared within its target.
+
+The requirement's figures are at full size. They are to be measured on the
+model after a full-size RTL run has matched it over the first 20,000 cycles.
+Neither the full-size RTL match nor the full-size model runs have been made,
+so the figures below are model figures at the reduced size only.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Carrier lock, cycles
+     - Target
+     - States (word of entry)
+   * - QPSK, CD provisioned
+     - not declared in 40,000
+     - 40,000
+     - ``CLOCK`` 254, ``CMA`` 1,324, ``DD`` 13,324, ``CARRIER`` 17,324,
+       timeout to ``COARSE`` 25,324, ``CMA`` 26,024, ``DD`` 38,024
+   * - 16QAM, CD provisioned
+     - not declared in 40,000
+     - 40,000
+     - ``CLOCK`` 254, ``CMA`` 894, ``DD`` 12,894, back to ``CMA`` 13,174 on
+       a re-seed, and twice more the same way
+
+Both provisioned runs (seed 1) fail. In QPSK every monitor window in
+``CARRIER`` had an EVM of 0.22 to 0.25 (below the lock threshold of 0.375)
+but 14 to 37 slip-count changes, and ``SEQ_LOCK.SLIPS`` is 0 at reset, so no
+window was good and ``CARRIER`` timed out after 800 step ticks. In 16QAM the
+equalizer re-seeded within 300 words of every entry into ``DD`` (RDE), which
+sends the sequencer back to ``CMA``. A clock lock took 640 to 1,070 words from
+the entry into ``CLOCK``.
 
 Not covered
 -----------

@@ -201,6 +201,9 @@ def firmware(modulation, path):
         # shorter dwells than the full-size budget keep the run within reach of simulation
         "SEQ_DWELL": 0x0040_0100,
     }
+    if N == 256:
+        # the reduced size runs the clock loop with the settings of its own closed-loop tests
+        changes.update({"TIMING_CTRL": 0x0008_C501, "TIMING_LOCK": (16 << 16) | 16384})
     if modulation == "16qam":
         changes.update({
             "DEMAP_CTRL": 1,

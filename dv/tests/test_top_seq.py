@@ -1,0 +1,36 @@
+import pytest
+
+from dsc_tb.runner import run
+
+CASES = [
+    "qpsk:provisioned:150e6",
+    "16qam:provisioned:150e6",
+    "qpsk:sweep:150e6",
+    "16qam:sweep:150e6",
+    "qpsk:provisioned:3e9",
+    "qpsk:provisioned:-3e9",
+    "qpsk:provisioned:0",
+]
+
+
+def run_top_seq(case, testcase, words, seed=1):
+    run(
+        toplevel="dsc_top",
+        filelist="dsc_top",
+        test_module="tb_top_seq",
+        build_name=f"top_seq_{case.replace(':', '_')}_{testcase}",
+        parameters={"P": 16, "N": 256},
+        testcase=testcase,
+        extra_env={"DSC_P": "16", "DSC_N": "256", "DSC_SEED": str(seed), "DSC_CASE": case,
+                   "DSC_WORDS": str(words)},
+        seed=seed,
+    )
+
+
+@pytest.mark.parametrize("case", CASES)
+def test_top_seq_acquisition(case):
+    run_top_seq(case, "acquisition_from_reset", 9000 if "provisioned" in case else 30000)
+
+
+def test_top_seq_loss_of_lock():
+    run_top_seq("qpsk:provisioned:150e6", "loss_of_lock_and_reacquisition", 20000)
