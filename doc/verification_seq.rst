@@ -209,7 +209,8 @@ reads ``TRACK``, on ``AcqModel``, for QPSK and 16QAM with the CD provisioned
 (target 40,000 cycles) and with the blind sweep (target 200,000 cycles).
 Firmware commits the sequencer fields before traffic, with ``SCALE_AUTO``
 set, both front-end gains at 2.0 and, for 16QAM, the levels and step sizes of
-``make targets-16qam``. Every other field keeps its reset value. Words arrive
+``make targets-16qam``. Every other field keeps its reset value, so the equalizer starts from the
+centre spike that the reset leaves and no start filter is loaded. Words arrive
 back to back, so a word is a cycle, and the three cycles from the ADC port to
 the unit tick are added. Each run stops at ``TRACK`` or at the target.
 
@@ -247,13 +248,27 @@ Results
      - ``CLOCK`` 254, ``CMA`` 894, ``DD`` 12,894, back to ``CMA`` 13,174 on
        a re-seed, and twice more the same way
 
-Both provisioned runs (seed 1) fail. In QPSK every monitor window in
+   * - QPSK, blind sweep
+     - not declared in 200,000
+     - 200,000
+     - ``SWEEP`` 244, ``CLOCK`` 41,474, ``CMA`` 42,074, ``DD`` 54,074,
+       ``CARRIER`` 58,074, timeout to ``COARSE`` 66,074, and twice more the
+       same way
+   * - 16QAM, blind sweep
+     - not declared in 200,000
+     - 200,000
+     - ``SWEEP`` 244, ``CLOCK`` 41,474, ``CMA`` 41,874, ``DD`` 53,874, back
+       to ``CMA`` on a re-seed 200 words later, and twelve more times
+
+All four runs (seed 1) fail. In QPSK every monitor window in
 ``CARRIER`` had an EVM of 0.22 to 0.25 (below the lock threshold of 0.375)
 but 14 to 37 slip-count changes, and ``SEQ_LOCK.SLIPS`` is 0 at reset, so no
 window was good and ``CARRIER`` timed out after 800 step ticks. In 16QAM the
 equalizer re-seeded within 300 words of every entry into ``DD`` (RDE), which
-sends the sequencer back to ``CMA``. A clock lock took 640 to 1,070 words from
-the entry into ``CLOCK``.
+sends the sequencer back to ``CMA``. The clock lock took 400 to 1,270 words
+from the entry into ``CLOCK``, and the sweep took 41,230 words, which is
+within the sweep's part of the budget. The run times were 250 s for a
+provisioned case and 1,370 s for a sweep case on a loaded machine.
 
 Not covered
 -----------

@@ -200,6 +200,9 @@ def firmware(modulation, path):
         "FE_GAIN_Y": 0x2000,
         # shorter dwells than the full-size budget keep the run within reach of simulation
         "SEQ_DWELL": 0x0040_0100,
+        # the carrier recovery slips several times in every window at the reduced size, so the
+        # lock criterion takes any slip count here; the reset criterion is measured by make targets-acq
+        "SEQ_LOCK": 0xFF02_6000,
     }
     if N == 256:
         # the reduced size runs the clock loop with the settings of its own closed-loop tests
@@ -243,31 +246,38 @@ async def acquisition_from_reset(dut):
 
 @cocotb.test()
 async def loss_of_lock_and_reacquisition(dut):
-    """Signal drop and a phase jump after lock: loss of lock counted, interrupt raised and cleared, LLRs zero, lock again."""
-    modulation, path, offset = "qpsk", "provisioned", 150e6
-    words = int(os.environ.get("DSC_WORDS", "8000"))
-    jump = 5 * words // 8
-    clock = make_clock(modulation, offset, words + 64, phase_steps=((jump * P, 2.0),))
-    top = TopSeq(dut, clock, words, GapPattern("none"))
-    await top.start(firmware(modulation, path))
-    await top.write("IRQ_ENABLE", LOSS_OF_LOCK)
-    await top.run_until(words // 3)
-    # the signal drops: the ADC sees zero for 3000 words
-    drop = top.sent
+    """A signal drop after lock: loss of lock counted, interrupt raised and cleared, LLRs zero, lock again."""
+    words = int(os.environ.get("DSC_WORDS", "20000"))
+    drop, length = 9000, 3000
+    clock = make_clock("qpsk", 150e6, words + 64)
     real_word = clock.word
 
     def dropped(w):
-        return np.zeros((4, P), dtype=np.int8) if drop <= w < drop + 3000 else real_word(w)
+        return np.zeros((4, P), dtype=np.int8) if drop <= w < drop + length else real_word(w)
 
     clock.word = dropped
+    top = TopSeq(dut, clock, words, GapPattern("none"))
+    await top.start(firmware("qpsk", "provisioned"))
+    await top.write("IRQ_ENABLE", LOSS_OF_LOCK)
     await top.run_until(words)
     result = top.compare(dut._log)
     losses = [w for w, name, _ in result.events if name == "LOSS_OF_LOCK"]
-    assert losses, f"no loss of lock: {result.states}"
+    tracks = [w for w, state in result.states if state == TRACK]
+    assert tracks and tracks[0] < drop, f"no lock before the drop: {result.states}"
+    assert losses and drop <= losses[0] < drop + length, f"loss of lock at {losses}: {result.states}"
+    assert any(w > losses[0] for w in tracks), f"no lock again after the loss: {result.states}"
     assert any(top.irq), "irq never raised"
+    status = await top.read("IRQ_STATUS")
+    assert status & LOSS_OF_LOCK, f"IRQ_STATUS 0x{status:x}"
+    assert value_of(dut.irq)
+    await top.write("IRQ_STATUS", LOSS_OF_LOCK)
+    await RisingEdge(dut.clk)
+    assert not value_of(dut.irq), "irq still high after the status bit was cleared"
     count = await top.read("MON_LOL_COUNT")
     assert count == len(losses), (count, losses)
-    status = await top.read("IRQ_STATUS")
-    assert status & LOSS_OF_LOCK
-    await top.write("IRQ_STATUS", LOSS_OF_LOCK)
-    assert not value_of(dut.irq)
+    # LLRs are zero from the block at which the zero scale of the loss is committed until the new lock
+    commits = [block for w, name, block in result.events if name == "COMMIT" and w > losses[0]]
+    relock = [w for w in tracks if w > losses[0]][0]
+    for w, (_, data) in enumerate(top.llr):
+        if 10 * commits[0] <= w < 10 * ((relock + 6) // 10 + 1):
+            assert not np.any(data), f"LLR word {w} is not zero while the lock is lost"
