@@ -34,7 +34,15 @@ RDE_RESEED = pytest.mark.xfail(
 )
 
 
-@pytest.mark.parametrize("case", [pytest.param(c, marks=RDE_RESEED) if c.startswith("16qam") else c for c in CASES])
+def marks(case):
+    # a sweep takes about 41,000 words at the reduced size, several minutes of simulation
+    found = [pytest.mark.slow] if "sweep" in case else []
+    if case.startswith("16qam"):
+        found.append(RDE_RESEED)
+    return found
+
+
+@pytest.mark.parametrize("case", [pytest.param(c, marks=marks(c)) for c in CASES])
 def test_top_seq_acquisition(case):
     run_top_seq(case, "acquisition_from_reset", 9000 if "provisioned" in case else 50000)
 
