@@ -200,6 +200,49 @@ at the next step tick as the model does (checked once with the checker left
 out), but the checker assertion ``a_age_below_timeout`` fails in the cycle
 after the lower timeout arrives.
 
+Top-level acquisition
+---------------------
+
+``dv/tests/tb_top_seq.py`` runs ``dsc_top`` from reset. Firmware commits the
+sequencer fields before traffic and applies them with the soft reset. The ADC
+words come from ``channel.AdcClock``, and every step on
+``m_clk_step_valid`` is handed back to it as belonging to the word presented
+``PORT_TO_LLR_CYCLES`` cycles earlier, so the DUT moves its own sampling
+instant. The bench records the words it presents, every step, the status
+words of ``u_seq`` and ``u_monitor`` at every tick of those units, every LLR
+word and ``irq``. It then runs ``AcqModel`` on the recorded words and
+compares the steps, every sequencer status word after every tick, every
+monitor status word after every tick, and every LLR word and mode tag.
+
+The runs use the reduced size, the reference channel at 5,300 ps/nm and
+seed 1, with random gaps at a density of 0.8. To keep them within reach of
+simulation ``SEQ_DWELL`` is 0x0040_0100 (CMA 256 and DD 64 step ticks). The
+clock loop uses the reduced-size settings above, and ``SEQ_LOCK.SLIPS`` is
+255 because the carrier recovery slips in every window at this size (see
+the acquisition targets).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks beyond the comparison
+   * - ``test_top_seq_acquisition``
+     - QPSK with the CD provisioned at 150 MHz, 0, +3 GHz and −3 GHz, QPSK
+       with the sweep, and 16QAM with either, 9,000 words (50,000 with the
+       sweep); carrier lock must be declared, and every LLR word from the
+       block of the first owned commit up to the block at which the scale of
+       ``TRACK`` takes effect must be zero
+   * - ``test_top_seq_loss_of_lock``
+     - QPSK, provisioned, the ADC words zero from word 9,000 for 3,000 words;
+       lock before the drop, loss of lock within it, lock again after it,
+       ``irq`` high, ``IRQ_STATUS`` bit 7 set and cleared by a write of 1
+       with ``irq`` falling, ``MON_LOL_COUNT`` equal to the number of losses,
+       and zero LLR words from the block of the zero scale to the new lock
+
+A loss of lock by a large phase jump is not tested. With ``SEQ_LOCK.SLIPS``
+raised to reach lock at all, a phase jump does not make two bad windows in a
+row, and with the reset value no lock is declared.
+
 Acquisition targets
 -------------------
 
