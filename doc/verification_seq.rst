@@ -239,6 +239,68 @@ the acquisition targets).
        with ``irq`` falling, ``MON_LOL_COUNT`` equal to the number of losses,
        and zero LLR words from the block of the zero scale to the new lock
 
+Results
+~~~~~~~
+
+These runs were made on a copy of the tree in which ``dsc_top`` first
+contained the sequencer, the monitor and the CD estimator, with the bench
+files of this document, one case per simulation (``python3 -m pytest -s``
+per case). Every run matched the model in every step, status word and LLR
+word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Words
+     - Clock steps
+     - ``TRACK`` at word
+     - Outcome
+   * - QPSK, provisioned, 150 MHz
+     - 9,000
+     - 95
+     - 4,254 ``CARRIER``, no ``TRACK`` (``SEQ_LOCK`` at reset)
+     - failed its lock check, equal to the model
+   * - QPSK, provisioned, 150 MHz
+     - 9,000
+     - not printed
+     - reached
+     - passed
+   * - QPSK, provisioned, 0
+     - 9,000
+     - 92
+     - 5,364
+     - passed
+   * - QPSK, provisioned, +3 GHz
+     - 9,000
+     - 51
+     - 5,364
+     - passed
+   * - QPSK, provisioned, −3 GHz
+     - 9,000
+     - 94
+     - 5,364
+     - passed
+   * - QPSK, sweep, 150 MHz
+     - 50,000
+     - 80
+     - 47,344 (sweep from 244 to 41,474)
+     - passed
+   * - 16QAM, provisioned, 150 MHz
+     - 9,000
+     - 85
+     - 7,414, lost at 7,764 and back to ``CMA`` at 8,614
+     - passed (marked as an expected failure)
+   * - loss of lock, QPSK
+     - 20,000
+     - not printed
+     - before and after the drop
+     - passed
+
+The first row is the first run, with ``SEQ_LOCK`` at its reset value, before
+the bench raised ``SEQ_LOCK.SLIPS``. The second row and the loss-of-lock run
+passed without ``-s``, so their state traces were not printed.
+
 A loss of lock by a large phase jump is not tested. With ``SEQ_LOCK.SLIPS``
 raised to reach lock at all, a phase jump does not make two bad windows in a
 row, and with the reset value no lock is declared.
