@@ -51,9 +51,11 @@ def reference_cd(P):
     return 5_300.0
 
 
-def firmware_set(N, modulation, path, cd):
+def firmware_set(N, modulation, path, cd, lock_slips=None):
     """Committed set that firmware provisions before traffic."""
     regs = reset_values(N)
+    if lock_slips is not None:
+        regs["SEQ_LOCK"] = (regs["SEQ_LOCK"] & 0x00FF_FFFF) | lock_slips << 24
     ctrl = CTRL_ENABLE | CTRL_SCALE_AUTO | (CTRL_CD_PROV if path == "provisioned" else 0)
     regs.update({
         "SEQ_CTRL": ctrl,
@@ -76,7 +78,7 @@ def firmware_set(N, modulation, path, cd):
     return regs
 
 
-def run_case(size, modulation, path, seed, words=None):
+def run_case(size, modulation, path, seed, words=None, lock_slips=None):
     P, N = SIZES[size]
     cd = reference_cd(P)
     limit = words or TARGET_CYCLES[path]
@@ -84,13 +86,14 @@ def run_case(size, modulation, path, seed, words=None):
     clock = Clock(config, limit, P, seed=seed, step_div=acq_constant("DSC_CLK_STEP_DIV"),
                   step_latency=acq_constant("DSC_CLK_STEP_LATENCY"))
     started = time.time()
-    result = AcqModel(P, N, firmware_set(N, modulation, path, cd)).run(clock, limit)
+    result = AcqModel(P, N, firmware_set(N, modulation, path, cd, lock_slips)).run(clock, limit)
     cycles = None if result.lock_word is None else result.lock_word + 1 + TICK_DEPTH
     return {
         "size": size,
         "modulation": modulation,
         "path": path,
         "seed": seed,
+        "lock_slips": lock_slips,
         "cd_ps_nm": cd,
         "esn0_db": ESN0_DB[modulation],
         "words_run": result.words,
@@ -112,6 +115,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--case", action="append", help="modulation:path, e.g. qpsk:provisioned")
     parser.add_argument("--words", type=int, help="shorter record, for a trial run")
+    parser.add_argument("--lock-slips", type=int, help="SEQ_LOCK.SLIPS in place of its reset value, for diagnosis")
     parser.add_argument("--out", default="build/targets_acq.json")
     args = parser.parse_args()
     cases = args.case or ["qpsk:provisioned", "16qam:provisioned", "qpsk:sweep", "16qam:sweep"]
@@ -120,7 +124,7 @@ def main():
     failed = 0
     for case in cases:
         modulation, path = case.split(":")
-        row = run_case(args.size, modulation, path, args.seed, args.words)
+        row = run_case(args.size, modulation, path, args.seed, args.words, args.lock_slips)
         row["pass"] = row["lock_cycles"] is not None and row["lock_cycles"] <= row["target_cycles"]
         failed += not row["pass"]
         rows.append(row)
@@ -132,6 +136,9 @@ def main():
     Path(args.out).write_text(json.dumps(rows, indent=1) + "\n")
     if args.size != "full":
         print("figures at the reduced size; the full size was not run")
+    if args.lock_slips is not None:
+        print(f"SEQ_LOCK.SLIPS set to {args.lock_slips}: a diagnosis, not the target")
+        return 1
     return 1 if failed else 0
 
 
