@@ -296,9 +296,10 @@ class AcqModel:
             if matrix is not None:
                 block, narrow, wide, epoch = matrix
                 regs = sched.for_block(block)
-                clock = timing.tick(1, epoch, wide, seq.out.timing_hold, regs["TIMING_CTRL"], regs["TIMING_LOCK"])
+                clock = timing.tick(1, epoch, wide, seq.out.timing_hold, regs["TIMING_CTRL"], regs["TIMING_LOCK"],
+                                    enable=seq.out.timing_enable)
             else:
-                clock = timing.tick(0, 0, None, seq.out.timing_hold, 0, 0)
+                clock = timing.tick(0, 0, None, seq.out.timing_hold, 0, 0, enable=seq.out.timing_enable)
             if clock["step_valid"]:
                 steps.append((n, clock["step_dir"]))
                 if not recorded:
