@@ -291,6 +291,12 @@ word.
      - 85
      - 7,414, lost at 7,764 and back to ``CMA`` at 8,614
      - passed (marked as an expected failure)
+   * - 16QAM, sweep, 150 MHz
+     - 50,000
+     - 50
+     - none (sweep from 244 to 41,364, then ``CMA`` and ``DD`` in turn on
+       re-seeds)
+     - failed its lock check (expected failure), equal to the model
    * - loss of lock, QPSK
      - 20,000
      - not printed
@@ -370,7 +376,14 @@ All four runs (seed 1) fail. In QPSK every monitor window in
 but 14 to 37 slip-count changes, and ``SEQ_LOCK.SLIPS`` is 0 at reset, so no
 window was good and ``CARRIER`` timed out after 800 step ticks. In 16QAM the
 equalizer re-seeded within 300 words of every entry into ``DD`` (RDE), which
-sends the sequencer back to ``CMA``. The clock lock took 400 to 1,270 words
+sends the sequencer back to ``CMA``.
+
+As a diagnosis, not a measurement of the target, the QPSK cases were run
+again with ``--lock-slips 255``, which accepts any slip count in a lock
+window. Carrier lock was then declared at 18,678 cycles with the CD
+provisioned and at 59,638 cycles with the sweep, so the dwells, the clock
+lock and the sweep fit the budgets at the reduced size and the slip rate
+alone keeps the lock criterion from being met. The clock lock took 400 to 1,270 words
 from the entry into ``CLOCK``, and the sweep took 41,230 words, which is
 within the sweep's part of the budget. The run times were 250 s for a
 provisioned case and 1,370 s for a sweep case on a loaded machine.
