@@ -58,6 +58,18 @@ def t7(N, b):
     return 10 * b + {2048: 40, 256: 36}[N]
 
 
+def effective_own(committed, own_words, own_values):
+    """Owned words as the register file commits them.
+
+    A sequencer that is enabled in the committed set but owns nothing yet is
+    taken to own DEMAP_SCALE with the value 0, so the LLRs are zero from the
+    block that enables it.
+    """
+    if committed["SEQ_CTRL"] & 1 and own_words == 0:
+        return 1 << 5, [0] * 6
+    return own_words, list(own_values)
+
+
 class Schedule:
     """Committed sets by block, growing as commits are latched."""
 
@@ -109,7 +121,9 @@ class AcqModel:
     def run(self, source, max_words, stop_at_track=True, keep=False):
         P, N, t = self.P, self.N, self.timing
         ticks = max_words
-        base = dict(self.committed)
+        # the reset clears the owned copy to what the committed set alone gives
+        copy_words, copy_values = effective_own(self.committed, 0, [0] * 6)
+        base = regs_unit.overlay(self.committed, copy_words, copy_values)
         if base["FE_CTRL"] & 0xF:
             raise ValueError("the front end is modelled word by word, which needs DC_EN to AGC_EN clear")
         sched = Schedule(base)
@@ -154,7 +168,6 @@ class AcqModel:
         seq = SeqModel(P, N)
 
         # commit tracker of the owned fields
-        copy_words, copy_values = 0, [0] * 6
         busy_until = None
 
         def view():
@@ -192,7 +205,7 @@ class AcqModel:
             flat[1][n * P : (n + 1) * P] = fe_y[0]
 
             # commit tracker at the latch point, ahead of the sequencer's step
-            own_words, own_values = seq.out.own_words, seq.out.own_value
+            own_words, own_values = effective_own(self.committed, seq.out.own_words, seq.out.own_value)
             if busy_until is not None and n >= busy_until:
                 busy_until = None
             if (n + self.lead) % 10 == 0 and n + self.lead >= 10 and busy_until is None:

@@ -236,11 +236,10 @@ async def acquisition_from_reset(dut):
     await top.run_until(words)
     result = top.compare(dut._log)
     assert result.lock_word is not None, f"no carrier lock within {words} words: {result.states}"
-    # LLR words are zero from the first owned commit until the scale of TRACK takes effect
-    commits = [block for _, name, block in result.events if name == "COMMIT"]
+    # LLR words are zero from block 0, which the enabled sequencer owns, until the scale of TRACK takes effect
     lock_block = (result.lock_word + 6) // 10 + 1
     for w, (_, data) in enumerate(top.llr):
-        if 10 * commits[0] <= w < 10 * lock_block:
+        if w < 10 * lock_block:
             assert not np.any(data), f"LLR word {w} is not zero before carrier lock"
 
 

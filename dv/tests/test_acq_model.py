@@ -32,8 +32,7 @@ def test_disabled_sequencer_gives_the_chain_model():
 
 
 def test_llrs_zero_until_track():
-    """With the sequencer enabled the owned scale is zero until TRACK, so every LLR word is zero
-    from the block of the first owned commit on. The blocks before it carry the firmware's scale."""
+    """With the sequencer enabled in the committed set the scale is zero from block 0 until TRACK."""
     regs = reset_values(N)
     regs.update({"CD_VALUE": int(CD), "SEQ_CTRL": CTRL_ENABLE | CTRL_CD_PROV, "SEQ_CD": int(CD),
                  "FE_GAIN_X": 0x2000, "FE_GAIN_Y": 0x2000})
@@ -42,6 +41,6 @@ def test_llrs_zero_until_track():
     assert all(state != TRACK for _, state in acq.states)
     first_commit = [block for _, name, block in acq.events if name == "COMMIT"][0]
     assert first_commit == 2
-    assert acq.llr and all(not np.any(llr) for index, _, llr in acq.llr if index >= 10 * first_commit)
+    assert acq.llr and all(not np.any(llr) for _, _, llr in acq.llr)
     # the committed CD value is the provisioned one from CD_SET on
     assert [state for _, state in acq.states][:4] == [0, 1, 2, 4], acq.states
