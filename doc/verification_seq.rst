@@ -18,16 +18,14 @@ committed words on ``cfg_*`` and the inputs of one tick and returns every
 output as it is after that clock edge. ``idle()`` stands for a cycle without
 a tick. Either call can carry a read of ``SEQ_TIMEOUT_COUNT``.
 
-Where the document can be read two ways the model takes the reading below.
+Where the document leaves a choice the model and the bench take the reading
+below.
 
 .. list-table::
    :header-rows: 1
 
    * - Point
      - Reading in the model
-   * - loss of lock in ``TRACK`` before the state is settled
-     - a re-seed or ``timing_lock`` low is a loss of lock at any step tick
-       in ``TRACK``, and only the window count waits for the state to settle
    * - a candidate while the last one is not acknowledged
      - not driven, because the estimator must not send one
    * - ``sweep_abort`` on leaving ``SWEEP`` before ``sweep_start``
@@ -58,7 +56,10 @@ previous tick, so a strobe registered on tick ``t`` is taken on tick
 ``t + 1``. The commit tracker of the owned fields is modelled beside the
 committed set. At each latch point it copies the sequencer's owned words when
 they differ from its copy and no commit is in flight, adds the overlaid set
-to the block schedule, and stays busy for ``COMMIT_HOLD`` words. The chain
+to the block schedule, and stays busy for ``COMMIT_HOLD`` words. While the
+committed set has ``SEQ_CTRL.ENABLE`` and the sequencer owns nothing, the
+owned words are taken as ``DEMAP_SCALE`` at 0, and the reset leaves the copy
+at that value, so the LLRs are zero from block 0. The chain
 after the CD compensation is stepped as in ``ChainModel`` of ``eqchain.py``.
 The CD compensation is computed block by block with the set of each block,
 and the output of its H multiply goes to the tone model on the tick of the
@@ -76,8 +77,7 @@ refuses any other setting.
 ``dv/tests/test_acq_model.py`` checks the composition. With ``SEQ_CTRL``
 clear every LLR word and mode tag equals ``ChainModel`` on the same ADC
 words. With the sequencer enabled the path runs through ``COARSE``,
-``CD_SET`` and ``CLOCK``, and every LLR word is zero from the block of the
-first owned commit on.
+``CD_SET`` and ``CLOCK``, and every LLR word is zero.
 
 Benches
 -------
