@@ -394,5 +394,8 @@ Not covered
 - Saturation of ``SEQ_TIMEOUT_COUNT``, ``MON_SLIP_COUNT`` and
   ``MON_LOL_COUNT`` at 0xFFFF, which needs 65,535 events per run.
 - A change of ``SCALE_AUTO`` while in ``TRACK``.
-- The sequencer and monitor inside ``dsc_top``, with the commit tracker of
-  ``dsc_ctrl`` in place of the bench tracker.
+- A firmware commit of an owned field during acquisition at the top level,
+  where ``dsc_ctrl`` defers it. The unit bench covers only its effect on
+  ``own_in_force``.
+- Every case at full size, and the acquisition figures at full size.
+- Seed 2 and gaps other than random at a density of 0.8 at the top level.
