@@ -103,6 +103,7 @@ class AcqResult:
     mon_status: list = field(default_factory=list)
     llr: list = field(default_factory=list)
     steps: list = field(default_factory=list)
+    configs: dict = field(default_factory=dict)
 
 
 class AcqModel:
@@ -118,9 +119,18 @@ class AcqModel:
         self.committed = dict(committed)
         self.t7_offset = t7(N, 0)
 
-    def run(self, source, max_words, stop_at_track=True, keep=False):
+    def run(self, source, max_words, stop_at_track=True, keep=False, firmware=()):
+        """``firmware`` lists (word, changes): a COMMIT written with the stream held
+        before that word, so it is pending from that word's tick on."""
         P, N, t = self.P, self.N, self.timing
         ticks = max_words
+        committed = dict(self.committed)
+        pending = None
+        commits = {}
+        for word, changes in firmware:
+            if any(name.startswith("FE_") for name in changes):
+                raise ValueError("the front end is modelled with the fields of the reset only")
+            commits.setdefault(word, {}).update(changes)
         # the reset clears the owned copy to what the committed set alone gives
         copy_words, copy_values = effective_own(self.committed, 0, [0] * 6)
         base = regs_unit.overlay(self.committed, copy_words, copy_values)
@@ -171,7 +181,7 @@ class AcqModel:
         busy_until = None
 
         def view():
-            return regs_unit.overlay(self.committed, copy_words, copy_values)
+            return regs_unit.overlay(committed, copy_words, copy_values)
 
         zeros = np.zeros(P, dtype=np.int64)
         half = np.zeros(P // 2, dtype=np.int64)
@@ -205,14 +215,21 @@ class AcqModel:
             flat[1][n * P : (n + 1) * P] = fe_y[0]
 
             # commit tracker at the latch point, ahead of the sequencer's step
-            own_words, own_values = effective_own(self.committed, seq.out.own_words, seq.out.own_value)
+            if n in commits:
+                pending = dict(pending or committed)
+                pending.update(commits[n])
+            own_words, own_values = effective_own(committed, seq.out.own_words, seq.out.own_value)
             if busy_until is not None and n >= busy_until:
                 busy_until = None
             if (n + self.lead) % 10 == 0 and n + self.lead >= 10 and busy_until is None:
                 differs = own_words != copy_words or any(
                     own_words >> k & 1 and own_values[k] != copy_values[k] for k in range(6)
                 )
-                if differs:
+                if differs or pending is not None:
+                    if pending is not None:
+                        committed, pending = pending, None
+                        events.append((n, "FIRMWARE", (n + self.lead) // 10))
+                    own_words, own_values = effective_own(committed, seq.out.own_words, seq.out.own_value)
                     copy_words, copy_values = own_words, list(own_values)
                     sched.add((n + self.lead) // 10, view())
                     busy_until = n + self.hold
@@ -367,4 +384,5 @@ class AcqModel:
         return AcqResult(
             words=n + 1, states=states, lock_word=lock_word, llr_zero_until=zero_until, events=events,
             seq_status=seq_status, mon_status=mon_status, llr=llr_words, steps=steps,
+            configs=dict(zip(sched.blocks, sched.sets)),
         )

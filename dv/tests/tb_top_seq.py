@@ -163,10 +163,19 @@ class TopSeq:
     def state_after(self, ticks):
         return self.seq_status[ticks][0] & 0xF if ticks < len(self.seq_status) else None
 
-    def compare(self, log, until=None):
+    async def hold_at(self, word):
+        """Present the words before `word` and hold the stream there."""
+        self.hold = word
+        while self.sent < word:
+            await RisingEdge(self.dut.clk)
+        for _ in range(8):
+            await RisingEdge(self.dut.clk)
+
+    def compare(self, log, firmware=()):
         """Every step, sequencer status word and LLR word of the run against the model on the same ADC words."""
         words = np.array(self.words)
-        result = AcqModel(P, N, self.committed).run(words, len(words), stop_at_track=False, keep=True)
+        result = AcqModel(P, N, self.committed).run(words, len(words), stop_at_track=False, keep=True,
+                                                    firmware=firmware)
         assert self.steps == [(w, d) for w, d in result.steps], (
             f"clock steps differ: first DUT {self.steps[:5]}, model {result.steps[:5]}")
         ticks = min(len(self.seq_status) - 1, len(result.seq_status))
@@ -280,3 +289,26 @@ async def loss_of_lock_and_reacquisition(dut):
     for w, (_, data) in enumerate(top.llr):
         if 10 * commits[0] <= w < 10 * ((relock + 6) // 10 + 1):
             assert not np.any(data), f"LLR word {w} is not zero while the lock is lost"
+
+
+@cocotb.test()
+async def firmware_commit_during_acquisition(dut):
+    """A firmware commit of the owned CD_VALUE with another field in CMA: the other field applies, the CD stays."""
+    words = int(os.environ.get("DSC_WORDS", "9000"))
+    commit_word = 2000
+    changes = {"CD_VALUE": 1234, "EQ_STEP": 0x0302}
+    clock = make_clock("qpsk", 150e6, words + 64)
+    top = TopSeq(dut, clock, words, GapPattern("random", seed=SEED, density=0.8))
+    await top.start(firmware("qpsk", "provisioned"))
+    await top.hold_at(commit_word)
+    for name, value in changes.items():
+        await top.write(name, value)
+    await top.write("COMMIT", 1)
+    top.hold = None
+    await top.run_until(words)
+    result = top.compare(dut._log, firmware=[(commit_word, changes)])
+    latched = [block for _, name, block in result.events if name == "FIRMWARE"]
+    assert latched, "the firmware commit was not latched"
+    assert result.configs[latched[0]]["CD_VALUE"] == int(TEST_CD), "the owned CD must stay in force"
+    assert await top.read("CD_VALUE") == 1234, "the shadow register reads back as written"
+    assert await top.read("COMMIT_BLOCK") >= latched[0]

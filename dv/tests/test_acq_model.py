@@ -44,3 +44,18 @@ def test_llrs_zero_until_track():
     assert acq.llr and all(not np.any(llr) for _, _, llr in acq.llr)
     # the committed CD value is the provisioned one from CD_SET on
     assert [state for _, state in acq.states][:4] == [0, 1, 2, 4], acq.states
+
+
+def test_firmware_commit_of_an_owned_field_is_deferred():
+    """A firmware commit during acquisition applies its other fields and leaves the owned CD in force."""
+    regs = reset_values(N)
+    regs.update({"CD_VALUE": 0, "SEQ_CTRL": CTRL_ENABLE | CTRL_CD_PROV, "SEQ_CD": int(CD),
+                 "FE_GAIN_X": 0x2000, "FE_GAIN_Y": 0x2000})
+    adc = adc_words(600)
+    changes = {"CD_VALUE": 1234, "EQ_STEP": 0x0302}
+    acq = AcqModel(P, N, regs).run(adc, len(adc), stop_at_track=False, firmware=[(300, changes)])
+    block = [b for _, name, b in acq.events if name == "FIRMWARE"][0]
+    view = acq.configs[block]
+    assert view["EQ_STEP"] == 0x0302
+    assert view["CD_VALUE"] == int(CD), "the owned CD must stay in force"
+    assert 10 * block - 6 >= 300

@@ -49,3 +49,7 @@ def test_top_seq_acquisition(case):
 
 def test_top_seq_loss_of_lock():
     run_top_seq("qpsk:provisioned:150e6", "loss_of_lock_and_reacquisition", 20000)
+
+
+def test_top_seq_firmware_commit():
+    run_top_seq("qpsk:provisioned:150e6", "firmware_commit_during_acquisition", 9000)
