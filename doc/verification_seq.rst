@@ -191,9 +191,10 @@ Running
 Results
 -------
 
-At 16/256 both seeds of both benches match their model in every cycle. The
-sequencer bench takes about 10 s per seed and the monitor bench about 50 s.
-The full-size variants (marked slow) were not run.
+At 16/256 both seeds of both benches match their model in every cycle, and
+so do the full-size variants (``-m slow``, seed 1). The sequencer bench takes
+about 10 s per seed and the monitor bench about 50 s at 16/256, and 90 s each
+at full size.
 
 ``test_seq_model_timeout_lowered`` is an expected failure. The unit times out
 at the next step tick as the model does (checked once with the checker left
