@@ -35,8 +35,9 @@ RDE_RESEED = pytest.mark.xfail(
 
 
 def marks(case):
-    # a sweep takes about 41,000 words at the reduced size, several minutes of simulation
-    found = [pytest.mark.slow] if "sweep" in case else []
+    # a sweep takes about 41,000 words at the reduced size, several minutes of simulation, and
+    # 0 and -3 GHz repeat the provisioned path that 150 MHz and +3 GHz already take in make test
+    found = [pytest.mark.slow] if "sweep" in case or case.endswith((":0", ":-3e9")) else []
     if case.startswith("16qam"):
         found.append(RDE_RESEED)
     return found
