@@ -42,7 +42,7 @@ def test_llrs_zero_until_track():
     first_commit = [block for _, name, block in acq.events if name == "COMMIT"][0]
     assert first_commit == 2
     assert acq.llr and all(not np.any(llr) for _, _, llr in acq.llr)
-    # the committed CD value is the provisioned one from CD_SET on
+    # the provisioned path, still waiting for the clock
     assert [state for _, state in acq.states][:4] == [0, 1, 2, 4], acq.states
 
 
