@@ -233,6 +233,12 @@ the acquisition targets).
        sweep); carrier lock must be declared, and every LLR word from the
        block of the first owned commit up to the block at which the scale of
        ``TRACK`` takes effect must be zero
+   * - ``test_top_seq_firmware_commit``
+     - QPSK, provisioned; with the stream held at word 2,000 (in ``CMA``)
+       firmware writes ``CD_VALUE`` = 1,234, which the sequencer owns, and
+       ``EQ_STEP`` = 0x0302, and commits; in the model the commit is pending
+       from that word, and the set it brings keeps the owned CD while
+       ``EQ_STEP`` applies; the shadow ``CD_VALUE`` reads back 1,234
    * - ``test_top_seq_loss_of_lock``
      - QPSK, provisioned, the ADC words zero from word 9,000 for 3,000 words;
        lock before the drop, loss of lock within it, lock again after it,
@@ -307,6 +313,13 @@ word.
 The first row is the first run, with ``SEQ_LOCK`` at its reset value, before
 the bench raised ``SEQ_LOCK.SLIPS``. The second row and the loss-of-lock run
 passed without ``-s``, so their state traces were not printed.
+
+After ``dsc_ctrl`` took the zero LLR scale from the block that enables the
+sequencer, two cases were run again on the new tree. QPSK provisioned at
+150 MHz passed with every LLR word zero from word 0 to the block at which the
+scale of ``TRACK`` took effect (95 steps, ``TRACK`` at word 5,364), and
+``test_top_seq_firmware_commit`` passed with the same state trace. Both took
+about 15 minutes of wall time on a loaded machine, most of it the model.
 
 A loss of lock by a large phase jump is not tested. With ``SEQ_LOCK.SLIPS``
 raised to reach lock at all, a phase jump does not make two bad windows in a
@@ -395,8 +408,5 @@ Not covered
 - Saturation of ``SEQ_TIMEOUT_COUNT``, ``MON_SLIP_COUNT`` and
   ``MON_LOL_COUNT`` at 0xFFFF, which needs 65,535 events per run.
 - A change of ``SCALE_AUTO`` while in ``TRACK``.
-- A firmware commit of an owned field during acquisition at the top level,
-  where ``dsc_ctrl`` defers it. The unit bench covers only its effect on
-  ``own_in_force``.
 - Every case at full size, and the acquisition figures at full size.
 - Seed 2 and gaps other than random at a density of 0.8 at the top level.
