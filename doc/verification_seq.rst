@@ -318,8 +318,9 @@ After ``dsc_ctrl`` took the zero LLR scale from the block that enables the
 sequencer, two cases were run again on the new tree. QPSK provisioned at
 150 MHz passed with every LLR word zero from word 0 to the block at which the
 scale of ``TRACK`` took effect (95 steps, ``TRACK`` at word 5,364), and
-``test_top_seq_firmware_commit`` passed with the same state trace. Both took
-about 15 minutes of wall time on a loaded machine, most of it the model.
+``test_top_seq_firmware_commit`` passed with the same state trace. Each
+pytest run took 15 to 16 minutes of wall time on a loaded machine, most of
+it the shared ``dsc_top`` build.
 
 A loss of lock by a large phase jump is not tested. With ``SEQ_LOCK.SLIPS``
 raised to reach lock at all, a phase jump does not make two bad windows in a
