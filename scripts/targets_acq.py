@@ -51,9 +51,11 @@ def reference_cd(P):
     return 5_300.0
 
 
-def firmware_set(N, modulation, path, cd, lock_slips=None):
+def firmware_set(N, modulation, path, cd, lock_slips=None, foe_smooth=None):
     """Committed set that firmware provisions before traffic."""
     regs = reset_values(N)
+    if foe_smooth is not None:
+        regs["FOE_CTRL"] = (regs["FOE_CTRL"] & ~0xF000) | foe_smooth << 12
     if lock_slips is not None:
         regs["SEQ_LOCK"] = (regs["SEQ_LOCK"] & 0x00FF_FFFF) | lock_slips << 24
     ctrl = CTRL_ENABLE | CTRL_SCALE_AUTO | (CTRL_CD_PROV if path == "provisioned" else 0)
@@ -78,7 +80,7 @@ def firmware_set(N, modulation, path, cd, lock_slips=None):
     return regs
 
 
-def run_case(size, modulation, path, seed, words=None, lock_slips=None):
+def run_case(size, modulation, path, seed, words=None, lock_slips=None, foe_smooth=None):
     P, N = SIZES[size]
     cd = reference_cd(P)
     limit = words or TARGET_CYCLES[path]
@@ -86,7 +88,7 @@ def run_case(size, modulation, path, seed, words=None, lock_slips=None):
     clock = Clock(config, limit, P, seed=seed, step_div=acq_constant("DSC_CLK_STEP_DIV"),
                   step_latency=acq_constant("DSC_CLK_STEP_LATENCY"))
     started = time.time()
-    result = AcqModel(P, N, firmware_set(N, modulation, path, cd, lock_slips)).run(clock, limit)
+    result = AcqModel(P, N, firmware_set(N, modulation, path, cd, lock_slips, foe_smooth)).run(clock, limit)
     cycles = None if result.lock_word is None else result.lock_word + 1 + TICK_DEPTH
     return {
         "size": size,
@@ -94,6 +96,7 @@ def run_case(size, modulation, path, seed, words=None, lock_slips=None):
         "path": path,
         "seed": seed,
         "lock_slips": lock_slips,
+        "foe_smooth": foe_smooth,
         "cd_ps_nm": cd,
         "esn0_db": ESN0_DB[modulation],
         "words_run": result.words,
@@ -116,6 +119,7 @@ def main():
     parser.add_argument("--case", action="append", help="modulation:path, e.g. qpsk:provisioned")
     parser.add_argument("--words", type=int, help="shorter record, for a trial run")
     parser.add_argument("--lock-slips", type=int, help="SEQ_LOCK.SLIPS in place of its reset value, for diagnosis")
+    parser.add_argument("--foe-smooth", type=int, help="FOE_CTRL.SMOOTH committed by firmware")
     parser.add_argument("--out", default="build/targets_acq.json")
     args = parser.parse_args()
     cases = args.case or ["qpsk:provisioned", "16qam:provisioned", "qpsk:sweep", "16qam:sweep"]
@@ -124,7 +128,7 @@ def main():
     failed = 0
     for case in cases:
         modulation, path = case.split(":")
-        row = run_case(args.size, modulation, path, args.seed, args.words, args.lock_slips)
+        row = run_case(args.size, modulation, path, args.seed, args.words, args.lock_slips, args.foe_smooth)
         row["pass"] = row["lock_cycles"] is not None and row["lock_cycles"] <= row["target_cycles"]
         failed += not row["pass"]
         rows.append(row)
