@@ -386,7 +386,9 @@ Results
      - ``SWEEP`` 244, ``CLOCK`` 41,474, ``CMA`` 41,874, ``DD`` 53,874, back
        to ``CMA`` on a re-seed 200 words later, and twelve more times
 
-All four runs (seed 1) fail. In QPSK every monitor window in
+All four runs (seed 1) fail. They were made before the zero LLR scale of
+the enabling block and the 10-bit MIMO taps reached the model, and have not
+been repeated since. In QPSK every monitor window in
 ``CARRIER`` had an EVM of 0.22 to 0.25 (below the lock threshold of 0.375)
 but 14 to 37 slip-count changes, and ``SEQ_LOCK.SLIPS`` is 0 at reset, so no
 window was good and ``CARRIER`` timed out after 800 step ticks. In 16QAM the
