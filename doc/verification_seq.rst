@@ -318,7 +318,10 @@ After ``dsc_ctrl`` took the zero LLR scale from the block that enables the
 sequencer, two cases were run again on the new tree. QPSK provisioned at
 150 MHz passed with every LLR word zero from word 0 to the block at which the
 scale of ``TRACK`` took effect (95 steps, ``TRACK`` at word 5,364), and
-``test_top_seq_firmware_commit`` passed with the same state trace. Each
+``test_top_seq_firmware_commit`` passed with the same state trace.
+``test_top_seq_loss_of_lock`` passed with ``TRACK`` at word 5,364, the loss of
+lock at 9,234 (the drop starts at 9,000), ``COARSE`` again, ``TRACK`` at
+17,654, and 564 clock steps, because the loop followed the dropped signal. Each
 pytest run took 15 to 16 minutes of wall time on a loaded machine, most of
 it the shared ``dsc_top`` build.
 
@@ -394,6 +397,15 @@ but 14 to 37 slip-count changes, and ``SEQ_LOCK.SLIPS`` is 0 at reset, so no
 window was good and ``CARRIER`` timed out after 800 step ticks. In 16QAM the
 equalizer re-seeded within 300 words of every entry into ``DD`` (RDE), which
 sends the sequencer back to ``CMA``.
+
+``FOE_CTRL.SMOOTH`` (a tracking update moves the NCO by a fraction of its
+distance to the estimate, ``foe.rst``) stops the slips. With firmware
+committing ``FOE_CTRL`` = 0x4603 (SMOOTH 4) and every other setting as
+above, QPSK with the CD provisioned declared carrier lock at 18,678 cycles,
+within its target, with ``SEQ_LOCK`` at its reset value (``make targets-acq``
+with ``--foe-smooth 4 --case qpsk:provisioned``, on the current tree). 16QAM
+with the same setting still re-seeds after every entry into ``DD`` and
+declares no lock in 40,000 cycles.
 
 As a diagnosis, not a measurement of the target, the QPSK cases were run
 again with ``--lock-slips 255``, which accepts any slip count in a lock
