@@ -338,8 +338,9 @@ reads ``TRACK``, on ``AcqModel``, for QPSK and 16QAM with the CD provisioned
 (target 40,000 cycles) and with the blind sweep (target 200,000 cycles).
 Firmware commits the sequencer fields before traffic, with ``SCALE_AUTO``
 set, both front-end gains at 2.0 and, for 16QAM, the levels and step sizes of
-``make targets-16qam``. Every other field keeps its reset value, so the equalizer starts from the
-centre spike that the reset leaves and no start filter is loaded. Words arrive
+``make targets-16qam``. Every other field keeps its reset value, so the
+equalizer starts from the centre spike that the reset leaves and no start
+filter is loaded. Words arrive
 back to back, so a word is a cycle, and the three cycles from the ADC port to
 the unit tick are added. Each run stops at ``TRACK`` or at the target.
 
@@ -376,7 +377,6 @@ Results
      - 40,000
      - ``CLOCK`` 254, ``CMA`` 894, ``DD`` 12,894, back to ``CMA`` 13,174 on
        a re-seed, and twice more the same way
-
    * - QPSK, blind sweep
      - not declared in 200,000
      - 200,000
@@ -398,12 +398,13 @@ window was good and ``CARRIER`` timed out after 800 step ticks. In 16QAM the
 equalizer re-seeded within 300 words of every entry into ``DD`` (RDE), which
 sends the sequencer back to ``CMA``.
 
-``FOE_CTRL.SMOOTH`` (a tracking update moves the NCO by a fraction of its
-distance to the estimate, ``foe.rst``) stops the slips. With firmware
-committing ``FOE_CTRL`` = 0x4603 (SMOOTH 4) and every other setting as
-above, QPSK with the CD provisioned declared carrier lock at 18,678 cycles,
-within its target, with ``SEQ_LOCK`` at its reset value (``make targets-acq``
-with ``--foe-smooth 4 --case qpsk:provisioned``, on the current tree). 16QAM
+``FOE_CTRL.SMOOTH`` makes a tracking update move the NCO by a fraction of
+its distance to the estimate (``foe.rst``). With firmware committing
+``FOE_CTRL`` = 0x4603 (SMOOTH 4) and every other setting as above, the lock
+windows of QPSK with the CD provisioned were free of slips, and carrier lock
+was declared at 18,678 cycles, within the target, with ``SEQ_LOCK`` at its
+reset value. This was run with ``scripts/targets_acq.py --foe-smooth 4 --case
+qpsk:provisioned``, the script of ``make targets-acq``, on the current tree. 16QAM
 with the same setting still re-seeds after every entry into ``DD`` and
 declares no lock in 40,000 cycles.
 
@@ -412,8 +413,8 @@ again with ``--lock-slips 255``, which accepts any slip count in a lock
 window. Carrier lock was then declared at 18,678 cycles with the CD
 provisioned and at 59,638 cycles with the sweep, so the dwells, the clock
 lock and the sweep fit the budgets at the reduced size and the slip rate
-alone keeps the lock criterion from being met. The clock lock took 400 to 1,270 words
-from the entry into ``CLOCK``, and the sweep took 41,230 words, which is
+alone keeps the lock criterion from being met. The clock lock took 400 to
+1,270 words from the entry into ``CLOCK``, and the sweep took 41,230 words, which is
 within the sweep's part of the budget. The run times were 250 s for a
 provisioned case and 1,370 s for a sweep case on a loaded machine.
 
