@@ -18,16 +18,14 @@ committed words on ``cfg_*`` and the inputs of one tick and returns every
 output as it is after that clock edge. ``idle()`` stands for a cycle without
 a tick. Either call can carry a read of ``SEQ_TIMEOUT_COUNT``.
 
-Where the document can be read two ways the model takes the reading below.
+Where the document leaves a choice the model and the bench take the reading
+below.
 
 .. list-table::
    :header-rows: 1
 
    * - Point
      - Reading in the model
-   * - loss of lock in ``TRACK`` before the state is settled
-     - a re-seed or ``timing_lock`` low is a loss of lock at any step tick
-       in ``TRACK``, and only the window count waits for the state to settle
    * - a candidate while the last one is not acknowledged
      - not driven, because the estimator must not send one
    * - ``sweep_abort`` on leaving ``SWEEP`` before ``sweep_start``
@@ -47,6 +45,39 @@ with a new epoch, so each word is measured with the fields of its block.
 the clock edge, and ``idle()`` stands for a cycle without a tick. A read of
 ``MON_SLIP_COUNT``, ``MON_LOL_COUNT`` or ``MON_TAP`` acts in its setup
 cycle, in or between ticks.
+
+Acquisition model
+-----------------
+
+``dv/dsc_model/acq.py`` holds ``AcqModel``, the whole chain under the
+sequencer, composed from the unit models. Every unit is stepped once per root
+word and reads the registered outputs of the others as they were after the
+previous tick, so a strobe registered on tick ``t`` is taken on tick
+``t + 1``. The commit tracker of the owned fields is modelled beside the
+committed set. At each latch point it copies the sequencer's owned words when
+they differ from its copy and no commit is in flight, adds the overlaid set
+to the block schedule, and stays busy for ``COMMIT_HOLD`` words. While the
+committed set has ``SEQ_CTRL.ENABLE`` and the sequencer owns nothing, the
+owned words are taken as ``DEMAP_SCALE`` at 0, and the reset leaves the copy
+at that value, so the LLRs are zero from block 0. The chain
+after the CD compensation is stepped as in ``ChainModel`` of ``eqchain.py``.
+The CD compensation is computed block by block with the set of each block,
+and the output of its H multiply goes to the tone model on the tick of the
+block's last row (``t7`` of ``tone.rst`` plus the ten words of the front
+end). The clock recovery and the CD estimator take the tone matrices six
+ticks later, and the monitor takes the carrier output word on the tick on
+which the demapper takes it.
+
+The ADC words come from the synthesizer model ``channel.AdcClock``, and every
+step of the clock recovery is handed back to it, so the sampling instant of
+word ``w + 8`` and later moves. The front end runs word by word, which is
+exact only with its corrections off (the reset ``FE_CTRL``), and the model
+refuses any other setting.
+
+``dv/tests/test_acq_model.py`` checks the composition. With ``SEQ_CTRL``
+clear every LLR word and mode tag equals ``ChainModel`` on the same ADC
+words. With the sequencer enabled the path runs through ``COARSE``,
+``CD_SET`` and ``CLOCK``, and every LLR word is zero.
 
 Benches
 -------
@@ -160,14 +191,232 @@ Running
 Results
 -------
 
-At 16/256 both seeds of both benches match their model in every cycle. The
-sequencer bench takes about 10 s per seed and the monitor bench about 50 s.
-The full-size variants (marked slow) were not run.
+At 16/256 both seeds of both benches match their model in every cycle, and
+so do the full-size variants (``-m slow``, seed 1). The sequencer bench takes
+about 10 s per seed and the monitor bench about 50 s at 16/256, and 90 s each
+at full size.
 
 ``test_seq_model_timeout_lowered`` is an expected failure. The unit times out
 at the next step tick as the model does (checked once with the checker left
 out), but the checker assertion ``a_age_below_timeout`` fails in the cycle
 after the lower timeout arrives.
+
+Top-level acquisition
+---------------------
+
+``dv/tests/tb_top_seq.py`` runs ``dsc_top`` from reset. Firmware commits the
+sequencer fields before traffic and applies them with the soft reset. The ADC
+words come from ``channel.AdcClock``, and every step on
+``m_clk_step_valid`` is handed back to it as belonging to the word presented
+``PORT_TO_LLR_CYCLES`` cycles earlier, so the DUT moves its own sampling
+instant. The bench records the words it presents, every step, the status
+words of ``u_seq`` and ``u_monitor`` at every tick of those units, every LLR
+word and ``irq``. It then runs ``AcqModel`` on the recorded words and
+compares the steps, every sequencer status word after every tick, every
+monitor status word after every tick, and every LLR word and mode tag.
+
+The runs use the reduced size, the reference channel at 5,300 ps/nm and
+seed 1, with random gaps at a density of 0.8. To keep them within reach of
+simulation ``SEQ_DWELL`` is 0x0040_0100 (CMA 256 and DD 64 step ticks). The
+clock loop uses the reduced-size settings above, and ``SEQ_LOCK.SLIPS`` is
+255 because the carrier recovery slips in every window at this size (see
+the acquisition targets).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks beyond the comparison
+   * - ``test_top_seq_acquisition``
+     - QPSK with the CD provisioned at 150 MHz, 0, +3 GHz and −3 GHz, QPSK
+       with the sweep, and 16QAM with either, 9,000 words (50,000 with the
+       sweep); carrier lock must be declared, and every LLR word from the
+       block of the first owned commit up to the block at which the scale of
+       ``TRACK`` takes effect must be zero
+   * - ``test_top_seq_firmware_commit``
+     - QPSK, provisioned; with the stream held at word 2,000 (in ``CMA``)
+       firmware writes ``CD_VALUE`` = 1,234, which the sequencer owns, and
+       ``EQ_STEP`` = 0x0302, and commits; in the model the commit is pending
+       from that word, and the set it brings keeps the owned CD while
+       ``EQ_STEP`` applies; the shadow ``CD_VALUE`` reads back 1,234
+   * - ``test_top_seq_loss_of_lock``
+     - QPSK, provisioned, the ADC words zero from word 9,000 for 3,000 words;
+       lock before the drop, loss of lock within it, lock again after it,
+       ``irq`` high, ``IRQ_STATUS`` bit 7 set and cleared by a write of 1
+       with ``irq`` falling, ``MON_LOL_COUNT`` equal to the number of losses,
+       and zero LLR words from the block of the zero scale to the new lock
+
+Results
+~~~~~~~
+
+These runs were made on a copy of the tree in which ``dsc_top`` first
+contained the sequencer, the monitor and the CD estimator, with the bench
+files of this document, one case per simulation (``python3 -m pytest -s``
+per case). Every run matched the model in every step, status word and LLR
+word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Words
+     - Clock steps
+     - ``TRACK`` at word
+     - Outcome
+   * - QPSK, provisioned, 150 MHz
+     - 9,000
+     - 95
+     - 4,254 ``CARRIER``, no ``TRACK`` (``SEQ_LOCK`` at reset)
+     - failed its lock check, equal to the model
+   * - QPSK, provisioned, 150 MHz
+     - 9,000
+     - not printed
+     - reached
+     - passed
+   * - QPSK, provisioned, 0
+     - 9,000
+     - 92
+     - 5,364
+     - passed
+   * - QPSK, provisioned, +3 GHz
+     - 9,000
+     - 51
+     - 5,364
+     - passed
+   * - QPSK, provisioned, −3 GHz
+     - 9,000
+     - 94
+     - 5,364
+     - passed
+   * - QPSK, sweep, 150 MHz
+     - 50,000
+     - 80
+     - 47,344 (sweep from 244 to 41,474)
+     - passed
+   * - 16QAM, provisioned, 150 MHz
+     - 9,000
+     - 85
+     - 7,414, lost at 7,764 and back to ``CMA`` at 8,614
+     - passed (marked as an expected failure)
+   * - 16QAM, sweep, 150 MHz
+     - 50,000
+     - 50
+     - none (sweep from 244 to 41,364, then ``CMA`` and ``DD`` in turn on
+       re-seeds)
+     - failed its lock check (expected failure), equal to the model
+   * - loss of lock, QPSK
+     - 20,000
+     - not printed
+     - before and after the drop
+     - passed
+
+The first row is the first run, with ``SEQ_LOCK`` at its reset value, before
+the bench raised ``SEQ_LOCK.SLIPS``. The second row and the loss-of-lock run
+passed without ``-s``, so their state traces were not printed.
+
+After ``dsc_ctrl`` took the zero LLR scale from the block that enables the
+sequencer, two cases were run again on the new tree. QPSK provisioned at
+150 MHz passed with every LLR word zero from word 0 to the block at which the
+scale of ``TRACK`` took effect (95 steps, ``TRACK`` at word 5,364), and
+``test_top_seq_firmware_commit`` passed with the same state trace.
+``test_top_seq_loss_of_lock`` passed with ``TRACK`` at word 5,364, the loss of
+lock at 9,234 (the drop starts at 9,000), ``COARSE`` again, ``TRACK`` at
+17,654, and 564 clock steps, because the loop followed the dropped signal. Each
+pytest run took 15 to 16 minutes of wall time on a loaded machine, most of
+it the shared ``dsc_top`` build.
+
+A loss of lock by a large phase jump is not tested. With ``SEQ_LOCK.SLIPS``
+raised to reach lock at all, a phase jump does not make two bad windows in a
+row, and with the reset value no lock is declared.
+
+Acquisition targets
+-------------------
+
+``make targets-acq`` runs ``scripts/targets_acq.py``, which counts the cycles
+from the release of the reset to the first cycle in which ``SEQ_STATE``
+reads ``TRACK``, on ``AcqModel``, for QPSK and 16QAM with the CD provisioned
+(target 40,000 cycles) and with the blind sweep (target 200,000 cycles).
+Firmware commits the sequencer fields before traffic, with ``SCALE_AUTO``
+set, both front-end gains at 2.0 and, for 16QAM, the levels and step sizes of
+``make targets-16qam``. Every other field keeps its reset value, so the
+equalizer starts from the centre spike that the reset leaves and no start
+filter is loaded. Words arrive
+back to back, so a word is a cycle, and the three cycles from the ADC port to
+the unit tick are added. Each run stops at ``TRACK`` or at the target.
+
+The channel is the reference channel with its random sampling phase and
+polarization state, QPSK at an Es/N0 of 14 dB and 16QAM at 20 dB. At the
+reduced size the CD is 5,300 ps/nm, the largest that fits the reduced overlap,
+and the clock loop runs with ``TIMING_CTRL`` 0x0008_C501 and ``TIMING_LOCK``
+0x0010_4000, the settings of its own closed-loop tests, because the reset
+threshold is never met at 80 symbols a block. A case fails when carrier lock
+is not declared within its target.
+
+The requirement's figures are at full size. They are to be measured on the
+model after a full-size RTL run has matched it over the first 20,000 cycles.
+Neither the full-size RTL match nor the full-size model runs have been made,
+so the figures below are model figures at the reduced size only.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Carrier lock, cycles
+     - Target
+     - States (word of entry)
+   * - QPSK, CD provisioned
+     - not declared in 40,000
+     - 40,000
+     - ``CLOCK`` 254, ``CMA`` 1,324, ``DD`` 13,324, ``CARRIER`` 17,324,
+       timeout to ``COARSE`` 25,324, ``CMA`` 26,024, ``DD`` 38,024
+   * - 16QAM, CD provisioned
+     - not declared in 40,000
+     - 40,000
+     - ``CLOCK`` 254, ``CMA`` 894, ``DD`` 12,894, back to ``CMA`` 13,174 on
+       a re-seed, and twice more the same way
+   * - QPSK, blind sweep
+     - not declared in 200,000
+     - 200,000
+     - ``SWEEP`` 244, ``CLOCK`` 41,474, ``CMA`` 42,074, ``DD`` 54,074,
+       ``CARRIER`` 58,074, timeout to ``COARSE`` 66,074, and twice more the
+       same way
+   * - 16QAM, blind sweep
+     - not declared in 200,000
+     - 200,000
+     - ``SWEEP`` 244, ``CLOCK`` 41,474, ``CMA`` 41,874, ``DD`` 53,874, back
+       to ``CMA`` on a re-seed 200 words later, and twelve more times
+
+All four runs (seed 1) fail. They were made before the zero LLR scale of
+the enabling block and the 10-bit MIMO taps reached the model, and have not
+been repeated since. In QPSK every monitor window in
+``CARRIER`` had an EVM of 0.22 to 0.25 (below the lock threshold of 0.375)
+but 14 to 37 slip-count changes, and ``SEQ_LOCK.SLIPS`` is 0 at reset, so no
+window was good and ``CARRIER`` timed out after 800 step ticks. In 16QAM the
+equalizer re-seeded within 300 words of every entry into ``DD`` (RDE), which
+sends the sequencer back to ``CMA``.
+
+``FOE_CTRL.SMOOTH`` makes a tracking update move the NCO by a fraction of
+its distance to the estimate (``foe.rst``). With firmware committing
+``FOE_CTRL`` = 0x4603 (SMOOTH 4) and every other setting as above, the lock
+windows of QPSK with the CD provisioned were free of slips, and carrier lock
+was declared at 18,678 cycles, within the target, with ``SEQ_LOCK`` at its
+reset value. This was run with ``scripts/targets_acq.py --foe-smooth 4 --case
+qpsk:provisioned``, the script of ``make targets-acq``, on the current tree. 16QAM
+with the same setting still re-seeds after every entry into ``DD`` and
+declares no lock in 40,000 cycles.
+
+As a diagnosis, not a measurement of the target, the QPSK cases were run
+again with ``--lock-slips 255``, which accepts any slip count in a lock
+window. Carrier lock was then declared at 18,678 cycles with the CD
+provisioned and at 59,638 cycles with the sweep, so the dwells, the clock
+lock and the sweep fit the budgets at the reduced size and the slip rate
+alone keeps the lock criterion from being met. The clock lock took 400 to
+1,270 words from the entry into ``CLOCK``, and the sweep took 41,230 words, which is
+within the sweep's part of the budget. The run times were 250 s for a
+provisioned case and 1,370 s for a sweep case on a loaded machine.
 
 Not covered
 -----------
@@ -175,5 +424,5 @@ Not covered
 - Saturation of ``SEQ_TIMEOUT_COUNT``, ``MON_SLIP_COUNT`` and
   ``MON_LOL_COUNT`` at 0xFFFF, which needs 65,535 events per run.
 - A change of ``SCALE_AUTO`` while in ``TRACK``.
-- The sequencer and monitor inside ``dsc_top``, with the commit tracker of
-  ``dsc_ctrl`` in place of the bench tracker.
+- Every case at full size, and the acquisition figures at full size.
+- Seed 2 and gaps other than random at a density of 0.8 at the top level.

@@ -19,6 +19,8 @@ SIZES = {"reduced": (16, 256), "full": (160, 2048)}
 TARGET_CYCLES = {"provisioned": 40_000, "sweep": 200_000}
 ESN0_DB = {"qpsk": 14.0, "16qam": 20.0}
 LEVEL_16QAM = 57
+REDUCED_TIMING_CTRL = 0x0008_C501
+REDUCED_TIMING_LOCK = (16 << 16) | 16384
 # cycles from an ADC word at the port to the unit tick that reads it
 TICK_DEPTH = 3
 
@@ -49,9 +51,13 @@ def reference_cd(P):
     return 5_300.0
 
 
-def firmware_set(N, modulation, path, cd):
+def firmware_set(N, modulation, path, cd, lock_slips=None, foe_smooth=None):
     """Committed set that firmware provisions before traffic."""
     regs = reset_values(N)
+    if foe_smooth is not None:
+        regs["FOE_CTRL"] = (regs["FOE_CTRL"] & ~0xF000) | foe_smooth << 12
+    if lock_slips is not None:
+        regs["SEQ_LOCK"] = (regs["SEQ_LOCK"] & 0x00FF_FFFF) | lock_slips << 24
     ctrl = CTRL_ENABLE | CTRL_SCALE_AUTO | (CTRL_CD_PROV if path == "provisioned" else 0)
     regs.update({
         "SEQ_CTRL": ctrl,
@@ -59,6 +65,10 @@ def firmware_set(N, modulation, path, cd):
         "FE_GAIN_X": 0x2000,
         "FE_GAIN_Y": 0x2000,
     })
+    if N == 256:
+        # the detector scatters too much at 80 symbols a block for the reset lock threshold,
+        # so the reduced size runs the clock loop with the settings of its own closed-loop tests
+        regs.update({"TIMING_CTRL": REDUCED_TIMING_CTRL, "TIMING_LOCK": REDUCED_TIMING_LOCK})
     if modulation == "16qam":
         regs.update({
             "DEMAP_CTRL": 1,
@@ -70,7 +80,7 @@ def firmware_set(N, modulation, path, cd):
     return regs
 
 
-def run_case(size, modulation, path, seed, words=None):
+def run_case(size, modulation, path, seed, words=None, lock_slips=None, foe_smooth=None):
     P, N = SIZES[size]
     cd = reference_cd(P)
     limit = words or TARGET_CYCLES[path]
@@ -78,13 +88,15 @@ def run_case(size, modulation, path, seed, words=None):
     clock = Clock(config, limit, P, seed=seed, step_div=acq_constant("DSC_CLK_STEP_DIV"),
                   step_latency=acq_constant("DSC_CLK_STEP_LATENCY"))
     started = time.time()
-    result = AcqModel(P, N, firmware_set(N, modulation, path, cd)).run(clock, limit)
+    result = AcqModel(P, N, firmware_set(N, modulation, path, cd, lock_slips, foe_smooth)).run(clock, limit)
     cycles = None if result.lock_word is None else result.lock_word + 1 + TICK_DEPTH
     return {
         "size": size,
         "modulation": modulation,
         "path": path,
         "seed": seed,
+        "lock_slips": lock_slips,
+        "foe_smooth": foe_smooth,
         "cd_ps_nm": cd,
         "esn0_db": ESN0_DB[modulation],
         "words_run": result.words,
@@ -106,6 +118,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--case", action="append", help="modulation:path, e.g. qpsk:provisioned")
     parser.add_argument("--words", type=int, help="shorter record, for a trial run")
+    parser.add_argument("--lock-slips", type=int, help="SEQ_LOCK.SLIPS in place of its reset value, for diagnosis")
+    parser.add_argument("--foe-smooth", type=int, help="FOE_CTRL.SMOOTH committed by firmware")
     parser.add_argument("--out", default="build/targets_acq.json")
     args = parser.parse_args()
     cases = args.case or ["qpsk:provisioned", "16qam:provisioned", "qpsk:sweep", "16qam:sweep"]
@@ -114,7 +128,7 @@ def main():
     failed = 0
     for case in cases:
         modulation, path = case.split(":")
-        row = run_case(args.size, modulation, path, args.seed, args.words)
+        row = run_case(args.size, modulation, path, args.seed, args.words, args.lock_slips, args.foe_smooth)
         row["pass"] = row["lock_cycles"] is not None and row["lock_cycles"] <= row["target_cycles"]
         failed += not row["pass"]
         rows.append(row)
@@ -126,6 +140,9 @@ def main():
     Path(args.out).write_text(json.dumps(rows, indent=1) + "\n")
     if args.size != "full":
         print("figures at the reduced size; the full size was not run")
+    if args.lock_slips is not None:
+        print(f"SEQ_LOCK.SLIPS set to {args.lock_slips}: a diagnosis, not the target")
+        return 1
     return 1 if failed else 0
 
 
