@@ -459,7 +459,7 @@ root word w" is word w of the numbering above. The constants are in
      - 122
      - 117
 
-D is the look-ahead of the carrier recovery window in words, ceil(3/(P/8))
+D is the look-ahead of the carrier recovery window in words, ceil(4/(P/8))
 (``cpr.rst``). The test-only size 20/256 is built up to the CD compensation,
 where ``FE_LATENCY`` is 9 and ``CD_LATENCY`` is 58. The carrier recovery needs
 P/2 to be a multiple of four, so the chain after the CD is not built there.

@@ -3,11 +3,13 @@ Carrier recovery
 
 ``dsc_cpr`` removes the residual carrier phase that the NCO leaves. Symbol
 positions are taken in groups of four, and every group gets one phase
-estimate from a sliding window of seven groups centred on it, so the window
-reaches three groups into the neighbouring words on each side. In QPSK the
-estimate is the Viterbi-Viterbi estimate. In 16QAM it is found by a two-stage
-blind phase search (BPS): 16 coarse trial phases over a quarter turn, then 8
-fine trial phases around the coarse winner of each group. The estimates of a
+estimate from a sliding window of groups centred on it, which reaches into
+the neighbouring words on each side. In QPSK the estimate is the
+Viterbi-Viterbi estimate over seven groups. In 16QAM the symbols are first
+scaled by a gain that holds their mean power at that of the grid, and the
+estimate is found by a two-stage blind phase search (BPS) over nine groups:
+16 coarse trial phases over a quarter turn, then 8 fine trial phases around
+the coarse winner of each group. The estimates of a
 word are unwrapped in parallel by a prefix sum of quarter-turn jumps, and the
 quadrant is carried from word to word. Each symbol is rotated by the estimate
 of its group, and the total phase removed (NCO plus carrier estimate) is
@@ -20,19 +22,59 @@ that of ``foe.rst``. Every register changes only on a tick.
 Group size and window
 ---------------------
 
-The group size is four symbols and the window is seven groups (28 symbols).
-Four divides P/2 at both sizes, leaves two groups per word at the reduced size
-so that the parallel unwrapping is exercised there, and keeps the phase walk
-inside a group negligible for 100 kHz lasers. One estimate per four symbols
-cuts the angle computations to a quarter of one per symbol. A window of 28
-symbols is near the best Viterbi-Viterbi averaging length for the reference
-linewidth at the 16QAM threshold SNR.
+The group size is four symbols. The Viterbi-Viterbi window is seven groups
+(28 symbols) and the BPS window nine groups (36 symbols). Four divides P/2 at
+both sizes, leaves two groups per word at the reduced size so that the
+parallel unwrapping is exercised there, and keeps the phase walk inside a
+group negligible for 100 kHz lasers. One estimate per four symbols cuts the
+angle computations to a quarter of one per symbol. A window of 28 symbols is
+near the best Viterbi-Viterbi averaging length for the reference linewidth
+at the QPSK threshold SNR. The BPS window is longer because the 16QAM
+metric is noisier per symbol. On the carrier input of the bit-accurate chain
+near the 16QAM threshold, nine groups gave a lower BER and fewer quadrant
+changes than seven, and eleven groups would have raised D at the reduced
+size.
 
 With NG = P/8 groups per word, group ``m`` of word ``w`` has the continuous
 index ``n = NG·w + m``, counted over the words the unit takes. The window of
-group ``n`` is groups ``n−3`` to ``n+3``. It reaches ``D = ceil(3/NG)`` words
-ahead (1 at full size, 2 at the reduced size), so the estimate of a word is
-formed when the word ``D`` words later arrives.
+group ``n`` is groups ``n−H`` to ``n+H``, with ``H`` = 3 for Viterbi-Viterbi
+and ``H`` = 4 for BPS. It reaches ``D = ceil(4/NG)`` words ahead (1 at full
+size, 2 at the reduced size), so the estimate of a word is formed when the
+word ``D`` words later arrives.
+
+16QAM gain
+----------
+
+The blind phase search and the demapper slice at the levels ±d and ±3d of
+``DEMAP_LEVEL.D``, but after radius-directed adaptation the grid of the
+equalizer output sits below ``d`` by an amount that depends on the noise (0.90
+of ``d`` at 15 dB in the reference channel). Every symbol of a 16QAM word is
+therefore scaled at the input by the gain ``g`` of its polarization (12 bits
+unsigned, 1.0 = 1024):
+
+.. code-block:: text
+
+   scale(x) = clamp((x·g + 512) >> 10, −511, 511)
+
+Symbols of a QPSK word pass unscaled. The gain is the top 12 bits of a 24-bit
+accumulator ``G``, which reset sets to 1024·2^12. With ``S`` =
+``CPR_CTRL.GAIN_SHIFT`` of the word, every valid 16QAM word with ``S`` ≠ 0
+forms from its scaled symbols
+
+.. code-block:: text
+
+   p = sum over m = 0 .. NG−1 of (zr[4m]² + zi[4m]²)    the first symbol of each group
+   e = 10·NG·d² − p
+   G <- clamp(G + (e >> S), 0, 2^24 − 1)                arithmetic shift
+
+and the update is applied five ticks after the tick that takes the word, so
+the word taken five ticks later is still scaled by the gain before it. ``S``
+of 0 holds the gain. The loop drives the mean power, noise included, to that
+of the grid, as a floating-point receiver normalizes its symbols. Its time
+constant is about ``2^(S+22)/(20·NG·d²)`` words, which is 500 words for ``S``
+= 4 at the reduced size and 410 words for ``S`` = 7 at full size with ``d`` =
+57. The loop is outside the adaptation loop, and the total phase on the phase
+bus does not depend on it.
 
 Viterbi-Viterbi estimate
 ------------------------
@@ -86,7 +128,7 @@ symbol ``x`` and a table entry ``(c, s)``:
    rot(x, c, s) = ( (xr·c + xi·s + 512) >> 10,  (xi·c − xr·s + 512) >> 10 )
 
 which is ``x·exp(−j·2π·φ/4096)`` for the entry of phase ``φ``. The result is
-not clamped. For a symbol of the FOE output (components within ±511) both
+not clamped. For a scaled symbol (components within ±511) both
 parts of a coarse rotation lie in −724 to 724, and so do the parts of a fine
 rotation of that result, so 11 bits hold every value.
 
@@ -155,7 +197,7 @@ metric is
 
 .. code-block:: text
 
-   M[n][i] = C[n−3][i] + C[n−2][i] + ... + C[n+3][i]     0 .. 227,584
+   M[n][i] = C[n−4][i] + C[n−3][i] + ... + C[n+4][i]     0 .. 292,608
 
 ``C`` of a word that is not valid is zero, and so is ``C`` of every word before
 the first valid word after reset. The coarse winner ``b[n]`` is the ``i`` with
@@ -213,12 +255,12 @@ that is not valid or before the first valid word after reset as for ``C``.
 The fine phases around the 16 coarse winners tile the quarter turn without
 overlap, so two groups with the same coarse winner have evaluated the same
 eight phases and their metrics can be added. The fine window metric takes
-the groups of the seven-group window that share the coarse winner of group
+the groups of the nine-group window that share the coarse winner of group
 ``n``:
 
 .. code-block:: text
 
-   FS[n][j] = sum over m = n−3 .. n+3 with b[m] = b[n] of F[m][j]
+   FS[n][j] = sum over m = n−4 .. n+4 with b[m] = b[n] of F[m][j]
 
 The fine winner ``f[n]`` is the ``j`` with the least ``FS[n][j]``, and of
 several equal minima the least ``j``. The estimate is
@@ -240,9 +282,11 @@ fine stage makes P/2 rotations to the coarse winner (general products with a
 and 8·P/8 window metrics, because every symbol is evaluated once, at its own
 group's winner. At full size and for both polarizations this is 2,560 coarse
 trials against 1,280 fine trials (160 general and 1,120 constant rotations).
-A window shared this way still spans up to seven groups, where a fine window
+A window shared this way still spans up to nine groups, where a fine window
 bounded to one neighbour on each side would cost the same per symbol but
-average over at most 12 symbols.
+average over at most 12 symbols. The gain adds one 10 by 13-bit product per
+symbol and NG squares per polarization and word, about 1/40 of the coarse
+trials.
 
 Estimator slot
 --------------
@@ -359,10 +403,11 @@ Fields
 
 ``CPR_CTRL``, ``DEMAP_CTRL.FORMAT`` and ``DEMAP_LEVEL.D`` are loaded when
 the unit takes a word with ``valid`` and ``first`` whose epoch differs from
-its own, and continuously in reset. The loaded fields travel with the word:
-``d`` is used when the word's symbols are sliced in either BPS stage,
-``FORMAT`` when the word's estimates reach the slot and ``K`` when the word
-reaches the track.
+its own, and continuously in reset. The loaded fields travel with the word.
+``FORMAT``, ``d`` and ``S`` of the word are used at the input, where the word
+is scaled and its gain update formed. ``d`` is used again when the word's
+symbols are sliced in either BPS stage, ``FORMAT`` when the word's estimates
+reach the slot and ``K`` when the word reaches the track.
 
 Registers
 ---------
@@ -379,7 +424,9 @@ Registers
      - ``CPR_CTRL``
      - RW sh
      - 0x3
-     - [3:0] ``TRACK_SHIFT``, gain shift ``K`` of the slip track, 2 to 4
+     - [3:0] ``TRACK_SHIFT``, gain shift ``K`` of the slip track, 2 to 4;
+       [7:4] ``GAIN_SHIFT``, shift ``S`` of the 16QAM gain loop, 0 holds
+       the gain
    * - 0x270
      - ``CPR_SLIP_COUNT``
      - RO dp
@@ -398,6 +445,11 @@ Timing
 The word taken at tick ``t`` is on ``m_cpr_*`` and ``m_ph_*`` at tick
 ``t + 2·D + 28``, so the latency is 30 words at full size and 32 at the
 reduced size, in both formats.
+
+The input stage scales the symbols of a 16QAM word by the gain. The gain
+loop takes the scaled word through the samples of the first symbol of each
+group, their squares, sums of four, the total, the error, and the
+accumulator.
 
 The BPS stages are: input, coarse trials, slicing, distances, coarse group
 metrics (the newest word of the coarse line), the window metric in two
@@ -481,7 +533,7 @@ Ports
 Submodules: ``dsc_cpr_vv`` forms the Viterbi-Viterbi group sums, windows and
 estimates, ``dsc_cpr_bps`` the BPS estimates, ``dsc_cpr_bps_trial`` one
 constant trial rotation with its slicing and distance, ``dsc_cpr_bps_rot`` the
-rotation to a coarse winner, ``dsc_cpr_bps_min`` the minimum search,
+rotation to a coarse winner, ``dsc_cpr_bps_min`` the minimum search, ``dsc_cpr_gain`` the 16QAM gain,
 ``dsc_cpr_unwrap`` the jumps, prefix sums and quadrant, ``dsc_cpr_slip`` the
 track and the slip count, and ``dsc_cpr_atan`` is the CORDIC. The trial
 tables are the functions of ``rtl/include/dsc_cpr_bps_table.vh``, generated
@@ -495,6 +547,8 @@ sideband follows the input ``2·D + 28`` ticks later, that ``evt_cpr_slip`` is
 a single pulse after a tick that increments a slip count, and that reset
 clears ``m_cpr_valid``. ``rtl/sva/dsc_cpr_bps_chk.sv`` checks that every BPS
 estimate is a multiple of 8 and changes only on ticks.
-``rtl/sva/dsc_cpr_slip_chk.sv`` checks that a slip count never advances by
+``rtl/sva/dsc_cpr_gain_chk.sv`` checks that a QPSK word passes unscaled, that
+the gain changes only at the update of a 16QAM word and that reset sets it
+to 1.0. ``rtl/sva/dsc_cpr_slip_chk.sv`` checks that a slip count never advances by
 more than one per tick and only with a slip, and that no slip is declared
 while the track is being seeded.

@@ -870,7 +870,7 @@ Carrier path configuration
      - ``CPR_CTRL``
      - RW sh
      - 0x3
-     - [3:0] ``TRACK_SHIFT``
+     - [3:0] ``TRACK_SHIFT``, [7:4] ``GAIN_SHIFT``
    * - 0x1E0
      - ``DEMAP_CTRL``
      - RW sh

@@ -35,9 +35,13 @@ count changes and after which the event is raised.
    * - blind phase search
      - coarse and fine tables computed from their formulas, the trial
        rotation without clamp, the clamped distance to the nearest 16QAM
-       point with the level of the word, the coarse window metric, the fine
-       metric at the winner of each group, the window shared by the groups
-       with the same coarse winner, the least index on ties and ``θ``
+       point with the level of the word, the nine-group coarse window metric,
+       the fine metric at the winner of each group, the window shared by the
+       groups with the same coarse winner, the least index on ties and ``θ``
+   * - 16QAM gain
+     - scaling of 16QAM words only, the power of the first symbol of each
+       group, the update five ticks after the word, the clamp of the
+       accumulator and the hold at a shift of 0
    * - unwrapping
      - jumps, prefix sum modulo 16, ``Φ`` and the quadrant carried over valid
        words only
@@ -102,7 +106,8 @@ Tests
    * - ``random_words``
      - full-range, edge (−512, 511, 0, ±362) and small symbols, 320 words at
        60 % density with 15 % invalid words, loads at 60 % of the first words
-       with ``K`` of 1 to 4, random format and level 0 to 511
+       with ``K`` of 1 to 4, random format and level 0 to 511, and random
+       ``GAIN_SHIFT`` in 30 % of the loads
      - at least 250 words compared
    * - ``ramp_across_quadrants``
      - QPSK on a ramp of 10 degrees per group, 200 words at 70 %
@@ -129,10 +134,17 @@ Tests
      - 16QAM with ``d`` = 90 on a ramp of 6 degrees per group, 200 words
      - more than two turns
    * - ``bps_ties``
-     - noiseless 16QAM at phases of 0, 32, 36, 4 and −28 (1/4096 turn),
-       all-zero words, then random and edge symbols at levels 0, 1, 255 and
+     - noiseless 16QAM at phases of 0, 32, 36, 4 and −28 (1/4096 turn), runs
+       of six all-zero words (longer than the nine-group window at the
+       reduced size), then random and edge symbols at levels 0, 1, 255 and
        511
      - at least ten coarse and ten fine minima that are not unique
+   * - ``qam16_gain``
+     - 16QAM at a grid of 72 with ``d`` = 80 and ``GAIN_SHIFT`` = 2, 300
+       words at 70 %, then a load with ``GAIN_SHIFT`` = 0 and 40 words, then
+       a reset in traffic and 40 words
+     - the gain within 6 % of the ratio that brings the power to 10·d²,
+       unchanged while held, 1.0 after the reset
    * - ``format_switch``
      - 16QAM with ``d`` near 80 on a slow ramp, the format toggled at 80 %
        of the first words, 300 words at 60 % with 5 % invalid words
@@ -198,6 +210,17 @@ search.
      - 16QAM ramps at both sizes are decided without a symbol error
    * - ``test_bps_matches_float_search_on_clean_phase``
      - the fixed-point and floating-point searches agree within 0.03 rad
+   * - ``test_gain_leaves_qpsk_unscaled``
+     - QPSK words with a gain shift set leave as they do with the gain held
+   * - ``test_gain_update_lands_five_ticks_later``
+     - one word of known symbols moves the accumulator by ``e >> S``,
+       computed by hand, at the fifth tick and not before
+   * - ``test_gain_brings_16qam_to_grid_power``
+     - at both sizes the gain is within 3 % of the ratio to 10·d² and the
+       output power within 5 % of it
+   * - ``test_gain_saturates_and_holds``
+     - a tiny input drives the accumulator to its top and a shift of 0 holds
+       it there
 
 Floating-point chain
 --------------------

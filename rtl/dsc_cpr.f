@@ -8,6 +8,7 @@ dsc_cpr_bps_trial.v
 dsc_cpr_bps_rot.v
 dsc_cpr_bps_min.v
 dsc_cpr_bps.v
+dsc_cpr_gain.v
 dsc_cpr_unwrap.v
 dsc_cpr_slip.v
 dsc_cpr.v

@@ -51,6 +51,7 @@ module dsc_cpr #(
 
   reg [1:0] epoch_reg;
   reg [3:0] shift_reg;
+  reg [3:0] gain_shift_reg;
   reg format_reg;
   reg [8:0] level_reg;
 
@@ -58,19 +59,23 @@ module dsc_cpr #(
 
   always @(posedge clk) begin
     if (rst) begin
-      epoch_reg  <= 2'd0;
-      shift_reg  <= ctrl_word[3:0];
-      format_reg <= format_word[0];
-      level_reg  <= level_word[8:0];
+      epoch_reg      <= 2'd0;
+      shift_reg      <= ctrl_word[3:0];
+      gain_shift_reg <= ctrl_word[7:4];
+      format_reg     <= format_word[0];
+      level_reg      <= level_word[8:0];
     end else if (tick && load) begin
-      epoch_reg  <= s_foe_epoch;
-      shift_reg  <= ctrl_word[3:0];
-      format_reg <= format_word[0];
-      level_reg  <= level_word[8:0];
+      epoch_reg      <= s_foe_epoch;
+      shift_reg      <= ctrl_word[3:0];
+      gain_shift_reg <= ctrl_word[7:4];
+      format_reg     <= format_word[0];
+      level_reg      <= level_word[8:0];
     end
   end
 
   wire [8:0] level_in = load ? level_word[8:0] : level_reg;
+  wire [3:0] gain_shift_in = load ? ctrl_word[7:4] : gain_shift_reg;
+  wire format_in = load ? format_word[0] : format_reg;
 
   // sideband and fields follow the word
   reg [LATENCY:1] valid_reg;
@@ -93,7 +98,7 @@ module dsc_cpr #(
       first_reg <= {first_reg[LATENCY-1:1], s_foe_first};
       epoch_d_reg[1] <= s_foe_epoch;
       shift_d_reg[1] <= load ? ctrl_word[3:0] : shift_reg;
-      format_d_reg <= {format_d_reg[THETA_SLOT-1:1], load ? format_word[0] : format_reg};
+      format_d_reg <= {format_d_reg[THETA_SLOT-1:1], format_in};
       level_d_reg[1] <= level_in;
       for (s = 2; s <= FINE_SLOT; s = s + 1) level_d_reg[s] <= level_d_reg[s-1];
       nco_d_reg[1]  <= s_foe_nco;
@@ -107,14 +112,46 @@ module dsc_cpr #(
     end
   end
 
+  // 16qam gain at the input
+  wire [P*EW-1:0] gain_x;
+  wire [P*EW-1:0] gain_y;
+
+  dsc_cpr_gain #(
+      .SYMS(SYMS)
+  ) u_gain_x (
+      .clk     (clk),
+      .rst     (rst),
+      .tick    (tick),
+      .s_valid (s_foe_valid),
+      .s_active(format_in),
+      .s_level (level_in),
+      .s_shift (gain_shift_in),
+      .s_z     (s_foe_x),
+      .m_z     (gain_x)
+  );
+
+  dsc_cpr_gain #(
+      .SYMS(SYMS)
+  ) u_gain_y (
+      .clk     (clk),
+      .rst     (rst),
+      .tick    (tick),
+      .s_valid (s_foe_valid),
+      .s_active(format_in),
+      .s_level (level_in),
+      .s_shift (gain_shift_in),
+      .s_z     (s_foe_y),
+      .m_z     (gain_y)
+  );
+
   // symbols wait for their estimates
   reg [P*EW-1:0] x_d_reg[1:TABLE_SLOT];
   reg [P*EW-1:0] y_d_reg[1:TABLE_SLOT];
 
   always @(posedge clk) begin
     if (tick) begin
-      x_d_reg[1] <= s_foe_x;
-      y_d_reg[1] <= s_foe_y;
+      x_d_reg[1] <= gain_x;
+      y_d_reg[1] <= gain_y;
       for (s = 2; s <= TABLE_SLOT; s = s + 1) begin
         x_d_reg[s] <= x_d_reg[s-1];
         y_d_reg[s] <= y_d_reg[s-1];

@@ -19,14 +19,14 @@ module dsc_cpr_bps #(
 
   localparam EW = `DSC_EQ_W;
   localparam NG = SYMS / 4;
-  localparam HALF = 3;
+  localparam HALF = 4;
   localparam AHEAD = (HALF + NG - 1) / NG;
   localparam WORDS = 2 * AHEAD + 1;
   localparam COARSE = 16;
   localparam FINE = 8;
   localparam DIST_W = 13;
   localparam GROUP_W = 15;
-  localparam WINDOW_W = 18;
+  localparam WINDOW_W = 19;
 
   // levels of the word at the slicing stages
   reg [8:0] coarse_level_reg;
@@ -129,7 +129,7 @@ module dsc_cpr_bps #(
           localparam INDEX = CENTER - HALF + n;
           localparam WORD = WORDS - 1 - INDEX / NG;
           localparam GROUP = INDEX % NG;
-          assign term[n] = coarse_line_valid_reg[WORD] ? {3'b000, coarse_line_reg[WORD][GROUP][i]} : {WINDOW_W{1'b0}};
+          assign term[n] = coarse_line_valid_reg[WORD] ? {{(WINDOW_W - GROUP_W) {1'b0}}, coarse_line_reg[WORD][GROUP][i]} : {WINDOW_W{1'b0}};
         end
 
         reg [WINDOW_W-1:0] early_reg;
@@ -138,8 +138,8 @@ module dsc_cpr_bps #(
 
         always @(posedge clk) begin
           if (tick) begin
-            early_reg <= term[0] + term[1] + term[2] + term[3];
-            late_reg  <= term[4] + term[5] + term[6];
+            early_reg <= term[0] + term[1] + term[2] + term[3] + term[4];
+            late_reg  <= term[5] + term[6] + term[7] + term[8];
             sum_reg   <= early_reg + late_reg;
           end
         end
@@ -260,7 +260,7 @@ module dsc_cpr_bps #(
       localparam CENTER_GROUP = CENTER % NG;
       wire [3:0] center = fine_winner_reg[CENTER_WORD][CENTER_GROUP];
       wire [FINE*WINDOW_W-1:0] window;
-      wire [6:0] shared;
+      wire [2*HALF:0] shared;
 
       genvar n;
       for (n = 0; n <= 2 * HALF; n = n + 1) begin : g_share
@@ -276,7 +276,7 @@ module dsc_cpr_bps #(
           localparam INDEX = CENTER - HALF + n;
           localparam WORD = WORDS - 1 - INDEX / NG;
           localparam GROUP = INDEX % NG;
-          assign term[n] = shared[n] ? {3'b000, fine_line_reg[WORD][GROUP][i]} : {WINDOW_W{1'b0}};
+          assign term[n] = shared[n] ? {{(WINDOW_W - GROUP_W) {1'b0}}, fine_line_reg[WORD][GROUP][i]} : {WINDOW_W{1'b0}};
         end
 
         reg [WINDOW_W-1:0] early_reg;
@@ -285,8 +285,8 @@ module dsc_cpr_bps #(
 
         always @(posedge clk) begin
           if (tick) begin
-            early_reg <= term[0] + term[1] + term[2] + term[3];
-            late_reg  <= term[4] + term[5] + term[6];
+            early_reg <= term[0] + term[1] + term[2] + term[3] + term[4];
+            late_reg  <= term[5] + term[6] + term[7] + term[8];
             sum_reg   <= early_reg + late_reg;
           end
         end

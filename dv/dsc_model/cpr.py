@@ -13,6 +13,7 @@ PHI_W = 14
 TRACK_W = 22
 GROUP = 4
 WINDOW_HALF = 3
+BPS_HALF = 4
 CORDIC_Z = 14
 CORDIC_ITERATIONS = 10
 CTRL_RESET = 0x3
@@ -27,6 +28,11 @@ FINE = 8
 COARSE_STEP = 64
 FINE_STEP = 8
 DISTANCE_CLAMP = 255
+GAIN_ONE = 1024
+GAIN_W = 12
+GAIN_FRACTION = 12
+GAIN_ACC_W = GAIN_W + GAIN_FRACTION
+GAIN_DELAY = 5
 
 
 def groups_per_word(P):
@@ -34,8 +40,8 @@ def groups_per_word(P):
 
 
 def lookahead(P):
-    """Words D that the window reaches ahead of a word."""
-    return -(-WINDOW_HALF // groups_per_word(P))
+    """Words D that the wider of the two windows reaches ahead of a word."""
+    return -(-max(WINDOW_HALF, BPS_HALF) // groups_per_word(P))
 
 
 def latency(P):
@@ -152,6 +158,49 @@ def fine_metrics(re, im, level, winners):
 def bps_estimate(coarse, fine):
     """theta from the coarse winners and fine window metrics of the groups."""
     return ((COARSE_PHASE[coarse] + FINE_PHASE[fine] + 512) % 1024) - 512
+
+
+def apply_gain(re, im, gain):
+    """Symbols scaled by gain/1024, rounded and clamped to the EQ bus."""
+    scale = lambda v: np.clip((fixed.as_int(v) * gain + GAIN_ONE // 2) >> 10, -511, 511)
+    return scale(re), scale(im)
+
+
+def gain_power(re, im):
+    """Power of the first symbol of every group, as the gain loop measures it."""
+    return int(np.sum(re[::GROUP] ** 2 + im[::GROUP] ** 2))
+
+
+def gain_target(level, groups):
+    return 10 * groups * level * level
+
+
+class Gain:
+    """Gain loop of one polarization: the word at the input is scaled by the
+    gain before the tick and updated by the word taken GAIN_DELAY ticks earlier."""
+
+    def __init__(self, groups):
+        self.groups = groups
+        self.acc = GAIN_ONE << GAIN_FRACTION
+        self.line = deque([None] * GAIN_DELAY)
+
+    @property
+    def gain(self):
+        return self.acc >> GAIN_FRACTION
+
+    def take(self, re, im, active, level, shift):
+        """Scales one word (unity when not active) and advances the loop by one tick."""
+        if active:
+            re, im = apply_gain(re, im, self.gain)
+        entry = None
+        if active and shift:
+            entry = (gain_target(level, self.groups) - gain_power(re, im), shift)
+        self.line.append(entry)
+        due = self.line.popleft()
+        if due is not None:
+            error, step = due
+            self.acc = min(max(self.acc + (error >> step), 0), (1 << GAIN_ACC_W) - 1)
+        return re, im
 
 
 def rsh(value, shift):
@@ -305,6 +354,7 @@ class CprModel:
         self.epoch = 0
         self.words = deque([self._blank() for _ in range(3 * self.ahead + 1)])
         self.polarizations = (Polarization(), Polarization())
+        self.gains = (Gain(self.groups), Gain(self.groups))
         self.out_line = deque([None] * (STAGES - 1))
         self.track_line = deque([None] * (STAGES - 1 - TRACK_TO_OUTPUT))
         self.slip_count = [0, 0]
@@ -314,6 +364,7 @@ class CprModel:
 
     def _load(self, ctrl, demap_ctrl, demap_level):
         self.shift = fixed.field(ctrl, 0, 4)
+        self.gain_shift = fixed.field(ctrl, 4, 4)
         self.format = fixed.field(demap_ctrl, 0, 1)
         self.level = fixed.field(demap_level, 0, 9)
 
@@ -324,10 +375,10 @@ class CprModel:
         winners = np.zeros(self.groups, dtype=np.int64)
         return Word(0, 0, 0, 0, 0, 0, 0, 0, None, ((zero, zero), (zero, zero)), (coarse, coarse), (winners, winners), (fine, fine))
 
-    def _window(self, values, centre):
-        """Seven-group window sums for the groups of word ``centre`` of the buffer."""
+    def _window(self, values, centre, half):
+        """Window sums of 2·half + 1 groups for the groups of word ``centre`` of the buffer."""
         line = np.concatenate(values)
-        kernel = np.ones(2 * WINDOW_HALF + 1, dtype=np.int64)
+        kernel = np.ones(2 * half + 1, dtype=np.int64)
         if line.ndim == 1:
             total = np.convolve(line, kernel, mode="same")
         else:
@@ -342,7 +393,7 @@ class CprModel:
         winners = []
         fine = []
         for pol in range(2):
-            metric = self._window([w.coarse[pol] for w in span], self.ahead)
+            metric = self._window([w.coarse[pol] for w in span], self.ahead, BPS_HALF)
             b = np.argmin(metric, axis=1)
             if word.valid:
                 self.ties[0] += int(np.count_nonzero((metric == metric.min(axis=1, keepdims=True)).sum(axis=1) > 1))
@@ -357,7 +408,7 @@ class CprModel:
     def _thetas(self, index, pol):
         """Viterbi-Viterbi and BPS estimates of buffer word ``index``."""
         span = [self.words[k] for k in range(index - self.ahead, index + self.ahead + 1)]
-        sums = [self._window([w.sums[pol][part] for w in span], self.ahead) for part in (0, 1)]
+        sums = [self._window([w.sums[pol][part] for w in span], self.ahead, WINDOW_HALF) for part in (0, 1)]
         vv = estimate(-sums[0], -sums[1])
 
         winners = np.concatenate([w.winners[pol] for w in span])
@@ -366,7 +417,7 @@ class CprModel:
         best = np.empty(self.groups, dtype=np.int64)
         for m in range(self.groups):
             n = start + m
-            near = np.arange(n - WINDOW_HALF, n + WINDOW_HALF + 1)
+            near = np.arange(n - BPS_HALF, n + BPS_HALF + 1)
             shared = near[winners[near] == winners[n]]
             metric = fine[shared].sum(axis=0)
             best[m] = np.argmin(metric)
@@ -404,8 +455,12 @@ class CprModel:
         if valid and first and epoch != self.epoch:
             self._load(ctrl, demap_ctrl, demap_level)
             self.epoch = epoch
+        active = bool(valid) and self.format == FORMAT_16QAM
+        symbols = tuple(
+            gain.take(*((fixed.as_int(z[0]), fixed.as_int(z[1])) if valid else (None, None)), active, self.level, self.gain_shift)
+            for gain, z in zip(self.gains, (x, y))
+        )
         if valid:
-            symbols = tuple((fixed.as_int(z[0]), fixed.as_int(z[1])) for z in (x, y))
             word = Word(
                 1, first, epoch, self.shift, self.format, self.level, nco, freq, symbols,
                 tuple(group_sums(*z) for z in symbols),

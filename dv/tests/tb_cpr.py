@@ -1,3 +1,4 @@
+import math
 import os
 import random
 
@@ -391,7 +392,8 @@ async def bps_ties(dut):
         bench.carrier = Carrier(bench.rng, noise=0.0, level=64)
         bench.carrier.phase = 2 * np.pi * phase / 4096
         await bench.traffic(12, density=0.8, kind="carrier", invalid=0.0)
-        await bench.traffic(4, density=0.8, kind="zero", invalid=0.0)
+        # zero runs longer than the nine-group window at the reduced size
+        await bench.traffic(6, density=0.8, kind="zero", invalid=0.0)
     for level in (0, 1, 255, 511):
         await bench.cycle(rst=1, cfg=(2, 1, level))
         await bench.traffic(30, density=0.8, kind="random", invalid=0.1)
@@ -399,6 +401,38 @@ async def bps_ties(dut):
     await bench.flush()
     assert bench.model.ties[0] >= 10, f"coarse ties {bench.model.ties}"
     assert bench.model.ties[1] >= 10, f"fine ties {bench.model.ties}"
+
+
+@cocotb.test()
+async def qam16_gain(dut):
+    """16QAM whose grid sits below the configured level, with the gain loop on, then held, then reset."""
+    level = 80
+    ctrl = 3 | 2 << 4
+    bench = CprBench(dut, SEED + 110, ctrl=ctrl, demap_ctrl=1, demap_level=level)
+    bench.carrier = Carrier(bench.rng, noise=6.0, level=72)
+    bench.carrier.rate = np.radians(1.0) / cpr.GROUP
+    await bench.start()
+    await bench.traffic(300, density=0.7, kind="carrier", invalid=0.05)
+    await bench.flush()
+    wanted = math.sqrt(10 * level**2 / (10 * 72**2 + 2 * 6.0**2))
+    for gain in bench.model.gains:
+        assert abs(gain.gain / 1024 - wanted) < 0.06 * wanted, f"gain {gain.gain / 1024:.3f}, wanted {wanted:.3f}"
+
+    # a gain shift of 0 holds the gain
+    held = [gain.acc for gain in bench.model.gains]
+    bench.epoch = (bench.epoch + 1) % 4
+    await bench.cycle(tick=1, valid=1, first=1, x=bench.carrier.word(), y=bench.carrier.word(), cfg=(3, 1, level))
+    await bench.traffic(40, density=0.7, kind="carrier", invalid=0.0)
+    await bench.flush()
+    assert [gain.acc for gain in bench.model.gains] == held
+
+    # reset in traffic returns the gain to 1.0
+    await bench.traffic(5, density=1.0, kind="carrier", invalid=0.0)
+    await bench.cycle(rst=1, cfg=(ctrl, 1, level))
+    assert [gain.gain for gain in bench.model.gains] == [1024, 1024]
+    await bench.traffic(40, density=0.7, kind="carrier", invalid=0.0)
+    await bench.flush()
+    assert bench.compared >= 350
 
 
 @cocotb.test()

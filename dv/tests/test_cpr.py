@@ -10,6 +10,7 @@ CASES = [
     "track_shift_in_flight",
     "reset_in_traffic",
     "qam16_ramp",
+    "qam16_gain",
     "bps_ties",
     "format_switch",
     "back_to_back_slips",

@@ -286,3 +286,69 @@ def test_bps_matches_float_search_on_clean_phase():
     quarter = np.pi / 2
     difference = (fixed_phase - float_phase + quarter / 2) % quarter - quarter / 2
     assert np.max(np.abs(difference[6:-6])) < 0.03
+
+
+def grid_words(rng, count, P, level, noise=0.0):
+    syms = P // 2
+    points = rng.choice([-3, -1, 1, 3], (count, syms)) + 1j * rng.choice([-3, -1, 1, 3], (count, syms))
+    z = level * points + noise * (rng.standard_normal(points.shape) + 1j * rng.standard_normal(points.shape))
+    re = np.clip(np.round(z.real), -511, 511).astype(np.int64)
+    im = np.clip(np.round(z.imag), -511, 511).astype(np.int64)
+    return list(zip(re, im))
+
+
+@pytest.mark.parametrize("P", [16, 160])
+def test_gain_leaves_qpsk_unscaled(P):
+    rng = np.random.default_rng(7)
+    words = [(rng.integers(-512, 512, P // 2), rng.integers(-512, 512, P // 2)) for _ in range(40)]
+    plain = run(cpr.CprModel(P, 0x3, 0, 80), words, ctrl=0x3)
+    gained = run(cpr.CprModel(P, 0x13, 0, 80), words, ctrl=0x13)
+    for a, b in zip(plain, gained):
+        assert np.array_equal(a.x[0], b.x[0]) and np.array_equal(a.x[1], b.x[1])
+
+
+def test_gain_update_lands_five_ticks_later():
+    P = 16
+    level = 40
+    ctrl = 0x3 | 1 << 4
+    model = cpr.CprModel(P, ctrl, 1, level)
+    zero = np.zeros(P // 2, dtype=np.int64)
+    word = (np.full(P // 2, 100), np.full(P // 2, -30))
+    gains = []
+    for t in range(8):
+        x = word if t == 0 else (zero, zero)
+        model.step(int(t == 0), 0, 0, x, x, 0, 0, ctrl, 1, level)
+        gains.append(model.gains[0].acc)
+    # two groups, each measured at its first symbol
+    error = 10 * 2 * level**2 - 2 * (100**2 + 30**2)
+    start = 1024 << 12
+    assert gains[:5] == [start] * 5
+    assert gains[5:] == [start + (error >> 1)] * 3
+
+
+@pytest.mark.parametrize("P", [16, 160])
+def test_gain_brings_16qam_to_grid_power(P):
+    rng = np.random.default_rng(11)
+    level, actual, noise = 80, 68, 8.0
+    ctrl = 0x3 | 3 << 4
+    model = cpr.CprModel(P, ctrl, 1, level)
+    outputs = run(model, grid_words(rng, 1500, P, actual, noise), ctrl=ctrl)
+    wanted = np.sqrt(10 * level**2 / (10 * actual**2 + 2 * noise**2))
+    for gain in model.gains:
+        assert abs(gain.gain / 1024 - wanted) < 0.03 * wanted
+    tail = outputs[-200:]
+    power = np.mean([np.mean(o.x[0].astype(float) ** 2 + o.x[1].astype(float) ** 2) for o in tail])
+    assert abs(power / (10 * level**2) - 1) < 0.05
+
+
+def test_gain_saturates_and_holds():
+    P = 16
+    ctrl = 0x3 | 1 << 4
+    model = cpr.CprModel(P, ctrl, 1, 511)
+    tiny = (np.full(P // 2, 1), np.full(P // 2, 0))
+    run(model, [tiny] * 40, ctrl=ctrl)
+    assert all(gain.acc == (1 << 24) - 1 for gain in model.gains)
+    hold = 0x3
+    model.step(1, 1, 1, tiny, tiny, 0, 0, hold, 1, 511)
+    run(model, [tiny] * 20, ctrl=hold)
+    assert all(gain.acc == (1 << 24) - 1 for gain in model.gains)

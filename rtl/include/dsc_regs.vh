@@ -196,7 +196,7 @@
 `define DSC_FOE_CTRL_RESET         32'h0000_0603
 `define DSC_FOE_NCO_MASK           32'h000F_FFFF
 `define DSC_FOE_NCO_RESET          32'h0000_0000
-`define DSC_CPR_CTRL_MASK          32'h0000_000F
+`define DSC_CPR_CTRL_MASK          32'h0000_00FF
 `define DSC_CPR_CTRL_RESET         32'h0000_0003
 `define DSC_DEMAP_CTRL_MASK        32'h0000_0003
 `define DSC_DEMAP_CTRL_RESET       32'h0000_0000
@@ -269,6 +269,7 @@
 `define DSC_FOE_CTRL_AVG       11:8
 `define DSC_FOE_NCO_FREQ       19:0
 `define DSC_CPR_CTRL_TRACK_SHIFT 3:0
+`define DSC_CPR_CTRL_GAIN_SHIFT  7:4
 `define DSC_DEMAP_CTRL_FORMAT  0
 `define DSC_DEMAP_CTRL_DIFF    1
 `define DSC_DEMAP_SCALE_X      11:0
