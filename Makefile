@@ -10,7 +10,7 @@ size_n = $(word 2,$(subst _, ,$(1)))
 
 TOP_SOURCES = $(shell $(PYTHON) scripts/filelist.py dsc_top)
 
-.PHONY: all lint lint-verilator lint-slang elab test test-slow formal width-study targets-16qam mutants synth synth-units clean
+.PHONY: all lint lint-verilator lint-slang elab test test-slow formal width-study targets-16qam targets-slips mutants synth synth-units clean
 
 all: lint elab test
 
@@ -80,6 +80,10 @@ formal:
 targets-16qam:
 	@mkdir -p $(BUILD)
 	$(PYTHON) scripts/targets_16qam.py --out $(BUILD)/targets_16qam.json
+
+targets-slips:
+	@mkdir -p $(BUILD)
+	$(PYTHON) scripts/targets_slips.py --out $(BUILD)/targets_slips.json
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)

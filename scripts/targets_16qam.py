@@ -16,7 +16,8 @@ from dsc_model.chain import reset_values  # noqa: E402
 SIZES = {"reduced": (16, 256), "full": (160, 2048)}
 OFFSET_HZ = 150e6
 LEVEL = 57
-RDE_BLOCK = 400
+DEMAP_SCALE = 512
+RDE_BLOCK = 500
 SETTLED_SYMBOLS = 24000
 ALIGN_SYMBOLS = 2000
 MAX_LAG = 160
@@ -31,11 +32,23 @@ def reference_cd(P, N):
     return float(int(channel.max_cd_for_overlap(N - 10 * P) // 100) * 100)
 
 
+def gain_shift(N):
+    # about 500 words of averaging at either size
+    return 4 if N == 256 else 7
+
+
 def chain_registers(N, cd):
     # a level of 57 keeps the 16qam cma radius of 13.2 a^2 within EQ_CMA_RADIUS.
-    # MU_CMA is one below reset, which had not converged 16qam by block RDE_BLOCK.
+    # MU_CMA is one below reset, which had not converged 16qam by block 400, and
+    # returns to reset for rde, whose ber at 15 db was 18 % lower than at the
+    # cma step.
+    # rde waits for block 500 because a singularity re-seed near block 330 (16 db,
+    # seed 3) left the re-seeded output too little cma time before block 400.
     # TRACK stays clear after the rde commit because the tracking foe slipped the
-    # phase search on 16qam at 15 to 19.5 dB.
+    # phase search on 16qam at 15 to 19.5 db.
+    # a demapper scale of 1/2 is near 4 d / sigma^2 at the threshold, so only
+    # |D| <= 1 gives a zero llr. The reset scale of 1/16 zeroes |D| < 8, and the
+    # coin that decides those bits added about 15 % to the ber.
     start = reset_values(N)
     start.update({
         "CD_VALUE": int(cd) & 0x3FFFF,
@@ -48,9 +61,11 @@ def chain_registers(N, cd):
         "EQ_DD_LEVEL": LEVEL,
         "DEMAP_CTRL": 1,
         "DEMAP_LEVEL": LEVEL,
+        "DEMAP_SCALE": DEMAP_SCALE | DEMAP_SCALE << 16,
+        "CPR_CTRL": 0x3 | gain_shift(N) << 4,
     })
     rde = dict(start)
-    rde.update({"EQ_CTRL": 3, "FOE_CTRL": 0x0602})
+    rde.update({"EQ_CTRL": 3, "EQ_STEP": 0x0403, "FOE_CTRL": 0x0602})
     return {0: start, RDE_BLOCK: rde}
 
 
@@ -136,7 +151,7 @@ def crossing(rows, key, bound=None):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--size", choices=SIZES, default="reduced")
-    parser.add_argument("--words", type=int, default=8000)
+    parser.add_argument("--words", type=int, default=10000)
     parser.add_argument("--points", type=float, nargs="+", default=[14.0, 15.0, 16.0, 17.0, 18.0])
     parser.add_argument("--slip-words", type=int, default=12000)
     parser.add_argument("--seed", type=int, default=1)
