@@ -552,3 +552,53 @@ the gain changes only at the update of a 16QAM word and that reset sets it
 to 1.0. ``rtl/sva/dsc_cpr_slip_chk.sv`` checks that a slip count never advances by
 more than one per tick and only with a slip, and that no slip is declared
 while the track is being seeded.
+
+Results
+-------
+
+The 16QAM penalty is measured by ``make targets-16qam`` on the bit-accurate
+chain model against a floating-point chain, both at 16/256 under the
+reference channel at 5,300 ps/nm (``verification_top.rst`` gives the set-up
+and the BER of every point). The full size has not been run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Target
+     - Make target
+   * - penalty at a BER of 1.2·10⁻², 16/256, seed 1
+     - 0.08 dB (99 % range −0.08 to 0.23), threshold 14.33 dB against
+       14.25 dB
+     - 0.5 dB
+     - ``make targets-16qam``
+   * - the same, seed 11
+     - 0.09 dB (99 % range −0.02 to 0.21), threshold 14.52 dB against
+       14.42 dB
+     - 0.5 dB
+     - ``scripts/targets_16qam.py --seed 11``
+   * - quadrant changes of the chain at 15.25 dB, 16/256
+     - 0 in 94,128 symbols
+     - none
+     - ``make targets-16qam``
+   * - slips at 1 dB above threshold, carrier path
+     - 0 in 10,000,640 symbols at 14.79 dB
+     - at most 1 per 10⁷ symbols
+     - ``make targets-slips``
+
+``make targets-slips`` runs ``scripts/targets_slips.py`` on the carrier path
+alone. Each polarization carries 5,000,320 random Gray 16QAM symbols on a
+carrier with Wiener phase noise of 200 kHz combined linewidth at 32 GBd and
+a residual offset of 1 MHz after the NCO, plus complex white noise. The
+symbols are scaled to the mean power 10·d² (d = 57) that the converged gain
+loop holds, rounded and clamped to the EQ bus. The blind phase search,
+unwrapping and rotation are those of ``cpr.py`` in a vectorized form, which
+the script first checks against ``CprModel`` word by word over 400 words at
+P = 160. The threshold is the Es/N0 at which the floating-point search over
+28 symbols reaches 1.2·10⁻² on the same channel (13.79 dB), and the count is
+taken 1 dB above it. A slip is a change of the quarter turn between the
+unwrapped estimate and the true carrier phase, taken as the median over
+segments of 256 symbols. The slip detector of the model, run on the same
+estimates with ``K`` = 3, declared none either. The equalizer, the FOE and
+the gain loop itself are not modelled in this count.
