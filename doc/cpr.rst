@@ -602,3 +602,10 @@ unwrapped estimate and the true carrier phase, taken as the median over
 segments of 256 symbols. The slip detector of the model, run on the same
 estimates with ``K`` = 3, declared none either. The equalizer, the FOE and
 the gain loop itself are not modelled in this count.
+
+Two runs of the same script outside the target show the margin. At the
+threshold itself (``--esn0 13.79``) it counted 5 slips in 10,000,640 symbols
+(5·10⁻⁷ per symbol). With a residual offset of 20 MHz at 14.79 dB
+(``--offset 20e6 --symbols 4e6 --esn0 14.79``) it counted 1 slip in
+4,000,000 symbols, which is above the limit in rate but rests on a single
+event. The provisioned NCO of the penalty run leaves about 6 kHz.
