@@ -285,8 +285,10 @@ trials against 1,280 fine trials (160 general and 1,120 constant rotations).
 A window shared this way still spans up to nine groups, where a fine window
 bounded to one neighbour on each side would cost the same per symbol but
 average over at most 12 symbols. The gain adds one 10 by 13-bit product per
-symbol and NG squares per polarization and word, about 1/40 of the coarse
-trials.
+symbol and NG squares per polarization and word. Synthesized alone at
+full size (``make synth-dsc_cpr_gain``), one polarization takes 13,614 µm²
+(146,306 cells) with a worst slack of +369 ps at the slow corner, so both
+come to 0.027 mm².
 
 Estimator slot
 --------------
