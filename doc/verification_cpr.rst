@@ -371,9 +371,12 @@ Known issues
   the phase noise of the Viterbi-Viterbi window.
 - In QPSK at 1 dB above the threshold, Viterbi-Viterbi over 28 symbols slips
   about 8·10^−7 per symbol over pure AWGN (99 % interval 3.5·10^−7 to
-  1.6·10^−6), above the limit of one per 10^7 symbols. The same measurement
-  in 16QAM with the floating-point search found no slip in 10^6 symbols,
-  which does not show the limit met.
+  1.6·10^−6), above the limit of one per 10^7 symbols. In 16QAM the
+  bit-accurate search meets the limit at 1 dB above its threshold (``make
+  targets-slips``, ``cpr.rst``), but at the threshold itself or with a
+  residual offset of 20 MHz it slips more often than the limit.
+- ``targets-slips`` scales its symbols as the converged gain would and does
+  not run the gain loop, the equalizer or the FOE.
 
 Not tested
 ----------
