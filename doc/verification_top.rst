@@ -379,7 +379,7 @@ itself was not the cause. The grid of the RDE output sat at 0.90 of
 ``DEMAP_LEVEL`` at 15 dB, and slicing that grid at ``d`` caused most of the
 slips and errors, which the 16QAM gain of ``dsc_cpr`` removes. The reset
 demapper scale gives a zero LLR for ``|D|`` below 8, and deciding those
-bits by a coin added about 15 % to the BER. The CMA step during RDE added gradient noise, and from the
+bits by a coin added about 17 % to the BER. The CMA step during RDE added gradient noise, and from the
 centre spike the equalizer had not removed the noise outside the signal band
 when counting began. A seven-group search window slipped more than the
 nine-group window that ``dsc_cpr`` now uses.
@@ -389,7 +389,8 @@ Known issues
 
 - The 16QAM penalty is measured at 16/256 on two seeds, and not at full
   size. It holds with the matched filter loaded before traffic. From the
-  centre spike it was 0.73 dB (99 % range 0.60 to 0.86).
+  centre spike, with the set-up otherwise the same, it was 0.73 dB (99 %
+  range 0.60 to 0.86, seed 1).
 - With ``FOE_CTRL.TRACK`` set in 16QAM the frequency estimate wanders by up
   to 190 MHz (``FOE_FREQ`` read 2356, 7472 and −1356 against 4915 at 16 dB)
   and the chain changed quadrant 58 times in 48,000 symbols, so the penalty

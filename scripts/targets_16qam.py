@@ -67,7 +67,7 @@ def chain_registers(N, cd):
     # phase search on 16qam at 15 to 19.5 db.
     # a demapper scale of 1/2 is near 4 d / sigma^2 at the threshold, so only
     # |D| <= 1 gives a zero llr. The reset scale of 1/16 zeroes |D| < 8, and the
-    # coin that decides those bits added about 15 % to the ber.
+    # coin that decides those bits added about 17 % to the ber.
     start = reset_values(N)
     start.update({
         "CD_VALUE": int(cd) & 0x3FFFF,
