@@ -403,8 +403,10 @@ its distance to the estimate (``foe.rst``). With firmware committing
 ``FOE_CTRL`` = 0x4603 (SMOOTH 4) and every other setting as above, the lock
 windows of QPSK with the CD provisioned were free of slips, and carrier lock
 was declared at 18,678 cycles, within the target, with ``SEQ_LOCK`` at its
-reset value. This was run with ``scripts/targets_acq.py --foe-smooth 4 --case
-qpsk:provisioned``, the script of ``make targets-acq``, on the current tree. 16QAM
+reset value. QPSK with the sweep declared it at 59,638 cycles, also within
+its target. These were run with ``scripts/targets_acq.py --foe-smooth 4
+--case qpsk:provisioned`` and ``--case qpsk:sweep``, the script of ``make
+targets-acq``, on the current tree. 16QAM
 with the same setting still re-seeds after every entry into ``DD`` and
 declares no lock in 40,000 cycles.
 
