@@ -20,6 +20,7 @@ TAPS = 15
 MAX_LAG = 64
 ALIGN_SYMBOLS = 2000
 CHUNK_WORDS = 250
+FLOAT_CMA_STEP = 1e-3
 
 
 def fitted(seen, sent):
@@ -71,6 +72,14 @@ def least_squares_bound(samples, sent, first_symbol, offset):
     return fitted(window @ taps, sent[symbols])
 
 
+def float_equalizer(adc, sent, first, offset):
+    """The floating-point equalizer of the float chain, CMA over every symbol from the center spike."""
+    pols = floatchain.frontend(channel.adc_to_lanes(adc))
+    pols = np.roll(pols / np.sqrt(np.mean(np.abs(pols) ** 2)), -offset, axis=1)
+    outputs = floatchain.Equalizer().adapt(pols, "cma", FLOAT_CMA_STEP)
+    return [symbol_stage(outputs[pol], sent[pol], first) for pol in range(2)]
+
+
 def lanes_of(adc, pol):
     lanes = channel.adc_to_lanes(adc).astype(float)
     return lanes[2 * pol] + 1j * lanes[2 * pol + 1]
@@ -90,11 +99,13 @@ def frequency_words(result):
     return values
 
 
-def measure(esn0_db, words, seed, start, settled, track):
+def measure(esn0_db, words, seed, start, settled, track, smooth):
     out = bench.pure_awgn(esn0_db, words, seed)
     registers = bench.chain_registers()
     if not track:
         registers[bench.DD_BLOCK]["FOE_CTRL"] &= ~1
+    if smooth is not None:
+        registers[bench.DD_BLOCK]["FOE_CTRL"] = registers[bench.DD_BLOCK]["FOE_CTRL"] & ~0xF000 | smooth << 12
     commands = bench.start_commands() if start == "matched" else []
     front = DscModel(P, N).run(out.adc, registers)
     result = eqchain.ChainModel(P, N).run(out.adc, registers, commands, trace=True)
@@ -102,16 +113,19 @@ def measure(esn0_db, words, seed, start, settled, track):
     chunk = CHUNK_WORDS * SYMS
     stages = {}
     trajectory = []
+    adc_results = [sample_stage(lanes_of(out.adc, pol), out.symbols[pol], first) for pol in range(2)]
+    float_results = float_equalizer(out.adc, out.symbols, first, adc_results[0][1])
     for pol in range(2):
         sent = out.symbols[pol]
         cd = (front.cd_x, front.cd_y)[pol].reshape(-1)
         cd_result, offset = sample_stage(cd, sent, first)
         equalized = stream([record.eq[1] for record in result.trace], pol)
         found = {
-            "ADC": sample_stage(lanes_of(out.adc, pol), sent, first)[0],
+            "ADC": adc_results[pol][0],
             "front end": sample_stage((front.fe_x, front.fe_y)[pol].reshape(-1), sent, first)[0],
             "CD": cd_result,
             "15-tap bound": least_squares_bound(cd, sent, first, offset),
+            "float CMA": float_results[pol],
             "equalizer": symbol_stage(equalized, sent, first),
             "carrier recovery": symbol_stage(stream([record.symbols for record in result.trace], pol), sent, first),
         }
@@ -138,6 +152,7 @@ def main():
     parser.add_argument("--settled", type=int, default=bench.SETTLED_WORD, help="first word counted")
     parser.add_argument("--start", choices=("spike", "matched"), default="matched", help="equalizer taps at the start")
     parser.add_argument("--no-track", action="store_true", help="leave FOE_CTRL.TRACK clear after the DD commit")
+    parser.add_argument("--smooth", type=int, choices=range(16), help="FOE_CTRL.SMOOTH after the DD commit")
     args = parser.parse_args()
     if args.settled >= args.words - CHUNK_WORDS:
         parser.error("the settled word leaves no words to count")
@@ -145,10 +160,11 @@ def main():
     for seed in args.seed:
         for esn0_db in args.esn0:
             stages, trajectory, errors, trials, (frequencies, slips) = measure(
-                esn0_db, args.words, seed, args.start, args.settled, not args.no_track
+                esn0_db, args.words, seed, args.start, args.settled, not args.no_track, args.smooth
             )
             theory = float(floatchain.ber_qpsk(esn0_db))
-            print(f"Es/N0 {esn0_db:.2f} dB, {args.start} start, seed {seed}, words {args.settled} to {args.words}")
+            smooth = "" if args.smooth is None else f", SMOOTH {args.smooth}"
+            print(f"Es/N0 {esn0_db:.2f} dB, {args.start} start, seed {seed}, words {args.settled} to {args.words}{smooth}")
             print(f"  {'stage':18s} {'X (dB)':>8s} {'Y (dB)':>8s} {'BER/theory':>11s}")
             for name, (x, y) in stages.items():
                 ratio = (x[1] + y[1]) / (x[2] + y[2]) / theory

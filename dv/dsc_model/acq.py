@@ -58,6 +58,18 @@ def t7(N, b):
     return 10 * b + {2048: 40, 256: 36}[N]
 
 
+def effective_own(committed, own_words, own_values):
+    """Owned words as the register file commits them.
+
+    A sequencer that is enabled in the committed set but owns nothing yet is
+    taken to own DEMAP_SCALE with the value 0, so the LLRs are zero from the
+    block that enables it.
+    """
+    if committed["SEQ_CTRL"] & 1 and own_words == 0:
+        return 1 << 5, [0] * 6
+    return own_words, list(own_values)
+
+
 class Schedule:
     """Committed sets by block, growing as commits are latched."""
 
@@ -91,6 +103,7 @@ class AcqResult:
     mon_status: list = field(default_factory=list)
     llr: list = field(default_factory=list)
     steps: list = field(default_factory=list)
+    configs: dict = field(default_factory=dict)
 
 
 class AcqModel:
@@ -106,10 +119,21 @@ class AcqModel:
         self.committed = dict(committed)
         self.t7_offset = t7(N, 0)
 
-    def run(self, source, max_words, stop_at_track=True, keep=False):
+    def run(self, source, max_words, stop_at_track=True, keep=False, firmware=()):
+        """``firmware`` lists (word, changes): a COMMIT written with the stream held
+        before that word, so it is pending from that word's tick on."""
         P, N, t = self.P, self.N, self.timing
         ticks = max_words
-        base = dict(self.committed)
+        committed = dict(self.committed)
+        pending = None
+        commits = {}
+        for word, changes in firmware:
+            if any(name.startswith("FE_") for name in changes):
+                raise ValueError("the front end is modelled with the fields of the reset only")
+            commits.setdefault(word, {}).update(changes)
+        # the reset clears the owned copy to what the committed set alone gives
+        copy_words, copy_values = effective_own(self.committed, 0, [0] * 6)
+        base = regs_unit.overlay(self.committed, copy_words, copy_values)
         if base["FE_CTRL"] & 0xF:
             raise ValueError("the front end is modelled word by word, which needs DC_EN to AGC_EN clear")
         sched = Schedule(base)
@@ -154,11 +178,10 @@ class AcqModel:
         seq = SeqModel(P, N)
 
         # commit tracker of the owned fields
-        copy_words, copy_values = 0, [0] * 6
         busy_until = None
 
         def view():
-            return regs_unit.overlay(self.committed, copy_words, copy_values)
+            return regs_unit.overlay(committed, copy_words, copy_values)
 
         zeros = np.zeros(P, dtype=np.int64)
         half = np.zeros(P // 2, dtype=np.int64)
@@ -192,14 +215,21 @@ class AcqModel:
             flat[1][n * P : (n + 1) * P] = fe_y[0]
 
             # commit tracker at the latch point, ahead of the sequencer's step
-            own_words, own_values = seq.out.own_words, seq.out.own_value
+            if n in commits:
+                pending = dict(pending or committed)
+                pending.update(commits[n])
+            own_words, own_values = effective_own(committed, seq.out.own_words, seq.out.own_value)
             if busy_until is not None and n >= busy_until:
                 busy_until = None
             if (n + self.lead) % 10 == 0 and n + self.lead >= 10 and busy_until is None:
                 differs = own_words != copy_words or any(
                     own_words >> k & 1 and own_values[k] != copy_values[k] for k in range(6)
                 )
-                if differs:
+                if differs or pending is not None:
+                    if pending is not None:
+                        committed, pending = pending, None
+                        events.append((n, "FIRMWARE", (n + self.lead) // 10))
+                    own_words, own_values = effective_own(committed, seq.out.own_words, seq.out.own_value)
                     copy_words, copy_values = own_words, list(own_values)
                     sched.add((n + self.lead) // 10, view())
                     busy_until = n + self.hold
@@ -296,9 +326,10 @@ class AcqModel:
             if matrix is not None:
                 block, narrow, wide, epoch = matrix
                 regs = sched.for_block(block)
-                clock = timing.tick(1, epoch, wide, seq.out.timing_hold, regs["TIMING_CTRL"], regs["TIMING_LOCK"])
+                clock = timing.tick(1, epoch, wide, seq.out.timing_hold, regs["TIMING_CTRL"], regs["TIMING_LOCK"],
+                                    enable=seq.out.timing_enable)
             else:
-                clock = timing.tick(0, 0, None, seq.out.timing_hold, 0, 0)
+                clock = timing.tick(0, 0, None, seq.out.timing_hold, 0, 0, enable=seq.out.timing_enable)
             if clock["step_valid"]:
                 steps.append((n, clock["step_dir"]))
                 if not recorded:
@@ -353,4 +384,5 @@ class AcqModel:
         return AcqResult(
             words=n + 1, states=states, lock_word=lock_word, llr_zero_until=zero_until, events=events,
             seq_status=seq_status, mon_status=mon_status, llr=llr_words, steps=steps,
+            configs=dict(zip(sched.blocks, sched.sets)),
         )

@@ -327,6 +327,8 @@
 #define DSC_FOE_CTRL_PRELOAD_MASK        UINT32_C(0x00000002)
 #define DSC_FOE_CTRL_AVG_SHIFT           8
 #define DSC_FOE_CTRL_AVG_MASK            UINT32_C(0x00000F00)
+#define DSC_FOE_CTRL_SMOOTH_SHIFT        12
+#define DSC_FOE_CTRL_SMOOTH_MASK         UINT32_C(0x0000F000)
 
 /* signed 20 bits in 2^-20 turn per symbol, read back without sign extension */
 #define DSC_FOE_NCO_FREQ_SHIFT           0
@@ -341,6 +343,8 @@
 
 #define DSC_CPR_CTRL_TRACK_SHIFT_SHIFT   0
 #define DSC_CPR_CTRL_TRACK_SHIFT_MASK    UINT32_C(0x0000000F)
+#define DSC_CPR_CTRL_GAIN_SHIFT_SHIFT    4
+#define DSC_CPR_CTRL_GAIN_SHIFT_MASK     UINT32_C(0x000000F0)
 
 #define DSC_CPR_SLIP_COUNT_X_SHIFT       0
 #define DSC_CPR_SLIP_COUNT_X_MASK        UINT32_C(0x0000FFFF)
