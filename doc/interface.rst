@@ -894,7 +894,7 @@ Carrier path configuration
    * - 0x1C0
      - ``FOE_CTRL``
      - RW sh
-     - 0x0603
+     - 0x4603
      - [0] ``TRACK``, [1] ``PRELOAD``, [11:8] ``AVG``, [15:12] ``SMOOTH``
    * - 0x1C4
      - ``FOE_NCO``

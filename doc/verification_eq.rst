@@ -629,8 +629,8 @@ points. The BER is 1.2 to 1.8 times theory at every point, about 0.25 dB of
 Es/N0 at 10 dB. No count shows a quarter-turn slip in the counted words,
 and ``FOE_FREQ`` stays within 300 of zero in these runs.
 
-``SMOOTH`` is needed here. With ``SMOOTH`` = 0, its reset value, each
-window's estimate replaces ``F``, and at 16/256 a window of 1024 words gives
+``SMOOTH`` is needed here. With ``SMOOTH`` = 0 each window's estimate
+replaces ``F``, and at 16/256 a window of 1024 words gives
 the estimator only 4,096 differences. In the seed 1 run at 9 dB the first
 estimate then sets ``FOE_FREQ`` to −4516 (2^−20 turn per symbol, about
 138 MHz) on this channel without offset, the carrier recovery slips, and
@@ -642,11 +642,11 @@ The following remain known issues of the chain at 16/256:
   11 dB, which 37,856 bits resolve at four of the twelve points above. The
   28-symbol Viterbi-Viterbi window, the noise of DD-LMS at ``MU_DD`` = 4
   and the cut to 15 taps add to it.
-- ``FOE_CTRL`` resets with ``SMOOTH`` = 0, under which a single estimate
-  at 9 dB can leave a residual offset of over 100 MHz at 16/256, after
-  which the carrier recovery slips. Firmware must set ``SMOOTH`` with
-  ``TRACK``. The full size, with ten times the symbols per window, has not
-  been run.
+- With ``TRACK`` set and ``SMOOTH`` = 0 a single estimate at 9 dB can
+  leave a residual offset of over 100 MHz at 16/256, after which the
+  carrier recovery slips. ``SMOOTH`` resets to 4, and a commit must not
+  clear it while ``TRACK`` is set. The full size, with ten times the
+  symbols per window, has not been run.
 - From the center-spike start the equalizer needs about 10,000 words at
   10 dB to come within 0.2 dB of the matched filter, so firmware must load
   the start filter before traffic, and the acquisition sequencer does not

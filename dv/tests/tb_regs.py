@@ -994,7 +994,9 @@ async def owned_fields(dut):
     assert bits(dut.own_in_force) == 1
     assert bench.model.epoch == (epoch + 1) % 4 and bench.model.pending is None
     assert view["CD_VALUE"] == 0x2222 and view["CD_DELTA"] == 0x33 and view["EQ_CTRL"] == 1
-    assert view["FOE_CTRL"] == 0x601 and view["FOE_NCO"] == 0x4444 and view["DEMAP_SCALE"] == 0
+    # the sequencer owns PRELOAD only, here cleared, the other bits keep their reset values
+    foe_ctrl = regs.shadow_reset(N)["FOE_CTRL"] & ~0x2
+    assert view["FOE_CTRL"] == foe_ctrl and view["FOE_NCO"] == 0x4444 and view["DEMAP_SCALE"] == 0
     assert view["FE_GAIN_X"] == 0x1234
 
     # a firmware commit of an owned field is deferred, the rest applies

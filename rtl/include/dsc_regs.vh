@@ -193,7 +193,7 @@
 `define DSC_EQ_SING_MASK          32'h00FF_FFFF
 `define DSC_EQ_SING_RESET         32'h0004_0400
 `define DSC_FOE_CTRL_MASK          32'h0000_FF03
-`define DSC_FOE_CTRL_RESET         32'h0000_0603
+`define DSC_FOE_CTRL_RESET         32'h0000_4603
 `define DSC_FOE_NCO_MASK           32'h000F_FFFF
 `define DSC_FOE_NCO_RESET          32'h0000_0000
 `define DSC_CPR_CTRL_MASK          32'h0000_00FF
