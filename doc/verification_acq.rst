@@ -221,9 +221,13 @@ Mutants
    * - M35
      - ``dsc_timing``, the accumulator after an advance with + S for − S
      - ``test_timing.py::test_timing[1]``
-   * - M36
-     - ``dsc_cd_est``, a wait flag set where it is cleared
+   * - M43
+     - ``dsc_cd_est``, the block count compared with != for ==
      - ``test_cd_est.py::test_cd_est[1]``
+
+M36, drawn first for the CD estimator, left the table because its line is
+gone: the change that makes ``INDEX`` follow the request moved it, and its
+text occurs four times in the file. M43 was drawn in its place.
 
 Running
 -------
@@ -233,7 +237,7 @@ Running
    python3 -m pytest -n 2 dv/tests/test_tone.py dv/tests/test_timing.py dv/tests/test_cd_est.py
    python3 -m pytest dv/tests/test_timing_clock.py dv/tests/test_timing_loop.py
    python3 -m pytest -n 2 dv/tests/test_top_acq.py
-   scripts/mutants.py run M34 M35 M36
+   scripts/mutants.py run M34 M35 M43
 
 Results
 -------
@@ -278,8 +282,8 @@ of the estimator, at 16/256.
        −250 for a link at 0 (outside the 125 ps/nm bound, expected
        failure); 30 requests and 51,896 cycles from the release of the soft
        reset to the result in each run
-   * - ``scripts/mutants.py run M34 M35``
-     - both killed by their tests
+   * - ``scripts/mutants.py run M43 M34 M35``
+     - all three killed by their tests
 
 The full-size top-level tests (clock lock and sweep) were not run,
 because a full-size build of ``dsc_top`` does not finish within the time
