@@ -172,7 +172,7 @@ applied with ``CTRL.SRST``, so it holds from block 0.
      - the channel of ``test_timing_loop.py`` through ``AdcClock``, whose
        words are made when the driver takes them and moved by the steps at
        the port; +20 ppm and −20 ppm at three polarization states
-     - each step on the tick the model decides it, four cycles after its
+     - each step on the tick the model decides it, three cycles after its
        ADC word, never without one and at most one per word; lock in
        ``TIMING_STATUS`` and the ``TIMING_LOCK`` event; the lock and wander
        checks of the model test
@@ -242,9 +242,13 @@ Running
 Results
 -------
 
-The unit and top-level runs below were made on the RTL with the revised tone
-reset load, the enable level of the clock recovery and the ``INDEX`` timing
-of the estimator, at 16/256.
+The runs below were made on the RTL with the revised tone reset load, the
+enable level of the clock recovery and the ``INDEX`` timing of the
+estimator, at 16/256 unless stated. The unit benches, the loop tests, the
+mutants and the five top-level cases of ``make test`` were run again on the
+RTL with the shorter tick fan-out, where the step leaves three cycles after
+its ADC word, and passed. The other top-level cases were run only on the RTL
+before that change.
 
 .. list-table::
    :header-rows: 1

@@ -201,9 +201,9 @@ LOOP_WORDS = int(os.environ.get("DSC_WORDS", "3000"))
 LOOP_CTRL = 0x0005_A601 if FULL_SIZE else 0x0008_C501
 LOOP_LOCK = 0x0010_1000 if FULL_SIZE else 0x0010_4000
 
-# an ADC word presented in cycle c makes its tick in cycle c + 3, and a step
-# decided on that tick is on the port in cycle c + 4
-PORT_TO_STEP_CYCLES = 4
+# an ADC word presented in cycle c makes its tick in cycle c + 2, and a step
+# decided on that tick is on the port in cycle c + 3, as an LLR word is
+PORT_TO_STEP_CYCLES = 3
 
 
 class LazyWords:
