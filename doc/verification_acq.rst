@@ -244,11 +244,8 @@ Results
 
 The runs below were made on the RTL with the revised tone reset load, the
 enable level of the clock recovery and the ``INDEX`` timing of the
-estimator, at 16/256 unless stated. The unit benches, the loop tests, the
-mutants and the five top-level cases of ``make test`` were run again on the
-RTL with the shorter tick fan-out, where the step leaves three cycles after
-its ADC word, and passed. The other top-level cases were run only on the RTL
-before that change.
+estimator, and with the shorter tick fan-out, where the step leaves three
+cycles after its ADC word, at 16/256 unless stated.
 
 .. list-table::
    :header-rows: 1
@@ -284,7 +281,7 @@ before that change.
      - every ``u_cd_est`` output equal to the model; results +5,250,
        −5,250 and −2,000 for links at +5,300, −5,300 and −2,012 ps/nm, and
        −250 for a link at 0 (outside the 125 ps/nm bound, expected
-       failure); 30 requests and 51,896 cycles from the release of the soft
+       failure); 30 requests and 51,895 cycles from the release of the soft
        reset to the result in each run
    * - ``scripts/mutants.py run M43 M34 M35``
      - all three killed by their tests
