@@ -263,16 +263,16 @@ cycles after its ADC word, at 16/256 unless stated.
    * - ``pytest -m slow test_timing_loop.py``
      - pass; lock at full size with the reset fields after about 1,300
        words (130 blocks) at ±20 ppm, sampling phase within 1/32 symbol
-   * - ``pytest -n 2 test_top_acq.py -k tone``
+   * - ``pytest -n 2 test_top_acq.py``, then with ``-m slow``, tone cases
      - every matrix and estimate equal to the model in all four cases;
        estimates of −11 and −13 bins at −3 GHz (target −11.76, expected
        failure of the one-bin check), 12 and 11 at +3 GHz, 0 and 0 at 0 Hz,
        −1 and 0 with −5,300 ps/nm
-   * - ``pytest -n 2 test_top_acq.py -k clock_lock``
+   * - the same, clock-lock cases
      - every step equal to the model in all three cases; lock at word 219,
        219 and 229; 60, 63 and 64 steps; wander 0.016, 0.032 and 0.012 of a
        symbol against a bound of 0.125
-   * - ``pytest -n 2 test_top_acq.py -k sweep``
+   * - the same, sweeps with eight blocks a candidate
      - every ``u_cd_est`` output equal to the model in the four sweeps, the
        soft reset and the firmware commit; with eight blocks a candidate the
        results were +5,750, +6,250, −250 and −2,000 for links at +5,300,
