@@ -172,7 +172,7 @@ applied with ``CTRL.SRST``, so it holds from block 0.
      - the channel of ``test_timing_loop.py`` through ``AdcClock``, whose
        words are made when the driver takes them and moved by the steps at
        the port; +20 ppm and −20 ppm at three polarization states
-     - each step on the tick the model decides it, four cycles after its
+     - each step on the tick the model decides it, three cycles after its
        ADC word, never without one and at most one per word; lock in
        ``TIMING_STATUS`` and the ``TIMING_LOCK`` event; the lock and wander
        checks of the model test
@@ -221,9 +221,13 @@ Mutants
    * - M35
      - ``dsc_timing``, the accumulator after an advance with + S for − S
      - ``test_timing.py::test_timing[1]``
-   * - M36
-     - ``dsc_cd_est``, a wait flag set where it is cleared
+   * - M43
+     - ``dsc_cd_est``, the block count compared with != for ==
      - ``test_cd_est.py::test_cd_est[1]``
+
+M36, drawn first for the CD estimator, left the table because its line is
+gone: the change that makes ``INDEX`` follow the request moved it, and its
+text occurs four times in the file. M43 was drawn in its place.
 
 Running
 -------
@@ -233,14 +237,15 @@ Running
    python3 -m pytest -n 2 dv/tests/test_tone.py dv/tests/test_timing.py dv/tests/test_cd_est.py
    python3 -m pytest dv/tests/test_timing_clock.py dv/tests/test_timing_loop.py
    python3 -m pytest -n 2 dv/tests/test_top_acq.py
-   scripts/mutants.py run M34 M35 M36
+   scripts/mutants.py run M34 M35 M43
 
 Results
 -------
 
-The unit and top-level runs below were made on the RTL with the revised tone
-reset load, the enable level of the clock recovery and the ``INDEX`` timing
-of the estimator, at 16/256.
+The runs below were made on the RTL with the revised tone reset load, the
+enable level of the clock recovery and the ``INDEX`` timing of the
+estimator, and with the shorter tick fan-out, where the step leaves three
+cycles after its ADC word, at 16/256 unless stated.
 
 .. list-table::
    :header-rows: 1
@@ -258,16 +263,16 @@ of the estimator, at 16/256.
    * - ``pytest -m slow test_timing_loop.py``
      - pass; lock at full size with the reset fields after about 1,300
        words (130 blocks) at ±20 ppm, sampling phase within 1/32 symbol
-   * - ``pytest -n 2 test_top_acq.py -k tone``
+   * - ``pytest -n 2 test_top_acq.py``, then with ``-m slow``, tone cases
      - every matrix and estimate equal to the model in all four cases;
        estimates of −11 and −13 bins at −3 GHz (target −11.76, expected
        failure of the one-bin check), 12 and 11 at +3 GHz, 0 and 0 at 0 Hz,
        −1 and 0 with −5,300 ps/nm
-   * - ``pytest -n 2 test_top_acq.py -k clock_lock``
+   * - the same, clock-lock cases
      - every step equal to the model in all three cases; lock at word 219,
        219 and 229; 60, 63 and 64 steps; wander 0.016, 0.032 and 0.012 of a
        symbol against a bound of 0.125
-   * - ``pytest -n 2 test_top_acq.py -k sweep``
+   * - the same, sweeps with eight blocks a candidate
      - every ``u_cd_est`` output equal to the model in the four sweeps, the
        soft reset and the firmware commit; with eight blocks a candidate the
        results were +5,750, +6,250, −250 and −2,000 for links at +5,300,
@@ -276,10 +281,10 @@ of the estimator, at 16/256.
      - every ``u_cd_est`` output equal to the model; results +5,250,
        −5,250 and −2,000 for links at +5,300, −5,300 and −2,012 ps/nm, and
        −250 for a link at 0 (outside the 125 ps/nm bound, expected
-       failure); 30 requests and 51,896 cycles from the release of the soft
+       failure); 30 requests and 51,895 cycles from the release of the soft
        reset to the result in each run
-   * - ``scripts/mutants.py run M34 M35``
-     - both killed by their tests
+   * - ``scripts/mutants.py run M43 M34 M35``
+     - all three killed by their tests
 
 The full-size top-level tests (clock lock and sweep) were not run,
 because a full-size build of ``dsc_top`` does not finish within the time
