@@ -195,6 +195,19 @@ and RDE, ``EQ_STEP.MU_DD`` for DD), each part of each tap is updated as
 so the step is ``2^−mu`` with rounding half up. A shift of 25 or more gives
 no update. All 60 taps are updated in the same tick from the same word.
 
+Step and input level
+~~~~~~~~~~~~~~~~~~~~
+
+``R`` and ``A`` fix the output level, so the taps scale inversely with the
+input level while the gradient scales with it. The step relative to the taps
+therefore grows with the square of the input level, and a front-end gain
+twice as large needs a step shift two larger for the same convergence speed
+and tap noise. The 16QAM CMA error is much noisier than the QPSK one at the
+same output power, so 16QAM needs a larger shift than QPSK at a given input
+level. A step that is too large leaves random noise on every tap, which
+lowers the singularity metric of a bank whose outputs are still distinct
+and can trigger re-seeds in CMA and RDE.
+
 Modes
 -----
 
@@ -250,6 +263,9 @@ The tap sums of the broadcast taps form a 2x2 matrix, scaled to 1.0 = 64:
    m   = |Re det| + |Im det|                        1.0 = 4096
 
 The check metric at tick ``n`` is ``m`` computed from ``B[n−6]``.
+Because the taps scale inversely with the input level, the metric of a
+healthy bank scales with the inverse square of it, and ``EQ_SING.THRESHOLD``
+must be chosen for the input level that the front-end gain sets.
 
 A check counter is cleared by reset and advances at every tick at which the
 update stage holds a valid word. When it reaches ``10·PERIOD − 1`` (or more)
