@@ -203,8 +203,7 @@ input level while the gradient scales with it. The step relative to the taps
 therefore grows with the square of the input level, and a front-end gain
 twice as large needs a step shift two larger for the same convergence speed
 and tap noise. A step that is too large leaves random noise on every tap,
-which lowers the singularity metric of a bank whose outputs are still
-distinct and can trigger re-seeds in CMA and RDE.
+which lowers the singularity metric and can trigger re-seeds in CMA and RDE.
 
 Modes
 -----
