@@ -571,12 +571,12 @@ and the BER of every point). The full size has not been run.
      - Target
      - Make target
    * - penalty at a BER of 1.2·10⁻², 16/256, seed 1
-     - 0.08 dB (99 % range −0.08 to 0.23), threshold 14.33 dB against
+     - 0.10 dB (99 % range −0.06 to 0.25), threshold 14.35 dB against
        14.25 dB
      - 0.5 dB
      - ``make targets-16qam``
    * - the same, seed 11
-     - 0.09 dB (99 % range −0.02 to 0.21), threshold 14.52 dB against
+     - 0.08 dB (99 % range −0.03 to 0.19), threshold 14.50 dB against
        14.42 dB
      - 0.5 dB
      - ``scripts/targets_16qam.py --seed 11``

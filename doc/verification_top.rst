@@ -319,8 +319,9 @@ counted span at all (more than one per 10⁷ of about 10⁵ symbols).
 Results
 ~~~~~~~
 
-The figures below are from ``make targets-16qam`` (seed 1). Each BER is
-over 184,512 bits (bit-accurate) or 190,976 bits (floating point).
+The figures below are from ``make targets-16qam`` (seed 1), run on the tree
+with 10-bit MIMO taps. Each BER is over 184,512 bits (bit-accurate) or
+190,976 bits (floating point).
 
 .. list-table::
    :header-rows: 1
@@ -329,19 +330,19 @@ over 184,512 bits (bit-accurate) or 190,976 bits (floating point).
      - BER bit-accurate
      - BER float
    * - 14.0
-     - 1.488·10⁻²
+     - 1.507·10⁻²
      - 1.470·10⁻²
    * - 15.0
-     - 7.734·10⁻³
+     - 7.853·10⁻³
      - 6.598·10⁻³
    * - 16.0
-     - 3.284·10⁻³
+     - 3.393·10⁻³
      - 2.979·10⁻³
    * - 17.0
-     - 1.084·10⁻³
+     - 1.116·10⁻³
      - 9.268·10⁻⁴
    * - 18.0
-     - 3.577·10⁻⁴
+     - 3.740·10⁻⁴
      - 3.037·10⁻⁴
 
 .. list-table::
@@ -351,13 +352,13 @@ over 184,512 bits (bit-accurate) or 190,976 bits (floating point).
      - Seed 1
      - Target
    * - threshold Es/N0, bit-accurate
-     - 14.33 dB
+     - 14.35 dB
      -
    * - threshold Es/N0, floating point
      - 14.25 dB
      -
    * - penalty (99 % range)
-     - 0.08 dB (−0.08 to 0.23)
+     - 0.10 dB (−0.06 to 0.25)
      - 0.5 dB
    * - quadrant changes of the chain at 15.25 dB
      - 0 in 94,128 symbols
@@ -365,10 +366,10 @@ over 184,512 bits (bit-accurate) or 190,976 bits (floating point).
 
 The bit-accurate chain did not change quadrant in the counted span at any
 point. The floating-point chain changed quadrant once at 14 dB. The model
-raised 107 ``CPR_SLIP`` events in the slip run, counted from reset and
+raised 88 ``CPR_SLIP`` events in the slip run, counted from reset and
 therefore including acquisition. The same script with ``--seed 11
---slip-words 2000`` gave thresholds of 14.52 dB (bit-accurate) and 14.42 dB
-(floating point), a penalty of 0.09 dB (99 % range −0.02 to 0.21), no
+--slip-words 2000`` gave thresholds of 14.50 dB (bit-accurate) and 14.42 dB
+(floating point), a penalty of 0.08 dB (99 % range −0.03 to 0.19), no
 quadrant change of the bit-accurate chain and eight of the floating-point
 chain at 14 dB. Its slip run was too short to reach block 600 and counted
 nothing. The earlier
