@@ -47,8 +47,8 @@ word ``D`` words later arrives.
 
 The blind phase search and the demapper slice at the levels ±d and ±3d of
 ``DEMAP_LEVEL.D``, but after radius-directed adaptation the grid of the
-equalizer output sits below ``d`` by an amount that depends on the noise (0.90
-of ``d`` at 15 dB in the reference channel). Every symbol of a 16QAM word is
+equalizer output sits below ``d`` by an amount that depends on the noise.
+Every symbol of a 16QAM word is
 therefore scaled at the input by the gain ``g`` of its polarization (12 bits
 unsigned, 1.0 = 1024):
 

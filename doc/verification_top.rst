@@ -281,7 +281,7 @@ A level of 57 keeps 13.2·A² within ``EQ_CMA_RADIUS`` and puts the mean
 16QAM power near that of QPSK at the reset level. ``MU_CMA`` is one below
 its reset value during CMA, because at reset the CMA had not converged
 16QAM by block 400, and returns to reset for RDE, where the smaller step
-gave an 18 % lower BER at 15 dB. RDE starts at block 500 because at 16 dB
+gave a lower BER at 15 dB. RDE starts at block 500 because at 16 dB
 (seed 3) a singularity re-seed near block 330 left the re-seeded output too
 little CMA time before block 400, and that output then decayed under RDE.
 A demapper scale of 1/2 is near 4·d/σ² at the threshold, so only ``D`` of
@@ -376,11 +376,11 @@ nothing. The earlier
 penalty of 1.5 to 2.1 dB had four causes, found by running both carrier
 searches on the carrier input captured from the chain. On the same input
 the bit-accurate and the floating-point search slipped alike, so the search
-itself was not the cause. The grid of the RDE output sat at 0.90 of
-``DEMAP_LEVEL`` at 15 dB, and slicing that grid at ``d`` caused most of the
-slips and errors, which the 16QAM gain of ``dsc_cpr`` removes. The reset
+itself was not the cause. The grid of the RDE output sat below
+``DEMAP_LEVEL``, and slicing that grid at ``d`` caused most of the slips and
+errors, which the 16QAM gain of ``dsc_cpr`` removes. The reset
 demapper scale gives a zero LLR for ``|D|`` below 8, and deciding those
-bits by a coin added about 17 % to the BER. The CMA step during RDE added gradient noise, and from the
+bits by a coin raised the BER. The CMA step during RDE added gradient noise, and from the
 centre spike the equalizer had not removed the noise outside the signal band
 when counting began. A seven-group search window slipped more than the
 nine-group window that ``dsc_cpr`` now uses.
@@ -392,10 +392,10 @@ Known issues
   size. It holds with the matched filter loaded before traffic. From the
   centre spike, with the set-up otherwise the same, it was 0.73 dB (99 %
   range 0.60 to 0.86, seed 1).
-- With ``FOE_CTRL.TRACK`` set in 16QAM the frequency estimate wanders by up
-  to 190 MHz (``FOE_FREQ`` read 2356, 7472 and −1356 against 4915 at 16 dB)
-  and the chain changed quadrant 58 times in 48,000 symbols, so the penalty
-  run keeps the NCO at the provisioned offset.
+- With ``FOE_CTRL.TRACK`` set in 16QAM (0x0A01 from block 500) a run of the
+  same set-up at 16 dB found the frequency estimate far from the
+  provisioned offset and many quadrant changes, so the penalty run keeps the
+  NCO at the provisioned offset. That run is not part of a make target.
 - The ADC model does not move its sampling instant on a clock step. The LLR
   comparison does not depend on it, because the model takes the same ADC
   words.

@@ -59,15 +59,14 @@ def start_commands():
 def chain_registers(N, cd):
     # a level of 57 keeps the 16qam cma radius of 13.2 a^2 within EQ_CMA_RADIUS.
     # MU_CMA is one below reset, which had not converged 16qam by block 400, and
-    # returns to reset for rde, whose ber at 15 db was 18 % lower than at the
-    # cma step.
+    # returns to reset for rde, whose ber at 15 db was lower than at the cma step.
     # rde waits for block 500 because a singularity re-seed near block 330 (16 db,
     # seed 3) left the re-seeded output too little cma time before block 400.
     # TRACK stays clear after the rde commit because the tracking foe slipped the
     # phase search on 16qam at 15 to 19.5 db.
     # a demapper scale of 1/2 is near 4 d / sigma^2 at the threshold, so only
     # |D| <= 1 gives a zero llr. The reset scale of 1/16 zeroes |D| < 8, and the
-    # coin that decides those bits added about 17 % to the ber.
+    # coin that decides those bits raised the ber.
     start = reset_values(N)
     start.update({
         "CD_VALUE": int(cd) & 0x3FFFF,
