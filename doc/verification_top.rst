@@ -261,7 +261,8 @@ the carrier path alone (``cpr.rst``, Results).
 
 Before the first word, the matched filter of the receiver (the root-raised
 cosine sampled at T/2 and cut to 15 taps) is written into the XX and YY
-taps, one tap write per tick, as firmware loads it before traffic. The
+taps, one tap write per tick, as firmware loads it before traffic. With
+``--start spike`` both chains start from the centre spike instead. The
 chain is provisioned and switched by commits as follows.
 
 .. list-table::
@@ -390,8 +391,8 @@ Known issues
 
 - The 16QAM penalty is measured at 16/256 on two seeds, and not at full
   size. It holds with the matched filter loaded before traffic. From the
-  centre spike, with the set-up otherwise the same, it was 0.73 dB (99 %
-  range 0.60 to 0.86, seed 1).
+  centre spike in both chains (``scripts/targets_16qam.py --start spike``)
+  it is 0.70 dB (99 % range 0.57 to 0.83, seed 1), above the target.
 - With ``FOE_CTRL.TRACK`` set in 16QAM (0x0A01 from block 500) a run of the
   same set-up at 16 dB found the frequency estimate far from the
   provisioned offset and many quadrant changes, so the penalty run keeps the

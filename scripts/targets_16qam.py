@@ -87,8 +87,8 @@ def chain_registers(N, cd):
     return {0: start, RDE_BLOCK: rde}
 
 
-def model_bits(out, P, N, cd):
-    result = eqchain.ChainModel(P, N).run(out.adc, chain_registers(N, cd), start_commands())
+def model_bits(out, P, N, cd, matched=True):
+    result = eqchain.ChainModel(P, N).run(out.adc, chain_registers(N, cd), start_commands() if matched else ())
     syms = P // 2
     coin = np.random.default_rng(0).integers(0, 2, result.llr.shape)
     decided = np.where(result.llr == 0, coin, (result.llr < 0).astype(np.int64)).astype(np.uint8)
@@ -97,14 +97,15 @@ def model_bits(out, P, N, cd):
     return bits, slip_events
 
 
-def float_bits(out, P, cd):
+def float_bits(out, P, cd, matched=True):
     pols = floatchain.frontend(channel.adc_to_lanes(out.adc))
     pols = floatchain.cd_compensate(pols, 1024, 512, cd_ps_nm=cd)
     pols = pols / np.sqrt(np.mean(np.abs(pols) ** 2))
 
     # cma then rde, from the same matched filter
     equalizer = floatchain.Equalizer()
-    equalizer.h[0, 0] = equalizer.h[1, 1] = start_taps()
+    if matched:
+        equalizer.h[0, 0] = equalizer.h[1, 1] = start_taps()
     split = 2 * 10 * RDE_BLOCK * (P // 2)
     start = equalizer.adapt(pols[:, :split], "cma", 1e-3, radius=1.32)
     track = equalizer.adapt(pols[:, split:], "rde", 5e-4)
@@ -174,6 +175,7 @@ def main():
     parser.add_argument("--points", type=float, nargs="+", default=[14.0, 15.0, 16.0, 17.0, 18.0])
     parser.add_argument("--slip-words", type=int, default=12000)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--start", choices=("matched", "spike"), default="matched", help="start taps of both chains")
     parser.add_argument("--out", default="build/targets_16qam.json")
     args = parser.parse_args()
 
@@ -186,7 +188,8 @@ def main():
         config = channel.reference_channel("16qam", esn0_db=esn0_db, cd_ps_nm=cd)
         out = channel.generate(config, args.words, P, seed=args.seed + k)
         row = {"esn0_db": esn0_db}
-        for name, bits in (("model", model_bits(out, P, N, cd)[0]), ("float", float_bits(out, P, cd))):
+        matched = args.start == "matched"
+        for name, bits in (("model", model_bits(out, P, N, cd, matched)[0]), ("float", float_bits(out, P, cd, matched))):
             errors, trials, slips = count(bits, out.bits, first)
             row[name] = {"errors": errors, "bits": trials, "ber": errors / trials,
                          "interval": interval(errors, trials), "quadrant_changes": slips}
@@ -210,7 +213,7 @@ def main():
     if not math.isnan(float_db):
         config = channel.reference_channel("16qam", esn0_db=float_db + 1.0, cd_ps_nm=cd)
         out = channel.generate(config, args.slip_words, P, seed=args.seed + 100)
-        bits, events = model_bits(out, P, N, cd)
+        bits, events = model_bits(out, P, N, cd, args.start == "matched")
         settled = (10 * RDE_BLOCK + 1000) * (P // 2)
         errors, trials, changes = count(bits, out.bits, settled)
         symbols = trials // 4
