@@ -261,7 +261,8 @@ the carrier path alone (``cpr.rst``, Results).
 
 Before the first word, the matched filter of the receiver (the root-raised
 cosine sampled at T/2 and cut to 15 taps) is written into the XX and YY
-taps, one tap write per tick, as firmware loads it before traffic. The
+taps, one tap write per tick, as firmware loads it before traffic. With
+``--start spike`` both chains start from the centre spike instead. The
 chain is provisioned and switched by commits as follows.
 
 .. list-table::
@@ -281,7 +282,7 @@ A level of 57 keeps 13.2·A² within ``EQ_CMA_RADIUS`` and puts the mean
 16QAM power near that of QPSK at the reset level. ``MU_CMA`` is one below
 its reset value during CMA, because at reset the CMA had not converged
 16QAM by block 400, and returns to reset for RDE, where the smaller step
-gave an 18 % lower BER at 15 dB. RDE starts at block 500 because at 16 dB
+gave a lower BER at 15 dB. RDE starts at block 500 because at 16 dB
 (seed 3) a singularity re-seed near block 330 left the re-seeded output too
 little CMA time before block 400, and that output then decayed under RDE.
 A demapper scale of 1/2 is near 4·d/σ² at the threshold, so only ``D`` of
@@ -319,8 +320,9 @@ counted span at all (more than one per 10⁷ of about 10⁵ symbols).
 Results
 ~~~~~~~
 
-The figures below are from ``make targets-16qam`` (seed 1). Each BER is
-over 184,512 bits (bit-accurate) or 190,976 bits (floating point).
+The figures below are from ``make targets-16qam`` (seed 1), run on the tree
+with 10-bit MIMO taps. Each BER is over 184,512 bits (bit-accurate) or
+190,976 bits (floating point).
 
 .. list-table::
    :header-rows: 1
@@ -329,19 +331,19 @@ over 184,512 bits (bit-accurate) or 190,976 bits (floating point).
      - BER bit-accurate
      - BER float
    * - 14.0
-     - 1.488·10⁻²
+     - 1.507·10⁻²
      - 1.470·10⁻²
    * - 15.0
-     - 7.734·10⁻³
+     - 7.853·10⁻³
      - 6.598·10⁻³
    * - 16.0
-     - 3.284·10⁻³
+     - 3.393·10⁻³
      - 2.979·10⁻³
    * - 17.0
-     - 1.084·10⁻³
+     - 1.116·10⁻³
      - 9.268·10⁻⁴
    * - 18.0
-     - 3.577·10⁻⁴
+     - 3.740·10⁻⁴
      - 3.037·10⁻⁴
 
 .. list-table::
@@ -351,13 +353,13 @@ over 184,512 bits (bit-accurate) or 190,976 bits (floating point).
      - Seed 1
      - Target
    * - threshold Es/N0, bit-accurate
-     - 14.33 dB
+     - 14.35 dB
      -
    * - threshold Es/N0, floating point
      - 14.25 dB
      -
    * - penalty (99 % range)
-     - 0.08 dB (−0.08 to 0.23)
+     - 0.10 dB (−0.06 to 0.25)
      - 0.5 dB
    * - quadrant changes of the chain at 15.25 dB
      - 0 in 94,128 symbols
@@ -365,21 +367,21 @@ over 184,512 bits (bit-accurate) or 190,976 bits (floating point).
 
 The bit-accurate chain did not change quadrant in the counted span at any
 point. The floating-point chain changed quadrant once at 14 dB. The model
-raised 107 ``CPR_SLIP`` events in the slip run, counted from reset and
+raised 88 ``CPR_SLIP`` events in the slip run, counted from reset and
 therefore including acquisition. The same script with ``--seed 11
---slip-words 2000`` gave thresholds of 14.52 dB (bit-accurate) and 14.42 dB
-(floating point), a penalty of 0.09 dB (99 % range −0.02 to 0.21), no
+--slip-words 2000`` gave thresholds of 14.50 dB (bit-accurate) and 14.42 dB
+(floating point), a penalty of 0.08 dB (99 % range −0.03 to 0.19), no
 quadrant change of the bit-accurate chain and eight of the floating-point
 chain at 14 dB. Its slip run was too short to reach block 600 and counted
 nothing. The earlier
 penalty of 1.5 to 2.1 dB had four causes, found by running both carrier
 searches on the carrier input captured from the chain. On the same input
 the bit-accurate and the floating-point search slipped alike, so the search
-itself was not the cause. The grid of the RDE output sat at 0.90 of
-``DEMAP_LEVEL`` at 15 dB, and slicing that grid at ``d`` caused most of the
-slips and errors, which the 16QAM gain of ``dsc_cpr`` removes. The reset
+itself was not the cause. The grid of the RDE output sat below
+``DEMAP_LEVEL``, and slicing that grid at ``d`` caused most of the slips and
+errors, which the 16QAM gain of ``dsc_cpr`` removes. The reset
 demapper scale gives a zero LLR for ``|D|`` below 8, and deciding those
-bits by a coin added about 17 % to the BER. The CMA step during RDE added gradient noise, and from the
+bits by a coin raised the BER. The CMA step during RDE added gradient noise, and from the
 centre spike the equalizer had not removed the noise outside the signal band
 when counting began. A seven-group search window slipped more than the
 nine-group window that ``dsc_cpr`` now uses.
@@ -389,12 +391,12 @@ Known issues
 
 - The 16QAM penalty is measured at 16/256 on two seeds, and not at full
   size. It holds with the matched filter loaded before traffic. From the
-  centre spike, with the set-up otherwise the same, it was 0.73 dB (99 %
-  range 0.60 to 0.86, seed 1).
-- With ``FOE_CTRL.TRACK`` set in 16QAM the frequency estimate wanders by up
-  to 190 MHz (``FOE_FREQ`` read 2356, 7472 and −1356 against 4915 at 16 dB)
-  and the chain changed quadrant 58 times in 48,000 symbols, so the penalty
-  run keeps the NCO at the provisioned offset.
+  centre spike in both chains (``scripts/targets_16qam.py --start spike``)
+  it is 0.70 dB (99 % range 0.57 to 0.83, seed 1), above the target.
+- With ``FOE_CTRL.TRACK`` set in 16QAM (0x0A01 from block 500) a run of the
+  same set-up at 16 dB found the frequency estimate far from the
+  provisioned offset and many quadrant changes, so the penalty run keeps the
+  NCO at the provisioned offset. That run is not part of a make target.
 - The ADC model does not move its sampling instant on a clock step. The LLR
   comparison does not depend on it, because the model takes the same ADC
   words.
