@@ -161,21 +161,42 @@ Mutants
      - ``test_cpr_bps.py::test_cpr_bps_16[1]``
      - killed, every case fails on ``CPR_PHASE`` within 46 ticks
    * - M32
-     - ``dsc_adapt_err.v``, lower clamp of the CMA error
+     - ``dsc_adapt_err.v``, lower clamp of the real CMA error
      - ``test_adapt.py::test_adapt_16[1]``
      - survived, proved equivalent by ``dv/mutants/M32.eqy`` and waived
    * - M33
      - ``dsc_demap_sym.v``, upper saturation of the LLR
      - ``test_demap.py::test_demap_16[1]``
      - survived, proved equivalent by ``dv/mutants/M33.eqy`` and waived
+   * - M39
+     - ``dsc_adapt_err.v``, lower clamp of the imaginary CMA error
+     - ``test_adapt.py::test_adapt_16[1]``
+     - survived, proved equivalent by ``dv/mutants/M39.eqy`` and waived
+   * - M41
+     - ``dsc_adapt_err.v``, the power sum yr² + yi² of the CMA and RDE
+       errors
+     - ``test_adapt.py::test_adapt_16[1]``
+     - killed, ``modes_by_epoch`` and ``rde_levels`` fail on ``m_tap``
+   * - M42
+     - ``dsc_demap_sym.v``, reset value of the fourth metric register
+     - ``test_demap.py::test_demap_16[1]``
+     - killed, four cases fail on LLR 3 of a QPSK word
 
-M32 and M33 make a clamp also catch the value that it would write anyway, so
-no test can kill them. Both were drawn with
+M32, M33 and M39 make a clamp also catch the value that it would write
+anyway, so no test can kill them, and every partition of their ``eqy`` runs
+is proved by k-induction. M39, M41 and M42 were drawn after them, because
+the radius error and the 16QAM demapper each need a mutant that a test
+kills. M32 and M33 were drawn with
 ``test_top_16qam.py::test_top_16qam[round_trip_differential-1]`` as their
 test and given the unit benches of their modules before their first run,
 because a ``dsc_top`` test costs a Verilator build of the whole block in
-``make mutants``. Every partition of both ``eqy`` runs is proved by
-k-induction.
+``make mutants``.
+
+A row drawn as M40 (the loop index of the demapper's output load counting
+down instead of up) left the table because it does not build into anything
+that finishes: Yosys did not finish ``prep`` in 120 s, and its ``dsc_demap``
+simulation grew past 12 GB within a minute of its first load and was
+stopped, which is no kill.
 
 Results
 -------
@@ -200,8 +221,10 @@ Results
      - not run: the full-size Verilator build of ``dsc_top`` had compiled
        33 of 433 MB of generated C++ after about 30 minutes on two compile
        jobs of a loaded machine, and was stopped
-   * - ``python3 scripts/mutants.py run M31 M32 M33``
-     - M31 killed; M32 and M33 survived, and ``eqy`` proved both equivalent
+   * - ``python3 scripts/mutants.py run`` with M31, M32 and M33, M39, M41
+       and M42
+     - M31, M41 and M42 killed; M32, M33 and M39 survived, and ``eqy``
+       proved all three equivalent
 
 At 16/256 the first top-level case took 26 minutes, of which the Verilator
 build on two compile jobs of a loaded machine took most. With the build in
@@ -233,6 +256,7 @@ Running
 
    python3 -m pytest -n 2 dv/tests/test_cpr_bps.py dv/tests/test_top_16qam.py
    python3 -m pytest -m slow dv/tests/test_cpr_bps.py dv/tests/test_top_16qam.py
-   python3 scripts/mutants.py run M31 M32 M33
+   python3 scripts/mutants.py run M31 M32 M33 M39 M41 M42
    eqy -f dv/mutants/M32.eqy -d build/eqy_M32
    eqy -f dv/mutants/M33.eqy -d build/eqy_M33
+   eqy -f dv/mutants/M39.eqy -d build/eqy_M39
