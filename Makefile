@@ -10,14 +10,14 @@ size_n = $(word 2,$(subst _, ,$(1)))
 
 TOP_SOURCES = $(shell $(PYTHON) scripts/filelist.py dsc_top)
 
-.PHONY: all lint lint-verilator lint-slang elab test test-slow formal width-study targets-16qam targets-acq chain-loss mutants synth synth-units clean
+.PHONY: all lint lint-verilator lint-slang elab test test-slow formal width-study targets-16qam targets-slips targets-acq chain-loss mutants mutants-slow synth synth-units clean
 
 all: lint elab test
 
 lint: lint-verilator lint-slang
 
 # units that are not part of dsc_top yet are linted on their own
-UNIT_LINT := dsc_cd_est dsc_ctrl_seq dsc_monitor
+UNIT_LINT :=
 
 lint-verilator:
 	@set -e; for size in $(SIZES); do \
@@ -57,10 +57,10 @@ elab:
 	done
 
 test:
-	$(PYTHON) -m pytest -n $(JOBS) -q dv/tests
+	$(PYTHON) -m pytest -n $(JOBS) -q --durations=20 dv/tests
 
 test-slow:
-	$(PYTHON) -m pytest -n $(JOBS) -q -m slow dv/tests
+	$(PYTHON) -m pytest -n $(JOBS) -q --durations=20 -m slow dv/tests
 
 # every proof must pass; sby exits nonzero on a failed or undecided proof
 FORMAL_PROOFS := dsc_ctrl_seq
@@ -81,6 +81,10 @@ targets-16qam:
 	@mkdir -p $(BUILD)
 	$(PYTHON) scripts/targets_16qam.py --out $(BUILD)/targets_16qam.json
 
+targets-slips:
+	@mkdir -p $(BUILD)
+	$(PYTHON) scripts/targets_slips.py --out $(BUILD)/targets_slips.json
+
 targets-acq:
 	@mkdir -p $(BUILD)
 	$(PYTHON) scripts/targets_acq.py --out $(BUILD)/targets_acq.json
@@ -89,9 +93,14 @@ chain-loss:
 	$(PYTHON) scripts/chain_loss.py --start spike --esn0 10
 	$(PYTHON) scripts/chain_loss.py --start spike --esn0 10 --words 12000 --settled 10000
 	$(PYTHON) scripts/chain_loss.py --start matched --esn0 9 10 11 --seed 11 1 2 3
+	$(PYTHON) scripts/chain_loss.py --start matched --esn0 9 --seed 1 --smooth 0
 
+# mutants killed by a unit bench run in CI, those that need a dsc_top build of their own in mutants-slow
 mutants:
-	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
+	$(PYTHON) scripts/mutants.py run --scope unit --jobs $(JOBS)
+
+mutants-slow:
+	$(PYTHON) scripts/mutants.py run --scope top --jobs $(JOBS)
 
 width-study:
 	$(PYTHON) scripts/width_study.py --table sweep --size reduced
@@ -105,6 +114,7 @@ width-study:
 	$(PYTHON) scripts/width_study.py --table loop --modulation 16qam --size reduced
 	$(PYTHON) scripts/width_study.py --table foe --modulation qpsk --size reduced
 	$(PYTHON) scripts/width_study.py --table foe --modulation 16qam --size reduced
+	$(PYTHON) scripts/width_study.py --table acquisition --size full
 
 # synthesis per unit, at most SYNTH_JOBS flow runs at once
 FLOW_HOME ?= /opt/orfs/flow

@@ -243,13 +243,13 @@ latency (``CHAIN_LATENCY``).
      - 127
 
 In cycles, when ADC word w + L is presented with ``s_adc_valid`` in cycle c,
-LLR word w is on the port with ``m_llr_valid`` high in cycle c + 4. No other
+LLR word w is on the port with ``m_llr_valid`` high in cycle c + 3. No other
 cycle has ``m_llr_valid`` high. After k ADC words since the reset, k − L LLR
 words leave (none while k ≤ L), and the last L words stay in the chain until
 later ADC words push them out. The rule also holds when a reset begins
-within those four cycles, because the reset follows the word down the tick
+within those three cycles, because the reset follows the word down the tick
 tree. LLR words completed by words presented before a reset can therefore
-still leave in the first four cycles with ``rst`` high, or in the four cycles
+still leave in the first three cycles with ``rst`` high, or in the three cycles
 after the access cycle of the write that sets ``SRST`` (see Resets for which
 words are dropped). The latencies of the units that make up L
 are listed in ``architecture.rst``.
@@ -458,7 +458,42 @@ commit sets ``BUSY``, ``EPOCH`` and ``COMMIT_BLOCK`` and raises
 A firmware commit of an owned bit is deferred. It is accepted, the value goes
 into the committed set, and the units see it from the commit that gives the
 field back to firmware. The shadow register reads back as written. Both resets
-clear the committed copy, so the units see the firmware's values on release.
+clear the committed copy, so the units see the firmware's values on release,
+except for the zero scale of an enabled sequencer (see LLR scale and lock).
+
+The sequencer is disabled after reset (``SEQ_CTRL.ENABLE`` = 0) and then owns
+nothing, so the block runs on the firmware's fields alone.
+
+LLR scale and lock
+~~~~~~~~~~~~~~~~~~
+
+The LLRs are zero from the block at which a commit that sets
+``SEQ_CTRL.ENABLE`` takes effect until carrier lock is declared. The sequencer
+leaves ``IDLE`` only at its step tick after that commit, so the register file
+takes the scale as owned with the value 0 in the same commit when the
+committed set enables the sequencer and the sequencer still owns nothing. The
+same holds after a soft reset that leaves ``ENABLE`` committed. From then on
+the sequencer owns ``DEMAP_SCALE`` with the value 0 in every state other than
+``TRACK``, and a scale of 0 makes every LLR 0. ``m_llr_valid`` and ``m_llr_mode`` follow
+their usual rules, so LLR words still leave once per word with the format of
+their block. In ``TRACK`` the scale of each polarization is ``MON_SCALE`` of
+the newest monitor window when ``SEQ_CTRL.SCALE_AUTO`` is set, so the SNR
+measured by the monitor sets the LLR scale. When ``SCALE_AUTO`` is clear the
+sequencer does not own the scale in ``TRACK`` and the firmware's
+``DEMAP_SCALE`` applies, which is how firmware overrides the measured value.
+With the sequencer disabled the firmware's ``DEMAP_SCALE`` applies at all
+times. A change of the owned scale takes effect at a block boundary like any
+commit.
+
+Clock steps
+~~~~~~~~~~~
+
+The clock recovery issues steps on ``m_clk_step_valid`` only while its loop
+runs, which is when ``TIMING_CTRL.ENABLE`` is set or the sequencer is out of
+``IDLE``, and the sequencer does not hold it. The sequencer holds the loop
+until the CD is known. ``ENABLE`` is 0 after reset, so no step leaves the
+block until firmware sets it or enables the sequencer. The loop and the step
+timing are given in ``timing.rst``.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -775,7 +810,7 @@ second at every smaller N.
    * - 0x134
      - ``TIMING_CTRL``
      - RW sh
-     - 0x0005_A601
+     - 0x0005_A600
      - [0] ``ENABLE``, [11:8] ``KP``, [15:12] ``KI``, [19:16] ``KF``
    * - 0x138
      - ``TIMING_LOCK``
@@ -860,7 +895,7 @@ Carrier path configuration
      - ``FOE_CTRL``
      - RW sh
      - 0x0603
-     - [0] ``TRACK``, [1] ``PRELOAD``, [11:8] ``AVG``
+     - [0] ``TRACK``, [1] ``PRELOAD``, [11:8] ``AVG``, [15:12] ``SMOOTH``
    * - 0x1C4
      - ``FOE_NCO``
      - RW sh
@@ -870,7 +905,7 @@ Carrier path configuration
      - ``CPR_CTRL``
      - RW sh
      - 0x3
-     - [3:0] ``TRACK_SHIFT``
+     - [3:0] ``TRACK_SHIFT``, [7:4] ``GAIN_SHIFT``
    * - 0x1E0
      - ``DEMAP_CTRL``
      - RW sh
