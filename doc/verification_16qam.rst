@@ -226,7 +226,10 @@ Results
      - M31, M41 and M42 killed; M32, M33 and M39 survived, and ``eqy``
        proved all three equivalent
 
-At 16/256 the first top-level case took 26 minutes, of which the Verilator
+The two pytest runs above and the M31 run were repeated after the phase
+search window grew to nine groups and the 16QAM gain stage was added at the
+carrier recovery input, with the same outcome. At 16/256 the first top-level
+case took 26 minutes, of which the Verilator
 build on two compile jobs of a loaded machine took most. With the build in
 place the ten cases and the two unit seeds take about seven minutes on two
 workers.
