@@ -16,7 +16,11 @@ The runner compiles the model's hot code with ``-O1`` where Verilator's
 makefile uses ``-Os`` (``OPT_FAST``). On the ``dsc_top`` model at 16/256 one
 of its largest files compiled in 21 s of CPU time at ``-O1`` against 81 s at
 ``-Os``, and the ``qpsk_reference_channel`` case of ``tb_top_llr`` took 8 s of
-CPU time against 9 s.
+CPU time against 9 s. Where ``ccache`` is installed (``.ci/run`` installs
+it) every build goes through one cache in ``build/ccache``, shared by the
+mutant copies, so the Verilator runtime library and the model files that a
+mutant leaves unchanged are compiled once. Two mutants of ``dsc_ctrl`` run
+one after the other took 46 s and 16 s.
 
 Test sets
 ---------

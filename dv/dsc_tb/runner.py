@@ -4,6 +4,7 @@ import fcntl
 import hashlib
 import os
 import re
+import shutil
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
@@ -22,6 +23,10 @@ ROOT = Path(__file__).resolve().parents[2]
 RTL = Path(os.environ.get("DSC_RTL_ROOT", ROOT / "rtl")).resolve()
 BUILD = Path(os.environ.get("DSC_BUILD_ROOT", ROOT / "build")).resolve()
 BUILD_FAILED = "build_failed.txt"
+# one compiler cache for every build of this checkout, mutant copies included, so
+# the Verilator runtime and unchanged model files are compiled once
+CCACHE = shutil.which("ccache")
+CCACHE_DIR = ROOT / "build" / "ccache"
 
 
 class BuildError(RuntimeError):
@@ -32,6 +37,9 @@ class Verilator(cocotb_tools.runner.Verilator):
     def _build_command(self):
         commands = super()._build_command()
         commands[-1] = commands[-1] + [f"OPT_FAST={OPT_FAST}"]
+        if CCACHE:
+            commands[-1] += [f"OBJCACHE={CCACHE}"]
+            self.env["CCACHE_DIR"] = str(CCACHE_DIR)
         return commands
 
 
