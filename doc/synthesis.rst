@@ -85,7 +85,10 @@ Measured by ``make synth``. The slack is the worst setup slack at the slow
 corner, including the 500 ps input and output delays. The full-size column
 multiplies the slice's area by its copies. A unit that is not in the table
 has not completed a run, and ``make synth`` fails until every unit of
-``syn/units.tsv`` has.
+``syn/units.tsv`` has. ``dsc_cd_coef`` and ``dsc_tick`` were run again on
+their own (``make synth-<unit>``) after the changes described below. The
+transforms were run before their row counter moved into ``dsc_fft_seq``,
+which holds the same registers and logic.
 
 .. list-table::
    :header-rows: 1
@@ -96,122 +99,332 @@ has not completed a run, and ``make synth`` fails until every unit of
      - failing endpoints
      - cells
      - area (um2)
+     - sequential (%)
      - copies
      - full size (um2)
+     - synthesis (s)
+     - peak memory (GB)
    * - ``dsc_tick``
      - full
      - 1478.6
      - 0
      - 43251
      - 7288
+     - 51
      - 1
      - 7288
+     - 57
+     - 0.2
    * - ``dsc_ctrl``
      - full
-     - 1100.1
+     - 1056.3
      - 0
-     - 19263
-     - 2827
+     - 21965
+     - 3277
+     - 44
      - 1
-     - 2827
+     - 3277
+     - 21
+     - 0.2
    * - ``dsc_fe_dc``
      - full
      - 218.7
      - 0
      - 22896
      - 2788
+     - 28
      - 4
      - 11153
+     - 31
+     - 0.2
+   * - ``dsc_fe_stat``
+     - full
+     - 893.9
+     - 0
+     - 51477
+     - 5595
+     - 16
+     - 2
+     - 11191
+     - 64
+     - 0.5
    * - ``dsc_fe_window``
      - full
      - 1503.2
      - 0
      - 12314
      - 1396
+     - 19
      - 1
      - 1396
+     - 18
+     - 0.2
+   * - ``dsc_fe_skew``
+     - 8 of 160 samples of one lane
+     - 810.3
+     - 0
+     - 60282
+     - 6442
+     - 15
+     - 80
+     - 515374
+     - 79
+     - 0.5
+   * - ``dsc_fe_iq``
+     - 8 of 160 samples of one polarization
+     - 891.4
+     - 0
+     - 28902
+     - 2932
+     - 9
+     - 40
+     - 117268
+     - 34
+     - 0.3
+   * - ``dsc_fe_gain``
+     - 8 of 160 samples of one polarization
+     - 978.5
+     - 0
+     - 19298
+     - 1910
+     - 8
+     - 40
+     - 76402
+     - 30
+     - 0.2
+   * - ``dsc_fe_agc``
+     - full
+     - 988.3
+     - 0
+     - 25111
+     - 2761
+     - 17
+     - 2
+     - 5522
+     - 47
+     - 0.3
+   * - ``dsc_cd_framer``
+     - full
+     - 1568.5
+     - 0
+     - 121617
+     - 15580
+     - 33
+     - 2
+     - 31161
+     - 93
+     - 1.3
+   * - ``dsc_cd_deframer``
+     - full
+     - 1669.4
+     - 0
+     - 153723
+     - 19959
+     - 43
+     - 2
+     - 39918
+     - 104
+     - 0.8
    * - ``dsc_fft``
      - 64-point transform (8 of 256 lanes)
      - 994.6
      - 0
      - 107916
      - 11793
+     - 16
      - 64
      - 754768
+     - 207
+     - 0.7
+   * - ``dsc_ifft``
+     - 64-point transform (8 of 256 lanes)
+     - 945.3
+     - 0
+     - 120599
+     - 13151
+     - 17
+     - 64
+     - 841674
+     - 348
+     - 0.6
+   * - ``dsc_fft_row_stage``
+     - one radix-4 stage of 32 lanes, part of dsc_fft
+     - 1207.5
+     - 0
+     - 104143
+     - 11033
+     - 14
+     - 0
+     - 0
+     - 293
+     - 0.6
    * - ``dsc_cd_coef``
      - reduced size (N = 256)
      - 1103.3
      - 0
      - 70854
      - 7855
+     - 21
      - 8
      - 62841
+     - 380
+     - 0.6
    * - ``dsc_cd_hmul``
      - 8 of 256 lanes
      - 404.0
      - 0
      - 37590
      - 3823
+     - 8
      - 64
      - 244662
+     - 172
+     - 0.3
    * - ``dsc_mimo_fir``
      - one output of one of 80 symbol positions
      - 902.1
      - 0
      - 94647
      - 9887
+     - 11
      - 160
      - 1581935
+     - 167
+     - 0.8
    * - ``dsc_adapt_grad``
      - one of 60 tap gradients
      - 483.3
      - 0
      - 15029
      - 1573
+     - 10
      - 60
      - 94369
+     - 34
+     - 0.2
+   * - ``dsc_adapt_err``
+     - full
+     - 938.4
+     - 0
+     - 12590
+     - 1339
+     - 17
+     - 1
+     - 1339
+     - 31
+     - 0.2
+   * - ``dsc_adapt_sing``
+     - full
+     - 1276.6
+     - 0
+     - 16843
+     - 1856
+     - 16
+     - 1
+     - 1856
+     - 30
+     - 0.2
+   * - ``dsc_adapt_sincos``
+     - full
+     - 824.4
+     - 0
+     - 486
+     - 49
+     - 0
+     - 1
+     - 49
+     - 6
+     - 0.2
+   * - ``dsc_foe_est``
+     - full
+     - 937.2
+     - 0
+     - 163091
+     - 16790
+     - 13
+     - 1
+     - 16790
+     - 460
+     - 1.4
+   * - ``dsc_foe_angle``
+     - full
+     - 1057.2
+     - 0
+     - 26367
+     - 2916
+     - 18
+     - 2
+     - 5832
+     - 66
+     - 0.3
    * - ``dsc_foe_rotate``
      - one of 320 rotations (FOE and carrier recovery)
      - 891.0
      - 0
      - 3484
      - 360
+     - 13
      - 320
      - 115245
+     - 10
+     - 0.2
    * - ``dsc_foe_sin``
      - one of 240 sines and cosines (FOE and carrier recovery)
      - 751.1
      - 0
      - 805
      - 82
+     - 0
      - 240
      - 19589
+     - 7
+     - 0.2
+   * - ``dsc_cpr_vv``
+     - full
+     - 798.5
+     - 0
+     - 541197
+     - 57420
+     - 15
+     - 2
+     - 114840
+     - 2112
+     - 4.3
    * - ``dsc_cpr_unwrap``
      - full
      - 1505.1
      - 0
      - 7348
      - 1078
+     - 46
      - 2
      - 2156
+     - 11
+     - 0.2
    * - ``dsc_cpr_slip``
      - full
      - 756.7
      - 0
      - 3926
      - 426
+     - 9
      - 2
      - 851
+     - 13
+     - 0.2
    * - ``dsc_demap_sym``
      - one of 160 symbols
      - 985.8
      - 0
      - 8363
      - 854
+     - 12
      - 160
      - 136700
+     - 19
+     - 0.2
 
-The units above add up to 3.04 mm² at full size. These units of ``syn/units.tsv`` have no completed run yet: ``dsc_fe_stat``, ``dsc_fe_skew``, ``dsc_fe_iq``, ``dsc_fe_gain``, ``dsc_fe_agc``, ``dsc_cd_framer``, ``dsc_cd_deframer``, ``dsc_ifft``, ``dsc_fft_row_stage``, ``dsc_adapt_err``, ``dsc_adapt_sing``, ``dsc_adapt_sincos``, ``dsc_foe_est``, ``dsc_foe_angle``, ``dsc_cpr_vv``, ``dsc_adapt``, ``dsc_cpr_bps``, ``dsc_tone``, ``dsc_timing``, ``dsc_cd_est``, ``dsc_ctrl_seq``, ``dsc_monitor``.
+The units above add up to 4.82 mm² at full size. These units of ``syn/units.tsv`` have no completed run yet: ``dsc_adapt``, ``dsc_cpr_bps``, ``dsc_tone``, ``dsc_timing``, ``dsc_cd_est``, ``dsc_ctrl_seq``, ``dsc_monitor``.
 
 ``dsc_cd_coef`` missed by 266 ps on 16 endpoints when the set select, the
 4 by 16 multiply and the row-term sum shared one stage after the request
@@ -235,11 +448,13 @@ placement removes.
 Area
 ----
 
-The 160 MIMO filters take 1.58 of the 3.04 mm² measured, 80% of it in their
+The 160 MIMO filters take 1.58 of the 4.82 mm² measured, 80% of it in their
 30 complex multiplies each (263 µm² per ``dsc_cmul`` of 10 by 12 bits). The
-H_CD multiply (0.24 mm²), the demapper (0.14 mm²) and the rotations of
-frequency and carrier recovery (0.12 mm²) follow. The front end's skew and IQ
-multiplies have not completed a run.
+inverse and forward transforms follow (0.84 and 0.75 mm², scaled from a
+64-point slice), then the skew correction (0.52 mm²), the H_CD multiply
+(0.24 mm²), the demapper (0.14 mm²), the IQ correction and the rotations of
+frequency and carrier recovery (0.12 mm² each) and the Viterbi-Viterbi
+estimators (0.11 mm²).
 
 The multipliers hold most of the area, and the adder mapping decides their
 size. Every complex multiply of the MIMO filters, the tap gradients and the
