@@ -4,4 +4,5 @@ dsc_fft_w8.v
 dsc_fft_twiddle.v
 dsc_fft_row_stage.v
 dsc_fft_row.v
+dsc_fft_seq.v
 dsc_fft.v

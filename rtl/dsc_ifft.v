@@ -26,33 +26,22 @@ module dsc_ifft #(
 
 
   // row count and block tag
-  reg  [      2:0] count_reg;
-  reg              primed_reg;
-  reg  [TAG_W-1:0] tag_reg;
-  reg  [TAG_W-1:0] tag_prev_reg;
+  wire [      2:0] count;
+  wire             primed;
+  wire [TAG_W-1:0] emit_tag;
 
-  wire             load = tick & s_valid;
-  wire             primed = primed_reg | (count_reg == 3'd7);
-
-  // input row i releases output row (i - 7) mod 8, of the current block only for row 7
-  wire [TAG_W-1:0] emit_tag = (count_reg == 3'd0 || count_reg == 3'd7) ? tag_reg : tag_prev_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      count_reg  <= 3'd0;
-      primed_reg <= 1'b0;
-    end else if (load) begin
-      count_reg <= count_reg + 3'd1;
-      if (count_reg == 3'd7) primed_reg <= 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (load && count_reg == 3'd0) begin
-      tag_reg      <= s_tag;
-      tag_prev_reg <= tag_reg;
-    end
-  end
+  dsc_fft_seq #(
+      .TAG_W(TAG_W)
+  ) u_seq (
+      .clk     (clk),
+      .rst     (rst),
+      .tick    (tick),
+      .s_valid (s_valid),
+      .s_tag   (s_tag),
+      .m_seq   (count),
+      .m_primed(primed),
+      .m_tag   (emit_tag)
+  );
 
   // row transform
   wire                      row_valid;
@@ -71,7 +60,7 @@ module dsc_ifft #(
       .rst    (rst),
       .tick   (tick),
       .s_valid(s_valid),
-      .s_seq  (count_reg),
+      .s_seq  (count),
       .s_side ({emit_tag, primed}),
       .s_data (s_data),
       .m_valid(row_valid),
