@@ -197,8 +197,10 @@ block counted for the previous candidate. On that same tick after the last
 fine candidate, ``m_busy`` falls, ``m_done`` is issued with ``m_result``,
 ``DONE`` is set and ``evt_cdest_done`` is a one-cycle pulse in the following
 cycle (event 5, ``CDEST_DONE``). The sequencer commits the result as the CD
-value in use and keeps it as the provisioned value from then on. The last
-fine candidate stays committed until then.
+value in use and reports it in ``SEQ_SWEEP_CD``. It does not change
+``SEQ_CD``, and a later acquisition sweeps again unless ``SEQ_CTRL.CD_PROV``
+is set (``sequencer.rst``). The last fine candidate stays committed until the
+result is.
 
 While the sweep runs the sequencer holds the clock loop (``timing.rst``).
 
@@ -286,7 +288,8 @@ Registers
      - 0
      - [0] ``BUSY``; [1] ``DONE``; [2] ``ABORTED``; [3] ``FINE``, the fine
        pass; [15:8] ``INDEX``, i or j of the candidate
-       requested last
+       requested last, which changes on the tick of the request and is 0
+       from a start until its first request
    * - 0x298
      - ``CDEST_RESULT``
      - RO dp

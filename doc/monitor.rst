@@ -190,7 +190,10 @@ Configuration:
        1.0 = 4096
 
 The reset gains give an LLR equal to the max-log LLR at ``A`` = 128 in QPSK
-and at ``d`` = 64 in 16QAM.
+and at ``d`` = 64 in 16QAM. The scale reaches the demapper only through the
+sequencer, which owns ``DEMAP_SCALE`` with ``m_mon_scale`` in ``TRACK`` when
+``SEQ_CTRL.SCALE_AUTO`` is set. Otherwise ``MON_SCALE`` is a reading that
+firmware may copy into ``DEMAP_SCALE``.
 
 Status (read-only, *dp*):
 
@@ -321,7 +324,8 @@ offset, CD and window count with the formulas above, and the write tick with
 ``t + 128``. It checks DGD and PDL of a centre-spike snapshot and of random
 taps, a readout of the snapshot that spans a window end, and the slip and
 loss-of-lock counters with their clear on read. These tests use closed
-formulas, not the reference model.
+formulas. ``dv/tests/test_mon_model.py`` compares every output of
+``dsc_monitor`` with the reference model ``dv/dsc_model/monitor.py``.
 
 Assertions
 ----------

@@ -72,7 +72,7 @@ def register_table(p, n):
         (0x128, "FE_GAIN_Y", 0x1000, 0xFFFF),
         (0x12C, "FE_STAT_CTRL", 0x0A, 0x1F),
         (0x130, "TONE_CTRL", 0x0007_3308 if full else 0x0004_0601, 0x000F_3F3F),
-        (0x134, "TIMING_CTRL", 0x0005_A601, 0x000F_FF01),
+        (0x134, "TIMING_CTRL", 0x0005_A600, 0x000F_FF01),
         (0x138, "TIMING_LOCK", 0x0010_1000, 0x00FF_FFFF),
         (0x13C, "CDEST_CTRL", 0x0603_7702 if full else 0x0300_7702, 0x1F1F_773F),
         (0x140, "CDEST_COARSE", 0x0005_1388 if full else 0x0002_09C4, 0x00FF_FFFF),
@@ -97,9 +97,9 @@ def register_table(p, n):
         (0x1A8, "EQ_CMA_RADIUS", 0x8000, 0xFFFF),
         (0x1AC, "EQ_DD_LEVEL", 0x80, 0x1FF),
         (0x1B0, "EQ_SING", 0x0004_0400, 0xFF_FFFF),
-        (0x1C0, "FOE_CTRL", 0x0603, 0xF03),
+        (0x1C0, "FOE_CTRL", 0x0603, 0xFF03),
         (0x1C4, "FOE_NCO", 0, 0xF_FFFF),
-        (0x1D0, "CPR_CTRL", 0x3, 0xF),
+        (0x1D0, "CPR_CTRL", 0x3, 0xFF),
         (0x1E0, "DEMAP_CTRL", 0, 0x3),
         (0x1E4, "DEMAP_SCALE", 0x0040_0040, 0x0FFF_0FFF),
         (0x1E8, "DEMAP_LEVEL", 0x40, 0x1FF),
@@ -172,6 +172,23 @@ OWNED = (
 )
 
 
+SCALE_OWNED = 1 << [name for name, _ in OWNED].index("DEMAP_SCALE")
+
+
+def effective_own(committed, own_words, own_values):
+    """Owned words and values as the register file commits them.
+
+    A sequencer that is enabled in the committed set but still owns nothing
+    (it leaves IDLE at its next step tick) is taken to own DEMAP_SCALE with the
+    value 0, so the LLRs are zero from the block that enables it.
+    """
+    if committed["SEQ_CTRL"] & 1 and own_words == 0:
+        values = list(own_values)
+        values[-1] = 0
+        return SCALE_OWNED, values
+    return own_words, list(own_values)
+
+
 def overlay(committed, own_words, own_values):
     """Committed set as the units see it, with the owned bits taken from the owned copy."""
     view = dict(committed)
@@ -183,6 +200,9 @@ def overlay(committed, own_words, own_values):
 
 # registers whose value comes from outside the register file
 EXTERNAL = ("EQ_TAP_RRE", "EQ_TAP_RIM")
+# status registers that a read changes: counters cleared by a read, and the
+# snapshot pointer of MON_TAP
+READ_ACTION = ("SEQ_TIMEOUT_COUNT", "MON_SLIP_COUNT", "MON_LOL_COUNT", "MON_TAP")
 TAP_BUSY = 1 << 3
 
 
@@ -253,9 +273,9 @@ class RegModel:
         self.epoch = 0
         self.commit_block = 0
         self.done_word = None
-        self.own_words = 0
-        self.own_values = [0] * len(OWNED)
-        self.view = dict(self.committed)
+        # the sequencer restarts from IDLE, owning nothing
+        self.own_words, self.own_values = effective_own(self.committed, 0, [0] * len(OWNED))
+        self.view = overlay(self.committed, self.own_words, self.own_values)
         self.configs = {0: dict(self.view)}
         self.latches = []
         self.stat = {r.name: r.reset for r in self.table if r.addr >= 0x200 and r.addr < 0x300}
@@ -440,10 +460,11 @@ class RegModel:
 
     def own_differs(self):
         """The sequencer's owned words or values differ from the committed copy."""
-        if self.own_words_in != self.own_words:
+        words, values = effective_own(self.committed, self.own_words_in, self.own_values_in)
+        if words != self.own_words:
             return True
         return any(
-            self.own_words_in >> index & 1 and (self.own_values_in[index] & bits) != self.own_values[index]
+            words >> index & 1 and (values[index] & bits) != self.own_values[index]
             for index, (_, bits) in enumerate(OWNED)
         )
 
@@ -461,8 +482,9 @@ class RegModel:
             if self.pending is not None:
                 self.committed = self.pending
                 self.pending = None
-            self.own_words = self.own_words_in
-            self.own_values = [value & bits for value, (_, bits) in zip(self.own_values_in, OWNED)]
+            words, values = effective_own(self.committed, self.own_words_in, self.own_values_in)
+            self.own_words = words
+            self.own_values = [value & bits for value, (_, bits) in zip(values, OWNED)]
             self.view = overlay(self.committed, self.own_words, self.own_values)
             self.busy = True
             self.busy_block = block

@@ -13,11 +13,15 @@ SETTLED_WORD = 1200
 ESN0_DB = 10.0
 ESN0_POINTS = (9.0, 10.0, 11.0)
 DD_BLOCK = 60
+NUM_TAPS = 15
+CENTER_TAP = 7
 BANK_ONE = 1 << 22
 TAP_WRITE = 1
 START_FILTERS = (0, 3)
 # one LLR step per output LSB, so no sign is lost to the rounding of the scale
 LLR_SCALE = 0x0400_0400
+# tracking over windows of 1024 words, F moving a sixteenth of the way to each estimate
+FOE_TRACKING = 0x4A01
 CHAIN_LOSS = (
     "known issue: the 15-tap equalizer, its gradient noise and the 28-symbol Viterbi-Viterbi window "
     "raise the chain BER by 25 to 70 percent at 9 to 11 dB"
@@ -48,7 +52,7 @@ PROVISION = {
     "FE_GAIN_Y": 0x2000,
     "DEMAP_SCALE": LLR_SCALE,
 }
-DECISION = {"EQ_CTRL": 2, "FOE_CTRL": 0x0A01}
+DECISION = {"EQ_CTRL": 2, "FOE_CTRL": FOE_TRACKING}
 
 
 def chain_registers():
@@ -61,7 +65,7 @@ def chain_registers():
 
 def start_taps():
     """The receive matched filter at T/2, cut to the 15 taps around tap 7, in bank units (1.0 = 2^22)."""
-    response = channel.rrc_impulse((np.arange(15) - 7) / 2.0, 0.1) / 2.0
+    response = channel.rrc_impulse((np.arange(NUM_TAPS) - CENTER_TAP) / 2.0, 0.1) / 2.0
     return np.round(response * BANK_ONE).astype(np.int64)
 
 
@@ -75,7 +79,7 @@ def start_commands():
     commands = []
     for f in START_FILTERS:
         for j, value in enumerate(start_taps()):
-            commands.append((len(commands), TAP_WRITE, 15 * f + j, (int(value), 0)))
+            commands.append((len(commands), TAP_WRITE, NUM_TAPS * f + j, (int(value), 0)))
     return commands
 
 

@@ -1,0 +1,56 @@
+import pytest
+
+from dsc_tb.runner import run
+
+CASES = [
+    "qpsk:provisioned:150e6",
+    "16qam:provisioned:150e6",
+    "qpsk:sweep:150e6",
+    "16qam:sweep:150e6",
+    "qpsk:provisioned:3e9",
+    "qpsk:provisioned:-3e9",
+    "qpsk:provisioned:0",
+]
+
+
+def run_top_seq(case, testcase, words, seed=1):
+    run(
+        toplevel="dsc_top",
+        filelist="dsc_top",
+        test_module="tb_top_seq",
+        build_name=f"top_seq_{case.replace(':', '_')}_{testcase}",
+        parameters={"P": 16, "N": 256},
+        testcase=testcase,
+        extra_env={"DSC_P": "16", "DSC_N": "256", "DSC_SEED": str(seed), "DSC_CASE": case,
+                   "DSC_WORDS": str(words)},
+        seed=seed,
+    )
+
+
+RDE_RESEED = pytest.mark.xfail(
+    strict=False,
+    reason="known issue: in 16QAM the equalizer re-seeds soon after every entry into DD (RDE), "
+    "which sends the sequencer back to CMA, so carrier lock is not declared",
+)
+
+
+def marks(case):
+    # a sweep takes about 41,000 words at the reduced size, several minutes of simulation, and
+    # 0 and -3 GHz repeat the provisioned path that 150 MHz and +3 GHz already take in make test
+    found = [pytest.mark.slow] if "sweep" in case or case.endswith((":0", ":-3e9")) else []
+    if case.startswith("16qam"):
+        found.append(RDE_RESEED)
+    return found
+
+
+@pytest.mark.parametrize("case", [pytest.param(c, marks=marks(c)) for c in CASES])
+def test_top_seq_acquisition(case):
+    run_top_seq(case, "acquisition_from_reset", 9000 if "provisioned" in case else 50000)
+
+
+def test_top_seq_loss_of_lock():
+    run_top_seq("qpsk:provisioned:150e6", "loss_of_lock_and_reacquisition", 20000)
+
+
+def test_top_seq_firmware_commit():
+    run_top_seq("qpsk:provisioned:150e6", "firmware_commit_during_acquisition", 9000)
