@@ -14,6 +14,7 @@ from dsc_model.chain import DscModel, Schedule, Sizes
 from dsc_model.regs import register_table
 from dsc_tb.apb import ApbMaster
 from dsc_tb.env import DscEnv, GapPattern, value_of
+from tb_top_llr import PORT_TO_LLR_CYCLES
 
 P = int(os.environ.get("DSC_P", "16"))
 N = int(os.environ.get("DSC_N", "256"))
@@ -201,9 +202,8 @@ LOOP_WORDS = int(os.environ.get("DSC_WORDS", "3000"))
 LOOP_CTRL = 0x0005_A601 if FULL_SIZE else 0x0008_C501
 LOOP_LOCK = 0x0010_1000 if FULL_SIZE else 0x0010_4000
 
-# an ADC word presented in cycle c makes its tick in cycle c + 3, and a step
-# decided on that tick is on the port in cycle c + 4
-PORT_TO_STEP_CYCLES = 4
+# a step decided on the tick of an ADC word leaves with that tick's LLR word
+PORT_TO_STEP_CYCLES = PORT_TO_LLR_CYCLES
 
 
 class LazyWords:
