@@ -85,8 +85,9 @@ Measured by ``make synth``. The slack is the worst setup slack at the slow
 corner, including the 500 ps input and output delays. The full-size column
 multiplies the slice's area by its copies. A unit that is not in the table
 has not completed a run, and ``make synth`` fails until every unit of
-``syn/units.tsv`` has. ``dsc_cd_coef`` and ``dsc_tick`` were run again on
-their own (``make synth-<unit>``) after the changes described below. The
+``syn/units.tsv`` has. ``dsc_cd_coef``, ``dsc_tick``, ``dsc_ctrl``,
+``dsc_mimo_fir`` and ``dsc_cpr_gain`` were run again on their own
+(``make synth-<unit>``) after their last changes. The
 transforms were run before their row counter moved into ``dsc_fft_seq``,
 which holds the same registers and logic.
 
@@ -117,14 +118,14 @@ which holds the same registers and logic.
      - 0.2
    * - ``dsc_ctrl``
      - full
-     - 1056.3
+     - 1102.6
      - 0
-     - 21965
-     - 3277
-     - 44
+     - 20626
+     - 3005
+     - 48
      - 1
-     - 3277
-     - 21
+     - 3005
+     - 22
      - 0.2
    * - ``dsc_fe_dc``
      - full
@@ -282,15 +283,15 @@ which holds the same registers and logic.
      - 0.3
    * - ``dsc_mimo_fir``
      - one output of one of 80 symbol positions
-     - 902.1
+     - 926.2
      - 0
-     - 94647
-     - 9887
-     - 11
+     - 83640
+     - 8694
+     - 12
      - 160
-     - 1581935
-     - 167
-     - 0.8
+     - 1390972
+     - 236
+     - 0.7
    * - ``dsc_adapt_grad``
      - one of 60 tap gradients
      - 483.3
@@ -412,6 +413,17 @@ which holds the same registers and logic.
      - 851
      - 13
      - 0.2
+   * - ``dsc_cpr_gain``
+     - full
+     - 369.1
+     - 0
+     - 146306
+     - 13614
+     - 3
+     - 2
+     - 27228
+     - 677
+     - 1.4
    * - ``dsc_demap_sym``
      - one of 160 symbols
      - 985.8
@@ -423,8 +435,19 @@ which holds the same registers and logic.
      - 136700
      - 19
      - 0.2
+   * - ``dsc_adapt``
+     - reduced size, parts counted in the rows above
+     - 380.0
+     - 0
+     - 753019
+     - 86207
+     - 21
+     - 0
+     - 0
+     - 2121
+     - 4.1
 
-The units above add up to 4.82 mm² at full size. These units of ``syn/units.tsv`` have no completed run yet: ``dsc_adapt``, ``dsc_cpr_bps``, ``dsc_tone``, ``dsc_timing``, ``dsc_cd_est``, ``dsc_ctrl_seq``, ``dsc_monitor``.
+The units above add up to 4.65 mm² at full size. These units of ``syn/units.tsv`` have no completed run yet: ``dsc_cpr_bps``, ``dsc_tone``, ``dsc_timing``, ``dsc_cd_est``, ``dsc_ctrl_seq``, ``dsc_monitor``.
 
 ``dsc_cd_coef`` missed by 266 ps on 16 endpoints when the set select, the
 4 by 16 multiply and the row-term sum shared one stage after the request
@@ -448,8 +471,9 @@ placement removes.
 Area
 ----
 
-The 160 MIMO filters take 1.58 of the 4.82 mm² measured, 80% of it in their
-30 complex multiplies each (263 µm² per ``dsc_cmul`` of 10 by 12 bits). The
+The 160 MIMO filters take 1.39 of the 4.65 mm² measured. With 12-bit taps
+they took 1.58 mm², 80% of it in their 30 complex multiplies each (263 µm² per
+``dsc_cmul`` of 10 by 12 bits), and the filters now use the upper 10 bits. The
 inverse and forward transforms follow (0.84 and 0.75 mm², scaled from a
 64-point slice), then the skew correction (0.52 mm²), the H_CD multiply
 (0.24 mm²), the demapper (0.14 mm²), the IQ correction and the rotations of
