@@ -10,7 +10,7 @@ size_n = $(word 2,$(subst _, ,$(1)))
 
 TOP_SOURCES = $(shell $(PYTHON) scripts/filelist.py dsc_top)
 
-.PHONY: all lint lint-verilator lint-slang elab test test-slow formal width-study targets-16qam targets-slips targets-acq chain-loss mutants mutants-slow synth synth-units clean
+.PHONY: all lint lint-verilator lint-slang elab test test-slow formal width-study targets-16qam targets-slips targets-acq chain-loss mutants synth synth-units clean
 
 all: lint elab test
 
@@ -95,12 +95,8 @@ chain-loss:
 	$(PYTHON) scripts/chain_loss.py --start matched --esn0 9 10 11 --seed 11 1 2 3
 	$(PYTHON) scripts/chain_loss.py --start matched --esn0 9 --seed 1 --smooth 0
 
-# mutants killed by a unit bench run in CI, those that need a dsc_top build of their own in mutants-slow
 mutants:
-	$(PYTHON) scripts/mutants.py run --scope unit --jobs $(JOBS)
-
-mutants-slow:
-	$(PYTHON) scripts/mutants.py run --scope top --jobs $(JOBS)
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
 
 width-study:
 	$(PYTHON) scripts/width_study.py --table sweep --size reduced

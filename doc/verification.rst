@@ -79,13 +79,11 @@ has survived and needs a new test, or a waiver with its reason in
 raises ``BuildError``) is no kill and leaves the table, as does one whose
 line is gone. A run that passes the 30-minute limit is no kill either.
 
-The mutant budget is split by the cost of the killing test. A mutant whose
-test is in a ``test_top_*.py`` file needs a build of ``dsc_top`` of its own,
-so it runs under ``make mutants-slow``, which is run before a release with
-``make test-slow`` and is not part of CI. Every other mutant is killed by a unit bench and runs under
-``make mutants`` in CI. M08 to M11 (the H_CD multiply, the tick root and two
-in the front end) are the ones in ``make mutants-slow``, because the CD path
-and the front end have no bench of their own below ``dsc_top``.
+A mutant whose test is in a ``test_top_*.py`` file (M08 to M11) needs a build
+of ``dsc_top`` of its own. Under ``ccache`` that build takes most of its
+objects from the build of ``make test``, which runs first in CI. Run that
+way, M08 took 77 s and M09 69 s in all, build included. ``scripts/mutants.py run
+--scope unit`` or ``--scope top`` runs only one of the two kinds.
 
 The 30 mutants of the block are allocated across the units in
 ``dv/mutants/allocation.tsv``, half in control logic. A unit's share is drawn

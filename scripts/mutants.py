@@ -10,8 +10,7 @@ row must fail on it.
   mutants.py run [--jobs J] [--scope unit|top|all] [ID...]
 
 A mutant whose test is in a test_top_*.py file needs a build of dsc_top of
-its own. Those run under --scope top (make mutants-slow), the rest under
---scope unit (make mutants).
+its own. --scope top runs only those, --scope unit only the others.
 """
 
 import argparse
