@@ -112,6 +112,7 @@ CARRIER_SWEEPS = {
     "table_w": (7, 8, 9, 10),
     "group": (2, 4, 8),
     "window_half": (1, 2, 3, 4, 5),
+    "bps_half": (2, 3, 4, 5, 6),
     "clamp": (31, 63, 127, 255, 511),
     "scale_w": (4, 6, 8, 12),
     "tap_w": (5, 6, 7, 8, 10, 11, 12),
@@ -123,7 +124,8 @@ CARRIER_LABELS = {
     "eq_w": "EQ bus (DSC_EQ_W)",
     "table_w": "derotation table address",
     "group": "CPR group, symbols",
-    "window_half": "CPR window, groups each side",
+    "window_half": "Viterbi-Viterbi window, groups each side",
+    "bps_half": "phase-search window, groups each side",
     "clamp": "BPS distance clamp",
     "scale_w": "demapper scale",
     "tap_w": "MIMO taps (DSC_MIMO_TAP_W)",
@@ -131,7 +133,8 @@ CARRIER_LABELS = {
     "llr_in_w": "demapper input",
 }
 
-# the Viterbi-Viterbi has no distance and the QPSK decision no amplitude
+# the Viterbi-Viterbi has no distance and the QPSK decision no amplitude,
+# and 16QAM runs the phase search, not the Viterbi-Viterbi window
 QPSK_WIDTHS = ("eq_w", "table_w", "group", "window_half", "llr_in_w")
 MIMO_WIDTHS = ("tap_w", "eq_w")
 
@@ -148,7 +151,7 @@ def carrier(kind, modulation, size, seed, names, jobs):
     if kind == "mimo":
         names = [n for n in names if n in MIMO_WIDTHS]
     else:
-        names = [n for n in names if n != "tap_w" and (modulation == "16qam" or n in QPSK_WIDTHS)]
+        names = [n for n in names if n != "tap_w" and (n in QPSK_WIDTHS if modulation == "qpsk" else n != "window_half")]
     configs = [None, {}]
     for name in names:
         configs += [{name: v} for v in CARRIER_SWEEPS[name] if v != getattr(wd.CARRIER_SHIPPED, name)]
@@ -282,7 +285,8 @@ LOOP_LABELS = {
     "nco_w": "NCO phase and frequency",
     "step": "step shift mu",
     "group": "CPR group, symbols",
-    "window_half": "CPR window, groups each side",
+    "window_half": "Viterbi-Viterbi window, groups each side",
+    "bps_half": "phase-search window, groups each side",
     "clamp": "BPS distance clamp",
     "trial_w": "BPS trial entries",
     "llr_in_w": "demapper input",

@@ -619,7 +619,8 @@ class CarrierWidths:
     eq_w: int = 10            # EQ bus into the carrier recovery, DSC_EQ_W
     table_w: int = 10         # address of the derotation sine table
     group: int = 4            # symbols per CPR group
-    window_half: int = 3      # groups each side of the CPR window
+    window_half: int = 3      # groups each side of the Viterbi-Viterbi window
+    bps_half: int = 4         # groups each side of the phase-search window
     clamp: int = 255          # BPS distance clamp per component
     scale_w: int = 12         # demapper scale
     tap_w: int = 10           # MIMO taps, DSC_MIMO_TAP_W
@@ -641,9 +642,11 @@ def carrier_constants(w):
     values the run is the model itself.
     """
     saved = (cpr_unit.GROUP, cpr_unit.WINDOW_HALF, cpr_unit.DISTANCE_CLAMP, foe_unit.COS, foe_unit.SIN)
+    saved_bps_half = cpr_unit.BPS_HALF
     tables = (cpr_unit.COARSE_COS, cpr_unit.COARSE_SIN, cpr_unit.FINE_COS, cpr_unit.FINE_SIN)
     cpr_unit.GROUP = w.group
     cpr_unit.WINDOW_HALF = w.window_half
+    cpr_unit.BPS_HALF = w.bps_half
     cpr_unit.DISTANCE_CLAMP = w.clamp
     if w.trial_w < 12:
         # entries keep 1.0 = 1024 and lose their lower bits
@@ -659,6 +662,7 @@ def carrier_constants(w):
         yield
     finally:
         cpr_unit.GROUP, cpr_unit.WINDOW_HALF, cpr_unit.DISTANCE_CLAMP, foe_unit.COS, foe_unit.SIN = saved
+        cpr_unit.BPS_HALF = saved_bps_half
         cpr_unit.COARSE_COS, cpr_unit.COARSE_SIN, cpr_unit.FINE_COS, cpr_unit.FINE_SIN = tables
 
 

@@ -155,7 +155,7 @@ def test_carrier_path_fixed_near_float(carrier_case, carrier_shipped):
     assert 0.0 < penalty <= sum(wd.CARRIER_SHARE_DB.values()), f"{penalty:.3f} dB against the float chain"
 
 
-@pytest.mark.parametrize("name,value", [("eq_w", 4), ("clamp", 31), ("table_w", 4), ("window_half", 0)])
+@pytest.mark.parametrize("name,value", [("eq_w", 4), ("clamp", 31), ("table_w", 4), ("bps_half", 0)])
 def test_short_carrier_width_exceeds_share(carrier_case, carrier_shipped, name, value):
     varied = carrier_case.curve(wd.CARRIER_SHIPPED.varied(**{name: value}))
     penalty = wd.required_esn0(varied) - wd.required_esn0(carrier_shipped)
