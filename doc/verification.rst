@@ -51,6 +51,16 @@ Test sets
      - closed-loop model of the chain to the LLR words, every LLR word and
        mode tag of ``dsc_top`` against it under gaps, commits, each reset and
        the corner cases of the equalizer and carrier path
+   * - ``verification_16qam.rst``
+     - 16QAM LLR words and mode tags of ``dsc_top`` against the model under
+       gaps, format commits and resets, and the phase-search unit cases
+   * - ``verification_acq.rst``
+     - models of the tone unit, clock recovery and CD estimator, the ADC
+       clock model, clock lock and CD sweeps at the top level
+   * - ``verification_seq.rst``
+     - models of the sequencer and monitor, the closed-loop acquisition
+       model, acquisition and loss of lock at the top level, ``make
+       targets-acq``
    * - ``width_study.rst``
      - penalty of each width of the front end and CD compensation, and of
        every width and decimation of the equalizer, its adaptation, the

@@ -72,7 +72,8 @@ def firmware_set(N, modulation, path, cd, lock_slips=None, foe_smooth=None):
     if modulation == "16qam":
         regs.update({
             "DEMAP_CTRL": 1,
-            "EQ_STEP": 0x0402,
+            # the step grows with the square of the input level, so FE_GAIN 0x2000 takes two shifts more
+            "EQ_STEP": 0x0404,
             "EQ_CMA_RADIUS": int(13.2 * LEVEL_16QAM * LEVEL_16QAM),
             "EQ_DD_LEVEL": LEVEL_16QAM,
             "DEMAP_LEVEL": LEVEL_16QAM,

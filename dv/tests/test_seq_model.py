@@ -22,11 +22,6 @@ def test_seq_model_16(seed):
     run_seq_model(16, 256, seed)
 
 
-@pytest.mark.xfail(
-    strict=False,
-    reason="known issue: the checker assertion a_age_below_timeout fails when a commit lowers the timeout "
-    "of the current state below its age",
-)
 def test_seq_model_timeout_lowered():
     run_seq_model(16, 256, 1, testcase="timeout_lowered_in_state")
 
