@@ -56,7 +56,7 @@ def start_commands():
     return commands
 
 
-def chain_registers(N, cd):
+def chain_registers(N, cd, track="rde"):
     # a level of 57 keeps the 16qam cma radius of 13.2 a^2 within EQ_CMA_RADIUS.
     # MU_CMA is one below reset, which had not converged 16qam by block 400, and
     # returns to reset for rde, whose ber at 15 db was lower than at the cma step.
@@ -83,12 +83,12 @@ def chain_registers(N, cd):
         "CPR_CTRL": 0x3 | gain_shift(N) << 4,
     })
     rde = dict(start)
-    rde.update({"EQ_CTRL": 3, "EQ_STEP": 0x0403, "FOE_CTRL": 0x0602})
+    rde.update({"EQ_CTRL": 3 if track == "rde" else 1, "EQ_STEP": 0x0403, "FOE_CTRL": 0x0602})
     return {0: start, RDE_BLOCK: rde}
 
 
-def model_bits(out, P, N, cd, matched=True):
-    result = eqchain.ChainModel(P, N).run(out.adc, chain_registers(N, cd), start_commands() if matched else ())
+def model_bits(out, P, N, cd, matched=True, track="rde"):
+    result = eqchain.ChainModel(P, N).run(out.adc, chain_registers(N, cd, track), start_commands() if matched else ())
     syms = P // 2
     coin = np.random.default_rng(0).integers(0, 2, result.llr.shape)
     decided = np.where(result.llr == 0, coin, (result.llr < 0).astype(np.int64)).astype(np.uint8)
@@ -176,20 +176,23 @@ def main():
     parser.add_argument("--slip-words", type=int, default=12000)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--start", choices=("matched", "spike"), default="matched", help="start taps of both chains")
+    parser.add_argument("--track", choices=("rde", "cma"), default="rde", help="mode of the bit-accurate equalizer from block 500")
+    parser.add_argument("--rotation", type=float, help="polarization rotation in rad/s instead of the reference channel's")
     parser.add_argument("--out", default="build/targets_16qam.json")
     args = parser.parse_args()
 
     P, N = SIZES[args.size]
     cd = reference_cd(P, N)
+    changes = {} if args.rotation is None else {"rotation_rad_s": args.rotation}
     first = args.words * P // 2 - SETTLED_SYMBOLS
     rows = []
     for k, esn0_db in enumerate(args.points):
         began = time.time()
-        config = channel.reference_channel("16qam", esn0_db=esn0_db, cd_ps_nm=cd)
+        config = channel.reference_channel("16qam", esn0_db=esn0_db, cd_ps_nm=cd, **changes)
         out = channel.generate(config, args.words, P, seed=args.seed + k)
         row = {"esn0_db": esn0_db}
         matched = args.start == "matched"
-        for name, bits in (("model", model_bits(out, P, N, cd, matched)[0]), ("float", float_bits(out, P, cd, matched))):
+        for name, bits in (("model", model_bits(out, P, N, cd, matched, args.track)[0]), ("float", float_bits(out, P, cd, matched))):
             errors, trials, slips = count(bits, out.bits, first)
             row[name] = {"errors": errors, "bits": trials, "ber": errors / trials,
                          "interval": interval(errors, trials), "quadrant_changes": slips}
@@ -211,9 +214,9 @@ def main():
     # slips 1 dB above the float threshold
     slip = None
     if not math.isnan(float_db):
-        config = channel.reference_channel("16qam", esn0_db=float_db + 1.0, cd_ps_nm=cd)
+        config = channel.reference_channel("16qam", esn0_db=float_db + 1.0, cd_ps_nm=cd, **changes)
         out = channel.generate(config, args.slip_words, P, seed=args.seed + 100)
-        bits, events = model_bits(out, P, N, cd, args.start == "matched")
+        bits, events = model_bits(out, P, N, cd, args.start == "matched", args.track)
         settled = (10 * RDE_BLOCK + 1000) * (P // 2)
         errors, trials, changes = count(bits, out.bits, settled)
         symbols = trials // 4
