@@ -561,7 +561,9 @@ Results
 The 16QAM penalty is measured by ``make targets-16qam`` on the bit-accurate
 chain model against a floating-point chain, both at 16/256 under the
 reference channel at 5,300 ps/nm (``verification_top.rst`` gives the set-up
-and the BER of every point). The full size has not been run.
+and the BER of every point). At full size the RDE does not hold the
+equalizer under the reference rotation, and the figures of that size are
+given there.
 
 .. list-table::
    :header-rows: 1

@@ -253,11 +253,9 @@ Targets on the model
 ``floatchain.py``. Both chains take the same ADC words of the channel
 generator at each Es/N0. The run is at the reduced size (16/256) with the
 reference impairments at 5,300 ps/nm, the largest D·L whose spread fits the
-reduced overlap. The full size at 25,000 ps/nm is not run, because the
-model steps about 200 words per second at 16/256, a word at 160/2048
-carries ten times the symbols, and the adaptation needs as many words at
-either size. ``make targets-slips`` counts the slips over 10⁷ symbols on
-the carrier path alone (``cpr.rst``, Results).
+reduced overlap. ``--size full`` runs the full size at 25,000 ps/nm (see
+Full size below). ``make targets-slips`` counts the slips over 10⁷ symbols
+on the carrier path alone (``cpr.rst``, Results).
 
 Before the first word, the matched filter of the receiver (the root-raised
 cosine sampled at T/2 and cut to 15 taps) is written into the XX and YY
@@ -386,11 +384,55 @@ centre spike the equalizer had not removed the noise outside the signal band
 when counting began. A seven-group search window slipped more than the
 nine-group window that ``dsc_cpr`` now uses.
 
+Full size
+~~~~~~~~~
+
+At 160/2048 the RDE does not hold the equalizer under the reference
+channel. The CMA converges, but after the RDE commit at block 500 the taps
+shrink steadily with the equalizer output power, and the BER at 15 dB is
+near 0.26. Without the polarization rotation the same chain converges, as
+the table below shows.
+
+The unit updates the taps once per word from four of 80 positions at full
+size, against two of eight at the reduced size, so at the same step it
+follows the channel five times more slowly in symbols. A 10,000-word run
+also lasts ten times longer at full size (25 µs), in which the reference
+rotation of 50 krad/s turns the polarization by 1.25 rad, against 0.13 rad
+at the reduced size. The crosstalk left by the slow tracking moves the
+output below the ring thresholds, and the radius decisions then pull it
+further down. The CMA has no decisions and follows the same rotation at
+the same rate, so a run that stays in CMA after block 500 converges, at a
+penalty above the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command (seed 1)
+     - Result
+   * - ``scripts/targets_16qam.py --size full --points 15``
+     - BER 2.586·10⁻¹ bit-accurate, 6.964·10⁻³ floating point
+   * - ``scripts/targets_16qam.py --size full --points 15 --rotation 0``
+     - BER 7.303·10⁻³ bit-accurate, 6.802·10⁻³ floating point
+   * - ``scripts/targets_16qam.py --size full --track cma``
+     - thresholds 15.01 dB bit-accurate and 14.28 dB floating point,
+       penalty 0.73 dB (99 % range 0.53 to 0.90), no quadrant change in
+       940,480 symbols at 15.28 dB
+
+With ``--track cma`` the bit-accurate BER is 2.063·10⁻², 1.208·10⁻²,
+6.057·10⁻³, 3.116·10⁻³ and 2.177·10⁻³ from 14 to 18 dB, against
+1.502·10⁻², 6.807·10⁻³, 3.016·10⁻³, 1.104·10⁻³ and 3.594·10⁻⁴ for the
+floating-point chain. The bit-accurate chain counts 113,920 bits per point
+at full size, because the 122 words of its latency fall inside the last
+24,000 symbols of the record.
+
 Known issues
 ------------
 
-- The 16QAM penalty is measured at 16/256 on two seeds, and not at full
-  size. It holds with the matched filter loaded before traffic. From the
+- At full size the RDE loses the rotating polarization and the 16QAM chain
+  does not converge (BER 0.26 at 15 dB). Staying in CMA
+  (``--track cma``) gives a penalty of 0.73 dB, above the target.
+- The 16QAM penalty at 16/256 is measured on two seeds. It holds with the
+  matched filter loaded before traffic. From the
   centre spike in both chains (``scripts/targets_16qam.py --start spike``)
   it is 0.70 dB (99 % range 0.57 to 0.83, seed 1), above the target.
 - With ``FOE_CTRL.TRACK`` set in 16QAM (0x0A01 from block 500) a run of the
