@@ -29,8 +29,8 @@ def run_top_seq(case, testcase, words, seed=1):
 
 RDE_RESEED = pytest.mark.xfail(
     strict=False,
-    reason="known issue: in 16QAM the equalizer re-seeds soon after every entry into DD (RDE), "
-    "which sends the sequencer back to CMA, so carrier lock is not declared",
+    reason="known issue: the 16QAM sweep case failed on equalizer re-seeds after each entry into DD (RDE) "
+    "with the old firmware step, and has not been run since the step was lowered",
 )
 
 
@@ -38,7 +38,7 @@ def marks(case):
     # a sweep takes about 41,000 words at the reduced size, several minutes of simulation, and
     # 0 and -3 GHz repeat the provisioned path that 150 MHz and +3 GHz already take in make test
     found = [pytest.mark.slow] if "sweep" in case or case.endswith((":0", ":-3e9")) else []
-    if case.startswith("16qam"):
+    if case.startswith("16qam:sweep"):
         found.append(RDE_RESEED)
     return found
 
