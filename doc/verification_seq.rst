@@ -354,8 +354,8 @@ is not declared within its target.
 
 The requirement's figures are at full size. They are to be measured on the
 model after a full-size RTL run has matched it over the first 20,000 cycles.
-Neither the full-size RTL match nor the full-size model runs have been made,
-so the figures below are model figures at the reduced size only.
+That match has not been made, so every figure below is a model figure. The
+reduced size is reported first and the full size after it.
 
 Results
 ~~~~~~~
@@ -420,11 +420,106 @@ alone keeps the lock criterion from being met. The clock lock took 400 to
 within the sweep's part of the budget. The run times were 250 s for a
 provisioned case and 1,370 s for a sweep case on a loaded machine.
 
+Results at full size
+~~~~~~~~~~~~~~~~~~~~
+
+The provisioned cases were run with ``scripts/targets_acq.py --size full
+--case qpsk:provisioned`` and ``--case 16qam:provisioned`` (seed 1, the
+reference channel at 25,000 ps/nm). The reset values of the clock loop apply
+at this size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Carrier lock, cycles
+     - Target
+     - States (word of entry)
+   * - QPSK, CD provisioned
+     - 19,711
+     - 40,000
+     - ``CD_SET`` 1,367, ``CLOCK`` 1,377, ``CMA`` 2,527, ``DD`` 14,527,
+       ``CARRIER`` 18,527, ``TRACK`` 19,707
+   * - 16QAM, CD provisioned
+     - not declared in 40,000
+     - 40,000
+     - ``CD_SET`` 1,367, ``CLOCK`` 1,377, ``CMA`` 2,627, ``DD`` 14,627,
+       ``CARRIER`` 18,627, timeout to ``COARSE`` 26,627, ``CMA`` 28,227
+   * - QPSK, blind sweep
+     - not run (about 69,150 estimated below)
+     - 200,000
+     - ``SWEEP`` 1,367, ``CLOCK`` 50,817 (sweep alone)
+   * - 16QAM, blind sweep
+     - not run
+     - 200,000
+     - ``SWEEP`` 1,367, ``CLOCK`` 50,817 (sweep alone)
+
+QPSK meets its target with ``SEQ_LOCK`` at its reset value, because its lock
+windows at this size are free of slips. In 16QAM the equalizer converges and
+stays converged in ``DD`` (RDE). The monitor EVM fell from 0.150 to 0.118
+between the entry into ``DD`` and the timeout, and the equalizer did not
+re-seed. Every window collected in ``CARRIER`` counted 2 to 12 slips in each
+polarization, however, so no window was good with ``SEQ_LOCK.SLIPS`` at 0
+and ``CARRIER`` timed out after 800 step ticks. As a diagnosis, with
+``--lock-slips 255``, carrier lock was declared at 19,711 cycles. A firmware
+``FOE_CTRL.SMOOTH`` of 4 (``--foe-smooth 4``) does not remove the slips, and
+that run declared no lock in 40,000 cycles. Each provisioned run took 117 to
+300 s of model time and about 35 s more to generate the channel.
+
+The channel record of a sweep case (200,000 words) would need about 18 GB,
+scaled from the 3.7 GB peak of the 40,000-word record of a provisioned case,
+so the sweep cases of ``targets_acq.py`` were not run at full size. The
+sweep alone was timed with ``scripts/sweep_time.py --modulation qpsk`` and
+``--modulation 16qam``, which run the sweep case for 52,000 words on a
+26,000-word record repeated once. The sequencer holds the clock loop until
+the sweep ends, so no clock step moves the sampling instant before ``CLOCK``.
+The run is therefore exact up to ``CLOCK`` apart from the join, which falls
+in the blocks scored for one fine candidate (block 2,600).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Sweep, words
+     - Budget (``SEQ_TIMEOUT_B.SWEEP``)
+     - Result, ps/nm
+   * - QPSK
+     - 49,450
+     - 160,000
+     - 24,750
+   * - 16QAM
+     - 49,450
+     - 160,000
+     - 25,000
+
+The length agrees with the count that follows from ``cd_est.rst`` and
+``sequencer.rst``. The first candidate takes effect 143 words after the entry
+into ``SWEEP``, because the commit of the owned values written at the entry
+(δ and the NCO preload) holds the tracker for 129 words. Every candidate
+then lasts 137 blocks, the F + 2^ACC = 130 blocks that are flushed or counted
+and 7 more up to the block at which the next candidate takes effect.
+``CLOCK`` is entered 1,357 words after the block of the last candidate, so
+the 36 candidates take 143 + 35 · 1,370 + 1,357 = 49,450 words. The same
+count, with the commit hold and latch word of the reduced size, gives the
+41,230 words measured there.
+
+The QPSK result lies one fine step (250 ps/nm) from the link, where
+``cd_est.rst`` expects the best fine candidate within 125 ps/nm. The energies
+of the other fine candidates were not recorded, so it is not known whether
+the cost is flat near its peak or biased. With the CD provisioned at
+24,750 ps/nm (``targets_acq.py --size full --case qpsk:provisioned --seq-cd
+24750``), QPSK declared carrier lock 18,330 words after its entry into
+``CLOCK``. Added to the entry into ``CLOCK`` after the sweep this puts the
+QPSK lock with the blind sweep at about 69,150 cycles, within 200,000. This
+is an estimate from two runs, not a run of the case. 16QAM with the sweep
+is expected to fail for the slips found with the CD provisioned.
+
 Not covered
 -----------
 
 - Saturation of ``SEQ_TIMEOUT_COUNT``, ``MON_SLIP_COUNT`` and
   ``MON_LOL_COUNT`` at 0xFFFF, which needs 65,535 events per run.
 - A change of ``SCALE_AUTO`` while in ``TRACK``.
-- Every case at full size, and the acquisition figures at full size.
+- Every top-level case at full size, the full-size RTL match of the
+  acquisition model, and the sweep cases at full size run to carrier lock.
 - Seed 2 and gaps other than random at a density of 0.8 at the top level.

@@ -81,15 +81,17 @@ def firmware_set(N, modulation, path, cd, lock_slips=None, foe_smooth=None):
     return regs
 
 
-def run_case(size, modulation, path, seed, words=None, lock_slips=None, foe_smooth=None):
+def run_case(size, modulation, path, seed, words=None, lock_slips=None, foe_smooth=None, seq_cd=None):
     P, N = SIZES[size]
     cd = reference_cd(P)
+    provisioned = cd if seq_cd is None else seq_cd
     limit = words or TARGET_CYCLES[path]
     config = channel.reference_channel(modulation, esn0_db=ESN0_DB[modulation], cd_ps_nm=cd)
     clock = Clock(config, limit, P, seed=seed, step_div=acq_constant("DSC_CLK_STEP_DIV"),
                   step_latency=acq_constant("DSC_CLK_STEP_LATENCY"))
     started = time.time()
-    result = AcqModel(P, N, firmware_set(N, modulation, path, cd, lock_slips, foe_smooth)).run(clock, limit)
+    regs = firmware_set(N, modulation, path, provisioned, lock_slips, foe_smooth)
+    result = AcqModel(P, N, regs).run(clock, limit)
     cycles = None if result.lock_word is None else result.lock_word + 1 + TICK_DEPTH
     return {
         "size": size,
@@ -99,6 +101,7 @@ def run_case(size, modulation, path, seed, words=None, lock_slips=None, foe_smoo
         "lock_slips": lock_slips,
         "foe_smooth": foe_smooth,
         "cd_ps_nm": cd,
+        "seq_cd": provisioned,
         "esn0_db": ESN0_DB[modulation],
         "words_run": result.words,
         "lock_cycles": cycles,
@@ -121,6 +124,7 @@ def main():
     parser.add_argument("--words", type=int, help="shorter record, for a trial run")
     parser.add_argument("--lock-slips", type=int, help="SEQ_LOCK.SLIPS in place of its reset value, for diagnosis")
     parser.add_argument("--foe-smooth", type=int, help="FOE_CTRL.SMOOTH committed by firmware")
+    parser.add_argument("--seq-cd", type=int, help="SEQ_CD in place of the link's CD, for diagnosis")
     parser.add_argument("--out", default="build/targets_acq.json")
     args = parser.parse_args()
     cases = args.case or ["qpsk:provisioned", "16qam:provisioned", "qpsk:sweep", "16qam:sweep"]
@@ -129,7 +133,8 @@ def main():
     failed = 0
     for case in cases:
         modulation, path = case.split(":")
-        row = run_case(args.size, modulation, path, args.seed, args.words, args.lock_slips, args.foe_smooth)
+        row = run_case(args.size, modulation, path, args.seed, args.words, args.lock_slips, args.foe_smooth,
+                       args.seq_cd)
         row["pass"] = row["lock_cycles"] is not None and row["lock_cycles"] <= row["target_cycles"]
         failed += not row["pass"]
         rows.append(row)
@@ -143,6 +148,9 @@ def main():
         print("figures at the reduced size; the full size was not run")
     if args.lock_slips is not None:
         print(f"SEQ_LOCK.SLIPS set to {args.lock_slips}: a diagnosis, not the target")
+        return 1
+    if args.seq_cd is not None:
+        print(f"SEQ_CD set to {args.seq_cd} ps/nm: a diagnosis, not the target")
         return 1
     return 1 if failed else 0
 
