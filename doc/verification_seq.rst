@@ -461,33 +461,51 @@ between the entry into ``DD`` and the timeout, and the equalizer did not
 re-seed. Every window collected in ``CARRIER`` counted 2 to 12 slips in each
 polarization, however, so no window was good with ``SEQ_LOCK.SLIPS`` at 0
 and ``CARRIER`` timed out after 800 step ticks. As a diagnosis, with
-``--lock-slips 255``, carrier lock was declared at 19,711 cycles. A firmware
-``FOE_CTRL.SMOOTH`` of 4 (``--foe-smooth 4``) does not remove the slips, and
-that run declared no lock in 40,000 cycles. Each provisioned run took 117 to
-300 s of model time and about 35 s more to generate the channel.
+``--lock-slips 255``, carrier lock was declared at 19,711 cycles. With a
+firmware ``FOE_CTRL.SMOOTH`` of 4 (``--foe-smooth 4``) the run still timed
+out in ``CARRIER`` and declared no lock in 40,000 cycles. With ``--seed 2``
+QPSK declared carrier lock at 21,761 cycles (``CARRIER`` 18,417, ``TRACK``
+21,757), and 16QAM timed out in ``CARRIER`` as with seed 1 (``CARRIER``
+18,737, ``COARSE`` 26,737). The windows of these two 16QAM runs were not
+recorded. Each provisioned run took 104 to 300 s of model time and about
+35 s more to generate the channel.
 
 The channel record of a sweep case (200,000 words) would need about 18 GB,
 scaled from the 3.7 GB peak of the 40,000-word record of a provisioned case,
 so the sweep cases of ``targets_acq.py`` were not run at full size. The
 sweep alone was timed with ``scripts/sweep_time.py --modulation qpsk`` and
-``--modulation 16qam``, which run the sweep case for 52,000 words on a
-26,000-word record repeated once. The sequencer holds the clock loop until
-the sweep ends, so no clock step moves the sampling instant before ``CLOCK``.
-The run is therefore exact up to ``CLOCK`` apart from the join, which falls
-in the blocks scored for one fine candidate (block 2,600).
+``--modulation 16qam``, each also with ``--seed 2``. The script runs the
+sweep case for 52,000 words on a 26,000-word record repeated once. The
+sequencer holds the clock loop until the sweep ends, so no clock step moves
+the sampling instant before ``CLOCK``. The run is therefore exact up to
+``CLOCK`` apart from the join, which falls in the blocks scored for one fine
+candidate (block 2,600).
 
 .. list-table::
    :header-rows: 1
 
    * - Case
+     - Seed
      - Sweep, words
      - Budget (``SEQ_TIMEOUT_B.SWEEP``)
      - Result, ps/nm
    * - QPSK
+     - 1
      - 49,450
      - 160,000
      - 24,750
+   * - QPSK
+     - 2
+     - 49,450
+     - 160,000
+     - 25,250
    * - 16QAM
+     - 1
+     - 49,450
+     - 160,000
+     - 25,000
+   * - 16QAM
+     - 2
      - 49,450
      - 160,000
      - 25,000
@@ -503,16 +521,18 @@ the 36 candidates take 143 + 35 · 1,370 + 1,357 = 49,450 words. The same
 count, with the commit hold and latch word of the reduced size, gives the
 41,230 words measured there.
 
-The QPSK result lies one fine step (250 ps/nm) from the link, where
-``cd_est.rst`` expects the best fine candidate within 125 ps/nm. The energies
-of the other fine candidates were not recorded, so it is not known whether
-the cost is flat near its peak or biased. With the CD provisioned at
-24,750 ps/nm (``targets_acq.py --size full --case qpsk:provisioned --seq-cd
-24750``), QPSK declared carrier lock 18,330 words after its entry into
-``CLOCK``. Added to the entry into ``CLOCK`` after the sweep this puts the
-QPSK lock with the blind sweep at about 69,150 cycles, within 200,000. This
-is an estimate from two runs, not a run of the case. 16QAM with the sweep
-is expected to fail for the slips found with the CD provisioned.
+Both QPSK results lie one fine step (250 ps/nm) from the link, on either
+side, where ``cd_est.rst`` expects the best fine candidate within 125 ps/nm.
+The energies of the other fine candidates were not recorded, so it is not
+known whether the cost is flat near its peak or biased. With the CD
+provisioned at each sweep's result (``targets_acq.py --size full --case
+qpsk:provisioned --seq-cd 24750``, and ``--seed 2 --seq-cd 25250``), QPSK
+declared carrier lock 18,330 and 19,350 words after its entry into
+``CLOCK``. Added to the entry into ``CLOCK`` after the sweep (word 50,817)
+this puts the QPSK lock with the blind sweep at about 69,150 and 70,170
+cycles, within 200,000. This is an estimate from two runs per seed, not a
+run of the case. 16QAM with the sweep is expected to fail for the slips
+found with the CD provisioned.
 
 Not covered
 -----------
