@@ -454,8 +454,8 @@ at this size.
      - 200,000
      - ``SWEEP`` 1,367, ``CLOCK`` 50,817 (sweep alone)
 
-QPSK meets its target with ``SEQ_LOCK`` at its reset value, because its lock
-windows at this size are free of slips. In 16QAM the equalizer converges and
+QPSK meets its target with ``SEQ_LOCK`` at its reset value, so the windows
+that it counted toward lock were free of slips. In 16QAM the equalizer converges and
 stays converged in ``DD`` (RDE). The monitor EVM fell from 0.150 to 0.118
 between the entry into ``DD`` and the timeout, and the equalizer did not
 re-seed. Every window collected in ``CARRIER`` counted 2 to 12 slips in each
