@@ -446,8 +446,82 @@ which holds the same registers and logic.
      - 0
      - 2121
      - 4.1
+   * - ``dsc_cpr_bps``
+     - 8 of 80 symbols of one polarization
+     - -201.3
+     - 1586
+     - 562783
+     - 58590
+     - 11
+     - 20
+     - 1171794
+     - 1212
+     - 4.1
+   * - ``dsc_tone``
+     - full
+     - 553.3
+     - 0
+     - 666360
+     - 69674
+     - 12
+     - 1
+     - 69674
+     - 1174
+     - 4.5
+   * - ``dsc_timing``
+     - full
+     - 605.7
+     - 0
+     - 33081
+     - 3624
+     - 19
+     - 1
+     - 3624
+     - 41
+     - 0.3
+   * - ``dsc_cd_est``
+     - full
+     - 693.2
+     - 0
+     - 26603
+     - 2888
+     - 15
+     - 1
+     - 2888
+     - 38
+     - 0.3
+   * - ``dsc_ctrl_seq``
+     - full
+     - 677.4
+     - 0
+     - 3532
+     - 452
+     - 35
+     - 1
+     - 452
+     - 7
+     - 0.2
+   * - ``dsc_monitor``
+     - full
+     - 684.5
+     - 0
+     - 124293
+     - 13942
+     - 21
+     - 1
+     - 13942
+     - 169
+     - 0.9
 
-The units above add up to 4.65 mm² at full size. These units of ``syn/units.tsv`` have no completed run yet: ``dsc_cpr_bps``, ``dsc_tone``, ``dsc_timing``, ``dsc_cd_est``, ``dsc_ctrl_seq``, ``dsc_monitor``.
+The units above add up to 5.91 mm² at full size. The last six rows were run
+on their own (``make synth-<unit>``) on the RTL as it is now, after the
+rows above.
+
+``dsc_cpr_bps`` misses by 201 ps on 1,586 endpoints. The register of the
+16QAM level (``coarse_level_reg``) drives 1,025 loads without buffers before
+placement, which costs 1,464 ps before the trial arithmetic starts. A copy of
+the level register per group of trials would bound the fan-out. The miss is
+listed as a known issue.
 
 ``dsc_cd_coef`` missed by 266 ps on 16 endpoints when the set select, the
 4 by 16 multiply and the row-term sum shared one stage after the request
@@ -471,7 +545,9 @@ placement removes.
 Area
 ----
 
-The 160 MIMO filters take 1.39 of the 4.65 mm² measured. With 12-bit taps
+The 160 MIMO filters take 1.39 of the 5.91 mm² measured, and the two-stage
+phase search takes 1.17 mm² (20 slices of 8 symbols, 58,590 µm² each), about
+ten times the Viterbi-Viterbi estimators. With 12-bit taps
 they took 1.58 mm², 80% of it in their 30 complex multiplies each (263 µm² per
 ``dsc_cmul`` of 10 by 12 bits), and the filters now use the upper 10 bits. The
 inverse and forward transforms follow (0.84 and 0.75 mm², scaled from a
@@ -496,3 +572,7 @@ These structures are out of proportion to what they do:
 - The skew correction is a general 7-tap filter with table coefficients on
   every sample of all four lanes (4,480 multipliers at full size), the
   largest multiplier count of the front end.
+- The two-stage phase search computes 16 coarse and 8 fine trial distances
+  per symbol for both polarizations in every word, 1.17 mm² at full size,
+  while 16QAM is only one of the two formats. Its trial rotations, which the
+  width study measures at 9 bits with no measurable cost, are 12 bits wide.

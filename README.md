@@ -33,7 +33,10 @@ chain from reset through coarse offset, CD (provisioned or swept), clock
 lock, CMA, decision-directed mode and carrier lock to tracking, and the
 top-level acquisition tests compare every clock step, sequencer and monitor
 status word and LLR word with the closed-loop acquisition model. The LLRs are
-zero from the block that enables the sequencer until carrier lock.
+zero from the block that enables the sequencer until carrier lock. At the
+full size the 16QAM equalizer does not yet follow the reference channel's
+polarization rotation in RDE, and the full-size runs are few (see the known
+issues).
 
 | Feature | State |
 | --- | --- |
@@ -65,21 +68,25 @@ the RTL matches word for word at 16/256 in `make test`.
 | CD output against the floating-point overlap-save filter, peak / rms | 1.25 / 0.38 LSB (bound 2.5 / 0.5) | `make test` |
 | LLR words of `dsc_top` equal to the model, QPSK: reference channel, gaps, commits, resets, ±3 GHz, re-seed, slips (14 cases) | every word equal | `make test` (`test_top_llr.py`) |
 | LLR words and mode tags equal to the model, 16QAM and QPSK to 16QAM round trips, gaps, resets (10 cases) | every word equal | `make test` (`test_top_16qam.py`) |
-| Clock steps, sequencer and monitor status and LLR words equal to the acquisition model: QPSK acquisition at 150 MHz and +3 GHz, loss of lock by signal drop, firmware commit during acquisition | every word equal | `make test` (`test_top_seq.py`) |
+| Clock steps, sequencer and monitor status and LLR words equal to the acquisition model: QPSK and 16QAM acquisition at 150 MHz, QPSK at +3 GHz, loss of lock by signal drop, firmware commit during acquisition | every word equal | `make test` (`test_top_seq.py`) |
 | Full-size QPSK run (`test_top_llr_full`) | every word equal, 45 s of simulation after a 31-minute build, on the tree before the two-level tick tree, the 10-bit MIMO taps and the nine-group phase search; not repeated since | `make test-slow` |
 | QPSK BER over pure AWGN through the whole chain model, matched-filter start taps, 37,856 bits per point | 114, 38 and 13 errors at 9, 10 and 11 dB, theory inside the 99 % interval (seed 11) | `make test` (`test_ber_chain.py`) |
 | QPSK BER over AWGN through the carrier-path models, 636,800 bits per point | 8.57e−4 at 10 dB (theory 7.83e−4, float chain 8.64e−4) | `make test` (`test_ber_qpsk.py`) |
 | DP-16QAM penalty against the floating-point chain at BER 1.2e−2, reference channel at 5,300 ps/nm, equalizer started from the matched filter by tap preload | 0.10 dB (99 % range −0.06 to 0.25) on seed 1, 0.08 dB on seed 11 (target 0.5 dB) | `make targets-16qam` |
 | The same from the center-spike start | 0.70 dB | `scripts/targets_16qam.py --start spike` |
+| DP-16QAM penalty at the full size, CMA kept after block 500 (RDE does not track the rotation there) | 0.73 dB (99 % range 0.53 to 0.90), target 0.5 dB, missed | `scripts/targets_16qam.py --size full --track cma` |
 | Cycle slips of the carrier path in 16QAM at 1 dB above threshold (14.79 dB, 200 kHz linewidth, 1 MHz residual offset) | 0 in 10,000,640 symbols (target at most 1 per 10^7) | `make targets-slips` |
-| Carrier lock from reset, QPSK, CD provisioned, acquisition model | 18,678 cycles (target 40,000) | `make targets-acq` |
+| Carrier lock from reset under the reference channel, CD provisioned, acquisition model | QPSK 18,678 cycles, 16QAM 23,798 cycles (target 40,000) | `make targets-acq` |
+| Carrier lock from reset, CD provisioned, full-size acquisition model, seed 1 | QPSK 19,711 cycles (target 40,000); 16QAM no lock within 40,000 cycles (missed) | `scripts/targets_acq.py --size full` |
+| Blind CD sweep over ±25,000 ps/nm at the full size, from the start of the sweep to clock lock, model | 49,450 cycles (budget 160,000), result within 250 ps/nm of a 25,000 ps/nm link | `scripts/sweep_time.py` |
+| Carrier lock from reset with the blind CD sweep, acquisition model | QPSK 59,638 cycles, 16QAM 126,198 cycles after one carrier timeout and a second sweep (target 200,000) | `make targets-acq` |
 | Width study: front end and CD widths at the 16QAM threshold | 0.009 dB of a 0.10 dB share | `make width-study` |
 | Width study: 10-bit MIMO taps in the closed loop | 0.05 dB in 16QAM, 0.00 dB in QPSK, of a 0.10 dB share | `make width-study` |
 | Width study: carrier recovery against the floating-point search in 16QAM | 0.17 dB of a 0.15 dB share (missed) | `make width-study` |
 | Sequencer leaves every state within its timeout (unbounded proof at small parameters) | proved | `make formal` |
-| Worst slack at the slow corner, 2.5 ns, 31 of 37 unit rows | +219 ps (`dsc_fe_dc`), no unit misses (table in `doc/synthesis.rst`) | `make synth` |
-| Area of the 31 synthesized rows, scaled to full size | 4.65 mm², of which the MIMO filters 1.39 mm² and the transforms 1.60 mm² | `make synth` |
-| `.ci/run` on two cores | CI_TWO_CORE | `.ci/run` under `taskset -c 0,1` |
+| Worst slack at the slow corner, 2.5 ns, every unit row of `syn/units.tsv` (37) | −201 ps in `dsc_cpr_bps` (missed, unbuffered fan-out of 1,025), +219 ps or more in every other unit (table in `doc/synthesis.rst`) | `make synth`, `make synth-<unit>` |
+| Area of every unit, scaled to full size | 5.91 mm², of which the MIMO filters 1.39 mm², the transforms 1.60 mm² and the phase search 1.17 mm² | `make synth` |
+| `.ci/run` on a clean clone restricted to two cores, cold ccache (target under 60 minutes) | 1,785 s: lint and elab 179 s, `make test` 1,016 s (304 passed, 3 expected failures, 3 unexpected passes), `make formal` 98 s, `make mutants` 490 s (34 killed, 7 proved or argued equivalent) | `.ci/run` under `taskset -c 0,1` |
 
 ## Running the checks
 
@@ -124,10 +131,15 @@ and Python 3.11 with the packages in `dv/requirements.txt`.
 Each line is a missed target, a feature not built yet or a weakness found,
 with its reason.
 
-- At the full size the bit-accurate 16QAM chain does not converge (BER 0.17
-  to 0.29 at 15 dB, power at 0.68 of the target at the carrier-recovery
-  input), so the 16QAM penalty is measured at 16/256 only. The cause is not
-  found; a smaller or larger equalizer step did not change it.
+- At the full size the RDE does not follow the reference channel's
+  50 krad/s polarization rotation, so the bit-accurate 16QAM chain collapses
+  (BER 0.26 at 15 dB, 7.3e−3 with the rotation off). The taps are updated
+  once per word from 4 of 80 positions, five times more slowly per symbol
+  than at 16/256, and the floating-point RDE collapses the same way at that
+  rate. No step, gradient count or level setting rescues it. Staying in CMA
+  after block 500 converges at a penalty of 0.73 dB (99 % range 0.53 to
+  0.90, seed 1, `scripts/targets_16qam.py --size full --track cma`), above
+  the 0.5 dB target, so the full-size 16QAM penalty is missed.
 - The full-size 16QAM top-level run (`test_top_16qam_full`) and the P = 160
   phase-search bench have not run, because their Verilator builds did not
   finish in the time available, and the full-size QPSK run has not been
@@ -159,9 +171,14 @@ with its reason.
 - With `FOE_CTRL.TRACK` set and `SMOOTH` 0 a single frequency estimate at
   16/256 can be more than 100 MHz off and the carrier recovery slips.
   `SMOOTH` now resets to 4.
-- The acquisition figures are model figures at 16/256; the full size has not
-  been measured, and the full-size RTL has not been matched with the
-  acquisition model over 20,000 cycles. ACQ_16QAM_LINE
+- The acquisition figures are model figures. The full-size RTL has not been
+  matched with the acquisition model over 20,000 cycles. At the full size
+  16QAM with the CD provisioned declares no carrier lock within 40,000
+  cycles, because every lock window counts 2 to 12 carrier-recovery slips and
+  the reset slip limit of `SEQ_LOCK` is 0. The full-size sweep cases were not
+  run to lock (their channel record needs about 18 GB); QPSK is estimated at
+  about 70,000 cycles from a sweep run and a provisioned run. In the 16QAM sweep run at 16/256 the
+  carrier state timed out once and the sequencer swept again before it locked.
 - At 16/256 the timing detector scatters by about 5,500 units per block, so
   the reset lock threshold never locks and the reset gains lose lock on one
   of three DGD states. The reduced-size tests use `TIMING_CTRL`
@@ -170,8 +187,8 @@ with its reason.
 - At 16/256 the sweep of a 0 ps/nm link ends at −250 ps/nm, outside the
   125 ps/nm of `doc/cd_est.rst` (the RTL equals the model; the cost is
   noisy at that size), and the narrow cost over 8 blocks cannot rank the
-  coarse candidates. The sweep took 51,895 cycles at 16/256; the full-size
-  sweep over ±25,000 ps/nm has not been timed against its 160,000 cycles.
+  coarse candidates. At the full size both QPSK sweeps end one fine step
+  (250 ps/nm) from the link, on opposite sides.
 - One 64-block tone estimate at −3 GHz is 1.24 bins from the expected value
   (`test_top_tone[minus_3ghz]`, expected failure). The reset offset window
   at full size is 128 blocks (1,280 cycles), above the 1,000 cycles that the
@@ -186,10 +203,16 @@ with its reason.
   with 12-bit MIMO taps. The trims of the adaptation error (8 bits), gradient
   sum (18 bits), tap bank (20 bits), phase bus (8 bits), phase-search
   trials (9 bits) and of the front end and CD are proposed, not taken.
-- `make synth` has no result on the current RTL for `dsc_cpr_bps`,
-  `dsc_tone`, `dsc_timing`, `dsc_cd_est`, `dsc_ctrl_seq` and `dsc_monitor`,
-  so it fails. Broadcast fan-out is timed per slice only. `make pnr` is not
-  written, and no gate-level run has been made.
+- `dsc_cpr_bps` misses 2.5 ns by 201 ps at the slow corner, so `make synth`
+  fails. Its 16QAM level register drives 1,025 loads without buffers before
+  placement; a copy of it per group of trials would bound the fan-out, and
+  was not tried. The rows of `doc/synthesis.rst` were run unit by unit
+  through the session, the transforms before their row counter was shared.
+  Broadcast fan-out is timed per slice only. `make pnr` is not written, and
+  no gate-level run has been made.
+- The two-stage phase search takes 1.17 mm² at full size, ten times the
+  Viterbi-Viterbi estimators, and its trial rotations are 12 bits where the
+  width study finds 9 enough.
 - `dsc_adapt` keeps its input windows for `PH_DELAY` + 12 words, about
   118,000 flip-flops at full size.
 - The CI time relies on ccache: without it every top-level mutant is a whole
