@@ -6,7 +6,6 @@ import sys
 import time
 from pathlib import Path
 
-import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "dv"))
 
@@ -28,21 +27,6 @@ TICK_DEPTH = 3
 def acq_constant(name):
     text = (Path(__file__).resolve().parents[1] / "rtl" / "include" / "dsc_acq.vh").read_text()
     return int(re.search(rf"`define\s+{name}\s+(\d+)", text).group(1))
-
-
-class Clock(channel.AdcClock):
-    """The synthesizer model, with the steps in force counted as the words go by."""
-
-    def __init__(self, *args, **kwargs):
-        super().__init__(*args, **kwargs)
-        self.taken = 0
-        self.net = 0
-
-    def net_steps(self, word):
-        while self.taken < len(self.steps) and self.steps[self.taken][0] + self.step_latency <= word:
-            self.net += self.steps[self.taken][1]
-            self.taken += 1
-        return self.net
 
 
 def reference_cd(P):
@@ -87,7 +71,7 @@ def run_case(size, modulation, path, seed, words=None, lock_slips=None, foe_smoo
     provisioned = cd if seq_cd is None else seq_cd
     limit = words or TARGET_CYCLES[path]
     config = channel.reference_channel(modulation, esn0_db=ESN0_DB[modulation], cd_ps_nm=cd)
-    clock = Clock(config, limit, P, seed=seed, step_div=acq_constant("DSC_CLK_STEP_DIV"),
+    clock = channel.AdcClock(config, limit, P, seed=seed, step_div=acq_constant("DSC_CLK_STEP_DIV"),
                   step_latency=acq_constant("DSC_CLK_STEP_LATENCY"))
     started = time.time()
     regs = firmware_set(N, modulation, path, provisioned, lock_slips, foe_smooth)

@@ -1,5 +1,7 @@
 """Reference channel: transmitter, fibre, lasers, receiver front end and ADC."""
 
+import bisect
+import itertools
 from dataclasses import dataclass, field, replace
 
 import numpy as np
@@ -412,13 +414,21 @@ class AdcClock:
         self.quantize = config.quantize
         self.applied = {}
         self.steps = []
+        self.net = [0]
 
     def step(self, word, advance):
         """A step that belongs to ADC word `word`; 1 advances the sampling instant."""
         self.steps.append((int(word), 1 if advance else -1))
+        if len(self.steps) > 1 and self.steps[-1][0] < self.steps[-2][0]:
+            self.steps.sort(key=lambda entry: entry[0])
+            self.net = list(itertools.accumulate((sign for _, sign in self.steps), initial=0))
+        else:
+            self.net.append(self.net[-1] + self.steps[-1][1])
 
     def net_steps(self, word):
-        return sum(sign for belongs, sign in self.steps if belongs + self.step_latency <= word)
+        # running sums over the steps in word order keep long runs linear
+        taken = bisect.bisect_right(self.steps, (word - self.step_latency, 1))
+        return self.net[taken]
 
     def instants(self, word):
         n = word * self.P + np.arange(self.P)

@@ -6,7 +6,7 @@ from pathlib import Path
 
 import cocotb
 import numpy as np
-from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, RisingEdge
 
 from dsc_model import channel as ch
 from dsc_model import fixed
@@ -32,21 +32,6 @@ LOSS_OF_LOCK = 1 << 7
 def acq_constant(name):
     text = (ROOT / "rtl" / "include" / "dsc_acq.vh").read_text()
     return int(re.search(rf"`define\s+{name}\s+(\d+)", text).group(1))
-
-
-class Clock(ch.AdcClock):
-    """The synthesizer model, with the steps in force counted as the words go by."""
-
-    def __init__(self, *args, **kwargs):
-        super().__init__(*args, **kwargs)
-        self.taken = 0
-        self.net = 0
-
-    def net_steps(self, word):
-        while self.taken < len(self.steps) and self.steps[self.taken][0] + self.step_latency <= word:
-            self.net += self.steps[self.taken][1]
-            self.taken += 1
-        return self.net
 
 
 def find(dut, *names):
@@ -231,7 +216,7 @@ def firmware(modulation, path):
 def make_clock(modulation, offset, words, **changes):
     esn0 = 14.0 if modulation == "qpsk" else 20.0
     config = ch.reference_channel(modulation, esn0_db=esn0, cd_ps_nm=TEST_CD, freq_offset_hz=offset, **changes)
-    return Clock(config, words, P, seed=SEED, step_div=acq_constant("DSC_CLK_STEP_DIV"),
+    return ch.AdcClock(config, words, P, seed=SEED, step_div=acq_constant("DSC_CLK_STEP_DIV"),
                  step_latency=acq_constant("DSC_CLK_STEP_LATENCY"))
 
 

@@ -1,9 +1,8 @@
 import re
-import xml.etree.ElementTree as ElementTree
 
 import pytest
 
-from dsc_tb.runner import BUILD, run
+from dsc_tb.runner import run_cases
 
 CASES = [
     "qam16_reference_channel",
@@ -19,34 +18,19 @@ CHECKER_ERROR = re.compile(r"%Error: \S+: Assertion failed in ([\w.]+)")
 
 def run_case(p, n, seed, testcase):
     """Run one case of tb_top_16qam in a simulation of its own and return its failure text or None."""
-    name = f"qam16/top_16qam_p{p}_n{n}_s{seed}_{testcase}"
-    folder = BUILD / name
-    folder.mkdir(parents=True, exist_ok=True)
-    for stale in folder.glob("*result*.xml"):
-        stale.unlink()
-    crash = None
-    try:
-        run(
-            "dsc_top",
-            "dsc_top",
-            "tb_top_16qam",
-            name,
-            parameters={"P": p, "N": n},
-            testcase=testcase,
-            extra_env={"DSC_P": str(p), "DSC_N": str(n), "DSC_SEED": str(seed)},
-            seed=seed,
-        )
-    except (AssertionError, RuntimeError, SystemExit) as error:
-        crash = str(error) or "simulation failed"
-    for results in folder.glob("*result*.xml"):
-        for case in ElementTree.parse(results).iter("testcase"):
-            if case.get("name") != testcase:
-                continue
-            problems = [child for child in case if child.tag in ("failure", "error")]
-            if not problems:
-                return None
-            return "; ".join((child.get("message") or child.text or child.tag) for child in problems)
-    return f"{testcase} did not run: {crash}"
+    outcomes, crash = run_cases(
+        "dsc_top",
+        "dsc_top",
+        "tb_top_16qam",
+        f"qam16/top_16qam_p{p}_n{n}_s{seed}_{testcase}",
+        parameters={"P": p, "N": n},
+        testcase=testcase,
+        extra_env={"DSC_P": str(p), "DSC_N": str(n), "DSC_SEED": str(seed)},
+        seed=seed,
+    )
+    if testcase not in outcomes:
+        return f"{testcase} did not run: {crash}"
+    return outcomes[testcase]
 
 
 def check(p, n, seed, testcase, capfd):
