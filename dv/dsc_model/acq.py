@@ -140,17 +140,35 @@ class AcqModel:
         recorded = isinstance(source, np.ndarray)
 
         fe = fe_unit.FrontEnd(P)
-        flat = (np.zeros(ticks * P, dtype=complex), np.zeros(ticks * P, dtype=complex))
         cdc = cd_unit.CdComp(P, N)
+        # front-end words and CD blocks are dropped once no later tick reads them
+        fe_words = {}
         cd_words = {}
+
+        def block_samples(pol, b):
+            begin = cdc.hop * b - cdc.ovl
+            first_word = max(begin, 0) // P
+            samples = np.zeros(N, dtype=complex)
+            stream = np.concatenate([fe_words[w][pol] for w in range(first_word, 10 * b + 10)])
+            skip = max(begin, 0) - first_word * P
+            samples[N - (stream.size - skip) :] = stream[skip:]
+            return samples
+
+        def drop_before(n):
+            oldest = min(n - FE_TO_CD - self.t7_offset, n - t.cd_take) // 10
+            for b in [b for b in cd_words if b < oldest]:
+                del cd_words[b]
+            first_word = (cdc.hop * oldest - cdc.ovl) // P
+            for w in [w for w in fe_words if w < first_word]:
+                del fe_words[w]
 
         def cd_block(b):
             if b in cd_words:
                 return cd_words[b]
             regs = sched.for_block(b)
             out, spectra = [], []
-            for stream in flat:
-                samples = cdc.block(stream[: 10 * P * (b + 1)], b)
+            for pol in range(2):
+                samples = block_samples(pol, b)
                 xr = np.real(samples).astype(np.int64).reshape(8, cdc.row)
                 xi = np.imag(samples).astype(np.int64).reshape(8, cdc.row)
                 fr, fi = fft.forward(xr, xi, N, cd_unit.FE_W, cd_unit.SPEC_W)
@@ -211,8 +229,9 @@ class AcqModel:
             # adc word and front end
             adc_word = source[n] if recorded else source.word(n)
             fe_x, fe_y = fe.run(np.asarray(adc_word, dtype=np.int64)[None], [base])
-            flat[0][n * P : (n + 1) * P] = fe_x[0]
-            flat[1][n * P : (n + 1) * P] = fe_y[0]
+            fe_words[n] = (np.asarray(fe_x[0], dtype=complex), np.asarray(fe_y[0], dtype=complex))
+            if n % 10 == 0:
+                drop_before(n)
 
             # commit tracker at the latch point, ahead of the sequencer's step
             if n in commits:

@@ -243,21 +243,109 @@ def iq_imbalance(field_pol, gain, phase_deg):
 # channel
 
 
-def _fibre(spectrum_in, freqs, config, cd_ps_nm, delay_samples, jones_in, jones_out):
-    spectrum = spectrum_in * cd_response(freqs, cd_ps_nm, config.wavelength)[None, :]
-    spectrum *= np.exp(-2j * np.pi * freqs * delay_samples / config.sample_rate)[None, :]
-    spectrum = jones_in @ spectrum
-    half = np.pi * freqs * config.dgd_ps * 1e-12
-    spectrum = np.array([spectrum[0] * np.exp(-1j * half), spectrum[1] * np.exp(1j * half)])
-    spectrum = jones_out @ spectrum
-    return np.fft.ifft(spectrum, axis=-1)
+# transforms longer than this are split into rows, so a long record needs
+# no Bluestein plan of its own length (several times the record in memory)
+LONG_FFT = 1 << 23
+CHUNK = 1 << 20
 
 
-def generate(config, words, samples_per_word, seed=0):
+def _transform(x, inverse=False, out=None):
+    """numpy.fft.fft or ifft of a 1-D array, which may be overwritten.
+
+    Up to LONG_FFT points this is numpy.fft itself. A longer one is done in
+    four steps over its power-of-two factor, which agrees with numpy.fft to
+    rounding and holds little more than the input and the output.
+    """
+    n = x.size
+    out = np.empty(n, dtype=complex) if out is None else out
+    rows = min(n & -n, 1 << 10)
+    if n <= LONG_FFT or rows < 16:
+        out[:] = np.fft.ifft(x) if inverse else np.fft.fft(x)
+        return out
+    target = out
+    if np.shares_memory(x, out):
+        out = np.empty(n, dtype=complex)
+    columns = n // rows
+    grid = x.reshape(rows, columns)
+    sign = 1.0 if inverse else -1.0
+    step = 1 << 14
+    # unscaled inner transforms, one division by n at the end
+    transform = (lambda a, axis=-1: np.fft.ifft(a, axis=axis, norm="forward")) if inverse else np.fft.fft
+
+    # length-rows transforms down the columns
+    for begin in range(0, columns, step):
+        part = grid[:, begin : begin + step]
+        part[:] = transform(part, axis=0)
+
+    # twiddles and length-columns transforms along the rows
+    index = np.arange(columns)
+    for row in range(rows):
+        grid[row] *= np.exp(sign * 2j * np.pi * (row * index) / n)
+        grid[row] = transform(grid[row])
+
+    # output k = row + rows * column
+    view = out.reshape(columns, rows)
+    for begin in range(0, columns, step):
+        view[begin : begin + step] = grid[:, begin : begin + step].T
+    if inverse:
+        out /= n
+    if out is not target:
+        target[:] = out
+    return target
+
+
+def _fibre(spectrum_in, freqs, config, cd_ps_nm, delay_samples, jones_in, jones_out, out=None):
+    """Fibre response applied to the spectra (2, M), then both rows back to time.
+
+    The response is applied in chunks of frequency. ``out`` may be
+    ``spectrum_in`` itself.
+    """
+    out = np.empty_like(spectrum_in) if out is None else out
+    for begin in range(0, freqs.size, CHUNK):
+        band = slice(begin, begin + CHUNK)
+        f = freqs[band]
+        spectrum = spectrum_in[:, band] * cd_response(f, cd_ps_nm, config.wavelength)[None, :]
+        spectrum *= np.exp(-2j * np.pi * f * delay_samples / config.sample_rate)[None, :]
+        spectrum = jones_in @ spectrum
+        half = np.pi * f * config.dgd_ps * 1e-12
+        spectrum = np.array([spectrum[0] * np.exp(-1j * half), spectrum[1] * np.exp(1j * half)])
+        out[:, band] = jones_out @ spectrum
+    for pol in range(2):
+        _transform(out[pol], inverse=True, out=out[pol])
+    return out
+
+
+class _NormalRows:
+    """rng.standard_normal((rows, length)) handed out in column chunks.
+
+    The generator is first run past the whole draw, saving its state at the
+    start of every row, so each row can be drawn in step with the others and
+    the caller's generator ends where one whole draw would leave it.
+    """
+
+    def __init__(self, rng, rows, length):
+        self.generators = []
+        for _ in range(rows):
+            state = rng.bit_generator.state
+            bits = type(rng.bit_generator)()
+            bits.state = state
+            self.generators.append(np.random.Generator(bits))
+            for begin in range(0, length, CHUNK):
+                rng.standard_normal(min(CHUNK, length - begin))
+
+    def take(self, count):
+        return np.array([generator.standard_normal(count) for generator in self.generators])
+
+
+def generate(config, words, samples_per_word, seed=0, lanes_only=False):
     """Run the channel for words ADC words of samples_per_word samples per lane.
 
     Sample n of the record is sample n % samples_per_word of word
     n // samples_per_word, and symbol k sits at sample 2k + sampling_phase.
+
+    With ``lanes_only`` the output holds the ADC codes, the sampling phase
+    and the scale alone, and every other array is None. The codes are the
+    same, and a record of 200,000 full-size words fits in about 3 GB.
     """
     rng = np.random.default_rng(seed)
     sps = config.samples_per_symbol
@@ -269,6 +357,8 @@ def generate(config, words, samples_per_word, seed=0):
     kept_symbols = samples // sps
     total_symbols = kept_symbols + 2 * guard
     total = total_symbols * sps
+    keep = slice(guard * sps, guard * sps + samples)
+    kept_sym = slice(guard, guard + kept_symbols)
 
     # symbols
     bits = np.zeros((2, total_symbols, 4), dtype=np.uint8)
@@ -276,15 +366,31 @@ def generate(config, words, samples_per_word, seed=0):
         0, 2, (2, total_symbols, config.bits_per_symbol), dtype=np.uint8
     )
     symbols = map_bits(bits, config.modulation)
+    if lanes_only:
+        bits = None
 
     # transmitter
     freqs = np.fft.fftfreq(total, 1.0 / fs)
-    upsampled = np.zeros((2, total), dtype=complex)
-    upsampled[:, ::sps] = symbols
-    shaped = np.fft.fft(upsampled, axis=-1) * rrc_response(freqs, config.symbol_rate, config.rolloff, sps)[None, :]
-    tx_wave = np.fft.ifft(shaped, axis=-1)
+    shaping = rrc_response(freqs, config.symbol_rate, config.rolloff, sps)
+    shaped = np.empty((2, total), dtype=complex)
+    for pol in range(2):
+        upsampled = np.zeros(total, dtype=complex)
+        upsampled[::sps] = symbols[pol]
+        _transform(upsampled, out=shaped[pol])
+        shaped[pol] *= shaping
+    del upsampled, shaping
+    if lanes_only:
+        symbols = None
     phase_tx = wiener_phase(rng, total, config.linewidth_hz, fs)
-    tx_spectrum = np.fft.fft(tx_wave * np.exp(1j * phase_tx)[None, :], axis=-1)
+    tx_spectrum = shaped if lanes_only else np.empty_like(shaped)
+    for pol in range(2):
+        wave = _transform(shaped[pol] if lanes_only else shaped[pol].copy(), inverse=True)
+        for begin in range(0, total, CHUNK):
+            wave[begin : begin + CHUNK] *= np.exp(1j * phase_tx[begin : begin + CHUNK])
+        _transform(wave, out=tx_spectrum[pol])
+    del wave
+    if lanes_only:
+        phase_tx = None
 
     # fibre
     if config.sampling_phase is None:
@@ -296,45 +402,73 @@ def generate(config, words, samples_per_word, seed=0):
         jones_in, jones_out = random_unitary(rng), random_unitary(rng)
     else:
         jones_in, jones_out = np.eye(2, dtype=complex), np.eye(2, dtype=complex)
-    fibre_out = _fibre(tx_spectrum, freqs, config, config.cd_ps_nm, delay, jones_in, jones_out)
-    fibre_flat = _fibre(tx_spectrum, freqs, config, 0.0, delay, jones_in, jones_out)
+    fibre_flat = None
+    if not lanes_only:
+        fibre_flat = _fibre(tx_spectrum, freqs, config, 0.0, delay, jones_in, jones_out)
+        # reference transmit waveform at the receiver's sampling instants
+        transmitted = np.fft.ifft(shaped * np.exp(-2j * np.pi * freqs * delay / fs)[None, :], axis=-1)
+    fibre_out = _fibre(tx_spectrum, freqs, config, config.cd_ps_nm, delay, jones_in, jones_out, out=tx_spectrum)
+    del freqs, shaped, tx_spectrum
 
-    # reference transmit waveform at the receiver's sampling instants
-    transmitted = np.fft.ifft(shaped * np.exp(-2j * np.pi * freqs * delay / fs)[None, :], axis=-1)
-
-    # polarization rotation and local oscillator
-    t = np.arange(total) / fs
+    # polarization rotation, local oscillator and noise
     start = rng.uniform(0.0, 2.0 * np.pi) if config.random_polarization else 0.0
-    rotation = rotation_matrix(start + config.rotation_rad_s * t)
     phase_lo = wiener_phase(rng, total, config.linewidth_hz, fs)
     for sample, radians in config.phase_steps:
         phase_lo[guard * sps + int(sample) :] -= radians
-    mixer = np.exp(1j * (2.0 * np.pi * config.freq_offset_hz * t - phase_lo))[None, :]
-    clean = apply_jones(rotation, fibre_out) * mixer
-    undispersed = apply_jones(rotation, fibre_flat) * mixer
-
-    # noise, es/n0 per polarization against unit symbol energy
-    received = clean.copy()
+    noise = None
     if config.esn0_db is not None:
         sigma2 = sps / 10.0 ** (config.esn0_db / 10.0)
-        noise = rng.standard_normal((2, total)) + 1j * rng.standard_normal((2, total))
-        received += noise * np.sqrt(sigma2 / 2.0)
+        noise = _NormalRows(rng, 4, total)
 
-    # receiver front end
-    lanes = np.empty((4, total))
-    for pol in range(2):
-        lanes[2 * pol], lanes[2 * pol + 1] = iq_imbalance(received[pol], config.iq_gain[pol], config.iq_phase_deg[pol])
-    if any(config.skew_samples):
+    # receiver front end, chunk by chunk
+    skewed = any(config.skew_samples)
+    span = slice(0, total) if skewed or not lanes_only else keep
+    lanes = np.empty((4, span.stop - span.start))
+    if not lanes_only:
+        clean = np.empty((2, total), dtype=complex)
+        undispersed = np.empty((2, total), dtype=complex)
+        received = np.empty((2, total), dtype=complex)
+        lanes_ideal = np.empty((4, total))
+        rotation_kept = np.empty((2, 2, samples))
+    for begin in range(0, total, CHUNK):
+        end = min(begin + CHUNK, total)
+        if lanes_only and (end <= span.start or begin >= span.stop):
+            if noise is not None:
+                noise.take(end - begin)
+            continue
+        t = np.arange(begin, end) / fs
+        rotation = rotation_matrix(start + config.rotation_rad_s * t)
+        mixer = np.exp(1j * (2.0 * np.pi * config.freq_offset_hz * t - phase_lo[begin:end]))[None, :]
+        clean_part = apply_jones(rotation, fibre_out[:, begin:end]) * mixer
+        received_part = clean_part.copy()
+        if noise is not None:
+            normals = noise.take(end - begin)
+            received_part += (normals[:2] + 1j * normals[2:]) * np.sqrt(sigma2 / 2.0)
+        low, high = max(begin, span.start), min(end, span.stop)
+        for pol in range(2):
+            i, q = iq_imbalance(received_part[pol], config.iq_gain[pol], config.iq_phase_deg[pol])
+            lanes[2 * pol, low - span.start : high - span.start] = i[low - begin : high - begin]
+            lanes[2 * pol + 1, low - span.start : high - span.start] = q[low - begin : high - begin]
+        if not lanes_only:
+            clean[:, begin:end] = clean_part
+            undispersed[:, begin:end] = apply_jones(rotation, fibre_flat[:, begin:end]) * mixer
+            received[:, begin:end] = received_part
+            lanes_ideal[:, begin:end] = [received_part[0].real, received_part[0].imag,
+                                         received_part[1].real, received_part[1].imag]
+            low, high = max(begin, keep.start), min(end, keep.stop)
+            if high > low:
+                rotation_kept[:, :, low - keep.start : high - keep.start] = rotation[:, :, low - begin : high - begin]
+    del fibre_out, fibre_flat
+    if skewed:
         lanes = fractional_delay_real(lanes, config.skew_samples)
-    lanes_ideal = np.array([received[0].real, received[0].imag, received[1].real, received[1].imag])
-
-    # cut the guard
-    keep = slice(guard * sps, guard * sps + samples)
-    lanes, lanes_ideal = lanes[:, keep], lanes_ideal[:, keep]
+    if span != keep:
+        lanes = lanes[:, keep.start - span.start : keep.stop - span.start]
 
     # adc
     lsb_per_unit = 2 ** (config.adc_bits - 1) / (config.adc_clip_rms / np.sqrt(2.0))
     codes = lanes * lsb_per_unit + np.asarray(config.dc_offset_lsb, dtype=float)[:, None]
+    if lanes_only:
+        lanes = None
     top = 2 ** (config.adc_bits - 1)
     if config.quantize:
         codes = np.clip(np.floor(codes + 0.5), -top, top - 1)
@@ -342,7 +476,13 @@ def generate(config, words, samples_per_word, seed=0):
     else:
         adc = codes.reshape(4, words, samples_per_word).transpose(1, 0, 2)
 
-    kept_sym = slice(guard, guard + kept_symbols)
+    if lanes_only:
+        # the codes stay in lane order, so adc_to_lanes gives them back without a copy
+        return ChannelOutput(
+            config=config, adc=adc, symbols=None, bits=None, transmitted=None, clean=None, undispersed=None,
+            received=None, lanes=None, lanes_ideal=None, phase_tx=None, phase_lo=None,
+            sampling_phase=sampling_phase, lsb_per_unit=lsb_per_unit,
+        )
     return ChannelOutput(
         config=config,
         adc=np.ascontiguousarray(adc),
@@ -353,12 +493,12 @@ def generate(config, words, samples_per_word, seed=0):
         undispersed=undispersed[:, keep],
         received=received[:, keep],
         lanes=lanes,
-        lanes_ideal=lanes_ideal,
+        lanes_ideal=lanes_ideal[:, keep],
         phase_tx=phase_tx[keep],
         phase_lo=phase_lo[keep],
         sampling_phase=sampling_phase,
         lsb_per_unit=lsb_per_unit,
-        jones={"in": jones_in, "out": jones_out, "rotation": rotation[:, :, keep]},
+        jones={"in": jones_in, "out": jones_out, "rotation": rotation_kept},
     )
 
 
@@ -407,7 +547,7 @@ class AdcClock:
         extra = self.lead + int(np.ceil(drift)) + 2 + taps
         extra_words = -(-(2 * extra) // samples_per_word)
         record = replace(config, sampling_phase=0.0, quantize=False)
-        self.out = generate(record, words + extra_words, samples_per_word, seed=seed)
+        self.out = generate(record, words + extra_words, samples_per_word, seed=seed, lanes_only=True)
         self.codes = adc_to_lanes(self.out.adc)
         self.offset = extra_words * samples_per_word // 2
         self.top = 2 ** (config.adc_bits - 1)

@@ -59,3 +59,35 @@ def test_firmware_commit_of_an_owned_field_is_deferred():
     assert view["EQ_STEP"] == 0x0302
     assert view["CD_VALUE"] == int(CD), "the owned CD must stay in force"
     assert 10 * block - 6 >= 300
+
+
+def test_lean_record_gives_the_same_codes():
+    """The lanes-only record that the ADC clock uses holds exactly the codes of the full record."""
+    configs = [
+        ch.reference_channel("16qam", esn0_db=20.0, cd_ps_nm=CD),
+        ch.ChannelConfig(esn0_db=20.0, guard_symbols=64, skew_samples=(0.1, 0.0, -0.2, 0.3), iq_gain=(1.1, 0.9),
+                         dc_offset_lsb=(1.0, -2.0, 0.0, 3.0), quantize=False),
+    ]
+    for config in configs:
+        full = ch.generate(config, 300, P, seed=5)
+        lean = ch.generate(config, 300, P, seed=5, lanes_only=True)
+        assert np.array_equal(full.adc, lean.adc)
+        assert full.sampling_phase == lean.sampling_phase
+
+
+def test_long_transform_matches_numpy(monkeypatch):
+    """Past LONG_FFT the four-step transform agrees with numpy.fft to rounding, and no ADC word changes."""
+    rng = np.random.default_rng(2)
+    x = rng.standard_normal(64 * 1009) + 1j * rng.standard_normal(64 * 1009)
+    monkeypatch.setattr(ch, "LONG_FFT", 1 << 12)
+    for inverse, reference in ((False, np.fft.fft(x)), (True, np.fft.ifft(x))):
+        result = ch._transform(x.copy(), inverse=inverse)
+        assert np.max(np.abs(result - reference)) < 1e-12 * np.max(np.abs(reference))
+    config = ch.reference_channel("qpsk", esn0_db=14.0, cd_ps_nm=CD)
+    long_words = ch.AdcClock(config, 400, P, seed=4)
+    monkeypatch.setattr(ch, "LONG_FFT", 1 << 23)
+    plain_words = ch.AdcClock(config, 400, P, seed=4)
+    assert not np.array_equal(long_words.codes, plain_words.codes), "the long path must have been taken"
+    assert np.max(np.abs(long_words.codes - plain_words.codes)) < 1e-9
+    for w in range(400):
+        assert np.array_equal(long_words.word(w), plain_words.word(w)), w
