@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 import argparse
 import json
-import re
 import sys
 import time
 from pathlib import Path
@@ -10,23 +9,17 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "dv"))
 
 from dsc_model import channel  # noqa: E402
-from dsc_model.acq import AcqModel  # noqa: E402
+from dsc_model.acq import FIRMWARE_16QAM, AcqModel, acq_constant  # noqa: E402
 from dsc_model.chain import reset_values  # noqa: E402
 from dsc_model.seq import CTRL_CD_PROV, CTRL_ENABLE, CTRL_SCALE_AUTO, STATE_NAMES  # noqa: E402
 
 SIZES = {"reduced": (16, 256), "full": (160, 2048)}
 TARGET_CYCLES = {"provisioned": 40_000, "sweep": 200_000}
 ESN0_DB = {"qpsk": 14.0, "16qam": 20.0}
-LEVEL_16QAM = 57
 REDUCED_TIMING_CTRL = 0x0008_C501
 REDUCED_TIMING_LOCK = (16 << 16) | 16384
 # cycles from an ADC word at the port to the unit tick that reads it
 TICK_DEPTH = 3
-
-
-def acq_constant(name):
-    text = (Path(__file__).resolve().parents[1] / "rtl" / "include" / "dsc_acq.vh").read_text()
-    return int(re.search(rf"`define\s+{name}\s+(\d+)", text).group(1))
 
 
 def reference_cd(P):
@@ -54,14 +47,7 @@ def firmware_set(N, modulation, path, cd, lock_slips=None, foe_smooth=None):
         # so the reduced size runs the clock loop with the settings of its own closed-loop tests
         regs.update({"TIMING_CTRL": REDUCED_TIMING_CTRL, "TIMING_LOCK": REDUCED_TIMING_LOCK})
     if modulation == "16qam":
-        regs.update({
-            "DEMAP_CTRL": 1,
-            # the step grows with the square of the input level, so FE_GAIN 0x2000 takes two shifts more
-            "EQ_STEP": 0x0404,
-            "EQ_CMA_RADIUS": int(13.2 * LEVEL_16QAM * LEVEL_16QAM),
-            "EQ_DD_LEVEL": LEVEL_16QAM,
-            "DEMAP_LEVEL": LEVEL_16QAM,
-        })
+        regs.update(FIRMWARE_16QAM)
     return regs
 
 

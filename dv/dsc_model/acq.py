@@ -16,22 +16,20 @@ words can be given instead, and its steps are then only counted.
 """
 
 import bisect
+import re
 from dataclasses import dataclass, field
+from pathlib import Path
 
 import numpy as np
 
-from . import adapt as adapt_unit
 from . import cd as cd_unit
-from . import cpr as cpr_unit
 from . import demap as demap_unit
 from . import fft
-from . import foe as foe_unit
 from . import frontend as fe_unit
-from . import mimo as mimo_unit
 from . import regs as regs_unit
 from .cd_est import CdEstModel
 from .chain import Sizes
-from .eqchain import EQ_SIDEBAND_NONE, Timing, cfg_words
+from .eqchain import EQ_SIDEBAND_NONE, LoopUnits, Timing
 from .monitor import MonitorModel
 from .seq import TRACK, SeqInputs, SeqModel
 from .timing import TimingModel
@@ -42,6 +40,17 @@ CHAIN_LATENCY = {(16, 256): 117, (160, 2048): 122}
 # root ticks between FE word w and the tick on which dsc_cd takes it
 FE_TO_CD = 10
 
+# 16QAM fields that firmware commits for acquisition with FE_GAIN 0x2000
+LEVEL_16QAM = 57
+FIRMWARE_16QAM = {
+    "DEMAP_CTRL": 1,
+    # the step grows with the square of the input level, so FE_GAIN 0x2000 takes two shifts more
+    "EQ_STEP": 0x0404,
+    "EQ_CMA_RADIUS": int(13.2 * LEVEL_16QAM * LEVEL_16QAM),
+    "EQ_DD_LEVEL": LEVEL_16QAM,
+    "DEMAP_LEVEL": LEVEL_16QAM,
+}
+
 SEQ_CFG = dict(
     ctrl="SEQ_CTRL", cd="SEQ_CD", timeout_a="SEQ_TIMEOUT_A", timeout_b="SEQ_TIMEOUT_B",
     timeout_c="SEQ_TIMEOUT_C", timeout_d="SEQ_TIMEOUT_D", dwell="SEQ_DWELL", lock="SEQ_LOCK",
@@ -51,6 +60,12 @@ MON_CFG = dict(
     mon_ctrl="MON_CTRL", mon_llr_gain="MON_LLR_GAIN", cd_value="CD_VALUE", eq_dd_level="EQ_DD_LEVEL",
     demap_ctrl="DEMAP_CTRL", demap_level="DEMAP_LEVEL",
 )
+
+
+def acq_constant(name):
+    """A constant of rtl/include/dsc_acq.vh."""
+    text = (Path(__file__).resolve().parents[2] / "rtl" / "include" / "dsc_acq.vh").read_text()
+    return int(re.search(rf"`define\s+{name}\s+(\d+)", text).group(1))
 
 
 def t7(N, b):
@@ -181,13 +196,7 @@ class AcqModel:
             return cd_words[b]
 
         # units
-        adapt = adapt_unit.AdaptModel(P, ph_delay=t.ph_delay, cfg=cfg_words(base, adapt_unit.CFG_NAMES))
-        mimo = mimo_unit.MimoModel(P)
-        foe = foe_unit.FoeModel(P)
-        foe.reset(base["FOE_CTRL"], base["FOE_NCO"])
-        cpr = cpr_unit.CprModel(P, base["CPR_CTRL"], base["DEMAP_CTRL"], base["DEMAP_LEVEL"])
-        demap = demap_unit.DemapModel(P)
-        demap.reset(base["DEMAP_CTRL"], base["DEMAP_SCALE"], base["DEMAP_LEVEL"])
+        loop = LoopUnits(P, base, t.ph_delay)
         tone = ToneModel(P, N)
         timing = TimingModel(base["TIMING_CTRL"], base["TIMING_LOCK"])
         cd_est = CdEstModel()
@@ -202,13 +211,7 @@ class AcqModel:
             return regs_unit.overlay(committed, copy_words, copy_values)
 
         zeros = np.zeros(P, dtype=np.int64)
-        half = np.zeros(P // 2, dtype=np.int64)
         empty_cd = ((zeros, zeros), (zeros, zeros))
-        empty_eq = ((half, half), (half, half))
-        eq_line = [(EQ_SIDEBAND_NONE, empty_eq)] * mimo_unit.LATENCY
-        foe_line = [(EQ_SIDEBAND_NONE, empty_eq, 0, 0)] * foe_unit.LATENCY
-        cpr_ports = cpr.output
-        cpr_index = []
         split = lambda z: (np.real(z).astype(np.int64), np.imag(z).astype(np.int64))
 
         tone_matrix = {}
@@ -216,7 +219,7 @@ class AcqModel:
         delta_delay = delta_ticks(N)
         previous = dict(
             timing_lock=0, cand=None, done=None, mon=None, reinit=0, foe=(0, 0), slips=0,
-            taps=adapt.tap_next,
+            taps=loop.adapt.tap_next,
         )
         states = [(0, 0)]
         events = []
@@ -278,59 +281,22 @@ class AcqModel:
                 side = EQ_SIDEBAND_NONE
                 cd_word = empty_cd
 
-            eq_side, eq_word = eq_line[0]
-            foe_side, foe_word, foe_nco, foe_freq = foe_line[0]
-            ph = cpr_ports
-
-            taps_now = adapt.mimo_taps()
-            out_x, out_y = mimo.step(side[0], cd_word[0], cd_word[1], taps_now)
-            eq_line = eq_line[1:] + [(side, (out_x, out_y))]
-
-            eq_regs = sched.for_block(eq_side[3] // 10) if eq_side[0] else base
-            ph_x = ph.ph_x if ph.valid else half
-            ph_y = ph.ph_y if ph.valid else half
-            result = adapt.step(
-                (side[0], cd_word[0], cd_word[1]),
-                (eq_side[0], eq_side[1], eq_side[2], eq_word[0], eq_word[1]),
-                (ph.valid, ph_x, ph_y),
-                cfg_words(eq_regs, adapt_unit.CFG_NAMES),
-                None,
-            )
-            if result.reinit:
+            tick = loop.step(side, cd_word, sched, base)
+            if tick.reinit:
                 events.append((n, "EQ_REINIT", None))
 
-            x_rot, y_rot, nco, freq = foe.step(
-                eq_side[0], eq_side[1], eq_side[2], eq_word[0], eq_word[1],
-                eq_regs["FOE_CTRL"], eq_regs["FOE_NCO"],
-            )
-            foe_line = foe_line[1:] + [(eq_side, (x_rot, y_rot), nco, freq)]
-
-            cpr_regs = sched.for_block(foe_side[3] // 10) if foe_side[0] else base
-            if foe_side[0]:
-                cpr_index.append(foe_side[3])
-            cpr_ports = cpr.step(
-                foe_side[0], foe_side[1], foe_side[2], foe_word[0], foe_word[1],
-                foe_nco, foe_freq, cpr_regs["CPR_CTRL"], cpr_regs["DEMAP_CTRL"], cpr_regs["DEMAP_LEVEL"],
-            )
-
-            # demapper and monitor take the carrier output word
+            # the monitor takes the carrier output word with the demapper
             mon_word = None
-            if ph.valid:
-                word_index = cpr_index.pop(0)
-                regs = sched.for_block(word_index // 10)
-                mode, word_llr = demap.step(
-                    1, ph.first, ph.epoch, ph.x, ph.y,
-                    regs["DEMAP_CTRL"], regs["DEMAP_SCALE"], regs["DEMAP_LEVEL"],
-                )
+            if tick.demapped is not None:
+                word_index, regs, mode, word_llr = tick.demapped
                 # the output registers take the word demap_unit.LATENCY - 1 ticks later
                 if n + demap_unit.LATENCY - 1 < ticks:
                     if keep:
                         llr_words.append((word_index, mode, word_llr))
                     if zero_until is None and np.any(word_llr):
                         zero_until = word_index
+                ph = tick.ph
                 mon_word = (regs, ph.first, ph.epoch, list(zip(*ph.x)), list(zip(*ph.y)))
-            else:
-                demap.step(0, ph.first, ph.epoch, None, None, 0, 0, 0)
             taps = list(zip(np.ravel(previous["taps"][0]).tolist(), np.ravel(previous["taps"][1]).tolist()))
             estimate, nco_freq = previous["foe"]
             if mon_word is not None:
@@ -383,8 +349,8 @@ class AcqModel:
                 mon_status.append(list(mon.stat))
 
             # registered outputs for the next tick
-            eq_status, reinit_count, _ = adapt.status()
-            estimate_now, freq_now = foe.status()
+            _, reinit_count, _ = loop.adapt.status()
+            estimate_now, freq_now = loop.foe.status()
             previous = dict(
                 timing_lock=clock["lock"],
                 cand=estimator["req_value"] if estimator["req_valid"] else None,
@@ -392,8 +358,8 @@ class AcqModel:
                 mon=(mon.evm_x, mon.evm_y, mon.slips, mon.scale) if mon.valid else None,
                 reinit=int(reinit_count),
                 foe=(int(estimate_now), int(freq_now)),
-                slips=int(cpr_ports.stat & 0xFFFF_FFFF),
-                taps=adapt.tap_next,
+                slips=int(loop.cpr_ports.stat & 0xFFFF_FFFF),
+                taps=loop.adapt.tap_next,
             )
             if seq.state == TRACK and lock_word is None:
                 lock_word = n

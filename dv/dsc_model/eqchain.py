@@ -124,6 +124,95 @@ def cfg_words(regs, names):
     return tuple(int(regs[name]) for name in names)
 
 
+@dataclass
+class LoopTick:
+    """What one tick of the loop units shows: the EQ word that the adaptation
+    took, the carrier output that the demapper took, whether the adaptation
+    re-seeded, and the demapped word as (CD word index, its committed set,
+    mode, LLRs) or None."""
+
+    eq: tuple
+    ph: object
+    reinit: bool
+    demapped: tuple
+
+
+class LoopUnits:
+    """The MIMO, adaptation, FOE, CPR and demapper with the registers between
+    them, stepped once per tick with the delays of their documents."""
+
+    def __init__(self, P, base, ph_delay, widths=SHIPPED):
+        self.mimo = mimo_unit.MimoModel(P, tap_w=widths.tap_w, bus_w=widths.bus_w)
+        self.adapt = adapt_unit.AdaptModel(P, ph_delay=ph_delay, cfg=cfg_words(base, adapt_unit.CFG_NAMES),
+                                           widths=widths.adapt)
+        self.foe = foe_unit.FoeModel(P, nco_w=widths.nco_w, est_w=widths.foe_est_w, taps=widths.foe_taps)
+        self.foe.reset(base["FOE_CTRL"], base["FOE_NCO"])
+        self.cpr = cpr_unit.CprModel(P, base["CPR_CTRL"], base["DEMAP_CTRL"], base["DEMAP_LEVEL"])
+        self.demap = demap_unit.DemapModel(P, in_w=widths.demap_in_w)
+        self.demap.reset(base["DEMAP_CTRL"], base["DEMAP_SCALE"], base["DEMAP_LEVEL"])
+        self.half = np.zeros(P // 2, dtype=np.int64)
+        empty_eq = ((self.half, self.half), (self.half, self.half))
+        self.eq_line = [(EQ_SIDEBAND_NONE, empty_eq)] * mimo_unit.LATENCY
+        self.foe_line = [(EQ_SIDEBAND_NONE, empty_eq, 0, 0)] * foe_unit.LATENCY
+        self.cpr_ports = self.cpr.output
+        self.cpr_index = []
+
+    def step(self, side, cd_word, sched, base, command=None):
+        """One tick with the CD bus word ``cd_word`` ((x re, im), (y re, im))
+        and its sideband (valid, first, epoch, CD word index). Every unit
+        takes the fields committed for the block of its word, and ``base``
+        when it has none."""
+        eq_side, eq_word = self.eq_line[0]
+        foe_side, foe_word, foe_nco, foe_freq = self.foe_line[0]
+        ph = self.cpr_ports
+
+        # mimo with the taps of B[n - 3]
+        out_x, out_y = self.mimo.step(side[0], cd_word[0], cd_word[1], self.adapt.mimo_taps())
+        self.eq_line = self.eq_line[1:] + [(side, (out_x, out_y))]
+
+        # adaptation
+        eq_regs = sched.for_block(eq_side[3] // 10) if eq_side[0] else base
+        ph_x = ph.ph_x if ph.valid else self.half
+        ph_y = ph.ph_y if ph.valid else self.half
+        result = self.adapt.step(
+            (side[0], cd_word[0], cd_word[1]),
+            (eq_side[0], eq_side[1], eq_side[2], eq_word[0], eq_word[1]),
+            (ph.valid, ph_x, ph_y),
+            cfg_words(eq_regs, adapt_unit.CFG_NAMES),
+            command,
+        )
+
+        # frequency recovery
+        x_rot, y_rot, nco, freq = self.foe.step(
+            eq_side[0], eq_side[1], eq_side[2], eq_word[0], eq_word[1],
+            eq_regs["FOE_CTRL"], eq_regs["FOE_NCO"],
+        )
+        self.foe_line = self.foe_line[1:] + [(eq_side, (x_rot, y_rot), nco, freq)]
+
+        # carrier recovery
+        cpr_regs = sched.for_block(foe_side[3] // 10) if foe_side[0] else base
+        if foe_side[0]:
+            self.cpr_index.append(foe_side[3])
+        self.cpr_ports = self.cpr.step(
+            foe_side[0], foe_side[1], foe_side[2], foe_word[0], foe_word[1],
+            foe_nco, foe_freq, cpr_regs["CPR_CTRL"], cpr_regs["DEMAP_CTRL"], cpr_regs["DEMAP_LEVEL"],
+        )
+
+        # demapper, whose output registers load demap_unit.LATENCY - 1 ticks later
+        demapped = None
+        if ph.valid:
+            word_index = self.cpr_index.pop(0)
+            regs = sched.for_block(word_index // 10)
+            mode, llr = self.demap.step(
+                1, ph.first, ph.epoch, ph.x, ph.y,
+                regs["DEMAP_CTRL"], regs["DEMAP_SCALE"], regs["DEMAP_LEVEL"],
+            )
+            demapped = (word_index, regs, mode, llr)
+        else:
+            self.demap.step(0, ph.first, ph.epoch, None, None, 0, 0, 0)
+        return LoopTick((eq_side, eq_word), ph, bool(result.reinit), demapped)
+
+
 class ChainModel:
     """Steps the MIMO, adaptation, FOE, CPR and demapper models tick by tick.
 
@@ -170,28 +259,17 @@ class ChainModel:
         cd_count = min(len(front.cd_x), max(0, ticks - t.cd_take))
         base = sched.for_block(0)
 
-        mimo = mimo_unit.MimoModel(P, tap_w=w.tap_w, bus_w=w.bus_w)
-        adapt = adapt_unit.AdaptModel(P, ph_delay=t.ph_delay, cfg=cfg_words(base, adapt_unit.CFG_NAMES), widths=w.adapt)
-        foe = foe_unit.FoeModel(P, nco_w=w.nco_w, est_w=w.foe_est_w, taps=w.foe_taps)
-        foe.reset(base["FOE_CTRL"], base["FOE_NCO"])
-        cpr = cpr_unit.CprModel(P, base["CPR_CTRL"], base["DEMAP_CTRL"], base["DEMAP_LEVEL"])
-        demap = demap_unit.DemapModel(P, in_w=w.demap_in_w)
-        demap.reset(base["DEMAP_CTRL"], base["DEMAP_SCALE"], base["DEMAP_LEVEL"])
+        loop = LoopUnits(P, base, t.ph_delay, w)
         by_tick = {}
         for tick, bits, addr, (re, im) in commands:
             word = (int(re) & 0xFF_FFFF) | ((int(im) & 0xFF_FFFF) << 24)
             by_tick[tick] = (bits, addr, word)
 
         zeros = np.zeros(P, dtype=np.int64)
-        half = np.zeros(P // 2, dtype=np.int64)
         empty_cd = ((zeros, zeros), (zeros, zeros))
-        empty_eq = ((half, half), (half, half))
-        eq_line = [(EQ_SIDEBAND_NONE, empty_eq)] * mimo_unit.LATENCY
-        foe_line = [(EQ_SIDEBAND_NONE, empty_eq, 0, 0)] * foe_unit.LATENCY
-        cpr_ports = cpr.output
-        cpr_index = []
+        split = lambda z: (np.real(z).astype(np.int64), np.imag(z).astype(np.int64))
         llr, modes, firsts, epochs = [], [], [], []
-        status = [(0, self._status(adapt, foe, cpr_ports))]
+        status = [(0, self._status(loop))]
         events = []
         records = []
         eq_seen = [None] * (t.ph_delay + 1)
@@ -201,74 +279,29 @@ class ChainModel:
             c = n - t.cd_take
             if 0 <= c < cd_count:
                 side = (1, int(front.cd_first[c]), int(front.cd_epoch[c]), c)
-                split = lambda z: (np.real(z).astype(np.int64), np.imag(z).astype(np.int64))
                 cd_word = (split(front.cd_x[c]), split(front.cd_y[c]))
             else:
                 side = EQ_SIDEBAND_NONE
                 cd_word = empty_cd
 
-            # eq bus, phase bus and carrier output as they stand at this tick
-            eq_side, eq_word = eq_line[0]
-            foe_side, foe_word, foe_nco, foe_freq = foe_line[0]
-            ph = cpr_ports
-
-            # mimo with the taps of B[n - 3]
-            taps_now = adapt.mimo_taps()
-            out_x, out_y = mimo.step(side[0], cd_word[0], cd_word[1], taps_now)
-            eq_line = eq_line[1:] + [(side, (out_x, out_y))]
-
-            # adaptation
-            eq_seen = eq_seen[1:] + [(eq_side, eq_word)]
-            eq_regs = sched.for_block(eq_side[3] // 10) if eq_side[0] else base
-            ph_x = ph.ph_x if ph.valid else half
-            ph_y = ph.ph_y if ph.valid else half
-            result = adapt.step(
-                (side[0], cd_word[0], cd_word[1]),
-                (eq_side[0], eq_side[1], eq_side[2], eq_word[0], eq_word[1]),
-                (ph.valid, ph_x, ph_y),
-                cfg_words(eq_regs, adapt_unit.CFG_NAMES),
-                by_tick.get(n),
-            )
-            if result.reinit:
+            tick = loop.step(side, cd_word, sched, base, by_tick.get(n))
+            eq_seen = eq_seen[1:] + [tick.eq]
+            if tick.reinit:
                 events.append((n, "EQ_REINIT"))
-
-            # frequency recovery
-            x_rot, y_rot, nco, freq = foe.step(
-                eq_side[0], eq_side[1], eq_side[2], eq_word[0], eq_word[1],
-                eq_regs["FOE_CTRL"], eq_regs["FOE_NCO"],
-            )
-            foe_line = foe_line[1:] + [(eq_side, (x_rot, y_rot), nco, freq)]
-
-            # carrier recovery
-            cpr_regs = sched.for_block(foe_side[3] // 10) if foe_side[0] else base
-            if foe_side[0]:
-                cpr_index.append(foe_side[3])
-            cpr_ports = cpr.step(
-                foe_side[0], foe_side[1], foe_side[2], foe_word[0], foe_word[1],
-                foe_nco, foe_freq, cpr_regs["CPR_CTRL"], cpr_regs["DEMAP_CTRL"], cpr_regs["DEMAP_LEVEL"],
-            )
-            if cpr_ports.event:
+            if loop.cpr_ports.event:
                 events.append((n, "CPR_SLIP"))
 
-            # demapper, whose output registers load five ticks later
-            if ph.valid:
-                word_index = cpr_index.pop(0)
-                regs = sched.for_block(word_index // 10)
-                mode, word_llr = demap.step(
-                    1, ph.first, ph.epoch, ph.x, ph.y,
-                    regs["DEMAP_CTRL"], regs["DEMAP_SCALE"], regs["DEMAP_LEVEL"],
-                )
-                if n + demap_unit.LATENCY - 1 < ticks:
-                    llr.append(word_llr)
-                    modes.append(mode)
-                    firsts.append(ph.first)
-                    epochs.append(ph.epoch)
-                    if trace:
-                        records.append(TraceRecord(n, eq_seen[0], (ph.ph_x, ph.ph_y), (ph.x, ph.y)))
-            else:
-                demap.step(0, ph.first, ph.epoch, None, None, 0, 0, 0)
+            if tick.demapped is not None and n + demap_unit.LATENCY - 1 < ticks:
+                _, _, mode, word_llr = tick.demapped
+                ph = tick.ph
+                llr.append(word_llr)
+                modes.append(mode)
+                firsts.append(ph.first)
+                epochs.append(ph.epoch)
+                if trace:
+                    records.append(TraceRecord(n, eq_seen[0], (ph.ph_x, ph.ph_y), (ph.x, ph.y)))
 
-            status.append((n + 1, self._status(adapt, foe, cpr_ports)))
+            status.append((n + 1, self._status(loop)))
 
         return ChainOutput(
             llr=np.array(llr, dtype=np.int64).reshape(-1, P, demap_unit.LLR_PER_SYM),
@@ -281,10 +314,10 @@ class ChainModel:
         )
 
     @staticmethod
-    def _status(adapt, foe, cpr_ports):
-        eq_status, reinit_count, sing_metric = adapt.status()
-        estimate, freq = foe.status()
-        stat = cpr_ports.stat
+    def _status(loop):
+        eq_status, reinit_count, sing_metric = loop.adapt.status()
+        estimate, freq = loop.foe.status()
+        stat = loop.cpr_ports.stat
         return {
             "EQ_STATUS": int(eq_status),
             "EQ_REINIT_COUNT": int(reinit_count),
