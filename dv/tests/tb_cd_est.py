@@ -8,12 +8,24 @@ from cocotb.triggers import FallingEdge
 
 from dsc_model import cd_est as model
 from dsc_model import fixed
-from dsc_tb.env import start_clock, value_of
+from dsc_tb.env import value_of
+from dsc_tb.unit import hold_reset, saturated_parts, start_unit
 
 SEED = int(os.environ.get("DSC_SEED", "1"))
 TONE_W = 32
 CDV_W = 18
 BLOCK_MASK = 0xFFFF_FFFF
+IDLE = {
+    "tick": 0,
+    "s_tone_valid": 0,
+    "s_tone_block": 0,
+    "s_tone_narrow": 0,
+    "s_tone_wide": 0,
+    "s_start": 0,
+    "s_abort": 0,
+    "s_ack_valid": 0,
+    "s_ack_block": 0,
+}
 
 
 def sinc(x):
@@ -46,11 +58,7 @@ class Link:
         unitary, _ = np.linalg.qr(z)
         noise = 0.0 if self.flat else 0.03
         core = np.diag([gain, 0.7 * gain]) + noise * (self.rng.standard_normal((2, 2)) + 1j * self.rng.standard_normal((2, 2)))
-        matrix = self.amplitude * (unitary @ core @ unitary.conj().T)
-        parts = []
-        for value in matrix.reshape(4):
-            parts += [int(np.clip(round(value.real), -(2**31), 2**31 - 1)), int(np.clip(round(value.imag), -(2**31), 2**31 - 1))]
-        return parts
+        return saturated_parts(self.amplitude * (unitary @ core @ unitary.conj().T))
 
     def matrices(self, candidate):
         if self.flat:
@@ -86,22 +94,8 @@ class CdEstBench:
         self.expected = None
 
     async def start(self, ctrl, coarse, fine, center):
-        dut = self.dut
-        dut.rst.value = 1
-        dut.tick.value = 0
-        dut.s_tone_valid.value = 0
-        dut.s_tone_block.value = 0
-        dut.s_tone_narrow.value = 0
-        dut.s_tone_wide.value = 0
-        dut.s_start.value = 0
-        dut.s_abort.value = 0
-        dut.s_ack_valid.value = 0
-        dut.s_ack_block.value = 0
         self.configure(ctrl, coarse, fine, center)
-        start_clock(dut.clk)
-        for _ in range(6):
-            await FallingEdge(dut.clk)
-        dut.rst.value = 0
+        await start_unit(self.dut, IDLE, 6)
 
     def configure(self, ctrl, coarse, fine, center):
         self.cfg = [ctrl, coarse, fine, center & 0x3_FFFF]
@@ -212,12 +206,11 @@ class CdEstBench:
         dut = self.dut
         await FallingEdge(dut.clk)
         self.check_cycle()
-        dut.rst.value = 1
-        dut.tick.value = 0
-        for _ in range(cycles):
-            await FallingEdge(dut.clk)
+
+        def quiet():
             assert value_of(dut.m_req_valid) == 0 and value_of(dut.evt_cdest_done) == 0
-        dut.rst.value = 0
+
+        await hold_reset(dut, {"tick": 0}, cycles, quiet)
         self.model.reset()
         self.previous_tick = 0
         self.previous_status = None

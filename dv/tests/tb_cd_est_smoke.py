@@ -5,7 +5,9 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from dsc_tb.env import start_clock, value_of
+from dsc_model import fixed
+from dsc_tb.env import value_of
+from dsc_tb.unit import start_unit
 
 SEED = int(os.environ.get("DSC_SEED", "1"))
 TONE_W = 32
@@ -19,10 +21,21 @@ FINE_STEP, FINE_HALF = 250, 12
 CTRL = FLUSH | (COARSE_ACC << 8) | (FINE_ACC << 12)
 COARSE = COARSE_STEP | (COARSE_HALF << 16)
 FINE = FINE_STEP | (FINE_HALF << 16)
-
-
-def signed(value, bits):
-    return value - (1 << bits) if value >> (bits - 1) else value
+IDLE = {
+    "tick": 0,
+    "s_tone_valid": 0,
+    "s_tone_block": 0,
+    "s_tone_narrow": 0,
+    "s_tone_wide": 0,
+    "cfg_cdest_ctrl": CTRL,
+    "cfg_cdest_coarse": COARSE,
+    "cfg_cdest_fine": FINE,
+    "cfg_cdest_center": 0,
+    "s_start": 0,
+    "s_abort": 0,
+    "s_ack_valid": 0,
+    "s_ack_block": 0,
+}
 
 
 def sinc(x):
@@ -30,10 +43,7 @@ def sinc(x):
 
 
 def matrix_word(value):
-    word = 0
-    for index, part in enumerate([value, 0, 0, 0, 0, 0, value // 2, 0]):
-        word |= (part & 0xFFFF_FFFF) << (TONE_W * index)
-    return word
+    return fixed.pack([value, 0, 0, 0, 0, 0, value // 2, 0], TONE_W)
 
 
 class Sequencer:
@@ -57,25 +67,7 @@ class Sequencer:
         self.ignore_requests = False
 
     async def reset(self):
-        dut = self.dut
-        dut.rst.value = 1
-        dut.tick.value = 0
-        dut.s_tone_valid.value = 0
-        dut.s_tone_block.value = 0
-        dut.s_tone_narrow.value = 0
-        dut.s_tone_wide.value = 0
-        dut.cfg_cdest_ctrl.value = CTRL
-        dut.cfg_cdest_coarse.value = COARSE
-        dut.cfg_cdest_fine.value = FINE
-        dut.cfg_cdest_center.value = 0
-        dut.s_start.value = 0
-        dut.s_abort.value = 0
-        dut.s_ack_valid.value = 0
-        dut.s_ack_block.value = 0
-        start_clock(dut.clk)
-        for _ in range(4):
-            await FallingEdge(dut.clk)
-        dut.rst.value = 0
+        await start_unit(self.dut, IDLE, 4)
 
     def cd_of_block(self, block):
         value = self.cd
@@ -92,7 +84,7 @@ class Sequencer:
             self.events += value_of(dut.evt_cdest_done)
             if previous_tick:
                 if value_of(dut.m_req_valid):
-                    value = signed(value_of(dut.m_req_value), CD_W)
+                    value = fixed.to_signed(value_of(dut.m_req_value), CD_W)
                     self.requests.append(value)
                     self.request_ticks.append(self.ticks - 1)
                     if not self.ignore_requests:
@@ -101,7 +93,7 @@ class Sequencer:
                         self.ack_next = effect
                         self.ack_wait = 1
                 if value_of(dut.m_done):
-                    self.done.append(signed(value_of(dut.m_result), CD_W))
+                    self.done.append(fixed.to_signed(value_of(dut.m_result), CD_W))
             tick = self.rng.random() < density
             dut.tick.value = int(tick)
             dut.s_tone_valid.value = 0
@@ -156,7 +148,7 @@ async def sweep_finds_peak(dut):
     assert value_of(dut.m_busy) == 0
     status = value_of(dut.stat_cdest)
     assert status & 0xF == 0b1010, hex(status)
-    assert signed((status >> 32) & 0x3_FFFF, CD_W) == 7_250
+    assert fixed.to_signed((status >> 32) & 0x3_FFFF, CD_W) == 7_250
 
 
 @cocotb.test()

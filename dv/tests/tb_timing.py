@@ -7,7 +7,8 @@ from cocotb.triggers import FallingEdge
 
 from dsc_model import fixed
 from dsc_model import timing as model
-from dsc_tb.env import start_clock, value_of
+from dsc_tb.env import value_of
+from dsc_tb.unit import hold_reset, saturated_parts, start_unit
 
 SEED = int(os.environ.get("DSC_SEED", "1"))
 TONE_W = 32
@@ -27,10 +28,7 @@ def matrix_parts(rng, turns, radius, mixing=True, noise=0.0):
         unitary, _ = np.linalg.qr(z)
         core = unitary @ core @ unitary.conj().T
     core = core + noise * radius * (rng.standard_normal((2, 2)) + 1j * rng.standard_normal((2, 2)))
-    parts = []
-    for value in (core[0, 0], core[0, 1], core[1, 0], core[1, 1]):
-        parts += [int(np.clip(round(value.real), -(2**31), 2**31 - 1)), int(np.clip(round(value.imag), -(2**31), 2**31 - 1))]
-    return parts
+    return saturated_parts(core)
 
 
 class TimingBench:
@@ -64,20 +62,8 @@ class TimingBench:
         self.thetas = []
 
     async def start(self):
-        dut = self.dut
-        dut.rst.value = 1
-        dut.tick.value = 0
-        dut.s_tone_valid.value = 0
-        dut.s_tone_epoch.value = 0
-        dut.s_tone_wide.value = 0
-        dut.s_hold.value = 0
-        dut.s_enable.value = 0
-        dut.cfg_timing_ctrl.value = self.ctrl
-        dut.cfg_timing_lock.value = self.lock
-        start_clock(dut.clk)
-        for _ in range(6):
-            await FallingEdge(dut.clk)
-        dut.rst.value = 0
+        idle = {"tick": 0, "s_tone_valid": 0, "s_tone_epoch": 0, "s_tone_wide": 0, "s_hold": 0, "s_enable": 0}
+        await start_unit(self.dut, {**idle, "cfg_timing_ctrl": self.ctrl, "cfg_timing_lock": self.lock}, 6)
 
     def configure(self, ctrl, lock, new_epoch=True):
         self.ctrl = ctrl
@@ -153,14 +139,12 @@ class TimingBench:
         dut = self.dut
         await FallingEdge(dut.clk)
         self.check_cycle()
-        dut.rst.value = 1
-        dut.tick.value = 0
-        dut.s_tone_valid.value = 0
-        for _ in range(cycles):
-            await FallingEdge(dut.clk)
+
+        def quiet():
             assert value_of(dut.m_clk_step_valid) == 0, "step during reset"
             assert value_of(dut.evt_timing_lock) == 0, "lock event during reset"
-        dut.rst.value = 0
+
+        await hold_reset(dut, {"tick": 0, "s_tone_valid": 0}, cycles, quiet)
         self.model.reset(self.ctrl, self.lock)
         self.epoch = 0
         self.previous_tick = 0

@@ -5,7 +5,9 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from dsc_tb.env import start_clock, value_of
+from dsc_model import fixed
+from dsc_tb.env import value_of
+from dsc_tb.unit import hold_reset, start_unit
 
 SEED = int(os.environ.get("DSC_SEED", "1"))
 TONE_W = 32
@@ -17,11 +19,7 @@ def matrix_word(turns, radius=1 << 20):
     """Tone matrix with C_xx = C_yy = r e^{j 2 pi turns}, so det has twice the angle."""
     re = int(round(radius * math.cos(2 * math.pi * turns)))
     im = int(round(radius * math.sin(2 * math.pi * turns)))
-    parts = [re, im, 0, 0, 0, 0, re, im]
-    word = 0
-    for index, part in enumerate(parts):
-        word |= (part & 0xFFFF_FFFF) << (TONE_W * index)
-    return word
+    return fixed.pack([re, im, 0, 0, 0, 0, re, im], TONE_W)
 
 
 class TimingBench:
@@ -38,19 +36,8 @@ class TimingBench:
         self.previous_rst = 1
 
     async def start(self):
-        dut = self.dut
-        dut.rst.value = 1
-        dut.tick.value = 0
-        dut.s_tone_valid.value = 0
-        dut.s_tone_epoch.value = 0
-        dut.s_tone_wide.value = 0
-        dut.s_hold.value = 0
-        dut.cfg_timing_ctrl.value = CTRL
-        dut.cfg_timing_lock.value = LOCK
-        start_clock(dut.clk)
-        for _ in range(4):
-            await FallingEdge(dut.clk)
-        dut.rst.value = 0
+        idle = {"tick": 0, "s_tone_valid": 0, "s_tone_epoch": 0, "s_tone_wide": 0, "s_hold": 0}
+        await start_unit(self.dut, {**idle, "cfg_timing_ctrl": CTRL, "cfg_timing_lock": LOCK}, 4)
 
     def check_cycle(self):
         dut = self.dut
@@ -144,15 +131,14 @@ async def reset_in_traffic(dut):
     assert bench.steps
     await FallingEdge(dut.clk)
     bench.check_cycle()
-    dut.rst.value = 1
-    dut.tick.value = 1
     bench.previous_tick = 1
     bench.previous_rst = 1
-    for _ in range(3):
-        await FallingEdge(dut.clk)
+
+    def in_reset():
         bench.check_cycle()
         bench.previous_rst = 1
-    dut.rst.value = 0
+
+    await hold_reset(dut, {"tick": 1}, 3, in_reset)
     await FallingEdge(dut.clk)
     bench.check_cycle()
     assert value_of(dut.stat_timing) == 0

@@ -7,7 +7,8 @@ from cocotb.triggers import FallingEdge
 
 from dsc_model import fixed
 from dsc_model import tone as model
-from dsc_tb.env import start_clock, value_of
+from dsc_tb.env import value_of
+from dsc_tb.unit import hold_reset, start_unit
 
 P = int(os.environ.get("DSC_P", "16"))
 N = int(os.environ.get("DSC_N", "256"))
@@ -18,6 +19,7 @@ LOG2_N = N.bit_length() - 1
 
 # rows 0 to 7 of a block take ticks 2 to 9 of its ten, as at the top level
 ROW_TICKS = range(2, 10)
+IDLE = {"tick": 0, "s_spec_valid": 0, "s_spec_row": 0, "s_spec_epoch": 0, "s_spec_x": 0, "s_spec_y": 0}
 
 
 def spectrum(rng, amplitude, centre, width):
@@ -48,21 +50,8 @@ class ToneBench:
         self.cfg_cd_delta = 0
 
     async def start(self):
-        dut = self.dut
-        dut.rst.value = 1
-        dut.tick.value = 0
-        dut.s_spec_valid.value = 0
-        dut.s_spec_row.value = 0
-        dut.s_spec_epoch.value = 0
-        dut.s_spec_x.value = 0
-        dut.s_spec_y.value = 0
-        dut.cfg_tone_ctrl.value = self.cfg_tone_ctrl
-        dut.cfg_cd_delta.value = 0
         self.model.reset(self.cfg_tone_ctrl, 0)
-        start_clock(dut.clk)
-        for _ in range(4):
-            await FallingEdge(dut.clk)
-        dut.rst.value = 0
+        await start_unit(self.dut, {**IDLE, "cfg_tone_ctrl": self.cfg_tone_ctrl, "cfg_cd_delta": 0}, 4)
         await self.settle()
 
     async def settle(self):
@@ -158,14 +147,8 @@ class ToneBench:
         dut = self.dut
         await FallingEdge(dut.clk)
         self.sample()
-        dut.rst.value = 1
-        dut.tick.value = 0
-        dut.s_spec_valid.value = 0
         self.previous_tick = 1
-        for _ in range(cycles):
-            await FallingEdge(dut.clk)
-            self.previous_tick = 1
-        dut.rst.value = 0
+        await hold_reset(dut, {"tick": 0, "s_spec_valid": 0}, cycles)
         self.previous_outputs = None
         self.model.reset(self.cfg_tone_ctrl, self.cfg_cd_delta)
         # results still in the pipeline are dropped with it

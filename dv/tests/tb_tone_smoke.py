@@ -4,7 +4,9 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from dsc_tb.env import start_clock, value_of
+from dsc_model import fixed
+from dsc_tb.env import value_of
+from dsc_tb.unit import start_unit
 
 P = int(os.environ.get("DSC_P", "16"))
 N = int(os.environ.get("DSC_N", "256"))
@@ -25,10 +27,6 @@ Y_BIN = N - N // 4 + 4
 Y_VALUE = (600, 0)
 
 
-def signed(value, bits):
-    return value - (1 << bits) if value >> (bits - 1) else value
-
-
 def row_word(values):
     word = 0
     for lane, (re, im) in values.items():
@@ -38,26 +36,15 @@ def row_word(values):
 
 
 def parts(word):
-    return [signed((word >> (TONE_W * i)) & 0xFFFF_FFFF, TONE_W) for i in range(8)]
+    return [int(part) for part in fixed.unpack(word, 8, TONE_W)]
 
 
 @cocotb.test()
 async def single_pair(dut):
     """One bin pair gives C_xx = a conj(b) in the wide matrix only, and the centroid limit."""
     rng = random.Random(SEED)
-    dut.rst.value = 1
-    dut.tick.value = 0
-    dut.s_spec_valid.value = 0
-    dut.s_spec_row.value = 0
-    dut.s_spec_epoch.value = 0
-    dut.s_spec_x.value = 0
-    dut.s_spec_y.value = 0
-    dut.cfg_tone_ctrl.value = NARROW | (WIDE << 8) | (AVG << 16)
-    dut.cfg_cd_delta.value = 0
-    start_clock(dut.clk)
-    for _ in range(6):
-        await FallingEdge(dut.clk)
-    dut.rst.value = 0
+    idle = {"tick": 0, "s_spec_valid": 0, "s_spec_row": 0, "s_spec_epoch": 0, "s_spec_x": 0, "s_spec_y": 0}
+    await start_unit(dut, {**idle, "cfg_tone_ctrl": NARROW | (WIDE << 8) | (AVG << 16), "cfg_cd_delta": 0}, 6)
 
     k1 = LOW_BIN % 8
     lane = LOW_BIN // 8
@@ -77,7 +64,7 @@ async def single_pair(dut):
             matrices.append((parts(value_of(dut.m_tone_narrow)), parts(value_of(dut.m_tone_wide))))
         if value_of(dut.m_delta_valid):
             delta_ticks.append(ticks)
-            deltas.append((signed(value_of(dut.m_delta), 12), value_of(dut.stat_tone) >> 32))
+            deltas.append((fixed.to_signed(value_of(dut.m_delta), 12), value_of(dut.stat_tone) >> 32))
 
     for block in range(20):
         for row in ORDER:
