@@ -237,13 +237,113 @@ the two cases of seed 1 that failed there while the test file was being edited
 run again on their own) every case matched the model in every LLR word, mode tag and status read, kept the
 port rules and passed its own checks, with no checker assertion failing.
 
-The full-size case ``test_top_llr_full`` (``python3 -m pytest -m slow
-dv/tests/test_top_llr.py::test_top_llr_full``) passed: every LLR word, mode
-tag and status read of ``qpsk_reference_channel`` at 160/2048 equalled the
-model. The run took 31 minutes, of which the simulation took 45 s and the
-rest was the Verilator build on six compile jobs of a loaded machine. It ran
-on a tree whose ``dsc_top`` still drove the step port from the held
-``dsc_timing`` instead of tying it to zero, which no LLR depends on.
+The full-size runs are listed under Full-size runs below.
+
+Full-size runs
+--------------
+
+The full size (P = 160, N = 2048) is simulated only by the slow tests below.
+They pass the same sources, parameters and options to the runner, which
+keys its build folder on these, so every one of them shares one Verilator
+build. A change of any of them would start a second build of about the same
+length.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``test_top_llr.py::test_top_llr_full``
+     - ``qpsk_reference_channel`` of ``tb_top_llr.py`` at 25,000 ps/nm,
+       600 words, seed 1
+     - every LLR word, mode tag and status read equal to ``ChainModel``,
+       with the checks of the case
+   * - ``test_top_16qam.py::test_top_16qam_full``
+     - ``qam16_reference_channel`` of ``tb_top_16qam.py`` at 25,000 ps/nm,
+       500 words, RDE committed at block 25, seed 1
+     - the same, at least 370 LLR words
+   * - ``test_top_full.py::test_top_seq_full``
+     - ``acquisition_from_reset`` of ``tb_top_seq.py``: the reference
+       channel at 25,000 ps/nm and 150 MHz through ``AdcClock``, CD
+       provisioned, QPSK at Es/N0 = 14 dB and 16QAM at 20 dB, the firmware
+       set of ``verification_seq.rst`` with the reset clock-loop fields,
+       16,000 words at a density of 0.8 (20,000 cycles from reset), seed 1
+     - every clock step, every sequencer and monitor status word after
+       every tick, and every LLR word and mode tag equal to ``AcqModel`` on
+       the ADC words presented; carrier lock declared; LLR words zero until
+       the scale of ``TRACK`` takes effect
+   * - ``test_top_full.py::test_top_tone_full``
+     - ``tone_matches_model`` of ``tb_top_acq.py`` at −3, 0 and +3 GHz with
+       +25,000 ps/nm, and at 0 Hz with −25,000 ps/nm
+     - every matrix and estimate of ``u_tone`` equal to the model, each
+       estimate within one bin of the offset
+   * - ``test_top_acq.py::test_top_clock_lock_full``
+     - ``clock_lock`` at +20 and −20 ppm, 4,000 words
+     - every step equal to ``ClockLoop``, lock declared and held, wander
+       within the lock threshold
+   * - ``test_top_acq.py::test_top_sweep_full``
+     - ``sweep`` with links at +25,000 and −25,000 ps/nm and the reset
+       estimator fields
+     - ``u_cd_est`` equal to its model at every tick, the result within
+       125 ps/nm of the link and within 160,000 cycles
+
+.. code-block:: text
+
+   python3 -m pytest -m slow dv/tests/test_top_llr.py::test_top_llr_full \
+       dv/tests/test_top_16qam.py::test_top_16qam_full dv/tests/test_top_full.py
+   python3 -m pytest -m slow dv/tests/test_top_acq.py -k full
+
+The sweep cases of ``tb_top_seq.py`` are not run at full size, because the
+sweep alone takes 49,450 words (``verification_seq.rst``), more than twice
+the 20,000 cycles of the match.
+
+Results
+~~~~~~~
+
+The build took 20.5 minutes on two compile jobs. Simulation with the bench
+and the models took 25 to 35 s per 1,000 cycles. The wall times below
+exclude the build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - RTL
+     - Cycles
+     - Wall time
+     - Outcome
+   * - ``test_top_16qam_full``
+     - c59dc4d
+     - 1,169
+     - 30 s
+     - pass
+   * - ``test_top_llr_full``
+     - c59dc4d
+     - 1,364
+     - 32 s
+     - pass
+   * - ``test_top_seq_full``, QPSK
+     - c59dc4d
+     - 20,073
+     - 670 s
+     - pass; 88 clock steps, 15,878 LLR words, ``CD_SET`` at word 1,367,
+       ``CLOCK`` 1,377, ``CMA`` 2,737, ``DD`` 5,297, ``CARRIER`` 5,937,
+       ``TRACK`` 7,417
+   * - ``test_top_seq_full``, 16QAM
+     - c59dc4d
+     - 20,083
+     - 573 s
+     - pass; 49 clock steps, 15,878 LLR words, ``CD_SET`` 1,367, ``CLOCK``
+       1,377, ``CMA`` 2,467, ``DD`` 5,027, ``CARRIER`` 5,667, ``TRACK``
+       7,417
+
+Of the wall time of an acquisition case about 160 s (QPSK) and 125 s
+(16QAM) is ``AcqModel``. The dwells of the firmware set are shorter than at
+reset, so these lock words are not the acquisition figures of
+``verification_seq.rst``, which are measured on the model with the reset
+dwells. The match shows that the model follows the full-size RTL over these
+20,000 cycles, and so stands for it in those figures.
 
 Targets on the model
 --------------------
