@@ -19,56 +19,29 @@ module dsc_cd_hmul #(
 );
 
   localparam LANES = N / 8;
-  localparam PROD_W = X_W + C_W + 1;
-  localparam SUM_W = PROD_W;
   localparam FRAC = C_W - 2;
 
-  // products
-  reg                       prod_valid_reg;
-  reg  [         TAG_W-1:0] prod_tag_reg;
-  wire [3*LANES*PROD_W-1:0] products;
-
-  always @(posedge clk) begin
-    if (rst) prod_valid_reg <= 1'b0;
-    else if (tick) prod_valid_reg <= s_valid;
-  end
-
-  always @(posedge clk) begin
-    if (tick & s_valid) prod_tag_reg <= s_tag;
-  end
-
-  // sum, round half away from zero, saturate
+  // products, then sum, round half away from zero and saturate
+  reg                   prod_valid_reg;
+  reg [      TAG_W-1:0] prod_tag_reg;
   reg                   m_valid_reg;
   reg [      TAG_W-1:0] m_tag_reg;
   reg [2*LANES*X_W-1:0] m_data_reg;
 
   always @(posedge clk) begin
-    if (rst) m_valid_reg <= 1'b0;
-    else if (tick) m_valid_reg <= prod_valid_reg;
+    if (rst) begin
+      prod_valid_reg <= 1'b0;
+      m_valid_reg    <= 1'b0;
+    end else if (tick) begin
+      prod_valid_reg <= s_valid;
+      m_valid_reg    <= prod_valid_reg;
+    end
   end
 
   always @(posedge clk) begin
+    if (tick & s_valid) prod_tag_reg <= s_tag;
     if (tick & prod_valid_reg) m_tag_reg <= prod_tag_reg;
   end
-
-  localparam SHIFT_W = SUM_W - FRAC;
-
-  function [X_W-1:0] round_sat;
-    input signed [SUM_W-1:0] value;
-    // the fraction bits only decide the rounding
-    /* verilator lint_off UNUSEDSIGNAL */
-    reg signed [  SUM_W-1:0] biased;
-    /* verilator lint_on UNUSEDSIGNAL */
-    reg signed [SHIFT_W-1:0] shifted;
-    begin
-      biased = value + $signed({{(SUM_W - FRAC) {1'b0}}, 1'b1, {(FRAC - 1) {1'b0}}}) -
-          $signed({{(SUM_W - 1) {1'b0}}, value[SUM_W-1]});
-      shifted = biased[SUM_W-1:FRAC];
-      if (shifted[SHIFT_W-1:X_W-1] != {(SHIFT_W - X_W + 1) {shifted[SHIFT_W-1]}})
-        round_sat = {shifted[SHIFT_W-1], {(X_W - 1) {~shifted[SHIFT_W-1]}}};
-      else round_sat = shifted[X_W-1:0];
-    end
-  endfunction
 
   genvar k;
   generate
@@ -80,29 +53,25 @@ module dsc_cd_hmul #(
       wire signed [  X_W:0] x_sum = {x_re[X_W-1], x_re} + {x_im[X_W-1], x_im};
       wire signed [  C_W:0] h_sum = {h_re[C_W-1], h_re} + {h_im[C_W-1], h_im};
       wire signed [  C_W:0] h_diff = {h_im[C_W-1], h_im} - {h_re[C_W-1], h_re};
+      wire        [2*X_W-1:0] product;
 
       dsc_cmul #(
-          .A_W(X_W),
-          .B_W(C_W)
+          .A_W  (X_W),
+          .B_W  (C_W),
+          .OUT_W(X_W),
+          .SHIFT(FRAC),
+          .ROUND(`DSC_ROUND_HALF_AWAY),
+          .LIMIT(`DSC_LIMIT_FULL)
       ) u_cmul (
           .clk      (clk),
           .tick     (tick & s_valid),
           .s_a      ({x_sum, x_im, x_re}),
           .s_b      ({h_sum, h_diff, h_re}),
-          .m_product(products[3*k*PROD_W+:3*PROD_W])
+          .m_product(product)
       );
 
-      wire signed [PROD_W-1:0] k1 = products[(3*k)*PROD_W+:PROD_W];
-      wire signed [PROD_W-1:0] k2 = products[(3*k+1)*PROD_W+:PROD_W];
-      wire signed [PROD_W-1:0] k3 = products[(3*k+2)*PROD_W+:PROD_W];
-      wire signed [ SUM_W-1:0] sum_re = k1 - k3;
-      wire signed [ SUM_W-1:0] sum_im = k1 + k2;
-
       always @(posedge clk) begin
-        if (tick & prod_valid_reg) begin
-          m_data_reg[2*k*X_W+:X_W]     <= round_sat(sum_re);
-          m_data_reg[(2*k+1)*X_W+:X_W] <= round_sat(sum_im);
-        end
+        if (tick & prod_valid_reg) m_data_reg[2*k*X_W+:2*X_W] <= product;
       end
     end
   endgenerate

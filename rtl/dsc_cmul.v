@@ -1,12 +1,18 @@
+`include "dsc_defs.vh"
+
 module dsc_cmul #(
-    parameter A_W = 10,
-    parameter B_W = 12
+    parameter A_W   = 10,
+    parameter B_W   = 12,
+    parameter OUT_W = 0,
+    parameter SHIFT = 1,
+    parameter ROUND = `DSC_ROUND_HALF_UP,
+    parameter LIMIT = `DSC_LIMIT_WRAP
 ) (
-    input                      clk,
-    input                      tick,
-    input  [          3*A_W:0] s_a,
-    input  [        3*B_W+1:0] s_b,
-    output [3*(A_W+B_W+1)-1:0] m_product
+    input                                                   clk,
+    input                                                   tick,
+    input  [                                       3*A_W:0] s_a,
+    input  [                                     3*B_W+1:0] s_b,
+    output [(OUT_W == 0 ? 3 * (A_W + B_W + 1) : 2 * OUT_W)-1:0] m_product
 );
 
   localparam PROD_W = A_W + B_W + 1;
@@ -33,6 +39,43 @@ module dsc_cmul #(
     end
   end
 
-  assign m_product = {k3_reg, k2_reg, k1_reg};
+  // OUT_W = 0 hands the products to a caller that sums several of them
+  generate
+    if (OUT_W == 0) begin : g_products
+      assign m_product = {k3_reg, k2_reg, k1_reg};
+    end else begin : g_rounded
+      localparam SUM_W = PROD_W + 2;
+      localparam HIGH_W = SUM_W - SHIFT;
+      localparam signed [HIGH_W-1:0] OUT_MAX = (1 <<< (OUT_W - 1)) - 1;
+      localparam signed [HIGH_W-1:0] OUT_MIN = (LIMIT == `DSC_LIMIT_SYMMETRIC) ? -OUT_MAX : -OUT_MAX - 1;
+      localparam signed [SUM_W-1:0] HALF = 1 <<< (SHIFT - 1);
+
+      wire signed [SUM_W-1:0] k1_ext = {{2{k1_reg[PROD_W-1]}}, k1_reg};
+      wire signed [SUM_W-1:0] k2_ext = {{2{k2_reg[PROD_W-1]}}, k2_reg};
+      wire signed [SUM_W-1:0] k3_ext = {{2{k3_reg[PROD_W-1]}}, k3_reg};
+      wire signed [SUM_W-1:0] sum_re = k1_ext - k3_ext;
+      wire signed [SUM_W-1:0] sum_im = k1_ext + k2_ext;
+
+      function [OUT_W-1:0] round_limit;
+        input signed [SUM_W-1:0] value;
+        // the fraction bits only decide the rounding
+        /* verilator lint_off UNUSEDSIGNAL */
+        reg signed [SUM_W-1:0] biased;
+        /* verilator lint_on UNUSEDSIGNAL */
+        reg signed [HIGH_W-1:0] high;
+        begin
+          // half away from zero takes one off a negative value before the floor
+          if (ROUND == `DSC_ROUND_HALF_AWAY) biased = value + HALF - {{(SUM_W - 1) {1'b0}}, value[SUM_W-1]};
+          else biased = value + HALF;
+          high = biased[SUM_W-1:SHIFT];
+          if (LIMIT != `DSC_LIMIT_WRAP && high > OUT_MAX) round_limit = OUT_MAX[OUT_W-1:0];
+          else if (LIMIT != `DSC_LIMIT_WRAP && high < OUT_MIN) round_limit = OUT_MIN[OUT_W-1:0];
+          else round_limit = high[OUT_W-1:0];
+        end
+      endfunction
+
+      assign m_product = {round_limit(sum_im), round_limit(sum_re)};
+    end
+  endgenerate
 
 endmodule

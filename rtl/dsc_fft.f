@@ -1,6 +1,7 @@
 dsc_fft_round.v
 dsc_fft_sdf.v
 dsc_fft_w8.v
+dsc_cmul.v
 dsc_fft_twiddle.v
 dsc_fft_row_stage.v
 dsc_fft_row.v

@@ -30,7 +30,6 @@ module dsc_fft_row_stage #(
   localparam BF_W = IN_W + $clog2(RADIX);
   localparam LAST = (GROUP == RADIX);
   localparam COEF_W = 12;
-  localparam PROD_W = BF_W + COEF_W;
   localparam DEPTH = LAST ? 2 : 3;
 
   // twiddle W_GROUP^(p*m) of element g*GROUP + m*QUARTER + p
@@ -204,67 +203,42 @@ module dsc_fft_row_stage #(
         end
       end
     end else begin : g_twiddle
-      integer                       j;
-      reg signed [        BF_W-1:0] b_re;
-      reg signed [        BF_W-1:0] b_im;
-      reg signed [      COEF_W-1:0] cosine;
-      reg signed [      COEF_W-1:0] sine;
-      reg        [LANES*PROD_W-1:0] re_cos_next;
-      reg        [LANES*PROD_W-1:0] re_sin_next;
-      reg        [LANES*PROD_W-1:0] im_cos_next;
-      reg        [LANES*PROD_W-1:0] im_sin_next;
-      reg        [LANES*PROD_W-1:0] re_cos;
-      reg        [LANES*PROD_W-1:0] re_sin;
-      reg        [LANES*PROD_W-1:0] im_cos;
-      reg        [LANES*PROD_W-1:0] im_sin;
+      genvar lane;
 
-      // constant products
-      always @* begin
-        for (j = 0; j < LANES; j = j + 1) begin
-          b_re = bf_re[j*BF_W+:BF_W];
-          b_im = bf_im[j*BF_W+:BF_W];
-          cosine = COEFFICIENTS[j*2*COEF_W+COEF_W+:COEF_W];
-          sine = COEFFICIENTS[j*2*COEF_W+:COEF_W];
-          re_cos_next[j*PROD_W+:PROD_W] = b_re * cosine;
-          re_sin_next[j*PROD_W+:PROD_W] = b_re * sine;
-          im_cos_next[j*PROD_W+:PROD_W] = b_im * cosine;
-          im_sin_next[j*PROD_W+:PROD_W] = b_im * sine;
-        end
+      // constant products, rounded half away from zero and saturated; the
+      // forward transform multiplies by the conjugate of the table's coefficient
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+        localparam COSINE_LSB = lane * 2 * COEF_W + COEF_W;
+        localparam SINE_LSB = lane * 2 * COEF_W;
+        localparam signed [COEF_W:0] COSINE = {COEFFICIENTS[COSINE_LSB+COEF_W-1], COEFFICIENTS[COSINE_LSB+:COEF_W]};
+        localparam signed [COEF_W:0] SINE = {COEFFICIENTS[SINE_LSB+COEF_W-1], COEFFICIENTS[SINE_LSB+:COEF_W]};
+        localparam signed [COEF_W:0] COEF_IM = INVERSE ? SINE : -SINE;
+        localparam signed [COEF_W:0] COEF_SUM = COSINE + COEF_IM;
+        localparam signed [COEF_W:0] COEF_DIFF = COEF_IM - COSINE;
+
+        wire signed [   BF_W-1:0] b_re = bf_re[lane*BF_W+:BF_W];
+        wire signed [   BF_W-1:0] b_im = bf_im[lane*BF_W+:BF_W];
+        wire signed [     BF_W:0] b_sum = {b_re[BF_W-1], b_re} + {b_im[BF_W-1], b_im};
+        wire        [2*OUT_W-1:0] product;
+
+        dsc_cmul #(
+            .A_W  (BF_W),
+            .B_W  (COEF_W),
+            .OUT_W(OUT_W),
+            .SHIFT(FFT_TWIDDLE_FRAC + SHIFT),
+            .ROUND(`DSC_ROUND_HALF_AWAY),
+            .LIMIT(`DSC_LIMIT_FULL)
+        ) u_cmul (
+            .clk      (clk),
+            .tick     (tick & valid_reg[0]),
+            .s_a      ({b_sum, b_im, b_re}),
+            .s_b      ({COEF_SUM, COEF_DIFF, COSINE[COEF_W-1:0]}),
+            .m_product(product)
+        );
+
+        assign out_re[lane*OUT_W+:OUT_W] = product[0+:OUT_W];
+        assign out_im[lane*OUT_W+:OUT_W] = product[OUT_W+:OUT_W];
       end
-
-      always @(posedge clk) begin
-        if (tick && valid_reg[0]) begin
-          re_cos <= re_cos_next;
-          re_sin <= re_sin_next;
-          im_cos <= im_cos_next;
-          im_sin <= im_sin_next;
-        end
-      end
-
-      // sum, round, saturate
-      dsc_fft_round #(
-          .COUNT   (LANES),
-          .IN_W    (PROD_W),
-          .SHIFT   (FFT_TWIDDLE_FRAC + SHIFT),
-          .OUT_W   (OUT_W),
-          .SUBTRACT(INVERSE != 0)
-      ) u_round_re (
-          .addend_a(re_cos),
-          .addend_b(im_sin),
-          .result  (out_re)
-      );
-
-      dsc_fft_round #(
-          .COUNT   (LANES),
-          .IN_W    (PROD_W),
-          .SHIFT   (FFT_TWIDDLE_FRAC + SHIFT),
-          .OUT_W   (OUT_W),
-          .SUBTRACT(INVERSE == 0)
-      ) u_round_im (
-          .addend_a(im_cos),
-          .addend_b(re_sin),
-          .result  (out_im)
-      );
 
       always @(posedge clk) begin
         if (tick && valid_reg[1]) begin

@@ -17,7 +17,7 @@ module dsc_fft_twiddle #(
     output reg                     m_valid,
     output reg [              2:0] m_seq,
     output reg [       SIDE_W-1:0] m_side,
-    output reg [2*(N/8)*OUT_W-1:0] m_data
+    output     [2*(N/8)*OUT_W-1:0] m_data
 );
 
   `include "dsc_fft_twiddle.vh"
@@ -25,7 +25,6 @@ module dsc_fft_twiddle #(
   localparam LANES = N / 8;
   localparam STEP = FFT_TWIDDLE_POINTS / N;
   localparam COEF_W = 12;
-  localparam PROD_W = IN_W + COEF_W;
   localparam FRAC = FFT_TWIDDLE_FRAC;
 
   integer i;
@@ -106,84 +105,44 @@ module dsc_fft_twiddle #(
     end
   end
 
-  // products
-  reg signed [        IN_W-1:0] in_re;
-  reg signed [        IN_W-1:0] in_im;
-  reg signed [      COEF_W-1:0] cosine;
-  reg signed [      COEF_W-1:0] sine;
-  reg        [LANES*PROD_W-1:0] re_cos_next;
-  reg        [LANES*PROD_W-1:0] re_sin_next;
-  reg        [LANES*PROD_W-1:0] im_cos_next;
-  reg        [LANES*PROD_W-1:0] im_sin_next;
-  reg        [LANES*PROD_W-1:0] re_cos_reg;
-  reg        [LANES*PROD_W-1:0] re_sin_reg;
-  reg        [LANES*PROD_W-1:0] im_cos_reg;
-  reg        [LANES*PROD_W-1:0] im_sin_reg;
+  // products, rounded half away from zero and saturated; the forward
+  // transform multiplies by the conjugate of the table's coefficient
+  reg [2*LANES*OUT_W-1:0] out_reg;
 
-  always @* begin
-    for (i = 0; i < LANES; i = i + 1) begin
-      in_re = data_reg[2*i*IN_W+:IN_W];
-      in_im = data_reg[(2*i+1)*IN_W+:IN_W];
-      cosine = coef_reg[i*2*COEF_W+COEF_W+:COEF_W];
-      sine = coef_reg[i*2*COEF_W+:COEF_W];
-      re_cos_next[i*PROD_W+:PROD_W] = in_re * cosine;
-      re_sin_next[i*PROD_W+:PROD_W] = in_re * sine;
-      im_cos_next[i*PROD_W+:PROD_W] = in_im * cosine;
-      im_sin_next[i*PROD_W+:PROD_W] = in_im * sine;
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      wire signed [  IN_W-1:0] in_re = data_reg[2*lane*IN_W+:IN_W];
+      wire signed [  IN_W-1:0] in_im = data_reg[(2*lane+1)*IN_W+:IN_W];
+      wire signed [COEF_W-1:0] cosine = coef_reg[lane*2*COEF_W+COEF_W+:COEF_W];
+      wire signed [COEF_W-1:0] sine = coef_reg[lane*2*COEF_W+:COEF_W];
+      wire signed [    IN_W:0] in_sum = {in_re[IN_W-1], in_re} + {in_im[IN_W-1], in_im};
+      wire signed [  COEF_W:0] coef_im = INVERSE ? {sine[COEF_W-1], sine} : -{sine[COEF_W-1], sine};
+      wire signed [  COEF_W:0] coef_sum = {cosine[COEF_W-1], cosine} + coef_im;
+      wire signed [  COEF_W:0] coef_diff = coef_im - {cosine[COEF_W-1], cosine};
+      wire        [2*OUT_W-1:0] product;
+
+      dsc_cmul #(
+          .A_W  (IN_W),
+          .B_W  (COEF_W),
+          .OUT_W(OUT_W),
+          .SHIFT(FRAC),
+          .ROUND(`DSC_ROUND_HALF_AWAY),
+          .LIMIT(`DSC_LIMIT_FULL)
+      ) u_cmul (
+          .clk      (clk),
+          .tick     (tick & valid_a_reg),
+          .s_a      ({in_sum, in_im, in_re}),
+          .s_b      ({coef_sum, coef_diff, cosine}),
+          .m_product(product)
+      );
+
+      always @(posedge clk) begin
+        if (tick && valid_b_reg) out_reg[2*lane*OUT_W+:2*OUT_W] <= product;
+      end
     end
-  end
+  endgenerate
 
-  always @(posedge clk) begin
-    if (tick && valid_a_reg) begin
-      re_cos_reg <= re_cos_next;
-      re_sin_reg <= re_sin_next;
-      im_cos_reg <= im_cos_next;
-      im_sin_reg <= im_sin_next;
-    end
-  end
-
-  // sum, round, saturate
-  wire [LANES*OUT_W-1:0] out_re;
-  wire [LANES*OUT_W-1:0] out_im;
-  reg  [LANES*OUT_W-1:0] out_re_reg;
-  reg  [LANES*OUT_W-1:0] out_im_reg;
-
-  dsc_fft_round #(
-      .COUNT   (LANES),
-      .IN_W    (PROD_W),
-      .SHIFT   (FRAC),
-      .OUT_W   (OUT_W),
-      .SUBTRACT(INVERSE != 0)
-  ) u_round_re (
-      .addend_a(re_cos_reg),
-      .addend_b(im_sin_reg),
-      .result  (out_re)
-  );
-
-  dsc_fft_round #(
-      .COUNT   (LANES),
-      .IN_W    (PROD_W),
-      .SHIFT   (FRAC),
-      .OUT_W   (OUT_W),
-      .SUBTRACT(INVERSE == 0)
-  ) u_round_im (
-      .addend_a(im_cos_reg),
-      .addend_b(re_sin_reg),
-      .result  (out_im)
-  );
-
-  always @(posedge clk) begin
-    if (tick && valid_b_reg) begin
-      out_re_reg <= out_re;
-      out_im_reg <= out_im;
-    end
-  end
-
-  always @* begin
-    for (i = 0; i < LANES; i = i + 1) begin
-      m_data[2*i*OUT_W+:OUT_W]     = out_re_reg[i*OUT_W+:OUT_W];
-      m_data[(2*i+1)*OUT_W+:OUT_W] = out_im_reg[i*OUT_W+:OUT_W];
-    end
-  end
+  assign m_data = out_reg;
 
 endmodule

@@ -11,55 +11,46 @@ module dsc_foe_rotate (
     output signed [`DSC_EQ_W-1:0] m_im
 );
 
-  localparam PROD_W = `DSC_EQ_W + 10;
-  localparam SUM_W = PROD_W + 1;
-  localparam signed [SUM_W-1:0] HALF = 256;
-  localparam signed [SUM_W-10:0] OUT_MAX = 511;
-  localparam signed [SUM_W-10:0] OUT_MIN = -511;
+  localparam A_W = `DSC_EQ_W;
+  localparam B_W = 11;
 
-  reg signed [PROD_W-1:0] re_cos_reg;
-  reg signed [PROD_W-1:0] im_sin_reg;
-  reg signed [PROD_W-1:0] im_cos_reg;
-  reg signed [PROD_W-1:0] re_sin_reg;
-  // the low nine bits are rounded away
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [SUM_W-1:0] sum_re_reg;
-  reg signed [SUM_W-1:0] sum_im_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg signed [`DSC_EQ_W-1:0] out_re_reg;
-  reg signed [`DSC_EQ_W-1:0] out_im_reg;
+  // operands of (re + j im)(cos - j sin), pre-added; -sin - cos needs the
+  // eleventh bit of B_W when both are -512
+  reg  [    3*A_W:0] a_reg;
+  reg  [  3*B_W+1:0] b_reg;
+  wire [2*A_W-1:0] product;
+  reg  [2*A_W-1:0] out_reg;
 
-  wire signed [SUM_W-10:0] shift_re = sum_re_reg[SUM_W-1:9];
-  wire signed [SUM_W-10:0] shift_im = sum_im_reg[SUM_W-1:9];
-
-  function signed [`DSC_EQ_W-1:0] clamp;
-    input signed [SUM_W-10:0] value;
-    begin
-      if (value > OUT_MAX) clamp = OUT_MAX[`DSC_EQ_W-1:0];
-      else if (value < OUT_MIN) clamp = OUT_MIN[`DSC_EQ_W-1:0];
-      else clamp = value[`DSC_EQ_W-1:0];
-    end
-  endfunction
+  wire signed [B_W-1:0] cosine = {s_cos[9], s_cos};
+  wire signed [B_W-1:0] sine = {s_sin[9], s_sin};
 
   always @(posedge clk) begin
     if (tick) begin
-      // products
-      re_cos_reg <= s_re * s_cos;
-      im_sin_reg <= s_im * s_sin;
-      im_cos_reg <= s_im * s_cos;
-      re_sin_reg <= s_re * s_sin;
-
-      // sums with rounding
-      sum_re_reg <= re_cos_reg + im_sin_reg + HALF;
-      sum_im_reg <= im_cos_reg - re_sin_reg + HALF;
-
-      // shift and clamp
-      out_re_reg <= clamp(shift_re);
-      out_im_reg <= clamp(shift_im);
+      a_reg <= {{s_re[A_W-1], s_re} + {s_im[A_W-1], s_im}, s_im, s_re};
+      b_reg <= {{cosine[B_W-1], cosine} - {sine[B_W-1], sine}, -{sine[B_W-1], sine} - {cosine[B_W-1], cosine}, cosine};
     end
   end
 
-  assign m_re = out_re_reg;
-  assign m_im = out_im_reg;
+  dsc_cmul #(
+      .A_W  (A_W),
+      .B_W  (B_W),
+      .OUT_W(A_W),
+      .SHIFT(9),
+      .ROUND(`DSC_ROUND_HALF_UP),
+      .LIMIT(`DSC_LIMIT_SYMMETRIC)
+  ) u_cmul (
+      .clk      (clk),
+      .tick     (tick),
+      .s_a      (a_reg),
+      .s_b      (b_reg),
+      .m_product(product)
+  );
+
+  always @(posedge clk) begin
+    if (tick) out_reg <= product;
+  end
+
+  assign m_re = out_reg[0+:A_W];
+  assign m_im = out_reg[A_W+:A_W];
 
 endmodule

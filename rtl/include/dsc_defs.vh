@@ -41,6 +41,13 @@
 // sideband
 `define DSC_EPOCH_W 2
 
+// rounding and limiting of dsc_cmul
+`define DSC_ROUND_HALF_UP 0
+`define DSC_ROUND_HALF_AWAY 1
+`define DSC_LIMIT_WRAP 0
+`define DSC_LIMIT_FULL 1
+`define DSC_LIMIT_SYMMETRIC 2
+
 // register file
 `define DSC_APB_AW 12
 `define DSC_NUM_CFG 64
