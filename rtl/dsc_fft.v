@@ -1,10 +1,11 @@
 `include "dsc_defs.vh"
 
 module dsc_fft #(
-    parameter N     = 2048,
-    parameter IN_W  = 10,
-    parameter OUT_W = 14,
-    parameter TAG_W = 4
+    parameter N       = 2048,
+    parameter IN_W    = 10,
+    parameter OUT_W   = 14,
+    parameter TAG_W   = 4,
+    parameter INVERSE = 0
 ) (
     input                      clk,
     input                      rst,
@@ -19,10 +20,38 @@ module dsc_fft #(
 );
 
   localparam LANES = N / 8;
-  localparam DATA_W = IN_W + 4;
   localparam SIDE_W = TAG_W + 1;
-  localparam ROW_SIDE_W = TAG_W;
+  localparam STAGES = 6;
 
+  // stages in forward order; the inverse runs the chain backwards
+  localparam STAGE_SDF4 = 0;
+  localparam STAGE_W8 = 1;
+  localparam STAGE_SDF2 = 2;
+  localparam STAGE_SDF1 = 3;
+  localparam STAGE_TWIDDLE = 4;
+  localparam STAGE_ROW = 5;
+
+  // the forward transform carries one fraction bit from the input on
+  localparam HEAD_W = INVERSE ? IN_W : IN_W + 1;
+
+  function integer stage_kind;
+    input integer slot;
+    begin
+      stage_kind = INVERSE ? STAGES - 1 - slot : slot;
+    end
+  endfunction
+
+  // component width ahead of slot `slot`; each column stage adds a bit, and the
+  // forward twiddle drops the fraction bit again
+  function integer stage_width;
+    input integer slot;
+    begin
+      if (INVERSE) stage_width = (slot < 2) ? HEAD_W : HEAD_W + slot - 2;
+      else if (slot < STAGE_TWIDDLE + 1) stage_width = HEAD_W + slot;
+      else if (slot == STAGE_TWIDDLE + 1) stage_width = IN_W + 4;
+      else stage_width = OUT_W;
+    end
+  endfunction
 
   // row count and block tag
   wire [      2:0] count;
@@ -42,167 +71,202 @@ module dsc_fft #(
       .m_tag   (emit_tag)
   );
 
-  // one fraction bit
-  integer k;
-  reg [2*LANES*(IN_W+1)-1:0] doubled;
+  reg [2*LANES*HEAD_W-1:0] head;
 
-  always @* begin
-    for (k = 0; k < 2 * LANES; k = k + 1)
-    doubled[k*(IN_W+1)+:IN_W+1] = {s_data[k*IN_W+:IN_W], 1'b0};
-  end
+  generate
+    if (INVERSE) begin : g_plain
+      always @* head = s_data;
+    end else begin : g_fraction
+      integer k;
 
-  // column transform
-  wire                        sdf4_valid;
-  wire [                 2:0] sdf4_seq;
-  wire [          SIDE_W-1:0] sdf4_side;
-  wire [2*LANES*(IN_W+2)-1:0] sdf4_data;
-  wire                        w8_valid;
-  wire [                 2:0] w8_seq;
-  wire [          SIDE_W-1:0] w8_side;
-  wire [2*LANES*(IN_W+3)-1:0] w8_data;
-  wire                        sdf2_valid;
-  wire [                 2:0] sdf2_seq;
-  wire [          SIDE_W-1:0] sdf2_side;
-  wire [2*LANES*(IN_W+4)-1:0] sdf2_data;
-  wire                        sdf1_valid;
-  wire [                 2:0] sdf1_seq;
-  wire [          SIDE_W-1:0] sdf1_side;
-  wire [2*LANES*(IN_W+5)-1:0] sdf1_data;
+      always @* begin
+        for (k = 0; k < 2 * LANES; k = k + 1) head[k*HEAD_W+:HEAD_W] = {s_data[k*IN_W+:IN_W], 1'b0};
+      end
+    end
+  endgenerate
 
-  dsc_fft_sdf #(
-      .LANES (LANES),
-      .DELAY (4),
-      .IN_W  (IN_W + 1),
-      .OUT_W (IN_W + 2),
-      .ROTATE(0),
-      .SIDE_W(SIDE_W)
-  ) u_sdf4 (
-      .clk    (clk),
-      .rst    (rst),
-      .tick   (tick),
-      .s_valid(s_valid),
-      .s_seq  (count),
-      .s_side ({emit_tag, primed}),
-      .s_data (doubled),
-      .m_valid(sdf4_valid),
-      .m_seq  (sdf4_seq),
-      .m_side (sdf4_side),
-      .m_data (sdf4_data)
-  );
+  genvar slot;
+  generate
+    for (slot = 0; slot < STAGES; slot = slot + 1) begin : g_stage
+      localparam KIND = stage_kind(slot);
+      localparam STAGE_IN_W = stage_width(slot);
+      localparam STAGE_OUT_W = stage_width(slot + 1);
+      // the forward transform drops the primed flag where it gates the twiddle
+      localparam STAGE_SIDE_W = (!INVERSE && KIND >= STAGE_TWIDDLE) ? TAG_W : SIDE_W;
 
-  dsc_fft_w8 #(
-      .LANES  (LANES),
-      .IN_W   (IN_W + 2),
-      .OUT_W  (IN_W + 3),
-      .INVERSE(0),
-      .SIDE_W (SIDE_W)
-  ) u_w8 (
-      .clk    (clk),
-      .rst    (rst),
-      .tick   (tick),
-      .s_valid(sdf4_valid),
-      .s_seq  (sdf4_seq),
-      .s_side (sdf4_side),
-      .s_data (sdf4_data),
-      .m_valid(w8_valid),
-      .m_seq  (w8_seq),
-      .m_side (w8_side),
-      .m_data (w8_data)
-  );
+      wire                           in_valid;
+      wire [                    2:0] in_seq;
+      wire [       STAGE_SIDE_W-1:0] in_side;
+      wire [2*LANES*STAGE_IN_W-1:0]  in_data;
+      wire                           valid;
+      wire [                    2:0] seq;
+      wire [       STAGE_SIDE_W-1:0] side;
+      wire [2*LANES*STAGE_OUT_W-1:0] data;
 
-  dsc_fft_sdf #(
-      .LANES (LANES),
-      .DELAY (2),
-      .IN_W  (IN_W + 3),
-      .OUT_W (IN_W + 4),
-      .ROTATE(0),
-      .SIDE_W(SIDE_W)
-  ) u_sdf2 (
-      .clk    (clk),
-      .rst    (rst),
-      .tick   (tick),
-      .s_valid(w8_valid),
-      .s_seq  (w8_seq),
-      .s_side (w8_side),
-      .s_data (w8_data),
-      .m_valid(sdf2_valid),
-      .m_seq  (sdf2_seq),
-      .m_side (sdf2_side),
-      .m_data (sdf2_data)
-  );
+      if (slot == 0) begin : g_head
+        assign in_valid = s_valid;
+        assign in_seq   = count;
+        assign in_side  = {emit_tag, primed};
+        assign in_data  = head;
+      end else if (KIND == STAGE_TWIDDLE && !INVERSE) begin : g_primed
+        // only rows of blocks that started after reset go on to the twiddle
+        assign in_valid = g_stage[slot-1].valid & g_stage[slot-1].side[0];
+        assign in_seq   = g_stage[slot-1].seq;
+        assign in_side  = g_stage[slot-1].side[SIDE_W-1:1];
+        assign in_data  = g_stage[slot-1].data;
+      end else begin : g_chain
+        assign in_valid = g_stage[slot-1].valid;
+        assign in_seq   = g_stage[slot-1].seq;
+        assign in_side  = g_stage[slot-1].side;
+        assign in_data  = g_stage[slot-1].data;
+      end
 
-  dsc_fft_sdf #(
-      .LANES (LANES),
-      .DELAY (1),
-      .IN_W  (IN_W + 4),
-      .OUT_W (IN_W + 5),
-      .ROTATE(1),
-      .SIDE_W(SIDE_W)
-  ) u_sdf1 (
-      .clk    (clk),
-      .rst    (rst),
-      .tick   (tick),
-      .s_valid(sdf2_valid),
-      .s_seq  (sdf2_seq),
-      .s_side (sdf2_side),
-      .s_data (sdf2_data),
-      .m_valid(sdf1_valid),
-      .m_seq  (sdf1_seq),
-      .m_side (sdf1_side),
-      .m_data (sdf1_data)
-  );
+      if (KIND == STAGE_ROW) begin : g_row
+        dsc_fft_row #(
+            .LANES  (LANES),
+            .INVERSE(INVERSE),
+            .DATA_W (STAGE_IN_W),
+            .OUT_W  (STAGE_OUT_W),
+            .SIDE_W (STAGE_SIDE_W)
+        ) u_row (
+            .clk    (clk),
+            .rst    (rst),
+            .tick   (tick),
+            .s_valid(in_valid),
+            .s_seq  (in_seq),
+            .s_side (in_side),
+            .s_data (in_data),
+            .m_valid(valid),
+            .m_seq  (seq),
+            .m_side (side),
+            .m_data (data)
+        );
+      end else if (KIND == STAGE_TWIDDLE) begin : g_twiddle
+        dsc_fft_twiddle #(
+            .N      (N),
+            .IN_W   (STAGE_IN_W),
+            .OUT_W  (STAGE_OUT_W),
+            .INVERSE(INVERSE),
+            .SIDE_W (STAGE_SIDE_W)
+        ) u_twiddle (
+            .clk    (clk),
+            .rst    (rst),
+            .tick   (tick),
+            .s_valid(in_valid),
+            .s_seq  (in_seq),
+            .s_side (in_side),
+            .s_data (in_data),
+            .m_valid(valid),
+            .m_seq  (seq),
+            .m_side (side),
+            .m_data (data)
+        );
+      end else if (KIND == STAGE_W8) begin : g_w8
+        dsc_fft_w8 #(
+            .LANES  (LANES),
+            .IN_W   (STAGE_IN_W),
+            .OUT_W  (STAGE_OUT_W),
+            .INVERSE(INVERSE),
+            .SIDE_W (STAGE_SIDE_W)
+        ) u_w8 (
+            .clk    (clk),
+            .rst    (rst),
+            .tick   (tick),
+            .s_valid(in_valid),
+            .s_seq  (in_seq),
+            .s_side (in_side),
+            .s_data (in_data),
+            .m_valid(valid),
+            .m_seq  (seq),
+            .m_side (side),
+            .m_data (data)
+        );
+      end else begin : g_sdf
+        // -j ahead of the last forward butterfly, +j ahead of the second inverse one
+        localparam DELAY = (KIND == STAGE_SDF4) ? 4 : (KIND == STAGE_SDF2) ? 2 : 1;
+        localparam ROTATE = INVERSE ? ((KIND == STAGE_SDF2) ? 2 : 0) : ((KIND == STAGE_SDF1) ? 1 : 0);
 
-  // general twiddle, only for rows of blocks that started after reset
-  wire                      twiddle_valid;
-  wire [               2:0] twiddle_seq;
-  wire [    ROW_SIDE_W-1:0] twiddle_side;
-  wire [2*LANES*DATA_W-1:0] twiddle_data;
+        dsc_fft_sdf #(
+            .LANES (LANES),
+            .DELAY (DELAY),
+            .IN_W  (STAGE_IN_W),
+            .OUT_W (STAGE_OUT_W),
+            .ROTATE(ROTATE),
+            .SIDE_W(STAGE_SIDE_W)
+        ) u_sdf (
+            .clk    (clk),
+            .rst    (rst),
+            .tick   (tick),
+            .s_valid(in_valid),
+            .s_seq  (in_seq),
+            .s_side (in_side),
+            .s_data (in_data),
+            .m_valid(valid),
+            .m_seq  (seq),
+            .m_side (side),
+            .m_data (data)
+        );
+      end
+    end
+  endgenerate
 
-  dsc_fft_twiddle #(
-      .N      (N),
-      .IN_W   (IN_W + 5),
-      .OUT_W  (DATA_W),
-      .INVERSE(0),
-      .SIDE_W (ROW_SIDE_W)
-  ) u_twiddle (
-      .clk    (clk),
-      .rst    (rst),
-      .tick   (tick),
-      .s_valid(sdf1_valid & sdf1_side[0]),
-      .s_seq  (sdf1_seq),
-      .s_side (sdf1_side[SIDE_W-1:1]),
-      .s_data (sdf1_data),
-      .m_valid(twiddle_valid),
-      .m_seq  (twiddle_seq),
-      .m_side (twiddle_side),
-      .m_data (twiddle_data)
-  );
+  wire             last_valid = g_stage[STAGES-1].valid;
+  wire [      2:0] last_seq = g_stage[STAGES-1].seq;
+  wire [TAG_W-1:0] last_tag = g_stage[STAGES-1].side[TAG_W+INVERSE-1:INVERSE];
 
-  // row transform
-  wire [           2:0] row_seq;
-  wire [ROW_SIDE_W-1:0] row_side;
+  generate
+    if (INVERSE) begin : g_scale
+      // output scaling, only rows of blocks that started after reset
+      localparam COL_W = IN_W + 4;
+      localparam OUT_SHIFT = 4;
 
-  dsc_fft_row #(
-      .LANES  (LANES),
-      .INVERSE(0),
-      .DATA_W (DATA_W),
-      .OUT_W  (OUT_W),
-      .SIDE_W (ROW_SIDE_W)
-  ) u_row (
-      .clk    (clk),
-      .rst    (rst),
-      .tick   (tick),
-      .s_valid(twiddle_valid),
-      .s_seq  (twiddle_seq),
-      .s_side (twiddle_side),
-      .s_data (twiddle_data),
-      .m_valid(m_valid),
-      .m_seq  (row_seq),
-      .m_side (row_side),
-      .m_data (m_data)
-  );
+      wire                     last_primed = g_stage[STAGES-1].side[0];
+      wire                     out_load = tick & last_valid & last_primed;
+      reg                      valid_reg;
+      reg  [              2:0] row_reg;
+      reg  [        TAG_W-1:0] tag_reg;
+      wire [2*LANES*OUT_W-1:0] scaled;
+      reg  [2*LANES*OUT_W-1:0] out_reg;
 
-  assign m_row = {row_seq[0], row_seq[1], row_seq[2]};
-  assign m_tag = row_side;
+      always @(posedge clk) begin
+        if (rst) valid_reg <= 1'b0;
+        else if (tick) valid_reg <= last_valid & last_primed;
+      end
+
+      always @(posedge clk) begin
+        if (out_load) begin
+          row_reg <= last_seq;
+          tag_reg <= last_tag;
+        end
+      end
+
+      dsc_fft_round #(
+          .COUNT   (2 * LANES),
+          .IN_W    (COL_W),
+          .SHIFT   (OUT_SHIFT),
+          .OUT_W   (OUT_W),
+          .SUBTRACT(0)
+      ) u_round (
+          .addend_a(g_stage[STAGES-1].data),
+          .addend_b({(2 * LANES) {{COL_W{1'b0}}}}),
+          .result  (scaled)
+      );
+
+      always @(posedge clk) begin
+        if (out_load) out_reg <= scaled;
+      end
+
+      assign m_valid = valid_reg;
+      assign m_row   = row_reg;
+      assign m_tag   = tag_reg;
+      assign m_data  = out_reg;
+    end else begin : g_bit_reverse
+      // rows leave in bit-reversed order
+      assign m_valid = last_valid;
+      assign m_row   = {last_seq[0], last_seq[1], last_seq[2]};
+      assign m_tag   = last_tag;
+      assign m_data  = g_stage[STAGES-1].data;
+    end
+  endgenerate
 
 endmodule

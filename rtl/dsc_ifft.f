@@ -1,8 +1,2 @@
-dsc_fft_round.v
-dsc_fft_sdf.v
-dsc_fft_w8.v
-dsc_fft_twiddle.v
-dsc_fft_row_stage.v
-dsc_fft_row.v
-dsc_fft_seq.v
+-f dsc_fft.f
 dsc_ifft.v
