@@ -143,6 +143,7 @@ of them.
 Assertions
 ----------
 
-``rtl/sva/dsc_mimo_chk.sv`` checks that ``m_eq_valid``, ``m_eq_first`` and
+``rtl/sva/dsc_mimo_chk.sv`` binds the shared pipeline checker
+``dsc_pipe_chk``, which checks that ``m_eq_valid``, ``m_eq_first`` and
 ``m_eq_epoch`` follow the input sideband six ticks later, that no output
 changes in a cycle without a tick, and that reset clears ``m_eq_valid``.
