@@ -17,6 +17,7 @@ from . import adapt as adapt_unit
 from . import channel
 from . import cpr as cpr_unit
 from . import demap as demap_unit
+from . import fft as fft_unit
 from . import fixed
 from . import floatchain
 from . import foe as foe_unit
@@ -56,16 +57,9 @@ SHIPPED = Widths()
 NAMES = [f.name for f in dc_fields(Widths)]
 
 
-def rnd(v, s):
-    """Round half away from zero after a right shift by s; a negative s shifts left exactly."""
-    v = np.asarray(v, dtype=np.int64)
-    if s <= 0:
-        return v << (-s)
-    return (v + (1 << (s - 1)) - (v < 0)) >> s
-
-
-def sat(v, w):
-    return fixed.sat(v, w)
+rnd = fft_unit.rnd
+sat = fft_unit.sat
+Twiddles = fft_unit.Twiddles
 
 
 def round_up(v, s):
@@ -229,126 +223,6 @@ def fe_register_set(settings, P, w=SHIPPED):
 # transforms
 
 
-def radices(M):
-    stages = int(round(math.log2(M)))
-    return [4] * (stages // 2) if stages % 2 == 0 else [2] + [4] * (stages // 2)
-
-
-def digit_reverse(M):
-    rad = radices(M)
-    G = M
-    qs = []
-    for rho in rad:
-        qs.append(G // rho)
-        G //= rho
-    perm = np.zeros(M, dtype=np.int64)
-    for i in range(M):
-        rest = i
-        k = 0
-        weight = 1
-        for rho, Q in zip(rad, qs):
-            m = rest // Q
-            rest -= m * Q
-            k += m * weight
-            weight *= rho
-        perm[k] = i
-    return perm
-
-
-class Twiddles:
-    """Table of 2048 entries and the W_8 constant with `width` bits, 2 of them integer."""
-
-    def __init__(self, width):
-        self.frac = width - 2
-        scale = float(1 << self.frac)
-        t = np.arange(2048)
-        self.cos = np.array([math.floor(scale * math.cos(2 * math.pi * k / 2048) + 0.5) for k in t], np.int64)
-        self.sin = np.array([math.floor(scale * math.sin(2 * math.pi * k / 2048) + 0.5) for k in t], np.int64)
-        self.c8_frac = self.frac - 2
-        self.c8 = math.floor((1 << self.c8_frac) / math.sqrt(2.0) + 0.5)
-
-    def multiply(self, re, im, t, inverse, shift, width):
-        c = self.cos[t % 2048]
-        s = self.sin[t % 2048]
-        if inverse:
-            pr = re * c - im * s
-            pi = re * s + im * c
-        else:
-            pr = re * c + im * s
-            pi = im * c - re * s
-        return sat(rnd(pr, self.frac + shift), width), sat(rnd(pi, self.frac + shift), width)
-
-    def rot8(self, re, im, k, inverse):
-        c, f = self.c8, self.c8_frac
-        if k == 0:
-            return re, im
-        if not inverse:
-            if k == 1:
-                return rnd(c * (re + im), f), rnd(c * (im - re), f)
-            if k == 2:
-                return im, -re
-            return rnd(c * (im - re), f), -rnd(c * (re + im), f)
-        if k == 1:
-            return rnd(c * (re - im), f), rnd(c * (re + im), f)
-        if k == 2:
-            return -im, re
-        return -rnd(c * (re + im), f), rnd(c * (re - im), f)
-
-
-def cmul_j(re, im, k):
-    k %= 4
-    if k == 0:
-        return re, im
-    if k == 1:
-        return -im, re
-    if k == 2:
-        return -re, -im
-    return im, -re
-
-
-def row_transform(re, im, inverse, width, tw):
-    lead = re.shape[:-1]
-    M = re.shape[-1]
-    G = M
-    rad = radices(M)
-    for r, rho in enumerate(rad):
-        Q = G // rho
-        last = r == len(rad) - 1
-        shift = 1 if (rho == 4 or not inverse) else 0
-        zr = re.reshape(lead + (M // G, rho, Q))
-        zi = im.reshape(lead + (M // G, rho, Q))
-        out_r = np.empty_like(zr)
-        out_i = np.empty_like(zi)
-        p = np.arange(Q)
-        for m in range(rho):
-            br = np.zeros(lead + (M // G, Q), dtype=np.int64)
-            bi = np.zeros_like(br)
-            for q in range(rho):
-                k = (q * m) * (1 if inverse else 3) if rho == 4 else 2 * q * m
-                tr, ti = cmul_j(zr[..., q, :], zi[..., q, :], k)
-                br = br + tr
-                bi = bi + ti
-            if last:
-                out_r[..., m, :] = sat(rnd(br, shift), width)
-                out_i[..., m, :] = sat(rnd(bi, shift), width)
-            else:
-                t = (p * m * 2048 // G) % 2048
-                out_r[..., m, :], out_i[..., m, :] = tw.multiply(br, bi, t, inverse, shift, width)
-        re = out_r.reshape(lead + (M,))
-        im = out_i.reshape(lead + (M,))
-        G = Q
-    perm = digit_reverse(M)
-    return re[..., perm], im[..., perm]
-
-
-def general_twiddle(re, im, N, inverse, width, tw):
-    M = N // 8
-    k1 = np.arange(8)[:, None]
-    n2 = np.arange(M)[None, :]
-    t = (n2 * k1 * (2048 // N)) % 2048
-    return tw.multiply(re, im, t, inverse, 0, width)
-
-
 def forward(xr, xi, N, w=SHIPPED, tw=None):
     """Forward transform of FE rows (..., 8, M) of width fe_w; rows by k1, width fft_out_w."""
     tw = tw or Twiddles(w.twiddle_w)
@@ -356,26 +230,9 @@ def forward(xr, xi, N, w=SHIPPED, tw=None):
     lift = (internal - 14) - (w.fe_w - 10)
     ar = rnd(2 * np.asarray(xr, dtype=np.int64), -lift)
     ai = rnd(2 * np.asarray(xi, dtype=np.int64), -lift)
-    u = [(ar[..., p, :] + ar[..., p + 4, :], ai[..., p, :] + ai[..., p + 4, :]) for p in range(4)]
-    v = [tw.rot8(ar[..., p, :] - ar[..., p + 4, :], ai[..., p, :] - ai[..., p + 4, :], p, False) for p in range(4)]
-    rows = [None] * 8
-    for h, ks in ((u, (0, 4, 2, 6)), (v, (1, 5, 3, 7))):
-        e0 = (h[0][0] + h[2][0], h[0][1] + h[2][1])
-        e1 = (h[1][0] + h[3][0], h[1][1] + h[3][1])
-        f0 = (h[0][0] - h[2][0], h[0][1] - h[2][1])
-        f1 = cmul_j(h[1][0] - h[3][0], h[1][1] - h[3][1], 3)
-        outs = [
-            (e0[0] + e1[0], e0[1] + e1[1]),
-            (e0[0] - e1[0], e0[1] - e1[1]),
-            (f0[0] + f1[0], f0[1] + f1[1]),
-            (f0[0] - f1[0], f0[1] - f1[1]),
-        ]
-        for k1, val in zip(ks, outs):
-            rows[k1] = val
-    br = np.stack([r[0] for r in rows], axis=-2)
-    bi = np.stack([r[1] for r in rows], axis=-2)
-    br, bi = general_twiddle(br, bi, N, False, internal, tw)
-    br, bi = row_transform(br, bi, False, internal, tw)
+    br, bi = fft_unit.forward_columns(ar, ai, tw)
+    br, bi = fft_unit.general_twiddle(br, bi, N, False, internal, tw)
+    br, bi = fft_unit.row_transform(br, bi, False, internal, tw)
     drop = (internal - 14) - (w.fft_out_w - 14)
     return sat(rnd(br, drop), w.fft_out_w), sat(rnd(bi, drop), w.fft_out_w)
 
@@ -384,35 +241,13 @@ def inverse(Xr, Xi, N, w=SHIPPED, tw=None):
     """Inverse transform of rows by k1 of width spec_w; rows by n1 of width cd_w."""
     tw = tw or Twiddles(w.twiddle_w)
     B = w.spec_w
-    br, bi = row_transform(np.asarray(Xr, np.int64), np.asarray(Xi, np.int64), True, B, tw)
-    br, bi = general_twiddle(br, bi, N, True, B, tw)
-    c = [(br[..., bitrev3(t), :], bi[..., bitrev3(t), :]) for t in range(8)]
-    z = [None] * 8
-    for k in range(4):
-        a, b = c[2 * k], c[2 * k + 1]
-        z[2 * k] = (a[0] + b[0], a[1] + b[1])
-        z[2 * k + 1] = (a[0] - b[0], a[1] - b[1])
-    y = [None] * 8
-    for base in (0, 4):
-        for i in (0, 1):
-            h = z[base + 2 + i]
-            if i == 1:
-                h = cmul_j(h[0], h[1], 1)
-            y[base + i] = (z[base + i][0] + h[0], z[base + i][1] + h[1])
-            y[base + 2 + i] = (z[base + i][0] - h[0], z[base + i][1] - h[1])
-    x = [None] * 8
-    for i in range(4):
-        h = tw.rot8(y[4 + i][0], y[4 + i][1], i, True)
-        x[i] = (y[i][0] + h[0], y[i][1] + h[1])
-        x[i + 4] = (y[i][0] - h[0], y[i][1] - h[1])
+    br, bi = fft_unit.row_transform(np.asarray(Xr, np.int64), np.asarray(Xi, np.int64), True, B, tw)
+    br, bi = fft_unit.general_twiddle(br, bi, N, True, B, tw)
+    x = fft_unit.inverse_columns(br, bi, tw)
     drop = 4 + (w.spec_w - 14) - (w.cd_w - 10)
     xr = np.stack([sat(rnd(v[0], drop), w.cd_w) for v in x], axis=-2)
     xi = np.stack([sat(rnd(v[1], drop), w.cd_w) for v in x], axis=-2)
     return xr, xi
-
-
-def bitrev3(t):
-    return (0, 4, 2, 6, 1, 5, 3, 7)[t]
 
 
 # coefficients
