@@ -1,5 +1,6 @@
 dsc_fft_round.v
 dsc_fft_sdf.v
+dsc_fft_side.v
 dsc_fft_w8.v
 dsc_cmul.v
 dsc_fft_twiddle.v

@@ -74,56 +74,49 @@ module dsc_fft_row #(
     for (r = 0; r < STAGES; r = r + 1) begin : g_stage
       localparam integer RADIX = stage_radix(r);
       localparam integer SHIFT = (INVERSE != 0 && RADIX == 2) ? 0 : 1;
+      localparam integer STAGE_OUT_W = (r < STAGES - 1) ? DATA_W : LAST_W;
 
-      if (r < STAGES - 1) begin : g_mid
-        dsc_fft_row_stage #(
-            .LANES  (LANES),
-            .RADIX  (RADIX),
-            .GROUP  (stage_group(r)),
-            .SHIFT  (SHIFT),
-            .INVERSE(INVERSE),
-            .IN_W   (DATA_W),
-            .OUT_W  (DATA_W),
-            .SIDE_W (SIDE_W)
-        ) u_stage (
-            .clk    (clk),
-            .rst    (rst),
-            .tick   (tick),
-            .s_valid(stage_valid[r]),
-            .s_seq  (stage_seq[r]),
-            .s_side (stage_side[r]),
-            .s_data (stage_data[r]),
-            .m_valid(stage_valid[r+1]),
-            .m_seq  (stage_seq[r+1]),
-            .m_side (stage_side[r+1]),
-            .m_data (stage_data[r+1])
-        );
-      end else begin : g_last
-        dsc_fft_row_stage #(
-            .LANES  (LANES),
-            .RADIX  (RADIX),
-            .GROUP  (stage_group(r)),
-            .SHIFT  (SHIFT),
-            .INVERSE(INVERSE),
-            .IN_W   (DATA_W),
-            .OUT_W  (LAST_W),
-            .SIDE_W (SIDE_W)
-        ) u_stage (
-            .clk    (clk),
-            .rst    (rst),
-            .tick   (tick),
-            .s_valid(stage_valid[r]),
-            .s_seq  (stage_seq[r]),
-            .s_side (stage_side[r]),
-            .s_data (stage_data[r]),
-            .m_valid(m_valid),
-            .m_seq  (m_seq),
-            .m_side (m_side),
-            .m_data (last_data)
-        );
+      wire                           valid;
+      wire [                    2:0] seq;
+      wire [             SIDE_W-1:0] side;
+      wire [2*LANES*STAGE_OUT_W-1:0] data;
+
+      dsc_fft_row_stage #(
+          .LANES  (LANES),
+          .RADIX  (RADIX),
+          .GROUP  (stage_group(r)),
+          .SHIFT  (SHIFT),
+          .INVERSE(INVERSE),
+          .IN_W   (DATA_W),
+          .OUT_W  (STAGE_OUT_W),
+          .SIDE_W (SIDE_W)
+      ) u_stage (
+          .clk    (clk),
+          .rst    (rst),
+          .tick   (tick),
+          .s_valid(stage_valid[r]),
+          .s_seq  (stage_seq[r]),
+          .s_side (stage_side[r]),
+          .s_data (stage_data[r]),
+          .m_valid(valid),
+          .m_seq  (seq),
+          .m_side (side),
+          .m_data (data)
+      );
+
+      if (r < STAGES - 1) begin : g_next
+        assign stage_valid[r+1] = valid;
+        assign stage_seq[r+1]   = seq;
+        assign stage_side[r+1]  = side;
+        assign stage_data[r+1]  = data;
       end
     end
   endgenerate
+
+  assign m_valid   = g_stage[STAGES-1].valid;
+  assign m_seq     = g_stage[STAGES-1].seq;
+  assign m_side    = g_stage[STAGES-1].side;
+  assign last_data = g_stage[STAGES-1].data;
 
   // natural order
   function [LANES*LOG2_LANES-1:0] bin_order;

@@ -47,33 +47,30 @@ module dsc_fft_row_stage #(
 
   localparam [LANES*2*COEF_W-1:0] COEFFICIENTS = stage_coefficients(STEP);
 
-  integer d;
   integer f;
   integer e;
   integer base;
   integer k;
 
-  // sideband, stage d in slot d
-  localparam INFO_W = 3 + SIDE_W;
+  // sideband
+  wire [DEPTH-1:0] stage_valid;
 
-  reg [       DEPTH-1:0] valid_reg;
-  reg [DEPTH*INFO_W-1:0] info_reg;
+  dsc_fft_side #(
+      .DEPTH (DEPTH),
+      .SIDE_W(SIDE_W)
+  ) u_side (
+      .clk    (clk),
+      .rst    (rst),
+      .tick   (tick),
+      .s_valid(s_valid),
+      .s_seq  (s_seq),
+      .s_side (s_side),
+      .m_valid(stage_valid),
+      .m_seq  (m_seq),
+      .m_side (m_side)
+  );
 
-  always @(posedge clk) begin
-    if (rst) valid_reg <= {DEPTH{1'b0}};
-    else if (tick) valid_reg <= {valid_reg[DEPTH-2:0], s_valid};
-  end
-
-  always @(posedge clk) begin
-    if (tick && s_valid) info_reg[INFO_W-1:0] <= {s_side, s_seq};
-    for (d = 1; d < DEPTH; d = d + 1) begin
-      if (tick && valid_reg[d-1]) info_reg[d*INFO_W+:INFO_W] <= info_reg[(d-1)*INFO_W+:INFO_W];
-    end
-  end
-
-  assign m_valid = valid_reg[DEPTH-1];
-  assign m_seq   = info_reg[(DEPTH-1)*INFO_W+:3];
-  assign m_side  = info_reg[(DEPTH-1)*INFO_W+3+:SIDE_W];
+  assign m_valid = stage_valid[DEPTH-1];
 
   // component of a row, sign-extended to the butterfly width
   function signed [BF_W-1:0] element;
@@ -197,7 +194,7 @@ module dsc_fft_row_stage #(
       );
 
       always @(posedge clk) begin
-        if (tick && valid_reg[0]) begin
+        if (tick && stage_valid[0]) begin
           out_re_reg <= out_re;
           out_im_reg <= out_im;
         end
@@ -230,7 +227,7 @@ module dsc_fft_row_stage #(
             .LIMIT(`DSC_LIMIT_FULL)
         ) u_cmul (
             .clk      (clk),
-            .tick     (tick & valid_reg[0]),
+            .tick     (tick & stage_valid[0]),
             .s_a      ({b_sum, b_im, b_re}),
             .s_b      ({COEF_SUM, COEF_DIFF, COSINE[COEF_W-1:0]}),
             .m_product(product)
@@ -241,7 +238,7 @@ module dsc_fft_row_stage #(
       end
 
       always @(posedge clk) begin
-        if (tick && valid_reg[1]) begin
+        if (tick && stage_valid[1]) begin
           out_re_reg <= out_re;
           out_im_reg <= out_im;
         end

@@ -14,9 +14,9 @@ module dsc_fft_twiddle #(
     input      [              2:0] s_seq,
     input      [       SIDE_W-1:0] s_side,
     input      [ 2*(N/8)*IN_W-1:0] s_data,
-    output reg                     m_valid,
-    output reg [              2:0] m_seq,
-    output reg [       SIDE_W-1:0] m_side,
+    output                         m_valid,
+    output     [              2:0] m_seq,
+    output     [       SIDE_W-1:0] m_side,
     output     [2*(N/8)*OUT_W-1:0] m_data
 );
 
@@ -51,39 +51,27 @@ module dsc_fft_twiddle #(
   wire [       2:0] row = {s_seq[0], s_seq[1], s_seq[2]};
 
   // sideband
-  reg               valid_a_reg;
-  reg               valid_b_reg;
-  reg  [       2:0] seq_a_reg;
-  reg  [       2:0] seq_b_reg;
-  reg  [SIDE_W-1:0] side_a_reg;
-  reg  [SIDE_W-1:0] side_b_reg;
+  wire [2:0] stage_valid;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      valid_a_reg <= 1'b0;
-      valid_b_reg <= 1'b0;
-      m_valid     <= 1'b0;
-    end else if (tick) begin
-      valid_a_reg <= s_valid;
-      valid_b_reg <= valid_a_reg;
-      m_valid     <= valid_b_reg;
-    end
-  end
+  dsc_fft_side #(
+      .DEPTH (3),
+      .SIDE_W(SIDE_W)
+  ) u_side (
+      .clk    (clk),
+      .rst    (rst),
+      .tick   (tick),
+      .s_valid(s_valid),
+      .s_seq  (s_seq),
+      .s_side (s_side),
+      .m_valid(stage_valid),
+      .m_seq  (m_seq),
+      .m_side (m_side)
+  );
 
-  always @(posedge clk) begin
-    if (tick && s_valid) begin
-      seq_a_reg  <= s_seq;
-      side_a_reg <= s_side;
-    end
-    if (tick && valid_a_reg) begin
-      seq_b_reg  <= seq_a_reg;
-      side_b_reg <= side_a_reg;
-    end
-    if (tick && valid_b_reg) begin
-      m_seq  <= seq_b_reg;
-      m_side <= side_b_reg;
-    end
-  end
+  wire valid_a = stage_valid[0];
+  wire valid_b = stage_valid[1];
+
+  assign m_valid = stage_valid[2];
 
   // coefficient select
   reg [2*LANES*IN_W-1:0] data_reg;
@@ -131,14 +119,14 @@ module dsc_fft_twiddle #(
           .LIMIT(`DSC_LIMIT_FULL)
       ) u_cmul (
           .clk      (clk),
-          .tick     (tick & valid_a_reg),
+          .tick     (tick & valid_a),
           .s_a      ({in_sum, in_im, in_re}),
           .s_b      ({coef_sum, coef_diff, cosine}),
           .m_product(product)
       );
 
       always @(posedge clk) begin
-        if (tick && valid_b_reg) out_reg[2*lane*OUT_W+:2*OUT_W] <= product;
+        if (tick && valid_b) out_reg[2*lane*OUT_W+:2*OUT_W] <= product;
       end
     end
   endgenerate

@@ -14,9 +14,9 @@ module dsc_fft_w8 #(
     input      [              2:0] s_seq,
     input      [       SIDE_W-1:0] s_side,
     input      [ 2*LANES*IN_W-1:0] s_data,
-    output reg                     m_valid,
-    output reg [              2:0] m_seq,
-    output reg [       SIDE_W-1:0] m_side,
+    output                         m_valid,
+    output     [              2:0] m_seq,
+    output     [       SIDE_W-1:0] m_side,
     output     [2*LANES*OUT_W-1:0] m_data
 );
 
@@ -33,34 +33,29 @@ module dsc_fft_w8 #(
   // rotation by W_8^(+-p) for elements at positions 4 + p
   wire    [       1:0] code = s_seq[2] ? s_seq[1:0] : 2'd0;
   reg                  rotate_reg;
-  reg                  valid_reg;
-  reg     [       2:0] seq_reg;
-  reg     [SIDE_W-1:0] side_reg;
+  wire    [       1:0] stage_valid;
+  wire                 valid_a = stage_valid[0];
 
   always @(posedge clk) begin
-    if (load) begin
-      rotate_reg <= code[0];
-      seq_reg    <= s_seq;
-      side_reg   <= s_side;
-    end
+    if (load) rotate_reg <= code[0];
   end
 
-  always @(posedge clk) begin
-    if (tick && valid_reg) begin
-      m_seq  <= seq_reg;
-      m_side <= side_reg;
-    end
-  end
+  dsc_fft_side #(
+      .DEPTH (2),
+      .SIDE_W(SIDE_W)
+  ) u_side (
+      .clk    (clk),
+      .rst    (rst),
+      .tick   (tick),
+      .s_valid(s_valid),
+      .s_seq  (s_seq),
+      .s_side (s_side),
+      .m_valid(stage_valid),
+      .m_seq  (m_seq),
+      .m_side (m_side)
+  );
 
-  always @(posedge clk) begin
-    if (rst) begin
-      valid_reg <= 1'b0;
-      m_valid   <= 1'b0;
-    end else if (tick) begin
-      valid_reg <= s_valid;
-      m_valid   <= valid_reg;
-    end
-  end
+  assign m_valid = stage_valid[1];
 
   // operands: (d_re +- d_im) for the odd powers, a quarter turn for code 2
   reg signed [        OP_W-1:0] re;
@@ -124,7 +119,7 @@ module dsc_fft_w8 #(
   );
 
   always @(posedge clk) begin
-    if (tick && valid_reg) out_reg <= rotate_reg ? rounded : op_reg;
+    if (tick && valid_a) out_reg <= rotate_reg ? rounded : op_reg;
   end
 
   assign m_data = out_reg;

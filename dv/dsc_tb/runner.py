@@ -63,8 +63,8 @@ def read_filelist(name):
 def with_checkers(sources):
     """Drop repeated files and add rtl/sva/<module>_chk.sv for each module that has one.
 
-    A bind file may instantiate a checker shared by several modules (the forward
-    and inverse transforms share dsc_transform_chk), so the file that defines
+    A bind file may instantiate a checker shared by several modules (the MIMO,
+    frequency and carrier recovery bind dsc_pipe_chk), so the file that defines
     each bound checker module is added ahead of the bind.
     """
     unique = list(dict.fromkeys(sources))
