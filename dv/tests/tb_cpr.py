@@ -1,13 +1,12 @@
 import math
 import os
-import random
 
 import cocotb
 import numpy as np
-from cocotb.triggers import FallingEdge
 
 from dsc_model import cpr, fixed
-from dsc_tb.env import start_clock, value_of
+from dsc_tb.env import value_of
+from dsc_tb.word import WordBench
 
 P = int(os.environ.get("DSC_P", "16"))
 SEED = int(os.environ.get("DSC_SEED", "1"))
@@ -70,45 +69,19 @@ class Carrier:
         return re, im
 
 
-class CprBench:
+class CprBench(WordBench):
+    BUS = "s_foe"
+    CONFIG = ("cfg_cpr_ctrl", "cfg_demap_ctrl", "cfg_demap_level")
+    EXTRA = ("nco", "freq")
+
     def __init__(self, dut, seed, ctrl=cpr.CTRL_RESET, demap_ctrl=cpr.DEMAP_CTRL_RESET, demap_level=cpr.DEMAP_LEVEL_RESET):
-        self.dut = dut
-        self.rng = np.random.default_rng(seed)
-        self.gaps = random.Random(seed)
-        self.cfg = (ctrl, demap_ctrl, demap_level)
+        super().__init__(dut, seed, (ctrl, demap_ctrl, demap_level), SYMS, EQ_W)
         self.model = cpr.CprModel(P, *self.cfg)
         self.carrier = Carrier(self.rng)
         self.second = None
         self.expected = None
-        self.ticks = 0
-        self.epoch = 0
-        self.previous = None
-        self.previous_tick = False
-        self.previous_rst = True
-        self.compared = 0
         self.events = 0
         self.event_ticks = []
-
-    async def start(self):
-        dut = self.dut
-        dut.rst.value = 1
-        dut.tick.value = 0
-        dut.s_foe_valid.value = 0
-        dut.s_foe_first.value = 0
-        dut.s_foe_epoch.value = 0
-        dut.s_foe_x.value = 0
-        dut.s_foe_y.value = 0
-        dut.s_foe_nco.value = 0
-        dut.s_foe_freq.value = 0
-        self.drive_cfg()
-        start_clock(dut.clk)
-        for _ in range(4):
-            await self.cycle(rst=1)
-
-    def drive_cfg(self):
-        self.dut.cfg_cpr_ctrl.value = self.cfg[0]
-        self.dut.cfg_demap_ctrl.value = self.cfg[1]
-        self.dut.cfg_demap_level.value = self.cfg[2]
 
     def sample(self):
         return tuple(value_of(getattr(self.dut, name)) for name in OUTPUTS), value_of(self.dut.evt_cpr_slip)
@@ -128,20 +101,16 @@ class CprBench:
         assert (first, epoch) == (expected.first, expected.epoch), (
             f"{where}: first, epoch {(first, epoch)}, expected {(expected.first, expected.epoch)}"
         )
-        for name, word, (exp_re, exp_im) in (("x", data_x, expected.x), ("y", data_y, expected.y)):
-            got_re, got_im = fixed.unpack_complex(word, SYMS, EQ_W)
-            bad = np.flatnonzero((got_re != exp_re) | (got_im != exp_im))
-            assert bad.size == 0, (
-                f"{where}: m_cpr_{name} position {bad[0]} is {got_re[bad[0]]}{got_im[bad[0]]:+d}j, "
-                f"expected {exp_re[bad[0]]}{exp_im[bad[0]]:+d}j"
-            )
+        self.assert_symbols(where, "m_cpr_x", data_x, expected.x)
+        self.assert_symbols(where, "m_cpr_y", data_y, expected.y)
         for name, word, phases in (("x", ph_x, expected.ph_x), ("y", ph_y, expected.ph_y)):
             got = fixed.unpack(word, SYMS, PH_W, signed=False)
             bad = np.flatnonzero(got != phases)
             assert bad.size == 0, f"{where}: m_ph_{name} position {bad[0]} is {got[bad[0]]}, expected {phases[bad[0]]}"
         self.compared += 1
 
-    def check(self, now, event):
+    def check(self, sampled, tick):
+        now, event = sampled
         if self.previous is None:
             return
         if self.previous_rst:
@@ -151,45 +120,20 @@ class CprBench:
         elif self.previous_tick:
             self.compare(now, event)
         else:
-            assert now == self.previous, "m_cpr_*, m_ph_* or stat_cpr changed in a cycle without a tick"
+            assert now == self.previous[0], "m_cpr_*, m_ph_* or stat_cpr changed in a cycle without a tick"
             assert event == 0, "evt_cpr_slip set in a cycle that does not follow a tick"
 
     async def cycle(self, rst=0, tick=0, valid=0, first=0, x=None, y=None, nco=0, freq=0, cfg=None):
-        dut = self.dut
-        await FallingEdge(dut.clk)
-        now, event = self.sample()
-        self.check(now, event)
-        self.previous = now
-        self.previous_tick = bool(tick and not rst)
-        self.previous_rst = bool(rst)
+        await super().cycle(rst, tick, valid, first, x, y, cfg, nco=nco, freq=freq)
 
-        if cfg is not None:
-            self.cfg = cfg
-        self.drive_cfg()
-        dut.rst.value = rst
-        dut.tick.value = tick
-        if rst:
-            self.model.reset(*self.cfg)
-            self.ticks = 0
-            self.epoch = 0
-            return
-        if not tick:
-            return
-        zero = np.zeros(SYMS, dtype=np.int64)
-        x = x if x is not None else (zero, zero)
-        y = y if y is not None else (zero, zero)
-        dut.s_foe_valid.value = valid
-        dut.s_foe_first.value = first
-        dut.s_foe_epoch.value = self.epoch
-        dut.s_foe_x.value = fixed.pack_complex(x[0], x[1], EQ_W)
-        dut.s_foe_y.value = fixed.pack_complex(y[0], y[1], EQ_W)
-        dut.s_foe_nco.value = nco
-        dut.s_foe_freq.value = freq
+    def restart(self):
+        self.model.reset(*self.cfg)
+
+    def expect(self, valid, first, x, y, nco, freq):
         self.expected = self.model.step(valid, first, self.epoch, x, y, nco, freq, *self.cfg)
         self.events += self.expected.event
         if self.expected.event:
             self.event_ticks.append(self.ticks)
-        self.ticks += 1
 
     def symbols(self, kind):
         if kind == "carrier":

@@ -1,12 +1,11 @@
 import os
-import random
 
 import cocotb
 import numpy as np
-from cocotb.triggers import FallingEdge
 
 from dsc_model import demap, fixed
-from dsc_tb.env import start_clock, value_of
+from dsc_tb.env import value_of
+from dsc_tb.word import WordBench
 
 P = int(os.environ.get("DSC_P", "16"))
 SEED = int(os.environ.get("DSC_SEED", "1"))
@@ -36,41 +35,16 @@ def random_symbols(rng, kind, level):
     return np.clip(re, -512, 511).astype(np.int64), np.clip(im, -512, 511).astype(np.int64)
 
 
-class DemapBench:
+class DemapBench(WordBench):
+    BUS = "s_cpr"
+    CONFIG = ("cfg_demap_ctrl", "cfg_demap_scale", "cfg_demap_level")
+
     def __init__(self, dut, seed):
-        self.dut = dut
-        self.rng = np.random.default_rng(seed)
-        self.gaps = random.Random(seed)
+        super().__init__(dut, seed, (demap.CTRL_RESET, demap.SCALE_RESET, demap.LEVEL_RESET), SYMS, EQ_W)
         self.model = demap.DemapModel(P)
-        self.cfg = (demap.CTRL_RESET, demap.SCALE_RESET, demap.LEVEL_RESET)
         self.expected = []
-        self.ticks = 0
-        self.epoch = 0
-        self.previous = None
-        self.previous_tick = False
-        self.previous_rst = True
-        self.compared = 0
         self.modes = set()
         self.limits = set()
-
-    async def start(self):
-        dut = self.dut
-        dut.rst.value = 1
-        dut.tick.value = 0
-        dut.s_cpr_valid.value = 0
-        dut.s_cpr_first.value = 0
-        dut.s_cpr_epoch.value = 0
-        dut.s_cpr_x.value = 0
-        dut.s_cpr_y.value = 0
-        self.drive_cfg()
-        start_clock(dut.clk)
-        for _ in range(4):
-            await self.cycle(rst=1)
-
-    def drive_cfg(self):
-        self.dut.cfg_demap_ctrl.value = self.cfg[0]
-        self.dut.cfg_demap_scale.value = self.cfg[1]
-        self.dut.cfg_demap_level.value = self.cfg[2]
 
     def sample(self):
         dut = self.dut
@@ -84,7 +58,12 @@ class DemapBench:
     def word(self, index):
         return self.expected[index] if index >= 0 else (0, 0, 0, None)
 
-    def check(self, now):
+    def check(self, now, tick):
+        self.check_llrs(now)
+        if tick:
+            self.check_side(now)
+
+    def check_llrs(self, now):
         previous = self.previous
         if previous is None:
             return
@@ -126,42 +105,13 @@ class DemapBench:
                 f"tick {self.ticks}: m_demap_first, m_demap_epoch {now['side'][1:]}, expected {(first, epoch)}"
             )
 
-    async def cycle(self, rst=0, tick=0, valid=0, first=0, x=None, y=None, cfg=None):
-        """Sample and check this cycle's outputs, then drive the inputs taken at the next edge."""
-        dut = self.dut
-        await FallingEdge(dut.clk)
-        now = self.sample()
-        self.check(now)
-        if tick and not rst:
-            self.check_side(now)
-        self.previous = now
-        self.previous_tick = bool(tick and not rst)
-        self.previous_rst = bool(rst)
+    def restart(self):
+        self.model.reset(*self.cfg)
+        self.expected = []
 
-        if cfg is not None:
-            self.cfg = cfg
-        self.drive_cfg()
-        dut.rst.value = rst
-        dut.tick.value = tick
-        if rst:
-            self.model.reset(*self.cfg)
-            self.expected = []
-            self.ticks = 0
-            self.epoch = 0
-            return
-        if not tick:
-            return
-        zero = np.zeros(SYMS, dtype=np.int64)
-        x = x if x is not None else (zero, zero)
-        y = y if y is not None else (zero, zero)
-        dut.s_cpr_valid.value = valid
-        dut.s_cpr_first.value = first
-        dut.s_cpr_epoch.value = self.epoch
-        dut.s_cpr_x.value = fixed.pack_complex(x[0], x[1], EQ_W)
-        dut.s_cpr_y.value = fixed.pack_complex(y[0], y[1], EQ_W)
+    def expect(self, valid, first, x, y):
         result = self.model.step(valid, first, self.epoch, x, y, *self.cfg)
         self.expected.append((valid, first, self.epoch, result))
-        self.ticks += 1
 
     def random_cfg(self, formats=(0, 1), diff=(0, 1), big_scale=False):
         fmt = int(self.rng.choice(formats))

@@ -1,12 +1,11 @@
 import os
-import random
 
 import cocotb
 import numpy as np
-from cocotb.triggers import FallingEdge
 
 from dsc_model import fixed, foe
-from dsc_tb.env import start_clock, value_of
+from dsc_tb.env import value_of
+from dsc_tb.word import WordBench
 
 P = int(os.environ.get("DSC_P", "16"))
 SEED = int(os.environ.get("DSC_SEED", "1"))
@@ -18,41 +17,17 @@ def ctrl_word(track, preload, avg, smooth=0):
     return track | (preload << 1) | (avg << 8) | (smooth << 12)
 
 
-class FoeBench:
+class FoeBench(WordBench):
+    BUS = "s_eq"
+    CONFIG = ("cfg_foe_ctrl", "cfg_foe_nco")
+
     def __init__(self, dut, seed, ctrl, nco):
-        self.dut = dut
-        self.rng = np.random.default_rng(seed)
-        self.gaps = random.Random(seed)
+        super().__init__(dut, seed, (ctrl, nco), SYMS, EQ_W)
         self.model = foe.FoeModel(P)
-        self.cfg = (ctrl, nco)
         self.expected = []
         self.status = []
-        self.ticks = 0
-        self.epoch = 0
-        self.previous = None
-        self.previous_tick = False
-        self.previous_rst = True
-        self.compared = 0
         self.symbol = 0
         self.offset = 0
-
-    async def start(self):
-        dut = self.dut
-        dut.rst.value = 1
-        dut.tick.value = 0
-        dut.s_eq_valid.value = 0
-        dut.s_eq_first.value = 0
-        dut.s_eq_epoch.value = 0
-        dut.s_eq_x.value = 0
-        dut.s_eq_y.value = 0
-        self.drive_cfg()
-        start_clock(dut.clk)
-        for _ in range(4):
-            await self.cycle(rst=1)
-
-    def drive_cfg(self):
-        self.dut.cfg_foe_ctrl.value = self.cfg[0]
-        self.dut.cfg_foe_nco.value = int(self.cfg[1]) & 0xFFFF_FFFF
 
     def sample(self):
         dut = self.dut
@@ -91,55 +66,23 @@ class FoeBench:
         if not valid:
             return
         x_out, y_out, phase, frequency = result
+        where = f"tick {self.ticks} (word of tick {index})"
         assert now[1:3] == (first, epoch), f"tick {self.ticks}: first, epoch {now[1:3]}, expected {(first, epoch)}"
-        assert now[5] == phase, f"tick {self.ticks} (word of tick {index}): m_foe_nco {now[5]}, expected {phase}"
-        assert now[6] == fixed.wrap_u(frequency, 20), (
-            f"tick {self.ticks} (word of tick {index}): m_foe_freq {now[6]}, expected {frequency}"
-        )
-        for name, word, (exp_re, exp_im) in (("x", now[3], x_out), ("y", now[4], y_out)):
-            got_re, got_im = fixed.unpack_complex(word, SYMS, EQ_W)
-            bad = np.flatnonzero((got_re != exp_re) | (got_im != exp_im))
-            assert bad.size == 0, (
-                f"tick {self.ticks} (word of tick {index}): m_foe_{name} position {bad[0]} is "
-                f"{got_re[bad[0]]}{got_im[bad[0]]:+d}j, expected {exp_re[bad[0]]}{exp_im[bad[0]]:+d}j"
-            )
+        assert now[5] == phase, f"{where}: m_foe_nco {now[5]}, expected {phase}"
+        assert now[6] == fixed.wrap_u(frequency, 20), f"{where}: m_foe_freq {now[6]}, expected {frequency}"
+        self.assert_symbols(where, "m_foe_x", now[3], x_out)
+        self.assert_symbols(where, "m_foe_y", now[4], y_out)
         self.compared += 1
 
-    async def cycle(self, rst=0, tick=0, valid=0, first=0, x=None, y=None, cfg=None):
-        dut = self.dut
-        await FallingEdge(dut.clk)
-        now = self.sample()
-        self.check(now, bool(tick and not rst))
-        self.previous = now
-        self.previous_tick = bool(tick and not rst)
-        self.previous_rst = bool(rst)
+    def restart(self):
+        self.model.reset(*self.cfg)
+        self.expected = []
+        self.status = [self.model.status()]
 
-        if cfg is not None:
-            self.cfg = cfg
-        self.drive_cfg()
-        dut.rst.value = rst
-        dut.tick.value = tick
-        if rst:
-            self.model.reset(*self.cfg)
-            self.expected = []
-            self.status = [self.model.status()]
-            self.ticks = 0
-            self.epoch = 0
-            return
-        if not tick:
-            return
-        zero = np.zeros(SYMS, dtype=np.int64)
-        x = x if x is not None else (zero, zero)
-        y = y if y is not None else (zero, zero)
-        dut.s_eq_valid.value = valid
-        dut.s_eq_first.value = first
-        dut.s_eq_epoch.value = self.epoch
-        dut.s_eq_x.value = fixed.pack_complex(x[0], x[1], EQ_W)
-        dut.s_eq_y.value = fixed.pack_complex(y[0], y[1], EQ_W)
+    def expect(self, valid, first, x, y):
         result = self.model.step(valid, first, self.epoch, x, y, *self.cfg)
         self.expected.append((valid, first, self.epoch, result))
         self.status.append(self.model.status())
-        self.ticks += 1
 
     def symbols(self, kind):
         if kind == "offset":
