@@ -1,6 +1,7 @@
 """Register access and segment bookkeeping shared by the benches of dsc_top."""
 
 import numpy as np
+from cocotb.simtime import get_sim_time
 from cocotb.triggers import RisingEdge
 
 from dsc_model.chain import reset_values
@@ -12,8 +13,11 @@ class TopBench:
     """A DscEnv with an APB master, the shadow and committed sets, and the segments.
 
     A segment holds the words accepted between two resets. Each bench keeps
-    its own segment record and appends one at every reset.
+    its own segment record (its class in SEGMENT) and appends one at every
+    reset.
     """
+
+    SEGMENT = None
 
     # cycles waited after the last word before the stream is held
     SETTLE = 8
@@ -56,3 +60,36 @@ class TopBench:
         await self.env.adc.wait_sent(target)
         for _ in range(self.SETTLE):
             await RisingEdge(self.dut.clk)
+
+    async def soft_reset(self, cycles, commit_after=None):
+        """CTRL.SRST set and cleared in mid-traffic, and a new segment from the release.
+
+        With commit_after, those shadow registers are written during the reset
+        and COMMIT is written in the first cycle after the release. Without it,
+        STATUS is read in that cycle.
+        """
+        self.env.adc.release()
+        self.env.in_reset = True
+        await self.write("CTRL", 1)
+        set_end = get_sim_time("ns")
+        for _ in range(cycles):
+            await RisingEdge(self.dut.clk)
+        if commit_after is not None:
+            for name, value in commit_after.items():
+                await self.write(name, value)
+                self.shadow[name] = int(value) & 0xFFFF_FFFF
+        await self.write("CTRL", 0)
+        clear_end = get_sim_time("ns")
+        if commit_after is not None:
+            # back to back with the release, so in its first cycle
+            _, error = await self.apb.write(self.addr["COMMIT"], 1)
+            assert not error, "commit in the first cycle after the soft reset refused"
+        else:
+            _, error = await self.apb.read(self.addr["STATUS"])
+            assert not error, "read in the first cycle after the soft reset refused"
+        self.env.in_reset = False
+        self.segments[-1].end_time = set_end
+        self.segments.append(self.SEGMENT(clear_end, self.committed))
+        if commit_after is not None:
+            self.segments[-1].configs[1] = dict(self.shadow)
+            self.committed = dict(self.shadow)

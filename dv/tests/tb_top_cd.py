@@ -2,7 +2,6 @@ import os
 
 import cocotb
 import numpy as np
-from cocotb.simtime import get_sim_time
 from cocotb.triggers import RisingEdge
 
 from dsc_model.chain import DscModel, reset_values
@@ -102,6 +101,7 @@ class Segment:
 
 
 class TopCd(TopBench):
+    SEGMENT = Segment
     SETTLE = 6
 
     def __init__(self, dut, gaps):
@@ -154,35 +154,6 @@ class TopCd(TopBench):
         self.shadow = reset_values(N)
         self.committed = dict(self.shadow)
         self.segments.append(Segment(end, self.committed))
-
-    async def soft_reset_under_traffic(self, cycles, commit_after=None):
-        """CTRL.SRST set and cleared while the driver keeps sending.
-
-        With commit_after, those shadow registers are written during the
-        reset and COMMIT is written in the first cycle after the release.
-        """
-        self.env.adc.release()
-        self.env.in_reset = True
-        await self.write("CTRL", 1)
-        set_end = get_sim_time("ns")
-        for _ in range(cycles):
-            await RisingEdge(self.dut.clk)
-        if commit_after is not None:
-            for name, value in commit_after.items():
-                await self.write(name, value)
-                self.shadow[name] = value
-        await self.write("CTRL", 0)
-        clear_end = get_sim_time("ns")
-        if commit_after is not None:
-            # back to back with the release, so in its first cycle
-            _, error = await self.apb.write(ADDR["COMMIT"], 1)
-            assert not error, "commit after soft reset refused"
-        self.env.in_reset = False
-        self.segments[-1].end_time = set_end
-        self.segments.append(Segment(clear_end, self.committed))
-        if commit_after is not None:
-            self.segments[-1].configs[1] = dict(self.shadow)
-            self.committed = dict(self.shadow)
 
     async def finish(self):
         self.env.adc.release()
@@ -337,7 +308,7 @@ async def soft_reset_under_traffic(dut):
     top.add_words(adc_stimulus(rng, 10 * 32))
     await top.commit_at(2, {**cd_config(rng, max_cd()), **fe_config(rng)})
     await top.env.adc.wait_sent(10 * 12 + int(rng.integers(0, 10)))
-    await top.soft_reset_under_traffic(cycles=int(rng.integers(4, 12)), commit_after=cd_config(rng, max_cd()))
+    await top.soft_reset(int(rng.integers(4, 12)), commit_after=cd_config(rng, max_cd()))
     await top.finish()
     top.compare(dut._log)
 

@@ -159,6 +159,8 @@ class LlrMonitor:
 
 
 class TopLlr(TopBench):
+    SEGMENT = Segment
+
     def __init__(self, dut, gaps):
         super().__init__(dut, P, N, gaps, watchdog_cycles=WATCHDOG_CYCLES)
         self.llr = LlrMonitor(dut)
@@ -263,37 +265,6 @@ class TopLlr(TopBench):
         self.shadow = reset_values(N)
         self.committed = dict(self.shadow)
         self.segments.append(Segment(end, self.committed))
-
-    async def soft_reset(self, cycles, commit_after=None):
-        """CTRL.SRST set and cleared in mid-traffic.
-
-        With commit_after, those shadow registers are written during the
-        reset and COMMIT is written in the first cycle after the release.
-        """
-        self.env.adc.release()
-        self.env.in_reset = True
-        await self.write("CTRL", 1)
-        set_end = get_sim_time("ns")
-        for _ in range(cycles):
-            await RisingEdge(self.dut.clk)
-        if commit_after is not None:
-            for name, value in commit_after.items():
-                await self.write(name, value)
-                self.shadow[name] = field(value)
-        await self.write("CTRL", 0)
-        clear_end = get_sim_time("ns")
-        if commit_after is not None:
-            _, error = await self.apb.write(ADDR["COMMIT"], 1)
-            assert not error, "commit in the first cycle after the soft reset refused"
-        else:
-            _, error = await self.apb.read(ADDR["STATUS"])
-            assert not error, "read in the first cycle after the soft reset refused"
-        self.env.in_reset = False
-        self.segments[-1].end_time = set_end
-        self.segments.append(Segment(clear_end, self.committed))
-        if commit_after is not None:
-            self.segments[-1].configs[1] = dict(self.shadow)
-            self.committed = dict(self.shadow)
 
     async def finish(self):
         self.env.adc.release()
