@@ -24,6 +24,7 @@ class TopBench:
 
     def __init__(self, dut, P, N, gaps, watchdog_cycles):
         self.dut = dut
+        self.N = N
         self.env = DscEnv(dut, P, N, gaps=gaps, watchdog_cycles=watchdog_cycles)
         self.addr = {reg.name: reg.addr for reg in register_table(P, N)}
         self.apb = None
@@ -60,6 +61,13 @@ class TopBench:
         await self.env.adc.wait_sent(target)
         for _ in range(self.SETTLE):
             await RisingEdge(self.dut.clk)
+
+    def restart_segments(self, start, end):
+        """After a hard reset from `start` to `end`, a new segment with the reset register values."""
+        self.segments[-1].end_time = start
+        self.shadow = reset_values(self.N)
+        self.committed = dict(self.shadow)
+        self.segments.append(self.SEGMENT(end, self.committed))
 
     async def soft_reset(self, cycles, commit_after=None):
         """CTRL.SRST set and cleared in mid-traffic, and a new segment from the release.

@@ -14,8 +14,8 @@ class WordBench:
 
     A subclass names the input bus and the committed words, reads its outputs
     in sample(), checks them in check(now, tick), where tick says the cycle
-    before was a tick out of reset, resets its model in restart() and records
-    the model's answer to each word in expect().
+    before was a tick out of reset, resets its model in restart(), records
+    the model's answer to each word in expect() and sets its latency in ticks.
     """
 
     BUS = "s_eq"
@@ -35,6 +35,7 @@ class WordBench:
         self.previous_tick = False
         self.previous_rst = True
         self.compared = 0
+        self.latency = 0
 
     def port(self, name):
         return getattr(self.dut, f"{self.BUS}_{name}")
@@ -88,6 +89,13 @@ class WordBench:
             self.port(name).value = value
         self.expect(valid, first, x, y, **extra)
         self.ticks += 1
+
+    async def flush(self):
+        """Ticks without words until the last word is out, then three idle cycles."""
+        for _ in range(self.latency + 1):
+            await self.cycle(tick=1)
+        for _ in range(3):
+            await self.cycle()
 
     def assert_symbols(self, where, port, word, expected):
         """Every symbol of a packed output word against the model's (re, im)."""

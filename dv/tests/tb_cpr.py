@@ -77,6 +77,7 @@ class CprBench(WordBench):
     def __init__(self, dut, seed, ctrl=cpr.CTRL_RESET, demap_ctrl=cpr.DEMAP_CTRL_RESET, demap_level=cpr.DEMAP_LEVEL_RESET):
         super().__init__(dut, seed, (ctrl, demap_ctrl, demap_level), SYMS, EQ_W)
         self.model = cpr.CprModel(P, *self.cfg)
+        self.latency = self.model.latency
         self.carrier = Carrier(self.rng)
         self.second = None
         self.expected = None
@@ -187,12 +188,6 @@ class CprBench(WordBench):
             valid = int(self.rng.random() >= invalid)
             await self.word(kind, valid, loads, shifts, qam16, levels)
             sent += 1
-
-    async def flush(self):
-        for _ in range(self.model.latency + 1):
-            await self.cycle(tick=1)
-        for _ in range(3):
-            await self.cycle()
 
 
 @cocotb.test()

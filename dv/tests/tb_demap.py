@@ -42,6 +42,7 @@ class DemapBench(WordBench):
     def __init__(self, dut, seed):
         super().__init__(dut, seed, (demap.CTRL_RESET, demap.SCALE_RESET, demap.LEVEL_RESET), SYMS, EQ_W)
         self.model = demap.DemapModel(P)
+        self.latency = demap.LATENCY
         self.expected = []
         self.modes = set()
         self.limits = set()
@@ -156,12 +157,6 @@ class DemapBench(WordBench):
             y = random_symbols(self.rng, kind, level)
             await self.cycle(tick=1, valid=valid, first=first, x=x, y=y)
             sent += 1
-
-    async def flush(self):
-        for _ in range(demap.LATENCY + 1):
-            await self.cycle(tick=1)
-        for _ in range(3):
-            await self.cycle()
 
 
 @cocotb.test()

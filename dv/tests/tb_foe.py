@@ -24,6 +24,7 @@ class FoeBench(WordBench):
     def __init__(self, dut, seed, ctrl, nco):
         super().__init__(dut, seed, (ctrl, nco), SYMS, EQ_W)
         self.model = foe.FoeModel(P)
+        self.latency = foe.LATENCY
         self.expected = []
         self.status = []
         self.symbol = 0
@@ -110,12 +111,6 @@ class FoeBench(WordBench):
                 self.symbol += SYMS
             await self.cycle(tick=1, valid=valid, first=first, x=x, y=y, cfg=cfg)
             sent += 1
-
-    async def flush(self):
-        for _ in range(foe.LATENCY + 1):
-            await self.cycle(tick=1)
-        for _ in range(3):
-            await self.cycle()
 
 
 @cocotb.test()

@@ -4,7 +4,7 @@ import cocotb
 import numpy as np
 from cocotb.triggers import RisingEdge
 
-from dsc_model.chain import DscModel, reset_values
+from dsc_model.chain import DscModel
 from dsc_model.cd import word_latency
 from dsc_model.regs import register_table
 from dsc_tb.apb import ApbMaster
@@ -150,10 +150,7 @@ class TopCd(TopBench):
         # let a few words through after the release, then hold for the next commit
         self.env.adc.release(self.env.adc.sent + 2)
         start, end = self.env.reset_times[-1]
-        self.segments[-1].end_time = start
-        self.shadow = reset_values(N)
-        self.committed = dict(self.shadow)
-        self.segments.append(Segment(end, self.committed))
+        self.restart_segments(start, end)
 
     async def finish(self):
         self.env.adc.release()

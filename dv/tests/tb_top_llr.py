@@ -8,7 +8,6 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from dsc_model import channel as ch
 from dsc_model import demap as demap_unit
 from dsc_model import eqchain, fixed
-from dsc_model.chain import reset_values
 from dsc_model.regs import register_table
 from dsc_tb.apb import ApbMaster
 from dsc_tb.env import GapPattern, value_of
@@ -261,10 +260,7 @@ class TopLlr(TopBench):
         self.env.reset_times.append((start, end))
         self.env.in_reset = False
         await task
-        self.segments[-1].end_time = start
-        self.shadow = reset_values(N)
-        self.committed = dict(self.shadow)
-        self.segments.append(Segment(end, self.committed))
+        self.restart_segments(start, end)
 
     async def finish(self):
         self.env.adc.release()
