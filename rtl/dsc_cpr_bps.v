@@ -29,19 +29,14 @@ module dsc_cpr_bps #(
   localparam WINDOW_W = 19;
 
   // levels of the word at the slicing stages
-  reg [8:0] coarse_level_reg;
-  reg [10:0] coarse_level3_reg;
-  reg [8:0] fine_level_reg[1:3];
-  reg [10:0] fine_level3_reg;
+  wire [10:0] coarse_level3 = {2'b00, s_level} + {1'b0, s_level, 1'b0};
+  reg [8:0] fine_level_reg[1:2];
+  wire [10:0] fine_level3 = {2'b00, fine_level_reg[2]} + {1'b0, fine_level_reg[2], 1'b0};
 
   always @(posedge clk) begin
     if (tick) begin
-      coarse_level_reg  <= s_level;
-      coarse_level3_reg <= {2'b00, s_level} + {1'b0, s_level, 1'b0};
       fine_level_reg[1] <= s_fine_level;
       fine_level_reg[2] <= fine_level_reg[1];
-      fine_level_reg[3] <= fine_level_reg[2];
-      fine_level3_reg   <= {2'b00, fine_level_reg[2]} + {1'b0, fine_level_reg[2], 1'b0};
     end
   end
 
@@ -66,6 +61,19 @@ module dsc_cpr_bps #(
   genvar i;
   generate
     for (k = 0; k < SYMS; k = k + 1) begin : g_coarse_sym
+      reg [ 8:0] level_reg;
+      reg [10:0] level3_reg;
+
+      // Each symbol slices with its own copy of the level, which bounds the
+      // fan-out to its own trials. keep stops synthesis merging the copies.
+      (* keep *)
+      always @(posedge clk) begin
+        if (tick) begin
+          level_reg  <= s_level;
+          level3_reg <= coarse_level3;
+        end
+      end
+
       for (i = 0; i < COARSE; i = i + 1) begin : g_trial
         localparam [23:0] ENTRY = dsc_cpr_bps_coarse(i);
         dsc_cpr_bps_trial #(
@@ -77,8 +85,8 @@ module dsc_cpr_bps #(
             .tick    (tick),
             .s_re    (s_z[2*k*EW+:EW]),
             .s_im    (s_z[(2*k+1)*EW+:EW]),
-            .s_level (coarse_level_reg),
-            .s_level3(coarse_level3_reg),
+            .s_level (level_reg),
+            .s_level3(level3_reg),
             .m_dist  (coarse_dist[k][i])
         );
       end
@@ -193,6 +201,16 @@ module dsc_cpr_bps #(
       wire [23:0] entry = winner_entry[k/4];
       wire signed [10:0] turned_re;
       wire signed [10:0] turned_im;
+      reg [8:0] level_reg;
+      reg [10:0] level3_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (tick) begin
+          level_reg  <= fine_level_reg[2];
+          level3_reg <= fine_level3;
+        end
+      end
 
       dsc_cpr_bps_rot u_rot (
           .clk  (clk),
@@ -216,8 +234,8 @@ module dsc_cpr_bps #(
             .tick    (tick),
             .s_re    (turned_re),
             .s_im    (turned_im),
-            .s_level (fine_level_reg[3]),
-            .s_level3(fine_level3_reg),
+            .s_level (level_reg),
+            .s_level3(level3_reg),
             .m_dist  (fine_dist[k][i])
         );
       end
