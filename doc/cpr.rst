@@ -120,17 +120,19 @@ sliced with the ``d`` of its own word. ``s4(i)`` and ``s3(j)`` read ``i`` as a
 Rotation and distance
 ~~~~~~~~~~~~~~~~~~~~~
 
-Trial rotations use tables scaled to 1.0 = 1024. For a symbol or rotated
-symbol ``x`` and a table entry ``(c, s)``:
+Trial rotations use tables of 10-bit signed entries scaled to 1.0 = 256.
+For a symbol or rotated symbol ``x`` and a table entry ``(c, s)``:
 
 .. code-block:: text
 
-   rot(x, c, s) = ( (xr·c + xi·s + 512) >> 10,  (xi·c − xr·s + 512) >> 10 )
+   rot(x, c, s) = ( (xr·c + xi·s + 128) >> 8,  (xi·c − xr·s + 128) >> 8 )
 
 which is ``x·exp(−j·2π·φ/4096)`` for the entry of phase ``φ``. The result is
 not clamped. For a scaled symbol (components within ±511) both
-parts of a coarse rotation lie in −724 to 724, and so do the parts of a fine
-rotation of that result, so 11 bits hold every value.
+parts of a coarse rotation lie in −723 to 723, and so do the parts of a fine
+rotation of that result, so 11 bits hold every value. The rounded entries
+turn by their nominal phase to within 1.1/4096 turn, and the estimate is
+always formed from the nominal phases.
 
 The distance of a rotated symbol ``w`` to the nearest 16QAM point is formed
 per component from its distance to the nearest of the four levels, clamped:
@@ -153,8 +155,8 @@ Coarse trial ``i`` (0 to 15) has the phase ``φc(i) = 64·s4(i)`` in units of
 
 .. code-block:: text
 
-   cc(i) = round(1024·cos(2π·φc(i)/4096))
-   sc(i) = round(1024·sin(2π·φc(i)/4096))
+   cc(i) = round(256·cos(2π·φc(i)/4096))
+   sc(i) = round(256·sin(2π·φc(i)/4096))
 
 .. list-table::
    :header-rows: 1
@@ -169,26 +171,26 @@ Coarse trial ``i`` (0 to 15) has the phase ``φc(i) = 64·s4(i)`` in units of
      - 6
      - 7
    * - ``cc``
-     - 1024
-     - 1019
-     - 1004
-     - 980
-     - 946
-     - 903
-     - 851
-     - 792
+     - 256
+     - 255
+     - 251
+     - 245
+     - 237
+     - 226
+     - 213
+     - 198
    * - ``sc``
      - 0
-     - 100
-     - 200
-     - 297
-     - 392
-     - 483
-     - 569
-     - 650
+     - 25
+     - 50
+     - 74
+     - 98
+     - 121
+     - 142
+     - 162
 
 Entries 8 to 15 are ``cc(i) = cc(16 − i)`` and ``sc(i) = −sc(16 − i)`` for
-``i`` = 9 to 15, and ``cc(8) = 724``, ``sc(8) = −724``. No entry is a tie.
+``i`` = 9 to 15, and ``cc(8) = 181``, ``sc(8) = −181``. No entry is a tie.
 
 For every symbol ``z`` of group ``n`` and every ``i``, the coarse trial is
 ``u_i = rot(z, cc(i), sc(i))``. The group metric ``C[n][i]`` is the exact sum
@@ -211,8 +213,8 @@ Fine trial ``j`` (0 to 7) has the offset ``φf(j) = 8·s3(j)``, that is 0, 8,
 
 .. code-block:: text
 
-   cf(j) = round(1024·cos(2π·φf(j)/4096))
-   sf(j) = round(1024·sin(2π·φf(j)/4096))
+   cf(j) = round(256·cos(2π·φf(j)/4096))
+   sf(j) = round(256·sin(2π·φf(j)/4096))
 
 .. list-table::
    :header-rows: 1
@@ -227,23 +229,23 @@ Fine trial ``j`` (0 to 7) has the offset ``φf(j) = 8·s3(j)``, that is 0, 8,
      - 6
      - 7
    * - ``cf``
-     - 1024
-     - 1024
-     - 1024
-     - 1023
-     - 1023
-     - 1023
-     - 1024
-     - 1024
+     - 256
+     - 256
+     - 256
+     - 256
+     - 256
+     - 256
+     - 256
+     - 256
    * - ``sf``
      - 0
-     - 13
-     - 25
-     - 38
-     - −50
-     - −38
-     - −25
+     - 3
+     - 6
+     - 9
      - −13
+     - −9
+     - −6
+     - −3
 
 Every symbol is evaluated at the fine trials of its own group's coarse winner
 only. For symbol ``z`` of group ``n``, with ``u = rot(z, cc(b[n]), sc(b[n]))``
@@ -252,8 +254,8 @@ sf(j))``. Trial 0 is ``u`` itself. The fine group metric ``F[n][j]`` is the
 exact sum of ``δ(v_j)`` over the four symbols of the group, zero for a word
 that is not valid or before the first valid word after reset as for ``C``.
 
-The fine phases around the 16 coarse winners tile the quarter turn without
-overlap, so two groups with the same coarse winner have evaluated the same
+The nominal fine phases around the 16 coarse winners tile the quarter turn
+without overlap, so two groups with the same coarse winner have evaluated the same
 eight phases and their metrics can be added. The fine window metric takes
 the groups of the nine-group window that share the coarse winner of group
 ``n``:
@@ -277,8 +279,9 @@ Cost
 
 Per polarization and word the coarse stage makes 16·P/2 trial rotations
 (constant tables), slicings and distances, and 16·P/8 window metrics. The
-fine stage makes P/2 rotations to the coarse winner (general products with a
-16-entry table), 7·P/2 constant fine rotations, 8·P/2 slicings and distances
+fine stage makes P/2 rotations to the coarse winner (complex products of
+three real multiplies with a 16-entry table of pre-added entries), 7·P/2
+constant fine rotations, 8·P/2 slicings and distances
 and 8·P/8 window metrics, because every symbol is evaluated once, at its own
 group's winner. At full size and for both polarizations this is 2,560 coarse
 trials against 1,280 fine trials (160 general and 1,120 constant rotations).
@@ -535,7 +538,7 @@ Ports
 Submodules: ``dsc_cpr_vv`` forms the Viterbi-Viterbi group sums, windows and
 estimates, ``dsc_cpr_bps`` the BPS estimates, ``dsc_cpr_bps_trial`` one
 constant trial rotation with its slicing and distance, ``dsc_cpr_bps_rot`` the
-rotation to a coarse winner, ``dsc_cpr_bps_min`` the minimum search, ``dsc_cpr_gain`` the 16QAM gain,
+rotation to a coarse winner through ``dsc_cmul``, ``dsc_cpr_bps_min`` the minimum search, ``dsc_cpr_gain`` the 16QAM gain,
 ``dsc_cpr_unwrap`` the jumps, prefix sums and quadrant, ``dsc_cpr_slip`` the
 track and the slip count, and ``dsc_cpr_atan`` is the CORDIC. The trial
 tables are the functions of ``rtl/include/dsc_cpr_bps_table.vh``, generated

@@ -27,6 +27,22 @@ module dsc_cpr_bps #(
   localparam DIST_W = 13;
   localparam GROUP_W = 15;
   localparam WINDOW_W = 19;
+  localparam TW = BPS_TRIAL_W;
+  localparam ENTRY_W = 3 * TW + 2;
+
+  // conjugate of a coarse entry, pre-added for dsc_cmul
+  function [ENTRY_W-1:0] conjugate;
+    input [3:0] index;
+    reg [2*TW-1:0] entry;
+    reg signed [TW:0] cos_part;
+    reg signed [TW:0] sin_part;
+    begin
+      entry = dsc_cpr_bps_coarse(index);
+      cos_part = {entry[2*TW-1], entry[2*TW-1:TW]};
+      sin_part = {entry[TW-1], entry[TW-1:0]};
+      conjugate = {cos_part - sin_part, -sin_part - cos_part, entry[2*TW-1:TW]};
+    end
+  endfunction
 
   // levels of the word at the slicing stages
   wire [10:0] coarse_level3 = {2'b00, s_level} + {1'b0, s_level, 1'b0};
@@ -75,11 +91,12 @@ module dsc_cpr_bps #(
       end
 
       for (i = 0; i < COARSE; i = i + 1) begin : g_trial
-        localparam [23:0] ENTRY = dsc_cpr_bps_coarse(i);
+        localparam [2*TW-1:0] ENTRY = dsc_cpr_bps_coarse(i);
         dsc_cpr_bps_trial #(
-            .IN_W(EW),
-            .COS (ENTRY[23:12]),
-            .SIN (ENTRY[11:0])
+            .IN_W   (EW),
+            .TRIAL_W(TW),
+            .COS    (ENTRY[2*TW-1:TW]),
+            .SIN    (ENTRY[TW-1:0])
         ) u_trial (
             .clk     (clk),
             .tick    (tick),
@@ -123,7 +140,7 @@ module dsc_cpr_bps #(
 
   // coarse window and winner of each group of the middle word
   wire [3:0] winner[0:NG-1];
-  wire [23:0] winner_entry[0:NG-1];
+  wire [ENTRY_W-1:0] winner_entry[0:NG-1];
 
   generate
     for (k = 0; k < NG; k = k + 1) begin : g_coarse_group
@@ -155,9 +172,9 @@ module dsc_cpr_bps #(
         assign window[i*WINDOW_W+:WINDOW_W] = sum_reg;
       end
 
-      wire [ 3:0] best;
-      reg  [ 3:0] winner_reg;
-      reg  [23:0] entry_reg;
+      wire [3:0] best;
+      reg [3:0] winner_reg;
+      reg [ENTRY_W-1:0] entry_reg;
 
       dsc_cpr_bps_min #(
           .COUNT(COARSE),
@@ -173,7 +190,7 @@ module dsc_cpr_bps #(
       always @(posedge clk) begin
         if (tick) begin
           winner_reg <= best;
-          entry_reg  <= dsc_cpr_bps_coarse(best);
+          entry_reg  <= conjugate(best);
         end
       end
 
@@ -198,7 +215,7 @@ module dsc_cpr_bps #(
 
   generate
     for (k = 0; k < SYMS; k = k + 1) begin : g_fine_sym
-      wire [23:0] entry = winner_entry[k/4];
+      wire [ENTRY_W-1:0] entry = winner_entry[k/4];
       wire signed [10:0] turned_re;
       wire signed [10:0] turned_im;
       reg [8:0] level_reg;
@@ -212,23 +229,25 @@ module dsc_cpr_bps #(
         end
       end
 
-      dsc_cpr_bps_rot u_rot (
-          .clk  (clk),
-          .tick (tick),
-          .s_re (s_fine_z[2*k*EW+:EW]),
-          .s_im (s_fine_z[(2*k+1)*EW+:EW]),
-          .s_cos(entry[23:12]),
-          .s_sin(entry[11:0]),
-          .m_re (turned_re),
-          .m_im (turned_im)
+      dsc_cpr_bps_rot #(
+          .TRIAL_W(TW)
+      ) u_rot (
+          .clk    (clk),
+          .tick   (tick),
+          .s_re   (s_fine_z[2*k*EW+:EW]),
+          .s_im   (s_fine_z[(2*k+1)*EW+:EW]),
+          .s_entry(entry),
+          .m_re   (turned_re),
+          .m_im   (turned_im)
       );
 
       for (i = 0; i < FINE; i = i + 1) begin : g_trial
-        localparam [23:0] ENTRY = dsc_cpr_bps_fine(i);
+        localparam [2*TW-1:0] ENTRY = dsc_cpr_bps_fine(i);
         dsc_cpr_bps_trial #(
-            .IN_W(11),
-            .COS (ENTRY[23:12]),
-            .SIN (ENTRY[11:0])
+            .IN_W   (11),
+            .TRIAL_W(TW),
+            .COS    (ENTRY[2*TW-1:TW]),
+            .SIN    (ENTRY[TW-1:0])
         ) u_trial (
             .clk     (clk),
             .tick    (tick),

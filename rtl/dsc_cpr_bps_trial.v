@@ -1,9 +1,10 @@
 `include "dsc_defs.vh"
 
 module dsc_cpr_bps_trial #(
-    parameter               IN_W = 10,
-    parameter signed [11:0] COS  = 12'sd1024,
-    parameter signed [11:0] SIN  = 12'sd0
+    parameter                      IN_W    = 10,
+    parameter                      TRIAL_W = 10,
+    parameter signed [TRIAL_W-1:0] COS     = 256,
+    parameter signed [TRIAL_W-1:0] SIN     = 0
 ) (
     input                    clk,
     input                    tick,
@@ -14,10 +15,11 @@ module dsc_cpr_bps_trial #(
     output        [    12:0] m_dist
 );
 
-  localparam SUM_W = IN_W + 13;
-  localparam signed [SUM_W-1:0] COS_W = {{(SUM_W - 12) {COS[11]}}, COS};
-  localparam signed [SUM_W-1:0] SIN_W = {{(SUM_W - 12) {SIN[11]}}, SIN};
-  localparam signed [SUM_W-1:0] HALF = 512;
+  localparam SHIFT = TRIAL_W - 2;
+  localparam SUM_W = IN_W + TRIAL_W + 1;
+  localparam signed [SUM_W-1:0] COS_W = {{(SUM_W - TRIAL_W) {COS[TRIAL_W-1]}}, COS};
+  localparam signed [SUM_W-1:0] SIN_W = {{(SUM_W - TRIAL_W) {SIN[TRIAL_W-1]}}, SIN};
+  localparam signed [SUM_W-1:0] HALF = 1 << (SHIFT - 1);
 
   // rotation by the constant entry
   wire signed [SUM_W-1:0] re_wide = {{(SUM_W - IN_W) {s_re[IN_W-1]}}, s_re};
@@ -34,8 +36,8 @@ module dsc_cpr_bps_trial #(
 
   always @(posedge clk) begin
     if (tick) begin
-      trial_re_reg <= rot_re[20:10];
-      trial_im_reg <= rot_im[20:10];
+      trial_re_reg <= rot_re[SHIFT+:11];
+      trial_im_reg <= rot_im[SHIFT+:11];
     end
   end
 

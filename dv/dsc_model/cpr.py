@@ -28,6 +28,8 @@ FINE = 8
 COARSE_STEP = 64
 FINE_STEP = 8
 DISTANCE_CLAMP = 255
+TRIAL_W = 10
+TRIAL_SHIFT = TRIAL_W - 2
 GAIN_ONE = 1024
 GAIN_W = 12
 GAIN_FRACTION = 12
@@ -113,10 +115,11 @@ def signed_index(index, bits):
     return index - (1 << bits) if index >= 1 << (bits - 1) else index
 
 
-def trial_table(phases):
-    """Rotation entries (cos, sin) at 1.0 = 1024 for phases in 1/4096 turn."""
+def trial_table(phases, shift=TRIAL_SHIFT):
+    """Rotation entries (cos, sin) at 1.0 = 2^shift for phases in 1/4096 turn."""
     angle = 2 * np.pi * np.asarray(phases) / 4096
-    return np.round(1024 * np.cos(angle)).astype(np.int64), np.round(1024 * np.sin(angle)).astype(np.int64)
+    one = 1 << shift
+    return np.round(one * np.cos(angle)).astype(np.int64), np.round(one * np.sin(angle)).astype(np.int64)
 
 
 COARSE_PHASE = np.array([COARSE_STEP * signed_index(i, 4) for i in range(COARSE)])
@@ -127,7 +130,8 @@ FINE_COS, FINE_SIN = trial_table(FINE_PHASE)
 
 def trial_rotate(re, im, c, s):
     """rot(x, c, s) of the blind phase search, not clamped."""
-    return (re * c + im * s + 512) >> 10, (im * c - re * s + 512) >> 10
+    half = 1 << (TRIAL_SHIFT - 1)
+    return (re * c + im * s + half) >> TRIAL_SHIFT, (im * c - re * s + half) >> TRIAL_SHIFT
 
 
 def distance(re, im, level):

@@ -624,7 +624,7 @@ class CarrierWidths:
     clamp: int = 255          # BPS distance clamp per component
     scale_w: int = 12         # demapper scale
     tap_w: int = 10           # MIMO taps, DSC_MIMO_TAP_W
-    trial_w: int = 12         # BPS trial rotation entries, 1.0 = 1024
+    trial_w: int = 10         # BPS trial rotation entries, 1.0 = 2^(trial_w - 2)
     llr_in_w: int = 10        # demapper symbol input
 
     def varied(self, **changes):
@@ -643,16 +643,17 @@ def carrier_constants(w):
     """
     saved = (cpr_unit.GROUP, cpr_unit.WINDOW_HALF, cpr_unit.DISTANCE_CLAMP, foe_unit.COS, foe_unit.SIN)
     saved_bps_half = cpr_unit.BPS_HALF
+    saved_trial_shift = cpr_unit.TRIAL_SHIFT
     tables = (cpr_unit.COARSE_COS, cpr_unit.COARSE_SIN, cpr_unit.FINE_COS, cpr_unit.FINE_SIN)
     cpr_unit.GROUP = w.group
     cpr_unit.WINDOW_HALF = w.window_half
     cpr_unit.BPS_HALF = w.bps_half
     cpr_unit.DISTANCE_CLAMP = w.clamp
-    if w.trial_w < 12:
-        # entries keep 1.0 = 1024 and lose their lower bits
-        drop = 12 - w.trial_w
-        cpr_unit.COARSE_COS, cpr_unit.COARSE_SIN = (rnd(v, drop) << drop for v in tables[:2])
-        cpr_unit.FINE_COS, cpr_unit.FINE_SIN = (rnd(v, drop) << drop for v in tables[2:])
+    if w.trial_w != cpr_unit.TRIAL_W:
+        # entries round(2^(w - 2) cos) and round(2^(w - 2) sin), and the rotation shifts by w - 2
+        cpr_unit.TRIAL_SHIFT = w.trial_w - 2
+        cpr_unit.COARSE_COS, cpr_unit.COARSE_SIN = cpr_unit.trial_table(cpr_unit.COARSE_PHASE, cpr_unit.TRIAL_SHIFT)
+        cpr_unit.FINE_COS, cpr_unit.FINE_SIN = cpr_unit.trial_table(cpr_unit.FINE_PHASE, cpr_unit.TRIAL_SHIFT)
     if w.table_w < foe_unit.ANGLE_W:
         step = 1 << (foe_unit.ANGLE_W - w.table_w)
         address = ((np.arange(1 << foe_unit.ANGLE_W) + step // 2) // step * step) % (1 << foe_unit.ANGLE_W)
@@ -663,6 +664,7 @@ def carrier_constants(w):
     finally:
         cpr_unit.GROUP, cpr_unit.WINDOW_HALF, cpr_unit.DISTANCE_CLAMP, foe_unit.COS, foe_unit.SIN = saved
         cpr_unit.BPS_HALF = saved_bps_half
+        cpr_unit.TRIAL_SHIFT = saved_trial_shift
         cpr_unit.COARSE_COS, cpr_unit.COARSE_SIN, cpr_unit.FINE_COS, cpr_unit.FINE_SIN = tables
 
 

@@ -195,7 +195,7 @@ async def bps_ramp_across_quadrants(dut):
     for degrees in (14.0, 22.0, 30.0, 38.0):
         await bench.restart((SHIFT, QAM16, LEVEL))
         bench.carrier.rate = -sign * np.radians(degrees) / cpr.GROUP
-        await bench.carrier_words(50)
+        await bench.carrier_words(100)
         await bench.flush()
         for previous, word in zip(bench.phases, bench.phases[1:]):
             q = quadrants(np.concatenate([[previous[0][-1]], word[0]]))

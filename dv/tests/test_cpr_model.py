@@ -203,17 +203,18 @@ def run_16qam(model, words, level):
 
 
 def test_bps_tables_match_the_listed_entries():
-    assert cpr.COARSE_COS[:8].tolist() == [1024, 1019, 1004, 980, 946, 903, 851, 792]
-    assert cpr.COARSE_SIN[:8].tolist() == [0, 100, 200, 297, 392, 483, 569, 650]
-    assert (cpr.COARSE_COS[8], cpr.COARSE_SIN[8]) == (724, -724)
+    assert cpr.COARSE_COS[:8].tolist() == [256, 255, 251, 245, 237, 226, 213, 198]
+    assert cpr.COARSE_SIN[:8].tolist() == [0, 25, 50, 74, 98, 121, 142, 162]
+    assert (cpr.COARSE_COS[8], cpr.COARSE_SIN[8]) == (181, -181)
     for i in range(9, 16):
         assert cpr.COARSE_COS[i] == cpr.COARSE_COS[16 - i]
         assert cpr.COARSE_SIN[i] == -cpr.COARSE_SIN[16 - i]
-    assert cpr.FINE_COS.tolist() == [1024, 1024, 1024, 1023, 1023, 1023, 1024, 1024]
-    assert cpr.FINE_SIN.tolist() == [0, 13, 25, 38, -50, -38, -25, -13]
+    assert cpr.FINE_COS.tolist() == [256] * 8
+    assert cpr.FINE_SIN.tolist() == [0, 3, 6, 9, -13, -9, -6, -3]
     for phases in (cpr.COARSE_PHASE, cpr.FINE_PHASE):
-        exact = 1024 * np.cos(2 * np.pi * phases / 4096)
-        assert np.all(np.abs(np.abs(exact - np.floor(exact)) - 0.5) > 1e-6), "a table entry is a rounding tie"
+        for part in (np.cos, np.sin):
+            exact = 256 * part(2 * np.pi * phases / 4096)
+            assert np.all(np.abs(np.abs(exact - np.floor(exact)) - 0.5) > 1e-6), "a table entry is a rounding tie"
 
 
 def test_fine_trials_tile_the_quarter_turn():
