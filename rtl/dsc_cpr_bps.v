@@ -27,21 +27,32 @@ module dsc_cpr_bps #(
   localparam DIST_W = 13;
   localparam GROUP_W = 15;
   localparam WINDOW_W = 19;
+  localparam TW = BPS_TRIAL_W;
+  localparam ENTRY_W = 3 * TW + 2;
+
+  // conjugate of a coarse entry, pre-added for dsc_cmul
+  function [ENTRY_W-1:0] conjugate;
+    input [3:0] index;
+    reg [2*TW-1:0] entry;
+    reg signed [TW:0] cos_part;
+    reg signed [TW:0] sin_part;
+    begin
+      entry = dsc_cpr_bps_coarse(index);
+      cos_part = {entry[2*TW-1], entry[2*TW-1:TW]};
+      sin_part = {entry[TW-1], entry[TW-1:0]};
+      conjugate = {cos_part - sin_part, -sin_part - cos_part, entry[2*TW-1:TW]};
+    end
+  endfunction
 
   // levels of the word at the slicing stages
-  reg [8:0] coarse_level_reg;
-  reg [10:0] coarse_level3_reg;
-  reg [8:0] fine_level_reg[1:3];
-  reg [10:0] fine_level3_reg;
+  wire [10:0] coarse_level3 = {2'b00, s_level} + {1'b0, s_level, 1'b0};
+  reg [8:0] fine_level_reg[1:2];
+  wire [10:0] fine_level3 = {2'b00, fine_level_reg[2]} + {1'b0, fine_level_reg[2], 1'b0};
 
   always @(posedge clk) begin
     if (tick) begin
-      coarse_level_reg  <= s_level;
-      coarse_level3_reg <= {2'b00, s_level} + {1'b0, s_level, 1'b0};
       fine_level_reg[1] <= s_fine_level;
       fine_level_reg[2] <= fine_level_reg[1];
-      fine_level_reg[3] <= fine_level_reg[2];
-      fine_level3_reg   <= {2'b00, fine_level_reg[2]} + {1'b0, fine_level_reg[2], 1'b0};
     end
   end
 
@@ -66,19 +77,33 @@ module dsc_cpr_bps #(
   genvar i;
   generate
     for (k = 0; k < SYMS; k = k + 1) begin : g_coarse_sym
+      reg [ 8:0] level_reg;
+      reg [10:0] level3_reg;
+
+      // Each symbol slices with its own copy of the level, which bounds the
+      // fan-out to its own trials. keep stops synthesis merging the copies.
+      (* keep *)
+      always @(posedge clk) begin
+        if (tick) begin
+          level_reg  <= s_level;
+          level3_reg <= coarse_level3;
+        end
+      end
+
       for (i = 0; i < COARSE; i = i + 1) begin : g_trial
-        localparam [23:0] ENTRY = dsc_cpr_bps_coarse(i);
+        localparam [2*TW-1:0] ENTRY = dsc_cpr_bps_coarse(i);
         dsc_cpr_bps_trial #(
-            .IN_W(EW),
-            .COS (ENTRY[23:12]),
-            .SIN (ENTRY[11:0])
+            .IN_W   (EW),
+            .TRIAL_W(TW),
+            .COS    (ENTRY[2*TW-1:TW]),
+            .SIN    (ENTRY[TW-1:0])
         ) u_trial (
             .clk     (clk),
             .tick    (tick),
             .s_re    (s_z[2*k*EW+:EW]),
             .s_im    (s_z[(2*k+1)*EW+:EW]),
-            .s_level (coarse_level_reg),
-            .s_level3(coarse_level3_reg),
+            .s_level (level_reg),
+            .s_level3(level3_reg),
             .m_dist  (coarse_dist[k][i])
         );
       end
@@ -115,7 +140,7 @@ module dsc_cpr_bps #(
 
   // coarse window and winner of each group of the middle word
   wire [3:0] winner[0:NG-1];
-  wire [23:0] winner_entry[0:NG-1];
+  wire [ENTRY_W-1:0] winner_entry[0:NG-1];
 
   generate
     for (k = 0; k < NG; k = k + 1) begin : g_coarse_group
@@ -147,9 +172,9 @@ module dsc_cpr_bps #(
         assign window[i*WINDOW_W+:WINDOW_W] = sum_reg;
       end
 
-      wire [ 3:0] best;
-      reg  [ 3:0] winner_reg;
-      reg  [23:0] entry_reg;
+      wire [3:0] best;
+      reg [3:0] winner_reg;
+      reg [ENTRY_W-1:0] entry_reg;
 
       dsc_cpr_bps_min #(
           .COUNT(COARSE),
@@ -165,7 +190,7 @@ module dsc_cpr_bps #(
       always @(posedge clk) begin
         if (tick) begin
           winner_reg <= best;
-          entry_reg  <= dsc_cpr_bps_coarse(best);
+          entry_reg  <= conjugate(best);
         end
       end
 
@@ -190,34 +215,46 @@ module dsc_cpr_bps #(
 
   generate
     for (k = 0; k < SYMS; k = k + 1) begin : g_fine_sym
-      wire [23:0] entry = winner_entry[k/4];
+      wire [ENTRY_W-1:0] entry = winner_entry[k/4];
       wire signed [10:0] turned_re;
       wire signed [10:0] turned_im;
+      reg [8:0] level_reg;
+      reg [10:0] level3_reg;
 
-      dsc_cpr_bps_rot u_rot (
-          .clk  (clk),
-          .tick (tick),
-          .s_re (s_fine_z[2*k*EW+:EW]),
-          .s_im (s_fine_z[(2*k+1)*EW+:EW]),
-          .s_cos(entry[23:12]),
-          .s_sin(entry[11:0]),
-          .m_re (turned_re),
-          .m_im (turned_im)
+      (* keep *)
+      always @(posedge clk) begin
+        if (tick) begin
+          level_reg  <= fine_level_reg[2];
+          level3_reg <= fine_level3;
+        end
+      end
+
+      dsc_cpr_bps_rot #(
+          .TRIAL_W(TW)
+      ) u_rot (
+          .clk    (clk),
+          .tick   (tick),
+          .s_re   (s_fine_z[2*k*EW+:EW]),
+          .s_im   (s_fine_z[(2*k+1)*EW+:EW]),
+          .s_entry(entry),
+          .m_re   (turned_re),
+          .m_im   (turned_im)
       );
 
       for (i = 0; i < FINE; i = i + 1) begin : g_trial
-        localparam [23:0] ENTRY = dsc_cpr_bps_fine(i);
+        localparam [2*TW-1:0] ENTRY = dsc_cpr_bps_fine(i);
         dsc_cpr_bps_trial #(
-            .IN_W(11),
-            .COS (ENTRY[23:12]),
-            .SIN (ENTRY[11:0])
+            .IN_W   (11),
+            .TRIAL_W(TW),
+            .COS    (ENTRY[2*TW-1:TW]),
+            .SIN    (ENTRY[TW-1:0])
         ) u_trial (
             .clk     (clk),
             .tick    (tick),
             .s_re    (turned_re),
             .s_im    (turned_im),
-            .s_level (fine_level_reg[3]),
-            .s_level3(fine_level3_reg),
+            .s_level (level_reg),
+            .s_level3(level3_reg),
             .m_dist  (fine_dist[k][i])
         );
       end
