@@ -1,3 +1,4 @@
+dsc_cmul.v
 dsc_tone_tree.v
 dsc_tone_window.v
 dsc_tone_centroid.v

@@ -46,6 +46,9 @@ module dsc_tone #(
   localparam GROUPS = (PAIRS + 3) / 4;
   localparam A_W = 12;
   localparam PROD_W = 2 * A_W;
+  // the conjugate partner is widened by a bit, so -(-2048) stays exact
+  localparam B_W = A_W + 1;
+  localparam CMUL_W = A_W + B_W + 1;
   localparam PAIR_W = PROD_W + 2;
   localparam GROUP_W = PAIR_W + 2;
   localparam PARTS = 8;
@@ -317,7 +320,7 @@ module dsc_tone #(
   end
 
   // products: entry e pairs a lower bin (x or y) with a partner (x or y)
-  reg [LANES*PARTS*2*PROD_W-1:0] product_reg;
+  wire [LANES*4*3*CMUL_W-1:0] product_bus;
   reg [LANES-1:0] mask_wide_b_reg;
   reg [LANES-1:0] mask_narrow_b_reg;
 
@@ -330,16 +333,22 @@ module dsc_tone #(
         wire signed [A_W-1:0] z_im = window_reg[(8*i+2*LOW+1)*A_W+:A_W];
         wire signed [A_W-1:0] w_re = window_reg[(8*i+2*HIGH)*A_W+:A_W];
         wire signed [A_W-1:0] w_im = window_reg[(8*i+2*HIGH+1)*A_W+:A_W];
-        localparam BASE = (i * PARTS + 2 * e) * 2;
+        wire signed [B_W-1:0] conj_re = {w_re[A_W-1], w_re};
+        wire signed [B_W-1:0] conj_im = -{w_im[A_W-1], w_im};
+        wire signed [  A_W:0] z_sum = {z_re[A_W-1], z_re} + {z_im[A_W-1], z_im};
+        wire signed [  B_W:0] conj_sum = {conj_re[B_W-1], conj_re} + {conj_im[B_W-1], conj_im};
+        wire signed [  B_W:0] conj_diff = {conj_im[B_W-1], conj_im} - {conj_re[B_W-1], conj_re};
 
-        always @(posedge clk) begin
-          if (tick) begin
-            product_reg[(BASE+0)*PROD_W+:PROD_W] <= z_re * w_re;
-            product_reg[(BASE+1)*PROD_W+:PROD_W] <= z_im * w_im;
-            product_reg[(BASE+2)*PROD_W+:PROD_W] <= z_im * w_re;
-            product_reg[(BASE+3)*PROD_W+:PROD_W] <= z_re * w_im;
-          end
-        end
+        dsc_cmul #(
+            .A_W(A_W),
+            .B_W(B_W)
+        ) u_cmul (
+            .clk      (clk),
+            .tick     (tick),
+            .s_a      ({z_sum, z_im, z_re}),
+            .s_b      ({conj_sum, conj_diff, conj_re}),
+            .m_product(product_bus[(i*4+e)*3*CMUL_W+:3*CMUL_W])
+        );
       end
     end
   endgenerate
@@ -373,18 +382,17 @@ module dsc_tone #(
     for (q = 0; q < PAIRS; q = q + 1) begin : g_pair
       for (e = 0; e < PARTS; e = e + 1) begin : g_part
         localparam IMAG = e % 2;
-        localparam BASE0 = ((2 * q) * PARTS + e - IMAG) * 2;
-        localparam BASE1 = ((2 * q + 1) * PARTS + e - IMAG) * 2;
-        wire [PROD_W-1:0] p0_a = product_reg[(BASE0+2*IMAG)*PROD_W+:PROD_W];
-        wire [PROD_W-1:0] p0_b = product_reg[(BASE0+2*IMAG+1)*PROD_W+:PROD_W];
-        wire [PROD_W-1:0] p1_a = product_reg[(BASE1+2*IMAG)*PROD_W+:PROD_W];
-        wire [PROD_W-1:0] p1_b = product_reg[(BASE1+2*IMAG+1)*PROD_W+:PROD_W];
-        wire signed [PAIR_W-1:0] a0 = {{2{p0_a[PROD_W-1]}}, p0_a};
-        wire signed [PAIR_W-1:0] b0 = {{2{p0_b[PROD_W-1]}}, p0_b};
-        wire signed [PAIR_W-1:0] a1 = {{2{p1_a[PROD_W-1]}}, p1_a};
-        wire signed [PAIR_W-1:0] b1 = {{2{p1_b[PROD_W-1]}}, p1_b};
-        wire signed [PAIR_W-1:0] v0 = (IMAG != 0) ? a0 - b0 : a0 + b0;
-        wire signed [PAIR_W-1:0] v1 = (IMAG != 0) ? a1 - b1 : a1 + b1;
+        localparam ENTRY0 = (2 * q) * 4 + e / 2;
+        localparam ENTRY1 = (2 * q + 1) * 4 + e / 2;
+        // real part k1 - k3, imaginary part k1 + k2
+        wire signed [CMUL_W-1:0] k1_0 = product_bus[(3*ENTRY0)*CMUL_W+:CMUL_W];
+        wire signed [CMUL_W-1:0] k2_0 = product_bus[(3*ENTRY0+1)*CMUL_W+:CMUL_W];
+        wire signed [CMUL_W-1:0] k3_0 = product_bus[(3*ENTRY0+2)*CMUL_W+:CMUL_W];
+        wire signed [CMUL_W-1:0] k1_1 = product_bus[(3*ENTRY1)*CMUL_W+:CMUL_W];
+        wire signed [CMUL_W-1:0] k2_1 = product_bus[(3*ENTRY1+1)*CMUL_W+:CMUL_W];
+        wire signed [CMUL_W-1:0] k3_1 = product_bus[(3*ENTRY1+2)*CMUL_W+:CMUL_W];
+        wire signed [PAIR_W-1:0] v0 = (IMAG != 0) ? k1_0 + k2_0 : k1_0 - k3_0;
+        wire signed [PAIR_W-1:0] v1 = (IMAG != 0) ? k1_1 + k2_1 : k1_1 - k3_1;
         wire signed [PAIR_W-1:0] v0_wide = mask_wide_b_reg[2*q] ? v0 : {PAIR_W{1'b0}};
         wire signed [PAIR_W-1:0] v1_wide = mask_wide_b_reg[2*q+1] ? v1 : {PAIR_W{1'b0}};
         wire signed [PAIR_W-1:0] v0_narrow = mask_narrow_b_reg[2*q] ? v0 : {PAIR_W{1'b0}};
