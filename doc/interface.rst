@@ -820,7 +820,7 @@ second at every smaller N.
    * - 0x13C
      - ``CDEST_CTRL``
      - RW sh
-     - 0x0603_7702, 0x0300_7702
+     - 0x0907_7702, 0x0605_7702
      - [5:0] ``FLUSH``, [10:8] ``COARSE_ACC``, [14:12] ``FINE_ACC``,
        [20:16] ``COARSE_SHIFT``, [28:24] ``FINE_SHIFT``
    * - 0x140

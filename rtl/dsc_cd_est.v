@@ -35,6 +35,9 @@ module dsc_cd_est (
   localparam SQ_W = 2 * G_W;
   localparam BLOCK_E_W = SQ_W + 2;
   localparam ENERGY_W = 41;
+  localparam FIT_W = ENERGY_W + 7;
+  localparam FRACTION_W = 8;
+  localparam REFINE_LAST = 17;
 
   localparam signed [CAND_W-1:0] CDV_MAX = (1 << (CDV_W - 1)) - 1;
   localparam signed [CAND_W-1:0] CDV_MIN = -(1 << (CDV_W - 1));
@@ -113,11 +116,19 @@ module dsc_cd_est (
   reg best_valid_reg;
   reg scored_reg;
   reg request_reg;
-  reg finish_reg;
   reg req_valid_reg;
   reg [CDV_W-1:0] req_value_reg;
   reg done_pulse_reg;
   reg done_event_reg;
+  reg [7:0] best_index_reg;
+  reg [7*ENERGY_W-1:0] window_reg;
+  reg [7:0] window_index_reg;
+  reg [5:0] fit_line_reg;
+  reg fit_valid_reg;
+  reg fit_negative_reg;
+  reg [FIT_W-1:0] fit_numerator_reg;
+  reg [FIT_W-1:0] fit_denominator_reg;
+  reg [4:0] refine_step_reg;
 
   wire ack = tick & s_ack_valid & waiting_reg & ~start & ~abort;
   wire [7:0] limit = 8'd1 << (fine_reg ? fine_acc_reg : coarse_acc_reg);
@@ -211,6 +222,125 @@ module dsc_cd_est (
   wire signed [CAND_W-1:0] fine_first = best_next_wide - $signed({3'b000, fine_span_reg});
   wire signed [CAND_W-1:0] step_wide = $signed({11'd0, fine_reg ? fine_step_reg : coarse_step_reg});
 
+  // peak of the fine cost, least-squares parabola over seven candidates
+  wire [ENERGY_W-1:0] window_energy[0:6];
+  reg signed [ENERGY_W+1:0] outer_diff_reg;
+  reg signed [ENERGY_W+1:0] middle_diff_reg;
+  reg signed [ENERGY_W+1:0] inner_diff_reg;
+  reg [ENERGY_W:0] outer_sum_reg;
+  reg [ENERGY_W:0] inner_sum_reg;
+  reg [ENERGY_W-1:0] centre_reg;
+  reg signed [FIT_W-1:0] slope_outer_reg;
+  reg signed [FIT_W-1:0] slope_inner_reg;
+  reg signed [FIT_W-1:0] curve_outer_reg;
+  reg signed [FIT_W-1:0] curve_inner_reg;
+  reg signed [FIT_W-1:0] slope_reg;
+  reg signed [FIT_W-1:0] curve_reg;
+  reg slope_negative_reg;
+  reg concave_reg;
+  reg [FIT_W-1:0] slope_magnitude_reg;
+  reg [FIT_W-1:0] curve_magnitude_reg;
+  reg [FIT_W-1:0] numerator_reg;
+  reg [FIT_W-1:0] denominator_reg;
+
+  genvar m;
+  generate
+    for (m = 0; m < 7; m = m + 1) begin : g_window
+      assign window_energy[m] = window_reg[m*ENERGY_W+:ENERGY_W];
+    end
+  endgenerate
+
+  wire signed [ENERGY_W+1:0] energy_plus3 = {2'b00, window_energy[0]};
+  wire signed [ENERGY_W+1:0] energy_plus2 = {2'b00, window_energy[1]};
+  wire signed [ENERGY_W+1:0] energy_plus1 = {2'b00, window_energy[2]};
+  wire signed [ENERGY_W+1:0] energy_minus1 = {2'b00, window_energy[4]};
+  wire signed [ENERGY_W+1:0] energy_minus2 = {2'b00, window_energy[5]};
+  wire signed [ENERGY_W+1:0] energy_minus3 = {2'b00, window_energy[6]};
+
+  function signed [FIT_W-1:0] widen;
+    input signed [ENERGY_W+1:0] value;
+    begin
+      widen = {{(FIT_W - ENERGY_W - 2) {value[ENERGY_W+1]}}, value};
+    end
+  endfunction
+
+  // slope 3a + 2b + c and curvature 5d - 3e - 4f of the window
+  always @(posedge clk) begin
+    if (tick) begin
+      outer_diff_reg <= energy_plus3 - energy_minus3;
+      middle_diff_reg <= energy_plus2 - energy_minus2;
+      inner_diff_reg <= energy_plus1 - energy_minus1;
+      outer_sum_reg <= {1'b0, window_energy[0]} + {1'b0, window_energy[6]};
+      inner_sum_reg <= {1'b0, window_energy[2]} + {1'b0, window_energy[4]};
+      centre_reg <= window_energy[3];
+
+      slope_outer_reg <= (widen(outer_diff_reg) <<< 1) + widen(outer_diff_reg);
+      slope_inner_reg <= (widen(middle_diff_reg) <<< 1) + widen(inner_diff_reg);
+      curve_outer_reg <= ({{(FIT_W - ENERGY_W - 1) {1'b0}}, outer_sum_reg} << 2) + {{(FIT_W - ENERGY_W - 1) {1'b0}}, outer_sum_reg};
+      curve_inner_reg <= ({{(FIT_W - ENERGY_W - 1) {1'b0}}, inner_sum_reg} << 1) + {{(FIT_W - ENERGY_W - 1) {1'b0}}, inner_sum_reg}
+          + ({{(FIT_W - ENERGY_W) {1'b0}}, centre_reg} << 2);
+
+      slope_reg <= slope_outer_reg + slope_inner_reg;
+      curve_reg <= curve_outer_reg - curve_inner_reg;
+
+      slope_negative_reg <= slope_reg[FIT_W-1];
+      concave_reg <= curve_reg[FIT_W-1];
+      slope_magnitude_reg <= slope_reg[FIT_W-1] ? -slope_reg : slope_reg;
+      curve_magnitude_reg <= -curve_reg;
+
+      numerator_reg <= (slope_magnitude_reg << 1) + slope_magnitude_reg;
+      denominator_reg <= curve_magnitude_reg << 1;
+    end
+  end
+
+  // vertex offset 3|D1|/(2|D2|) steps, one quotient bit per tick, at most one step
+  reg [FIT_W-1:0] remainder_reg;
+  reg [FRACTION_W:0] quotient_reg;
+  reg dividing_reg;
+  reg [16:0] offset_reg;
+
+  wire [FIT_W:0] remainder_double = {remainder_reg, 1'b0};
+  wire quotient_bit = remainder_double >= {1'b0, fit_denominator_reg};
+  wire [FIT_W-1:0] remainder_less = remainder_double[FIT_W-1:0] - fit_denominator_reg;
+  wire [FRACTION_W+16:0] quotient_product = quotient_reg * fine_step_reg;
+  // fraction bits rounded away
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [FRACTION_W+16:0] offset_rounded = quotient_product + {{(FRACTION_W + 9) {1'b0}}, 1'b1, {(FRACTION_W - 1) {1'b0}}};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CAND_W-1:0] offset_wide = {{(CAND_W - 17) {1'b0}}, offset_reg};
+  wire signed [CAND_W-1:0] best_wide = {
+    {(CAND_W - CDV_W) {best_value_reg[CDV_W-1]}}, best_value_reg
+  };
+  wire signed [CAND_W-1:0] offset_signed = fit_negative_reg ? -$signed(
+      offset_wide
+  ) : $signed(
+      offset_wide
+  );
+  wire signed [CAND_W-1:0] refined = best_wide + offset_signed;
+  wire fit_window = fit_line_reg[5] & (window_index_reg == best_index_reg + 8'd3) & (window_index_reg >= 8'd6);
+  wire finish = refine_step_reg == REFINE_LAST;
+
+  always @(posedge clk) begin
+    if (rst) dividing_reg <= 1'b0;
+    else if (tick) begin
+      if (refine_step_reg == 5'd7) begin
+        remainder_reg <= fit_numerator_reg;
+        dividing_reg <= fit_valid_reg & (fit_numerator_reg < fit_denominator_reg);
+        quotient_reg  <= (fit_valid_reg & (fit_numerator_reg >= fit_denominator_reg)) ? {1'b1, {FRACTION_W{1'b0}}} : {(FRACTION_W + 1) {1'b0}};
+      end else begin
+        if (dividing_reg) begin
+          remainder_reg <= quotient_bit ? remainder_less : remainder_double[FIT_W-1:0];
+          quotient_reg  <= {quotient_reg[FRACTION_W-1:0], quotient_bit};
+        end
+        dividing_reg <= dividing_reg & (refine_step_reg > 5'd7) & (refine_step_reg < 5'd15);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tick) offset_reg <= offset_rounded[FRACTION_W+16:FRACTION_W];
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       busy_reg <= 1'b0;
@@ -227,9 +357,12 @@ module dsc_cd_est (
       best_valid_reg <= 1'b0;
       scored_reg <= 1'b0;
       request_reg <= 1'b0;
-      finish_reg <= 1'b0;
       req_valid_reg <= 1'b0;
       done_pulse_reg <= 1'b0;
+      best_index_reg <= 8'd0;
+      fit_line_reg <= 6'd0;
+      fit_valid_reg <= 1'b0;
+      refine_step_reg <= 5'd0;
     end else if (tick) begin
       req_valid_reg  <= 1'b0;
       done_pulse_reg <= 1'b0;
@@ -247,7 +380,9 @@ module dsc_cd_est (
         best_valid_reg <= 1'b0;
         scored_reg <= 1'b0;
         request_reg <= 1'b0;
-        finish_reg <= 1'b0;
+        fit_line_reg <= 6'd0;
+        fit_valid_reg <= 1'b0;
+        refine_step_reg <= 5'd0;
       end else if (abort) begin
         busy_reg <= 1'b0;
         aborted_reg <= 1'b1;
@@ -256,7 +391,8 @@ module dsc_cd_est (
         start_line_reg <= 2'b00;
         scored_reg <= 1'b0;
         request_reg <= 1'b0;
-        finish_reg <= 1'b0;
+        fit_line_reg <= 6'd0;
+        refine_step_reg <= 5'd0;
       end else begin
         // first candidate, two ticks after the start
         if (start_line_reg[1]) begin
@@ -283,13 +419,21 @@ module dsc_cd_est (
           end
         end
 
-        request_reg <= 1'b0;
-        finish_reg  <= 1'b0;
+        request_reg  <= 1'b0;
+        fit_line_reg <= {fit_line_reg[4:0], scored_reg & fine_reg};
         if (scored_reg) begin
           scored_reg <= 1'b0;
-          if (better) best_energy_reg <= energy_reg;
+          if (better) begin
+            best_energy_reg <= energy_reg;
+            best_index_reg  <= index_reg;
+          end
           best_value_reg <= best_value_next;
           best_valid_reg <= 1'b1;
+          if (fine_reg) begin
+            window_reg <= {window_reg[6*ENERGY_W-1:0], energy_reg};
+            window_index_reg <= index_reg;
+            if (better) fit_valid_reg <= 1'b0;
+          end
           if (!last_candidate) begin
             candidate_reg <= candidate_reg + step_wide;
             index_reg <= index_reg + 8'd1;
@@ -299,11 +443,21 @@ module dsc_cd_est (
             index_reg <= 8'd0;
             fine_reg <= 1'b1;
             best_valid_reg <= 1'b0;
+            fit_valid_reg <= 1'b0;
             request_reg <= 1'b1;
           end else begin
-            finish_reg <= 1'b1;
+            refine_step_reg <= 5'd1;
           end
         end
+
+        if (fit_window) begin
+          fit_valid_reg <= concave_reg;
+          fit_negative_reg <= slope_negative_reg;
+          fit_numerator_reg <= numerator_reg;
+          fit_denominator_reg <= denominator_reg;
+        end
+
+        if (refine_step_reg != 5'd0) refine_step_reg <= finish ? 5'd0 : refine_step_reg + 5'd1;
 
         if (request_reg) begin
           req_valid_reg <= 1'b1;
@@ -312,10 +466,11 @@ module dsc_cd_est (
           waiting_reg <= 1'b1;
         end
 
-        if (finish_reg) begin
+        if (finish) begin
           busy_reg <= 1'b0;
           done_reg <= 1'b1;
           done_pulse_reg <= 1'b1;
+          best_value_reg <= saturate_cd(refined);
         end
       end
     end
@@ -324,7 +479,7 @@ module dsc_cd_est (
   // events are single cycles, qualified by the tick
   always @(posedge clk) begin
     if (rst) done_event_reg <= 1'b0;
-    else done_event_reg <= tick & finish_reg & ~start & ~abort;
+    else done_event_reg <= tick & finish & ~start & ~abort;
   end
 
   assign m_req_valid = req_valid_reg;

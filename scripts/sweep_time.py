@@ -15,6 +15,9 @@ from dsc_model import channel  # noqa: E402
 from dsc_model.acq import AcqModel  # noqa: E402
 from dsc_model.seq import CLOCK, SWEEP, STATE_NAMES  # noqa: E402
 
+# half a fine step of the reset fields (cd_est.rst)
+BOUND_PS_NM = 125
+
 
 def signed_cd(value):
     value &= 0x3_FFFF
@@ -26,13 +29,21 @@ def main():
     parser.add_argument("--size", choices=sorted(targets_acq.SIZES), default="full")
     parser.add_argument("--modulation", choices=sorted(targets_acq.ESN0_DB), default="qpsk")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--cd", help="link CD in ps/nm, or random for a value drawn from the seed over the reach; "
+                        "the reference link by default")
     parser.add_argument("--words", type=int, default=52_000)
     parser.add_argument("--period", type=int, default=26_000, help="words of channel record, repeated")
     parser.add_argument("--out", default="build/sweep_time.json")
     args = parser.parse_args()
 
     P, N = targets_acq.SIZES[args.size]
-    cd = targets_acq.reference_cd(P)
+    reach = targets_acq.reference_cd(P)
+    if args.cd is None:
+        cd = reach
+    elif args.cd == "random":
+        cd = float(np.random.default_rng(args.seed + 1000).integers(-int(reach), int(reach) + 1))
+    else:
+        cd = float(args.cd)
     config = channel.reference_channel(args.modulation, esn0_db=targets_acq.ESN0_DB[args.modulation], cd_ps_nm=cd)
     regs = targets_acq.firmware_set(N, args.modulation, "sweep", cd)
     budget = 10 * (regs["SEQ_TIMEOUT_B"] & 0xFFFF)
@@ -69,16 +80,19 @@ def main():
         "sweep_words": length,
         "budget_words": budget,
         "result_ps_nm": candidates[-1][1] if end is not None and candidates else None,
+        "bound_ps_nm": BOUND_PS_NM,
         "committed_cd": candidates,
         "first_clock_step_word": first_step,
         "states": [(word, STATE_NAMES[state]) for word, state in result.states],
         "seconds": round(time.time() - started, 1),
     }
-    row["pass"] = exact and length <= budget
+    row["error_ps_nm"] = None if row["result_ps_nm"] is None else row["result_ps_nm"] - cd
+    row["pass"] = exact and length <= budget and row["error_ps_nm"] is not None and abs(row["error_ps_nm"]) <= BOUND_PS_NM
     Path(args.out).parent.mkdir(parents=True, exist_ok=True)
     Path(args.out).write_text(json.dumps(row, indent=1) + "\n")
     print(f"{args.size} {args.modulation}: sweep from word {start} to {end}, {length} words "
-          f"(budget {budget}), result {row['result_ps_nm']} ps/nm against {cd:.0f}, "
+          f"(budget {budget}), result {row['result_ps_nm']} ps/nm against {cd:.0f} (error {row['error_ps_nm']}, "
+          f"bound {BOUND_PS_NM}), "
           f"{result.words} words in {row['seconds']} s, {'pass' if row['pass'] else 'FAIL'}")
     print(f"  committed CD (block, ps/nm) {candidates}")
     if end is not None and not exact:

@@ -2,7 +2,7 @@
 
 from . import fft, fixed
 
-CTRL_RESET = {2048: 0x0603_7702, 256: 0x0300_7702}
+CTRL_RESET = {2048: 0x0907_7702, 256: 0x0605_7702}
 COARSE_RESET = {2048: 0x0005_1388, 256: 0x0002_09C4}
 FINE_RESET = 0x000C_00FA
 CENTER_RESET = 0
@@ -10,6 +10,10 @@ CDV_W = 18
 FIRST_REQUEST_TICKS = 2
 SCORE_TICKS = 7
 REQUEST_TICKS = 8
+# ticks from the last fine comparison to the result
+REFINE_TICKS = 17
+FIT_HALF = 3
+FRACTION_W = 8
 
 
 def block_energy(parts, shift):
@@ -33,6 +37,29 @@ class Fields:
 
 def presented(value):
     return int(fixed.sat(value, CDV_W))
+
+
+def vertex_offset(energies, best, step):
+    """Offset of the fine result from the best candidate, in ps/nm.
+
+    The least-squares parabola through the energies of candidates best - 3 to
+    best + 3 has its vertex 3·D1/(2·|D2|) steps from the best, taken to eight
+    fraction bits, at most one step, and applied only where the window is
+    complete and D2 < 0.
+    """
+    if best < FIT_HALF or best + FIT_HALF >= len(energies):
+        return 0
+    e = {k: energies[best + k] for k in range(-FIT_HALF, FIT_HALF + 1)}
+    slope = 3 * (e[3] - e[-3]) + 2 * (e[2] - e[-2]) + (e[1] - e[-1])
+    curve = 5 * (e[3] + e[-3]) - 3 * (e[1] + e[-1]) - 4 * e[0]
+    if curve >= 0:
+        return 0
+    numerator = 3 * abs(slope)
+    denominator = -2 * curve
+    scale = 1 << FRACTION_W
+    quotient = scale if numerator >= denominator else (numerator * scale) // denominator
+    offset = (quotient * step + scale // 2) >> FRACTION_W
+    return -offset if slope < 0 else offset
 
 
 class CdEstModel:
@@ -62,6 +89,8 @@ class CdEstModel:
         self.energy = 0
         self.scored = 0
         self.coarse_best = 0
+        self.best_index = 0
+        self.fine_energies = []
         self.request = None
         self.done = None
         self.requests = []
@@ -133,6 +162,9 @@ class CdEstModel:
                 if self.scored == 0 or value > self.best_energy:
                     self.best_energy = value
                     self.best_value = self.requests[-1]
+                    self.best_index = self.index
+                if self.fine:
+                    self.fine_energies.append(value)
                 self.scored += 1
                 f = self.fields
                 half = f.fine_half if self.fine else f.coarse_half
@@ -144,16 +176,20 @@ class CdEstModel:
                     following = "pass"
                 else:
                     following = "done"
-                self._schedule(REQUEST_TICKS - SCORE_TICKS, following)
+                delay = REFINE_TICKS if following == "done" else REQUEST_TICKS - SCORE_TICKS
+                self._schedule(delay, following)
             elif action == "candidate":
                 self.index += 1
                 self._issue()
             elif action == "pass":
                 self.index = 0
                 self.scored = 0
+                self.fine_energies = []
                 self.coarse_best = self.best_value
                 self._issue()
             elif action == "done":
+                offset = vertex_offset(self.fine_energies, self.best_index, self.fields.fine_step)
+                self.best_value = presented(self.best_value + offset)
                 self.busy = 0
                 self.done_flag = 1
                 self.done = self.best_value

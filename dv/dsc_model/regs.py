@@ -74,7 +74,7 @@ def register_table(p, n):
         (0x130, "TONE_CTRL", 0x0007_3308 if full else 0x0004_0601, 0x000F_3F3F),
         (0x134, "TIMING_CTRL", 0x0005_A600, 0x000F_FF01),
         (0x138, "TIMING_LOCK", 0x0010_1000, 0x00FF_FFFF),
-        (0x13C, "CDEST_CTRL", 0x0603_7702 if full else 0x0300_7702, 0x1F1F_773F),
+        (0x13C, "CDEST_CTRL", 0x0907_7702 if full else 0x0605_7702, 0x1F1F_773F),
         (0x140, "CDEST_COARSE", 0x0005_1388 if full else 0x0002_09C4, 0x00FF_FFFF),
         (0x144, "CDEST_FINE", 0x000C_00FA, 0x00FF_FFFF),
         (0x148, "CDEST_CENTER", 0, 0x3_FFFF),
