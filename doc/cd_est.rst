@@ -78,7 +78,34 @@ Candidates are computed exactly and presented as sat(·, 18), the range of
 ``CD_VALUE``. Within a pass the first candidate sets the best, and a later
 one replaces it only when its energy is strictly greater, so a tie keeps the
 earlier candidate. The sweep is done when the last fine candidate has been
-scored, and its result is the best fine candidate B_f.
+scored, and its result is the best fine candidate B_f moved towards the
+vertex of the fine cost.
+
+Vertex of the fine cost
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The result is refined from the energies of the seven fine candidates around
+the best. With B_f = f_j and e_k the energy of candidate f_(j+k), the
+least-squares parabola through e_−3 to e_3 has its vertex at k* = −3·D1/(2·D2)
+steps from B_f, where
+
+- D1 = 3·(e_3 − e_−3) + 2·(e_2 − e_−2) + (e_1 − e_−1) and
+- D2 = 5·(e_3 + e_−3) − 3·(e_1 + e_−1) − 4·e_0.
+
+The refinement applies only when 3 ≤ j ≤ 2·H_f − 3 and D2 < 0. Then, with
+R = 3·|D1| and Q = −2·D2,
+
+- q = 256 when R ≥ Q, and otherwise q = floor(256·R/Q),
+- o = floor((q·S_f + 128)/256), and
+- the result is sat(B_f + o, 18) when D1 ≥ 0 and sat(B_f − o, 18) when D1 < 0.
+
+In every other case the result is B_f. The division is sequential, one
+quotient bit per tick, and exact. ``CDEST_RESULT`` shows B_f until the sweep
+is done and the refined result from then on.
+
+The cost falls off faster than a parabola beyond two steps, so the vertex of
+a link between two candidates is placed up to about a fifth of its distance
+short of it (100 ps/nm for a link 125 ps/nm from the best at full size).
 
 For one candidate the estimator
 
@@ -101,10 +128,13 @@ Step sizes
 The steps are derived from the reference channel (25,000 ps/nm, 0.1 roll-off,
 1550 nm, 32 Gbaud).
 
-The fine step is a fifth of the wide null, 250 ps/nm against 1,210, so the
-best fine candidate lies within 125 ps/nm of the link. That residue spreads a
-pulse by about one symbol (125 ps/nm over 0.256 nm), which the 15-tap T/2
-equalizer absorbs.
+The fine step is a fifth of the wide null, 250 ps/nm against 1,210. A
+candidate one step from the link keeps more than nine tenths of the peak
+energy, a margin of the same order as the scatter of a sum over 128 blocks,
+so the best fine candidate alone can land a step from the link. The vertex of
+the parabola averages seven candidates and keeps the result within 125 ps/nm
+of the link. That residue spreads a pulse by about one symbol (125 ps/nm over
+0.256 nm), which the 15-tap T/2 equalizer absorbs.
 
 The coarse step must keep the link inside the main lobe of the narrow cost for
 two neighbouring candidates. At 5,000 ps/nm the candidate nearest the link is
@@ -193,8 +223,8 @@ block b_a, meets this by more than 40 words.
 The request for the first candidate is issued two ticks after the tick that
 takes ``s_start``, which captures the fields, and the tick between forms
 H_c·S_c and H_f·S_f. A later request is issued on tick t7(b) + 14, where b is the last
-block counted for the previous candidate. On that same tick after the last
-fine candidate, ``m_busy`` falls, ``m_done`` is issued with ``m_result``,
+block counted for the previous candidate. After the last fine candidate the
+refinement takes 16 more ticks, and on tick t7(b) + 30 ``m_busy`` falls, ``m_done`` is issued with ``m_result``,
 ``DONE`` is set and ``evt_cdest_done`` is a one-cycle pulse in the following
 cycle (event 5, ``CDEST_DONE``). The sequencer commits the result as the CD
 value in use and reports it in ``SEQ_SWEEP_CD``. It does not change
@@ -248,7 +278,16 @@ the next request.
    * - v + 7
      - comparison with the best, next candidate
    * - v + 8
-     - request or done
+     - request of the next candidate
+   * - v + 8 to v + 13
+     - D1 and D2 of the fine window, which is taken as the fit when its
+       centre is the best
+   * - v + 14 to v + 22
+     - after the last fine candidate, clamp and eight quotient bits
+   * - v + 23
+     - o
+   * - v + 24
+     - result, done
 
 Registers
 ---------
@@ -303,10 +342,13 @@ Registers
      - [31:0] bits 40 to 9 of the best energy of the current pass
 
 ``DONE`` and ``ABORTED`` are cleared by the next start. The reset shifts
-(3 and 6 at full size, 0 and 3 at the reduced size) place the tone energy of a
-signal at the FE target level well inside 16 bits. Firmware that runs at
-another level must adjust them, because a part that saturates flattens the
-peak of the cost.
+(7 and 9 at full size, 5 and 6 at the reduced size) keep every part of the
+tone matrices of the reference channel below half of the 16-bit range at the
+FE target level (RMS of 128 FE LSB per component, ``FE_AGC_TARGET`` 0x1000).
+The matrices grow with the square of the FE level, so firmware that runs the
+front end at another level must move both shifts by one for each factor of
+√2, because a part that saturates flattens the peak of the cost and turns
+the energy with the polarization state.
 
 Ports
 -----

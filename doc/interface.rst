@@ -805,17 +805,17 @@ second at every smaller N.
    * - 0x130
      - ``TONE_CTRL``
      - RW sh
-     - 0x0007_3308, 0x0004_0601
+     - 0x0006_3308, 0x0004_0601
      - [5:0] ``NARROW``, [13:8] ``WIDE``, [19:16] ``AVG``
    * - 0x134
      - ``TIMING_CTRL``
      - RW sh
-     - 0x0005_A600
+     - 0x0005_A600, 0x0008_C500
      - [0] ``ENABLE``, [11:8] ``KP``, [15:12] ``KI``, [19:16] ``KF``
    * - 0x138
      - ``TIMING_LOCK``
      - RW sh
-     - 0x0010_1000
+     - 0x0010_1000, 0x0010_4000
      - [15:0] ``THRESHOLD``, [23:16] ``COUNT``
    * - 0x13C
      - ``CDEST_CTRL``

@@ -120,9 +120,21 @@ at most 2^15−KP units per block, less than that, so the phase loop alone
 slips cycles and never pulls in, because the error averages to zero over a
 slip. The Δθ term adds a frequency detector, which is not affected by the
 slips and brings the integrator to the clock offset within a few tens of
-blocks. The reset gains, KP = 6, KI = 10 and KF = 5, are chosen for this
-delay, a clock offset of ±20 ppm and a phase noise of about 2,000 units RMS
-per block. They have not been measured at the top level at full size.
+blocks. The reset gains at full size, KP = 6, KI = 10 and KF = 5, are chosen
+for this delay, a clock offset of ±20 ppm and a phase noise of about 2,000
+units RMS per block. They have not been measured at the top level at full
+size.
+
+The reduced size needs its own reset values, so ``TIMING_CTRL`` and
+``TIMING_LOCK`` reset by size. A block there is a tenth as long, so the same
+clock offset moves θ by a tenth as much per block, and the wide range has 13
+bins against 103, so θ scatters by about 5,500 units per block. With the
+full-size threshold of 4,096 the detector is then never good sixteen blocks in
+a row, and with the full-size gains the frequency term slips on the scatter
+and the loop runs off. The reduced size therefore resets to KP = 5, KI = 12
+and KF = 8, with the frequency term three shifts weaker, and to a threshold
+of 16,384 (1/8 of a symbol period), the values with which its closed loop
+locks at ±20 ppm (``test_timing_loop.py``).
 
 Hold
 ~~~~
@@ -171,12 +183,12 @@ Registers
    * - 0x134
      - ``TIMING_CTRL``
      - RW sh
-     - 0x0005_A600
+     - full 0x0005_A600, reduced 0x0008_C500
      - [0] ``ENABLE``; [11:8] ``KP``; [15:12] ``KI``; [19:16] ``KF``
    * - 0x138
      - ``TIMING_LOCK``
      - RW sh
-     - 0x0010_1000
+     - full 0x0010_1000, reduced 0x0010_4000
      - [15:0] ``THRESHOLD``, in units of θ; [23:16] ``COUNT``, blocks
    * - 0x288
      - ``TIMING_STATUS``
@@ -195,8 +207,8 @@ Registers
      - 0
      - [15:0] advances and [31:16] delays since reset, each wrapping
 
-The reset threshold, 4,096, is 1/16 turn of the determinant, or 1/32 of a
-symbol period.
+The full-size reset threshold, 4,096, is 1/16 turn of the determinant, or
+1/32 of a symbol period.
 
 Ports
 -----

@@ -164,14 +164,21 @@ per tick, and its result is exact.
 Each bin of a periodogram scatters about its mean by its own size, so over a
 band of B bins sampled M times in a window the estimate has a standard
 deviation of about B/√(12·M) bins. A block gives N/2 samples (N/32 lanes in
-each of eight rows, both polarizations), and the reset windows of 128 blocks
-at full size and 16 at the reduced size give 0.9 bin for the 0.1 roll-off
-band (B of about 1,130 and 140 bins).
+each of eight rows, both polarizations). For the 0.1 roll-off band (B of
+about 1,130 and 140 bins) the reset windows of 64 blocks at full size and 16
+at the reduced size give 1.3 and 0.9 bin. The full-size window is 640 cycles,
+so the first estimate after a reset is ready within the 1,000 cycles that the
+acquisition allows the coarse offset. An error of one or two bins (31 to 63 MHz
+at full size) is well inside the capture range of the frequency estimator
+(``foe.rst``).
 
 With noise spread over the whole sampled band the centroid is pulled towards
-zero by the noise share of the power. At an Es/N0 of 13 dB this leaves about
-90% of the offset (86 bins of 96 at 3 GHz), which is within the capture ranges
-that follow from δ. The estimate is not meant to be better than that.
+zero by the noise share of the power, at most by 1 − S/(S + N), about 10% at
+an Es/N0 of 13 dB. The truncation to P' removes part of the noise floor, so
+the estimate keeps more of the offset than that, and at an Es/N0 of 20 dB at
+the FE reset gain nearly all of it. The estimate is not meant to be better
+than this. ``test_tone.py`` measures the mean and scatter of the estimate over
+many windows of the reset length at ±3 GHz.
 
 Use of δ
 ~~~~~~~~
@@ -252,7 +259,7 @@ Registers
    * - 0x130
      - ``TONE_CTRL``
      - RW sh
-     - full 0x0007_3308, reduced 0x0004_0601
+     - full 0x0006_3308, reduced 0x0004_0601
      - [5:0] ``NARROW``, [13:8] ``WIDE``, half-widths in bins; [19:16]
        ``AVG``, log2 of the blocks per centroid window
    * - 0x280
@@ -269,7 +276,7 @@ Registers
 
 The reset widths are 8 and 51 bins at full size (51 bins is the upper roll-off
 edge of a 0.1 roll-off signal, ±0.05·Rs) and 1 and 6 bins at the reduced
-size, and the reset windows are 128 and 16 blocks. Both status words change only on ticks and read 0 after a reset until
+size, and the reset windows are 64 and 16 blocks. Both status words change only on ticks and read 0 after a reset until
 the first estimate.
 
 Ports

@@ -162,8 +162,10 @@ module dsc_ctrl #(
         `DSC_CFG_FE_STAT_CTRL: cfg_reset = `DSC_FE_STAT_CTRL_RESET;
         `DSC_CFG_TONE_CTRL:
         cfg_reset = (N == 2048) ? `DSC_TONE_CTRL_RESET_2048 : `DSC_TONE_CTRL_RESET_256;
-        `DSC_CFG_TIMING_CTRL: cfg_reset = `DSC_TIMING_CTRL_RESET;
-        `DSC_CFG_TIMING_LOCK: cfg_reset = `DSC_TIMING_LOCK_RESET;
+        `DSC_CFG_TIMING_CTRL:
+        cfg_reset = (N == 2048) ? `DSC_TIMING_CTRL_RESET_2048 : `DSC_TIMING_CTRL_RESET_256;
+        `DSC_CFG_TIMING_LOCK:
+        cfg_reset = (N == 2048) ? `DSC_TIMING_LOCK_RESET_2048 : `DSC_TIMING_LOCK_RESET_256;
         `DSC_CFG_CDEST_CTRL:
         cfg_reset = (N == 2048) ? `DSC_CDEST_CTRL_RESET_2048 : `DSC_CDEST_CTRL_RESET_256;
         `DSC_CFG_CDEST_COARSE:

@@ -2,7 +2,6 @@ import os
 
 import cocotb
 import numpy as np
-from cocotb.simtime import get_sim_time
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from dsc_model import channel as ch
@@ -37,9 +36,6 @@ MATRIX_TAKEN = T7_OFFSET + 6
 DELTA_TAKEN = T7_OFFSET + tone_model.delta_ticks(N) + 1
 
 ESN0_DB = 20.0
-# the centroid keeps the signal share S/(S + N) of the offset, with the noise
-# over the whole sampled band
-SIGNAL_SHARE = 1.0 / (1.0 + 2.0 / 10 ** (ESN0_DB / 10))
 
 
 def cd_field(value):
@@ -130,12 +126,18 @@ def tone_expected(adc_words, configs, blocks):
     tone = tone_model.ToneModel(P, N)
     matrices = []
     deltas = []
+    power = moment = 0.0
     for b, (x, y) in enumerate(tone_model.block_spectra(P, N, out.fe_x, out.fe_y, schedule, blocks)):
         regs = schedule.for_block(b)
         record = tone.block(x, y, schedule.block_epoch(b), regs["TONE_CTRL"], regs["CD_DELTA"])
         matrices.append((10 * b + MATRIX_TAKEN, b, record["epoch"], record["narrow"], record["wide"]))
+        block_power, block_moment = tone_model.centroid_float(tone.sizes, x, y, b)
+        power += block_power
+        moment += block_moment
         if record["delta"] is not None:
-            deltas.append((10 * b + DELTA_TAKEN, record["delta"], record["delta_freq"], record["power"]))
+            reference = moment / power
+            deltas.append((10 * b + DELTA_TAKEN, record["delta"], record["delta_freq"], record["power"], reference))
+            power = moment = 0.0
     return matrices, deltas
 
 
@@ -185,11 +187,19 @@ async def tone_matches_model(dut):
     assert fixed.to_signed(delta_word & 0xFFF, 12) == deltas[-1][1] and delta_word >> 31 == 1, hex(delta_word)
     assert power_word == deltas[-1][3], (power_word, deltas[-1][3])
 
-    target = SIGNAL_SHARE * OFFSET_HZ * N / FS
+    # each window's estimate is the floating-point centroid of its blocks rounded
+    # to a bin, less the noise floor that P' truncates; against the offset it
+    # scatters by the estimator's own spread (tone.rst), about 0.6 bin here
+    offset_bins = OFFSET_HZ * N / FS
     estimates = [d[1] for d in deltas]
-    dut._log.info(f"offset {OFFSET_HZ / 1e9:+.1f} GHz, CD {CD_SIGN * MAX_CD:+.0f} ps/nm: estimates {estimates}, target {target:.2f} bins")
-    for estimate in estimates:
-        assert abs(estimate - target) <= 1.0, (estimates, target)
+    references = [round(d[4], 2) for d in deltas]
+    dut._log.info(
+        f"offset {OFFSET_HZ / 1e9:+.1f} GHz ({offset_bins:.2f} bins), CD {CD_SIGN * MAX_CD:+.0f} ps/nm: "
+        f"estimates {estimates}, floating-point centroids {references}"
+    )
+    for estimate, reference in zip(estimates, references):
+        assert abs(estimate - reference) <= 1.0, (estimates, references)
+        assert abs(estimate - offset_bins) <= 3.0, (estimates, offset_bins)
 
 
 # clock recovery in closed loop

@@ -13,7 +13,7 @@ ESN0_DB = 20.0
 FS = 64e9
 
 # reset centroid window in blocks, and the blocks the estimates are taken from
-WINDOW = 128 if N == 2048 else 16
+WINDOW = 64 if N == 2048 else 16
 ESTIMATES = 2
 
 # the centroid keeps the signal share of the power, S/(S + N) with the noise

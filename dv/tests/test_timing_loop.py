@@ -3,20 +3,15 @@ import pytest
 
 from dsc_model import clock_loop
 from dsc_model import channel as ch
-from dsc_model import fixed
 from dsc_model.frontend import FrontEnd
 from dsc_model.regs import shadow_reset
 
-# the detector scatters by about 5,500 units per block at the reduced size
-# (80 symbols a block) against 1,000 to 1,500 at full size, so the reset
-# threshold of 4,096 is not met sixteen times in a row there; the reduced size
-# runs with a threshold of 16,384, and with KP = 5, KI = 12 and KF = 8 because
-# its clock offset moves θ by a tenth as much per block
+# reset values of each size with ENABLE set, which firmware sets when it runs
+# the loop without the sequencer (timing.rst)
 REDUCED_LOCK = (16 << 16) | 16384
 REDUCED_CTRL = 0x0008_C501
-# the reset gains with ENABLE set, which firmware sets when it runs the loop
-# without the sequencer
-RESET_GAINS = 0x0005_A601
+FULL_LOCK = 0x0010_1000
+FULL_GAINS = 0x0005_A601
 
 
 def wander_bound(lock_field):
@@ -90,19 +85,26 @@ def test_loop_locks_reduced(ppm, seed):
     assert first < 2000, first
 
 
+def test_reset_values_lock_reduced():
+    words = 3000
+    clock, loop = loop_run(16, 256, words, -20.0, 4, ctrl=shadow_reset(256)["TIMING_CTRL"] | 1)
+    first = check_lock(16, clock, loop, -20.0, words, shadow_reset(256)["TIMING_LOCK"])
+    assert first < 2000, first
+
+
 @pytest.mark.xfail(
     strict=False,
-    reason="known issue: with the reset gains at the reduced size the frequency term slips on the detector scatter "
-    "and the loop runs off after about 2,400 words",
+    reason="the full-size gains slip on the detector scatter at the reduced size and the loop runs off after "
+    "about 2,400 words, so the reduced size resets to its own gains",
 )
-def test_reset_gains_hold_lock_reduced():
+def test_full_size_gains_hold_lock_reduced():
     words = 3000
-    clock, loop = loop_run(16, 256, words, 20.0, 2, REDUCED_LOCK, RESET_GAINS)
+    clock, loop = loop_run(16, 256, words, 20.0, 2, REDUCED_LOCK, FULL_GAINS)
     check_lock(16, clock, loop, 20.0, words, REDUCED_LOCK)
 
 
-def test_reset_threshold_never_met_at_reduced_size():
-    clock, loop = loop_run(16, 256, 2000, 20.0, 4, ctrl=RESET_GAINS)
+def test_full_size_threshold_never_met_at_reduced_size():
+    clock, loop = loop_run(16, 256, 2000, 20.0, 4, FULL_LOCK, FULL_GAINS)
     assert not any(s["lock"] for s in loop.status)
 
 
@@ -110,6 +112,6 @@ def test_reset_threshold_never_met_at_reduced_size():
 @pytest.mark.parametrize("ppm", [20.0, -20.0])
 def test_loop_locks_full(ppm):
     words = 4000
-    clock, loop = loop_run(160, 2048, words, ppm, 5, ctrl=RESET_GAINS)
-    first = check_lock(160, clock, loop, ppm, words, 0x0010_1000)
+    clock, loop = loop_run(160, 2048, words, ppm, 5, ctrl=shadow_reset(2048)["TIMING_CTRL"] | 1)
+    first = check_lock(160, clock, loop, ppm, words, shadow_reset(2048)["TIMING_LOCK"])
     assert first < 2000, first

@@ -1,5 +1,11 @@
+import numpy as np
 import pytest
 
+from dsc_model import channel as ch
+from dsc_model import tone as tone_model
+from dsc_model.chain import Schedule, Sizes
+from dsc_model.frontend import FrontEnd
+from dsc_model.regs import shadow_reset
 from dsc_tb.runner import run
 
 CASES = [
@@ -31,3 +37,67 @@ def test_tone_16(seed):
 @pytest.mark.slow
 def test_tone_full():
     run_tone(160, 2048, 1)
+
+
+# offset estimate on the model over many windows of the reset length
+
+def window_estimates(P, N, offset_hz, esn0_db, windows, seed):
+    sizes = Sizes(P, N)
+    schedule = Schedule(sizes, {0: {"CD_VALUE": REACH[N] & 0x3_FFFF}})
+    regs = schedule.for_block(0)
+    blocks = windows << tone_model.Fields(tone_model.Sizes(P, N), regs["TONE_CTRL"], 0).avg
+    config = ch.reference_channel("qpsk", esn0_db=esn0_db, cd_ps_nm=float(REACH[N]), freq_offset_hz=offset_hz)
+    words = 10 * (blocks + 1)
+    out = ch.generate(config, words, P, seed=seed)
+    fe_x, fe_y = FrontEnd(P).run(out.adc, [regs] * words)
+    tone = tone_model.ToneModel(P, N, regs["TONE_CTRL"], regs["CD_DELTA"])
+    estimates, references = [], []
+    power = moment = 0.0
+    # block 0 starts before the record and is left out of every window
+    spectra = tone_model.block_spectra(P, N, fe_x, fe_y, schedule, blocks + 1)
+    for b, (x, y) in enumerate(spectra):
+        record = tone.block(x, y, 0, regs["TONE_CTRL"], regs["CD_DELTA"])
+        if b == 0:
+            tone.reset(regs["TONE_CTRL"], regs["CD_DELTA"])
+            continue
+        p, m = tone_model.centroid_float(tone.sizes, x, y, b - 1)
+        power += p
+        moment += m
+        if record["delta"] is not None:
+            estimates.append(record["delta"])
+            references.append(moment / power)
+            power = moment = 0.0
+    return np.array(estimates), np.array(references)
+
+
+REACH = {256: 5_300, 2048: 25_000}
+
+
+def check_estimates(P, N, offset_hz, esn0_db, windows, seed):
+    estimates, references = window_estimates(P, N, offset_hz, esn0_db, windows, seed)
+    assert len(estimates) == windows
+    # the design's estimate is the floating-point centroid of the same blocks
+    # rounded to a bin, less the noise floor that P' truncates
+    assert np.max(np.abs(estimates - references)) <= 1.0, (estimates, references)
+    bins = offset_hz * N / 64e9
+    share = 1.0 / (1.0 + 2.0 / 10 ** (esn0_db / 10))
+    band = 1.1 * 32e9 * N / 64e9
+    blocks = 1 << tone_model.Fields(tone_model.Sizes(P, N), shadow_reset(N)["TONE_CTRL"], 0).avg
+    scatter = band / np.sqrt(12.0 * blocks * N / 2)
+    mean = float(np.mean(estimates))
+    spread = float(np.std(estimates))
+    print(f"{N}-point, {offset_hz / 1e9:+.0f} GHz, {esn0_db} dB: mean {mean:.2f} bins (offset {bins:.2f}, "
+          f"noise share {share * bins:.2f}), rms {spread:.2f} bins (tone.rst {scatter:.2f})")
+    assert share * abs(bins) - 1.0 <= abs(mean) <= abs(bins) + 0.5 and np.sign(mean) == np.sign(bins), mean
+    assert spread <= 1.5 * scatter, (spread, scatter)
+
+
+@pytest.mark.parametrize("offset", [-3e9, 3e9])
+def test_estimate_scatter_reduced(offset):
+    check_estimates(16, 256, offset, 20.0, 16, 31)
+
+
+@pytest.mark.slow
+@pytest.mark.parametrize("offset", [-3e9, 3e9])
+def test_estimate_scatter_full(offset):
+    check_estimates(160, 2048, offset, 14.0, 12, 37)

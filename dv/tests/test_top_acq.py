@@ -36,12 +36,7 @@ def run_top(name, testcase, p=16, n=256, env=None):
     )
 
 
-# one window at -3 GHz lands 1.24 bins from the target, within the estimator's
-# own scatter of about 0.45 bin rms over 64 blocks but outside one bin
-TONE_MISSES = {"minus_3ghz": "known issue: tone offset estimate more than one bin from the offset at -3 GHz"}
-
-
-@pytest.mark.parametrize("case", [case_marks(name, {"plus_3ghz"}, TONE_MISSES) for name in sorted(TONE_CASES)])
+@pytest.mark.parametrize("case", [case_marks(name, {"plus_3ghz"}) for name in sorted(TONE_CASES)])
 def test_top_tone(case):
     offset, cd_sign = TONE_CASES[case]
     run_top(f"tone_{case}", "tone_matches_model", env={"DSC_OFFSET_HZ": offset, "DSC_CD_SIGN": cd_sign})
