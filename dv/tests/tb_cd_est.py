@@ -305,3 +305,62 @@ async def index_names_last_request(dut):
     await bench.start(SMALL, 5_000 | (2 << 16), 250 | (2 << 16), 0)
     bench.start_next = True
     await bench.run_until_done(20_000)
+
+
+class ProfileLink(Link):
+    """Noiseless matrices whose wide energy follows a given profile of the fine step index.
+
+    The narrow cost peaks at the link as a sinc, so the coarse pass picks the
+    candidate at the link, and the wide energy of a candidate k fine steps
+    from it is profile(k) times the peak.
+    """
+
+    def __init__(self, rng, dispersion, amplitude, step, profile):
+        super().__init__(rng, dispersion, amplitude)
+        self.step = step
+        self.profile = profile
+
+    def parts(self, candidate, null):
+        if null == self.null_wide:
+            gain = math.sqrt(self.profile(round((candidate - self.dispersion) / self.step)))
+        else:
+            gain = abs(sinc((candidate - self.dispersion) / null))
+        value = self.amplitude * gain
+        return [int(round(value)), 0, 0, 0, 0, 0, int(round(value)), 0]
+
+
+@cocotb.test()
+async def vertex_between_candidates(dut):
+    """A link between two fine candidates is placed between them, nearer than either candidate."""
+    rng = np.random.default_rng(SEED + 5)
+    dispersion = 5_000 + int(rng.choice([-1, 1])) * int(rng.integers(90, 120))
+    bench = CdEstBench(dut, SEED + 5, Link(rng, dispersion, 1 << 16))
+    await bench.start(SMALL, 5_000 | (3 << 16), 250 | (12 << 16), 0)
+    bench.start_next = True
+    await bench.run_until_done(20_000)
+    result = bench.results[-1]
+    assert abs(result - dispersion) <= 50, (result, dispersion)
+    assert result % 250 != 0, result
+
+
+@cocotb.test()
+async def vertex_clamp_and_window_edge(dut):
+    """The vertex moves the result by at most one step, and a best candidate at the edge of the pass is kept."""
+    rng = np.random.default_rng(SEED + 6)
+
+    def skewed(k):
+        return {0: 1.0, 1: 0.998, 2: 0.996, 3: 0.994, -1: 0.5, -2: 0.2, -3: 0.1}.get(k, 0.05)
+
+    bench = CdEstBench(dut, SEED + 6, ProfileLink(rng, 5_000, 1 << 16, 250, skewed))
+    await bench.start(SMALL, 5_000 | (3 << 16), 250 | (12 << 16), 0)
+    bench.start_next = True
+    await bench.run_until_done(20_000)
+    assert bench.results[-1] == 5_000 + 250, bench.results
+
+    def rising(k):
+        return min(max(0.5 + 0.02 * k, 0.01), 0.9)
+
+    bench.link = ProfileLink(rng, 5_000, 1 << 16, 250, rising)
+    bench.start_next = True
+    await bench.run_until_done(20_000)
+    assert bench.results[-1] == 5_000 + 12 * 250, bench.results

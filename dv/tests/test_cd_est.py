@@ -8,6 +8,8 @@ CASES = [
     "ties_and_saturated_candidates",
     "abort_restart_and_reset",
     "index_names_last_request",
+    "vertex_between_candidates",
+    "vertex_clamp_and_window_edge",
 ]
 
 
