@@ -37,7 +37,9 @@ module dsc_cd_est (
   localparam ENERGY_W = 41;
   localparam FIT_W = ENERGY_W + 7;
   localparam FRACTION_W = 8;
-  localparam REFINE_LAST = 17;
+  localparam [4:0] REFINE_LOAD = 5'd7;
+  localparam [4:0] REFINE_LAST_BIT = 5'd15;
+  localparam [4:0] REFINE_LAST = 5'd17;
 
   localparam signed [CAND_W-1:0] CDV_MAX = (1 << (CDV_W - 1)) - 1;
   localparam signed [CAND_W-1:0] CDV_MIN = -(1 << (CDV_W - 1));
@@ -311,11 +313,9 @@ module dsc_cd_est (
   wire signed [CAND_W-1:0] best_wide = {
     {(CAND_W - CDV_W) {best_value_reg[CDV_W-1]}}, best_value_reg
   };
-  wire signed [CAND_W-1:0] offset_signed = fit_negative_reg ? -$signed(
-      offset_wide
-  ) : $signed(
-      offset_wide
-  );
+  wire signed [CAND_W-1:0] offset_up = offset_wide;
+  wire signed [CAND_W-1:0] offset_down = -offset_up;
+  wire signed [CAND_W-1:0] offset_signed = fit_negative_reg ? offset_down : offset_up;
   wire signed [CAND_W-1:0] refined = best_wide + offset_signed;
   wire fit_window = fit_line_reg[5] & (window_index_reg == best_index_reg + 8'd3) & (window_index_reg >= 8'd6);
   wire finish = refine_step_reg == REFINE_LAST;
@@ -323,7 +323,7 @@ module dsc_cd_est (
   always @(posedge clk) begin
     if (rst) dividing_reg <= 1'b0;
     else if (tick) begin
-      if (refine_step_reg == 5'd7) begin
+      if (refine_step_reg == REFINE_LOAD) begin
         remainder_reg <= fit_numerator_reg;
         dividing_reg <= fit_valid_reg & (fit_numerator_reg < fit_denominator_reg);
         quotient_reg  <= (fit_valid_reg & (fit_numerator_reg >= fit_denominator_reg)) ? {1'b1, {FRACTION_W{1'b0}}} : {(FRACTION_W + 1) {1'b0}};
@@ -332,7 +332,7 @@ module dsc_cd_est (
           remainder_reg <= quotient_bit ? remainder_less : remainder_double[FIT_W-1:0];
           quotient_reg  <= {quotient_reg[FRACTION_W-1:0], quotient_bit};
         end
-        dividing_reg <= dividing_reg & (refine_step_reg > 5'd7) & (refine_step_reg < 5'd15);
+        dividing_reg <= dividing_reg & (refine_step_reg > REFINE_LOAD) & (refine_step_reg < REFINE_LAST_BIT);
       end
     end
   end
