@@ -76,11 +76,16 @@ REACH = {256: 5_300, 2048: 25_000}
 def check_estimates(P, N, offset_hz, esn0_db, windows, seed):
     estimates, references = window_estimates(P, N, offset_hz, esn0_db, windows, seed)
     assert len(estimates) == windows
-    # the design's estimate is the floating-point centroid of the same blocks
-    # rounded to a bin, less the noise floor that P' truncates
-    assert np.max(np.abs(estimates - references)) <= 1.0, (estimates, references)
     bins = offset_hz * N / 64e9
     share = 1.0 / (1.0 + 2.0 / 10 ** (esn0_db / 10))
+    # the design's estimate is the floating-point centroid of the same blocks
+    # rounded to a bin, with between none and all of the noise floor's pull
+    # removed by the truncation of P'
+    sign = np.sign(bins)
+    assert np.all(np.sign(estimates) == sign), estimates
+    low = np.abs(references) - 0.6
+    high = np.abs(references) / share + 0.6
+    assert np.all((np.abs(estimates) >= low) & (np.abs(estimates) <= high)), (estimates, references)
     band = 1.1 * 32e9 * N / 64e9
     blocks = 1 << tone_model.Fields(tone_model.Sizes(P, N), shadow_reset(N)["TONE_CTRL"], 0).avg
     scatter = band / np.sqrt(12.0 * blocks * N / 2)
