@@ -401,3 +401,40 @@ async def counters_fields_and_resets(dut):
             # an access in the first cycle after the reset
             await h.idle(read=rng.choice((monm.INDEX_SLIP_COUNT, monm.INDEX_LOL_COUNT, monm.INDEX_TAP)))
     assert len(h.mon_pulses) >= 3, h.mon_pulses
+
+
+@cocotb.test()
+async def counters_saturate_and_clear(dut):
+    """Slip and loss-of-lock events on every tick saturate both counters at 0xFFFF; a read clears them."""
+    h = Harness(dut, SEED + 4, gaps=0.0)
+    await h.start()
+    zero = [(0, 0)] * SYMS
+    ticks = 0x1_0000 + 40
+    for count in range(1, ticks + 1):
+        h.slip_count = (count & 0xFFFF) << 16 | (3 * count) & 0xFFFF
+        await h.word(zero, zero, lol=1)
+        if count == 0xFFFE:
+            assert h.model.lol_count == 0xFFFE and h.model.slip_count == [0xFFFE, 0xFFFE]
+    assert h.model.lol_count == 0xFFFF and h.model.slip_count == [0xFFFF, 0xFFFF]
+
+    # a read returns the saturated count, and an event in the cycle of the read is kept
+    h.slip_count ^= 0x0001_0001
+    await h.word(zero, zero, lol=1, read=monm.INDEX_SLIP_COUNT)
+    assert h.read_value == 0xFFFF_FFFF and h.model.slip_count == [1, 1]
+    await h.word(zero, zero, lol=1, read=monm.INDEX_LOL_COUNT)
+    assert h.read_value == 0xFFFF and h.model.lol_count == 1
+
+    # a read without an event clears, in a tick and between ticks
+    await h.word(zero, zero, read=monm.INDEX_LOL_COUNT)
+    assert h.read_value == 1 and h.model.lol_count == 0
+    await h.idle(read=monm.INDEX_SLIP_COUNT)
+    assert h.read_value == 0x0001_0001 and h.model.slip_count == [0, 0]
+    await h.idle(read=monm.INDEX_SLIP_COUNT)
+    assert h.read_value == 0
+
+    # only one half changing counts in that half alone
+    for _ in range(5):
+        h.slip_count = (h.slip_count + 0x1_0000) & 0xFFFF_FFFF
+        await h.word(zero, zero)
+    await h.idle(read=monm.INDEX_SLIP_COUNT)
+    assert h.read_value == 5 << 16, hex(h.read_value)

@@ -2,8 +2,11 @@ import pytest
 
 from dsc_tb.runner import run
 
+MATCHING = ["snr_and_evm_at_three_levels", "dgd_and_pdl_of_known_taps", "snapshot_while_taps_update",
+            "counters_fields_and_resets"]
 
-def run_mon_model(p, seed, testcase=None):
+
+def run_mon_model(p, seed, testcase=MATCHING):
     run(
         toplevel="dsc_monitor",
         filelist="dsc_monitor",
@@ -18,6 +21,10 @@ def run_mon_model(p, seed, testcase=None):
 @pytest.mark.parametrize("seed", [1, 2])
 def test_mon_model_16(seed):
     run_mon_model(16, seed)
+
+
+def test_mon_model_saturation():
+    run_mon_model(16, 1, testcase="counters_saturate_and_clear")
 
 
 @pytest.mark.slow
