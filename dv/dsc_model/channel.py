@@ -456,3 +456,32 @@ class AdcClock:
         """Sampling instant of sample 0 of a word against the nearest symbol instant, in symbols."""
         t = self.instants(word)[0]
         return ((t / 2.0 + 0.5) % 1.0) - 0.5
+
+
+def field_jump(clock, word, jones):
+    """Apply the 2x2 matrix ``jones`` to the received field of ADC words ``word`` and later.
+
+    The matrix acts on the unquantized samples of an ``AdcClock`` ahead of the
+    ADC, as a sudden change of the polarization state at the receiver would. A
+    scalar matrix exp(j·θ)·I is a phase jump of θ of the local oscillator.
+    """
+    matrix = np.asarray(jones, dtype=complex)
+    sample = clock.word
+
+    def jumped(w):
+        if w < word:
+            return sample(w)
+        quantize = clock.quantize
+        clock.quantize = False
+        try:
+            values = sample(w)
+        finally:
+            clock.quantize = quantize
+        turned = matrix @ np.array([values[0] + 1j * values[1], values[2] + 1j * values[3]])
+        lanes = np.array([turned[0].real, turned[0].imag, turned[1].real, turned[1].imag])
+        if not quantize:
+            return lanes
+        return np.clip(np.floor(lanes + 0.5), -clock.top, clock.top - 1).astype(np.int8)
+
+    clock.word = jumped
+    return clock
