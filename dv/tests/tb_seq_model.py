@@ -484,3 +484,80 @@ async def timeout_lowered_in_state(dut):
     h.drive_cfg(timeout_b=0x0003_0018)
     await h.run_until(lambda: h.model.timeout_count == 1, 12)
     assert h.state == seqm.COARSE
+
+
+@cocotb.test()
+async def timeout_count_saturates(dut):
+    """A COARSE timeout of one step tick times out at every step tick until the count saturates at 0xFFFF."""
+    h = Harness(dut, SEED + 50)
+    await h.start(ctrl=seqm.CTRL_ENABLE, **dict(SMALL, timeout_a=0x0014_0001))
+    await h.run_until(lambda: h.model.timeout_count == 0xFFFE, 10 * 0xFFFF + 40)
+    await h.run_until(lambda: h.model.timeout_count == 0xFFFF, 12)
+    events = h.event_count["evt_seq_timeout"]
+    assert events == 0xFFFF
+    for _ in range(25):
+        await h.tick()
+    assert h.model.timeout_count == 0xFFFF and h.event_count["evt_seq_timeout"] >= events + 2
+
+    # a read at a step tick that times out returns the saturated count and leaves 1
+    await h.to_step()
+    assert (value_of(dut.stat_seq) >> 32) & 0xFFFF == 0xFFFF
+    await h.tick(read=True)
+    assert h.model.timeout_count == 1
+    await h.idle(read=True)
+    assert h.model.timeout_count == 0 and (value_of(dut.stat_seq) >> 32) & 0xFFFF == 0
+
+
+@cocotb.test()
+async def fallback_from_each_state(dut):
+    """With CD_PROV and FALLBACK a timeout in any state sets the fallback flag, so the retry sweeps."""
+    h = Harness(dut, SEED + 60, gaps=0.3 if SEED % 2 == 0 else 0.0)
+    ctrl = seqm.CTRL_ENABLE | seqm.CTRL_CD_PROV | seqm.CTRL_FALLBACK
+    await h.start(ctrl=ctrl, cd=0x2_0F00, **SMALL)
+    for state in (seqm.COARSE, seqm.CD_SET, seqm.CLOCK, seqm.CMA, seqm.DD, seqm.CARRIER, seqm.SWEEP):
+        h.in_force_override = None
+        await drive_to(h, seqm.COARSE)
+        if state == seqm.SWEEP:
+            # the sweep is reached through the flag set by a timeout of CLOCK
+            await drive_to(h, seqm.CLOCK)
+            h.timing_lock = 0
+            await h.run_until(lambda: h.state == seqm.COARSE, 10 * 0x16 + 20)
+        await drive_to(h, state)
+        count = h.model.timeout_count
+        if state in (seqm.CD_SET, seqm.CMA, seqm.DD):
+            h.in_force_override = 0
+        if state == seqm.CLOCK:
+            h.timing_lock = 0
+        limit = min(max(seqm.state_timeout(state, h.cfg), 1), seqm.TIMEOUT_MAX)
+        for _ in range(10 * limit + 20):
+            bad = window(evm=0x7000) if state == seqm.CARRIER and h.model.word % 10 == 0 else None
+            await h.tick(mon=bad)
+            if h.model.timeout_count != count:
+                break
+        h.in_force_override = None
+        assert h.state == seqm.COARSE and h.model.fallback == 1, (WITHHELD[state], h.states[-4:])
+        assert h.model.out.stat[0] & 0x10
+        await h.run_until(lambda: h.state != seqm.COARSE, 300, tone=-3)
+        assert h.state == seqm.SWEEP, f"retry after a timeout in {seqm.STATE_NAMES[state]} went to {h.states[-2:]}"
+
+        # clearing ENABLE clears the flag, and the next acquisition takes the provisioned CD again
+        await h.to_step()
+        h.drive_cfg(ctrl=0)
+        await h.run_until(lambda: h.state == seqm.IDLE, 20)
+        assert h.model.fallback == 0
+        h.drive_cfg(ctrl=ctrl)
+        await h.run_until(lambda: h.state == seqm.COARSE, 20)
+
+
+@cocotb.test()
+async def reset_in_idle(dut):
+    """A reset in IDLE with ENABLE clear, then ENABLE at the first tick after it."""
+    h = Harness(dut, SEED + 70, gaps=0.3 if SEED % 2 == 0 else 0.0)
+    await h.start(ctrl=0, **SMALL)
+    for _ in range(h.rng.randint(20, 40)):
+        await h.tick(tone=5)
+    assert h.state == seqm.IDLE
+    await h.reset(h.rng.randint(1, 5))
+    h.drive_cfg(ctrl=seqm.CTRL_ENABLE | seqm.CTRL_CD_PROV)
+    await h.tick(read=True, tone=3)
+    await drive_to(h, seqm.CD_SET)

@@ -2,7 +2,8 @@ import pytest
 
 from dsc_tb.runner import run
 
-MATCHING = ["timeout_in_each_state", "reset_in_each_state", "firmware_commits_during_acquisition", "random_traffic"]
+MATCHING = ["timeout_in_each_state", "reset_in_each_state", "firmware_commits_during_acquisition", "random_traffic",
+            "fallback_from_each_state", "reset_in_idle"]
 
 
 def run_seq_model(p, n, seed, testcase=MATCHING):
@@ -29,3 +30,9 @@ def test_seq_model_timeout_lowered():
 @pytest.mark.slow
 def test_seq_model_160():
     run_seq_model(160, 2048, 1)
+
+
+# 65,535 timeouts at one per step tick take about a quarter of an hour of simulation
+@pytest.mark.slow
+def test_seq_model_timeout_count_saturates():
+    run_seq_model(16, 256, 1, testcase="timeout_count_saturates")
