@@ -13,7 +13,8 @@ from dsc_model import fixed
 from dsc_model.acq import AcqModel
 from dsc_model.chain import reset_values
 from dsc_model.regs import register_table
-from dsc_model.seq import CTRL_CD_PROV, CTRL_ENABLE, CTRL_SCALE_AUTO, STATE_NAMES, TRACK
+from dsc_model.seq import (CD_SET, CLOCK, COARSE, CTRL_CD_PROV, CTRL_ENABLE, CTRL_FALLBACK, CTRL_SCALE_AUTO, IDLE,
+                           STATE_NAMES, SWEEP, TRACK)
 from dsc_tb.apb import ApbMaster
 from dsc_tb.env import GapPattern, pack_adc, start_clock, value_of
 from tb_top_llr import PORT_TO_LLR_CYCLES
@@ -26,6 +27,7 @@ ADDR = {reg.name: reg.addr for reg in register_table(P, N)}
 ROOT = Path(__file__).resolve().parents[2]
 TEST_CD = 25_000.0 if N == 2048 else 5_300.0
 LEVEL_16QAM = 57
+SEQ_TIMEOUT = 1 << 6
 LOSS_OF_LOCK = 1 << 7
 
 
@@ -61,6 +63,7 @@ class TopSeq:
         self.irq = []
         self.hold = None
         self.error = None
+        self.segments = [dict(word=0, llr=0, seq=0, mon=0, steps=0)]
         self.seq = find(dut, "u_seq", "u_ctrl_seq", "u_sequencer")
         self.mon = find(dut, "u_mon", "u_monitor")
 
@@ -156,33 +159,73 @@ class TopSeq:
         for _ in range(8):
             await RisingEdge(self.dut.clk)
 
-    def compare(self, log, firmware=()):
-        """Every step, sequencer status word and LLR word of the run against the model on the same ADC words."""
-        words = np.array(self.words)
+    async def soft_reset(self):
+        """Hold the stream, set and clear CTRL.SRST, and read SEQ_STATE in the first cycle after the reset ends.
+
+        Words are counted from 0 again after the reset, so the words, steps and
+        status words that follow form a new segment for the model.
+        """
+        await self.hold_at(self.sent)
+        self.segments.append(dict(word=self.sent, llr=len(self.llr), seq=len(self.seq_status),
+                                  mon=len(self.mon_status), steps=len(self.steps)))
+        await self.write("CTRL", 1)
+        await self.write("CTRL", 0)
+        state = await self.read("SEQ_STATE")
+        assert state == 0, f"SEQ_STATE 0x{state:x} in the first cycle after the soft reset"
+        self.hold = None
+
+    async def run_to_state(self, state, limit, every=100):
+        """Run in steps of `every` words, holding the stream to read SEQ_STATE, until it reads `state`."""
+        while self.sent < limit:
+            await self.hold_at(self.sent + every)
+            seen = await self.read("SEQ_STATE")
+            if seen & 0xF == state:
+                return seen
+            self.hold = None
+        raise AssertionError(f"SEQ_STATE never read {STATE_NAMES[state]} up to word {limit}")
+
+    def segment(self, index):
+        """Words, steps, LLR words and status words of segment `index`, numbered from its reset."""
+        start = self.segments[index]
+        end = self.segments[index + 1] if index + 1 < len(self.segments) else dict(
+            word=len(self.words), llr=len(self.llr), seq=len(self.seq_status), mon=len(self.mon_status),
+            steps=len(self.steps))
+        return dict(
+            words=np.array(self.words[start["word"]:end["word"]]),
+            steps=[(w - start["word"], d) for w, d in self.steps[start["steps"]:end["steps"]]],
+            llr=self.llr[start["llr"]:end["llr"]],
+            seq=self.seq_status[start["seq"]:end["seq"]],
+            mon=self.mon_status[start["mon"]:end["mon"]],
+        )
+
+    def compare(self, log, firmware=(), index=0):
+        """Every step, status word and LLR word of one segment against the model on the same ADC words."""
+        seg = self.segment(index)
+        words = seg["words"]
         result = AcqModel(P, N, self.committed).run(words, len(words), stop_at_track=False, keep=True,
                                                     firmware=firmware)
-        assert self.steps == [(w, d) for w, d in result.steps], (
-            f"clock steps differ: first DUT {self.steps[:5]}, model {result.steps[:5]}")
-        ticks = min(len(self.seq_status) - 1, len(result.seq_status))
+        assert seg["steps"] == [(w, d) for w, d in result.steps], (
+            f"clock steps differ: first DUT {seg['steps'][:5]}, model {result.steps[:5]}")
+        ticks = min(len(seg["seq"]) - 1, len(result.seq_status))
         for k in range(ticks):
-            seen = [(self.seq_status[k + 1] >> (32 * i)) & 0xFFFF_FFFF for i in range(6)]
+            seen = [(seg["seq"][k + 1] >> (32 * i)) & 0xFFFF_FFFF for i in range(6)]
             if seen != result.seq_status[k]:
                 raise AssertionError(f"sequencer status after tick {k}: {[hex(v) for v in seen]}, "
                                      f"model {[hex(v) for v in result.seq_status[k]]}")
-        for k in range(min(len(self.mon_status) - 1, len(result.mon_status))):
-            seen = [(self.mon_status[k + 1] >> (32 * i)) & 0xFFFF_FFFF for i in range(11)]
+        for k in range(min(len(seg["mon"]) - 1, len(result.mon_status))):
+            seen = [(seg["mon"][k + 1] >> (32 * i)) & 0xFFFF_FFFF for i in range(11)]
             if seen != result.mon_status[k]:
                 raise AssertionError(f"monitor status after tick {k}: {[hex(v) for v in seen]}, "
                                      f"model {[hex(v) for v in result.mon_status[k]]}")
         expected = {index: (mode, llr) for index, mode, llr in result.llr}
-        assert len(self.llr) == len(expected), (len(self.llr), len(expected))
-        for w, (mode, data) in enumerate(self.llr):
+        assert len(seg["llr"]) == len(expected), (len(seg["llr"]), len(expected))
+        for w, (mode, data) in enumerate(seg["llr"]):
             want_mode, want = expected[w]
             if mode != want_mode or not np.array_equal(data, want):
                 raise AssertionError(f"LLR word {w}: mode {mode}, model {want_mode}; first difference at symbol "
                                      f"{int(np.argmax(np.any(data != want, axis=1)))}")
-        log.info(f"states {[(w, STATE_NAMES[s]) for w, s in result.states]}, {len(self.llr)} LLR words, "
-                 f"{len(self.steps)} steps, all equal to the model")
+        log.info(f"segment {index}: states {[(w, STATE_NAMES[s]) for w, s in result.states]}, "
+                 f"{len(seg['llr'])} LLR words, {len(seg['steps'])} steps, all equal to the model")
         return result
 
 
@@ -238,6 +281,42 @@ async def acquisition_from_reset(dut):
             assert not np.any(data), f"LLR word {w} is not zero before carrier lock"
 
 
+async def check_loss_of_lock(dut, top, result, start, length):
+    """Lock before `start`, a loss of lock within `length` words of it, the interrupt, the count and relock."""
+    losses = [w for w, name, _ in result.events if name == "LOSS_OF_LOCK"]
+    tracks = [w for w, state in result.states if state == TRACK]
+    assert tracks and tracks[0] < start, f"no lock before word {start}: {result.states}"
+    assert losses and start <= losses[0] < start + length, f"loss of lock at {losses}: {result.states}"
+    assert any(w > losses[0] for w in tracks), f"no lock again after the loss: {result.states}"
+
+    # the event sets IRQ_STATUS bit 7 and irq follows it; a write of 1 clears both
+    assert any(top.irq), "irq never raised"
+    status = await top.read("IRQ_STATUS")
+    assert status & LOSS_OF_LOCK, f"IRQ_STATUS 0x{status:x}"
+    assert value_of(dut.irq)
+    await top.write("IRQ_STATUS", LOSS_OF_LOCK)
+    await RisingEdge(dut.clk)
+    assert not value_of(dut.irq), "irq still high after the status bit was cleared"
+    status = await top.read("IRQ_STATUS")
+    assert not status & LOSS_OF_LOCK, f"IRQ_STATUS 0x{status:x} after the clear"
+
+    # both counters read the model's last value and are cleared by the read
+    count = await top.read("MON_LOL_COUNT")
+    assert count == len(losses) == result.mon_status[-1][8], (count, losses)
+    assert await top.read("MON_LOL_COUNT") == 0, "MON_LOL_COUNT not cleared by the read"
+    slips = await top.read("MON_SLIP_COUNT")
+    assert slips == result.mon_status[-1][7], (hex(slips), hex(result.mon_status[-1][7]))
+    assert await top.read("MON_SLIP_COUNT") == 0, "MON_SLIP_COUNT not cleared by the read"
+
+    # LLRs are zero from the block at which the zero scale of the loss is committed until the new lock
+    commits = [block for w, name, block in result.events if name == "COMMIT" and w > losses[0]]
+    relock = [w for w in tracks if w > losses[0]][0]
+    for w, (_, data) in enumerate(top.llr):
+        if 10 * commits[0] <= w < 10 * ((relock + 6) // 10 + 1):
+            assert not np.any(data), f"LLR word {w} is not zero while the lock is lost"
+    return losses
+
+
 @cocotb.test()
 async def loss_of_lock_and_reacquisition(dut):
     """A signal drop after lock: loss of lock counted, interrupt raised and cleared, LLRs zero, lock again."""
@@ -255,26 +334,29 @@ async def loss_of_lock_and_reacquisition(dut):
     await top.write("IRQ_ENABLE", LOSS_OF_LOCK)
     await top.run_until(words)
     result = top.compare(dut._log)
-    losses = [w for w, name, _ in result.events if name == "LOSS_OF_LOCK"]
-    tracks = [w for w, state in result.states if state == TRACK]
-    assert tracks and tracks[0] < drop, f"no lock before the drop: {result.states}"
-    assert losses and drop <= losses[0] < drop + length, f"loss of lock at {losses}: {result.states}"
-    assert any(w > losses[0] for w in tracks), f"no lock again after the loss: {result.states}"
-    assert any(top.irq), "irq never raised"
-    status = await top.read("IRQ_STATUS")
-    assert status & LOSS_OF_LOCK, f"IRQ_STATUS 0x{status:x}"
-    assert value_of(dut.irq)
-    await top.write("IRQ_STATUS", LOSS_OF_LOCK)
-    await RisingEdge(dut.clk)
-    assert not value_of(dut.irq), "irq still high after the status bit was cleared"
-    count = await top.read("MON_LOL_COUNT")
-    assert count == len(losses), (count, losses)
-    # LLRs are zero from the block at which the zero scale of the loss is committed until the new lock
-    commits = [block for w, name, block in result.events if name == "COMMIT" and w > losses[0]]
-    relock = [w for w in tracks if w > losses[0]][0]
-    for w, (_, data) in enumerate(top.llr):
-        if 10 * commits[0] <= w < 10 * ((relock + 6) // 10 + 1):
-            assert not np.any(data), f"LLR word {w} is not zero while the lock is lost"
+    await check_loss_of_lock(dut, top, result, drop, length)
+
+
+@cocotb.test()
+async def loss_of_lock_by_jump(dut):
+    """Jumps of the received field after lock: `count` phase or polarization jumps by `angle`, `every` words apart."""
+    kind, angle, count, every = os.environ.get("DSC_JUMP", "polarization:1.5708:1:0").split(":")
+    words = int(os.environ.get("DSC_WORDS", "18000"))
+    start, length = 9000, 3000
+    clock = make_clock("qpsk", 150e6, words + 64)
+    theta = float(angle)
+    jones = np.exp(1j * theta) * np.eye(2) if kind == "phase" else ch.rotation_matrix(theta)
+    for k in range(int(count)):
+        ch.field_jump(clock, start + k * int(every), jones)
+    top = TopSeq(dut, clock, words, GapPattern("random", seed=SEED, density=0.8))
+    changes = firmware("qpsk", "provisioned")
+    # slips count against the lock here, because a jump shows up as slips
+    changes["SEQ_LOCK"] = reset_values(N)["SEQ_LOCK"]
+    await top.start(changes)
+    await top.write("IRQ_ENABLE", LOSS_OF_LOCK)
+    await top.run_until(words)
+    result = top.compare(dut._log)
+    await check_loss_of_lock(dut, top, result, start, length)
 
 
 @cocotb.test()
@@ -298,3 +380,59 @@ async def firmware_commit_during_acquisition(dut):
     assert result.configs[latched[0]]["CD_VALUE"] == int(TEST_CD), "the owned CD must stay in force"
     assert await top.read("CD_VALUE") == 1234, "the shadow register reads back as written"
     assert await top.read("COMMIT_BLOCK") >= latched[0]
+
+
+@cocotb.test()
+async def timeouts_with_fallback(dut):
+    """CLOCK times out before the clock can lock, the fallback sends the retry to the sweep, and SWEEP times out."""
+    words = int(os.environ.get("DSC_WORDS", "3000"))
+    clock = make_clock("qpsk", 150e6, words + 64)
+    top = TopSeq(dut, clock, words, GapPattern("random", seed=SEED, density=0.8))
+    changes = firmware("qpsk", "provisioned")
+    changes["SEQ_CTRL"] |= CTRL_FALLBACK
+    # CLOCK 2 and SWEEP 30 step ticks, far below the clock lock and the sweep
+    changes["SEQ_TIMEOUT_B"] = 2 << 16 | 30
+    await top.start(changes)
+    await top.write("IRQ_ENABLE", SEQ_TIMEOUT)
+    await top.run_until(words)
+    result = top.compare(dut._log)
+
+    timeouts = [(w, STATE_NAMES[state]) for w, name, state in result.events if name == "SEQ_TIMEOUT"]
+    assert timeouts and timeouts[0][1] == "CLOCK", f"timeouts {timeouts}"
+    assert [name for _, name in timeouts[1:]] == ["SWEEP"] * (len(timeouts) - 1), f"timeouts {timeouts}"
+    assert len(timeouts) >= 3, f"timeouts {timeouts}"
+    entries = [state for _, state in result.states]
+    # every retry after the fallback sweeps; the run may end before the last one
+    assert entries.count(SWEEP) >= len(timeouts) - 1, f"retries {result.states}"
+    assert CD_SET not in entries[entries.index(SWEEP):], f"a retry took the provisioned CD: {result.states}"
+    assert TRACK not in entries
+    assert all(not np.any(data) for _, data in top.llr), "LLRs must stay zero without carrier lock"
+
+    # SEQ_STATE holds the fallback flag, the count clears on read, and the interrupt is cleared by a write
+    state = await top.read("SEQ_STATE")
+    assert state & 0x10 and state & 0xF in (COARSE, SWEEP), f"SEQ_STATE 0x{state:x}"
+    count = await top.read("SEQ_TIMEOUT_COUNT")
+    assert count == len(timeouts), (count, timeouts)
+    assert await top.read("SEQ_TIMEOUT_COUNT") == 0, "SEQ_TIMEOUT_COUNT not cleared by the read"
+    assert await top.read("IRQ_STATUS") & SEQ_TIMEOUT and value_of(dut.irq)
+    await top.write("IRQ_STATUS", SEQ_TIMEOUT)
+    await RisingEdge(dut.clk)
+    assert not value_of(dut.irq) and not await top.read("IRQ_STATUS") & SEQ_TIMEOUT
+
+
+@cocotb.test()
+async def soft_reset_in_states(dut):
+    """The soft reset in CLOCK and in TRACK: IDLE at once, then a new acquisition that matches the model."""
+    words = int(os.environ.get("DSC_WORDS", "14000"))
+    clock = make_clock("qpsk", 150e6, words + 64)
+    top = TopSeq(dut, clock, words, GapPattern("random", seed=SEED, density=0.8))
+    await top.start(firmware("qpsk", "provisioned"))
+    for state in (CLOCK, TRACK):
+        await top.run_to_state(state, words - 1000, every=50 if state == CLOCK else 200)
+        await top.soft_reset()
+    await top.run_until(min(words, top.sent + 1000))
+    results = [top.compare(dut._log, index=k) for k in range(len(top.segments))]
+    assert [s for _, s in results[1].states][-1] == TRACK, f"no lock after the reset in CLOCK: {results[1].states}"
+    assert results[2].states[1][1] == COARSE, results[2].states
+    for result in results:
+        assert result.states[0] == (0, IDLE)

@@ -13,16 +13,16 @@ CASES = [
 ]
 
 
-def run_top_seq(case, testcase, words, seed=1):
+def run_top_seq(case, testcase, words, seed=1, **env):
     run(
         toplevel="dsc_top",
         filelist="dsc_top",
         test_module="tb_top_seq",
-        build_name=f"top_seq_{case.replace(':', '_')}_{testcase}",
+        build_name="_".join(["top_seq", case, testcase, f"seed{seed}", *env.values()]).replace(":", "_"),
         parameters={"P": 16, "N": 256},
         testcase=testcase,
         extra_env={"DSC_P": "16", "DSC_N": "256", "DSC_SEED": str(seed), "DSC_CASE": case,
-                   "DSC_WORDS": str(words)},
+                   "DSC_WORDS": str(words), **env},
         seed=seed,
     )
 
@@ -34,22 +34,42 @@ RDE_RESEED = pytest.mark.xfail(
 )
 
 
-def marks(case):
+def marks(case, seed):
     # a sweep takes about 41,000 words at the reduced size, several minutes of simulation, and
     # 0 and -3 GHz repeat the provisioned path that 150 MHz and +3 GHz already take in make test
-    found = [pytest.mark.slow] if "sweep" in case or case.endswith((":0", ":-3e9")) else []
+    slow = seed != 1 or "sweep" in case or case.endswith((":0", ":-3e9"))
+    found = [pytest.mark.slow] if slow else []
     if case.startswith("16qam:sweep"):
         found.append(RDE_RESEED)
     return found
 
 
-@pytest.mark.parametrize("case", [pytest.param(c, marks=marks(c)) for c in CASES])
-def test_top_seq_acquisition(case):
-    run_top_seq(case, "acquisition_from_reset", 9000 if "provisioned" in case else 50000)
+@pytest.mark.parametrize("case, seed", [pytest.param(c, s, marks=marks(c, s)) for s in (1, 2) for c in CASES])
+def test_top_seq_acquisition(case, seed):
+    run_top_seq(case, "acquisition_from_reset", 9000 if "provisioned" in case else 50000, seed)
 
 
 def test_top_seq_loss_of_lock():
     run_top_seq("qpsk:provisioned:150e6", "loss_of_lock_and_reacquisition", 20000)
+
+
+JUMPS = [
+    pytest.param("polarization:1.5708:1:0", 18000, id="polarization"),
+    pytest.param("phase:1.1781:6:500", 16000, id="phase"),
+]
+
+
+@pytest.mark.parametrize("jump, words", JUMPS)
+def test_top_seq_loss_of_lock_jump(jump, words):
+    run_top_seq("qpsk:provisioned:150e6", "loss_of_lock_by_jump", words, DSC_JUMP=jump)
+
+
+def test_top_seq_timeouts():
+    run_top_seq("qpsk:provisioned:150e6", "timeouts_with_fallback", 3000)
+
+
+def test_top_seq_soft_reset():
+    run_top_seq("qpsk:provisioned:150e6", "soft_reset_in_states", 14000)
 
 
 def test_top_seq_firmware_commit():
