@@ -125,6 +125,21 @@ random, because the unit must not look at it there.
    * - ``timeout_lowered_in_state``
      - a commit lowers the ``CLOCK`` timeout below the age of the state;
        the state must time out at the next step tick
+   * - ``fallback_from_each_state``
+     - with ``CD_PROV`` and ``FALLBACK`` set, each of ``COARSE``,
+       ``CD_SET``, ``CLOCK``, ``CMA``, ``DD``, ``CARRIER`` and ``SWEEP``
+       times out as above; the fallback flag must be set and the retry must
+       go from ``COARSE`` to ``SWEEP``, and clearing ``ENABLE`` must clear
+       the flag before the next state
+   * - ``reset_in_idle``
+     - ``rst`` for 1 to 5 cycles in ``IDLE`` with ``ENABLE`` clear, then
+       ``ENABLE`` and a read of ``SEQ_TIMEOUT_COUNT`` at the first tick
+       after the reset; the acquisition must start and reach ``CD_SET``
+   * - ``timeout_count_saturates``
+     - a ``COARSE`` timeout of one step tick times out at every step tick;
+       ``SEQ_TIMEOUT_COUNT`` must stop at 0xFFFF while the event goes on, a
+       read at a step tick with a timeout must return 0xFFFF and leave 1,
+       and a read between ticks must leave 0 (``-m slow``)
 
 ``dv/tests/tb_mon_model.py`` builds each CPR word with random components at
 every position, so positions that the monitor does not measure are covered.
@@ -150,6 +165,12 @@ every position, so positions that the monitor does not measure are covered.
      - 9,000 ticks of slip counter changes, loss-of-lock strobes, reads in
        and between ticks, new fields (window size, gains, levels, format, CD)
        with new epochs, and resets with a read in the first cycle after them
+   * - ``counters_saturate_and_clear``
+     - 65,576 ticks with both halves of ``cpr_slip_count`` changing and
+       ``lol`` high at every tick; both slip counts and the loss-of-lock
+       count must stop at 0xFFFF, a read with an event in its cycle must
+       return 0xFFFF and leave 1, a read without one must leave 0, and a
+       change of one half must count in that half alone
 
 The SNR and EVM checks beyond the model use the expected window result for
 rounded Gaussian noise, summed over every input level, so the decision
@@ -160,6 +181,73 @@ accuracy, so these bounds come from the statistics of the window, not from
 the specification. DGD must give the delay within 5 %, and PDL within
 0.3 dB, which is the resolution of the tap sums after the shift by four at
 the amplitudes used.
+
+States
+------
+
+Every state is left by a timeout, with the retry from ``COARSE``, and by a
+reset in the tests below. At the unit level the bench's ``rst`` stands for
+both resets, because ``dsc_ctrl`` holds the sequencer in reset for
+``CTRL.SRST`` as for ``rst``. The top-level tests use the soft reset.
+``IDLE`` and ``TRACK`` have no timeout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Timeout and retry
+     - Timeout with fallback to the sweep
+     - Reset
+     - Top level
+   * - ``IDLE``
+     - none
+     - none
+     - ``reset_in_idle``
+     -
+   * - ``COARSE``
+     - ``timeout_in_each_state``
+     - ``fallback_from_each_state``
+     - ``reset_in_each_state``
+     -
+   * - ``CD_SET``
+     - ``timeout_in_each_state``
+     - ``fallback_from_each_state``
+     - ``reset_in_each_state``
+     -
+   * - ``SWEEP``
+     - ``timeout_in_each_state``
+     - ``fallback_from_each_state``
+     - ``reset_in_each_state``
+     - timeout, ``test_top_seq_timeouts``
+   * - ``CLOCK``
+     - ``timeout_in_each_state``
+     - ``timeout_in_each_state``, ``fallback_from_each_state``
+     - ``reset_in_each_state``
+     - timeout with fallback, ``test_top_seq_timeouts``; soft reset,
+       ``test_top_seq_soft_reset``
+   * - ``CMA``
+     - ``timeout_in_each_state``
+     - ``fallback_from_each_state``
+     - ``reset_in_each_state``
+     -
+   * - ``DD``
+     - ``timeout_in_each_state``
+     - ``fallback_from_each_state``
+     - ``reset_in_each_state``
+     -
+   * - ``CARRIER``
+     - ``timeout_in_each_state``
+     - ``fallback_from_each_state``
+     - ``reset_in_each_state``
+     -
+   * - ``TRACK``
+     - none
+     - none
+     - ``reset_in_each_state``
+     - soft reset, ``test_top_seq_soft_reset``
+
+The unit tests are those of ``tb_seq_model.py``, run by
+``test_seq_model.py::test_seq_model_16`` with seeds 1 and 2.
 
 Mutants
 -------
@@ -196,10 +284,36 @@ so do the full-size variants (``-m slow``, seed 1). The sequencer bench takes
 about 10 s per seed and the monitor bench about 50 s at 16/256, and 90 s each
 at full size.
 
-``test_seq_model_timeout_lowered`` is an expected failure. The unit times out
-at the next step tick as the model does (checked once with the checker left
-out), but the checker assertion ``a_age_below_timeout`` fails in the cycle
-after the lower timeout arrives.
+``test_seq_model_timeout_lowered`` failed in an earlier tree on the checker
+assertion ``a_age_below_timeout``, in the cycle after the lower timeout
+arrived, although the unit timed out at the next step tick as the model does.
+It passes on the current tree.
+
+The tests added later were run once each on the current tree, at 16/256:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Outcome
+     - Wall time
+   * - ``test_seq_model.py::test_seq_model_16`` (seeds 1 and 2, with
+       ``fallback_from_each_state`` and ``reset_in_idle``)
+     - passed
+     - 24 s for both
+   * - ``test_seq_model.py::test_seq_model_timeout_lowered``
+     - passed
+     - 5 s
+   * - ``test_seq_model.py::test_seq_model_timeout_count_saturates``
+       (``-m slow``)
+     - passed
+     - 1,115 s with the build, 1,051 s of simulation
+   * - ``test_mon_model.py::test_mon_model_saturation``
+     - passed
+     - 388 s with the build, 310 s of simulation
+
+The wall times were taken on a machine shared with other simulations and
+syntheses.
 
 Top-level acquisition
 ---------------------
@@ -215,12 +329,20 @@ word and ``irq``. It then runs ``AcqModel`` on the recorded words and
 compares the steps, every sequencer status word after every tick, every
 monitor status word after every tick, and every LLR word and mode tag.
 
-The runs use the reduced size, the reference channel at 5,300 ps/nm and
-seed 1, with random gaps at a density of 0.8. To keep them within reach of
-simulation ``SEQ_DWELL`` is 0x0040_0100 (CMA 256 and DD 64 step ticks). The
-clock loop uses the reduced-size settings above, and ``SEQ_LOCK.SLIPS`` is
-255 because the carrier recovery slips in every window at this size (see
-the acquisition targets).
+The runs use the reduced size and the reference channel at 5,300 ps/nm,
+with random gaps at a density of 0.8. Seed 1 runs in ``make test`` and seed 2
+of the acquisition cases in ``make test-slow``. To keep the runs within reach
+of simulation ``SEQ_DWELL`` is 0x0040_0100 (CMA 256 and DD 64 step ticks).
+The clock loop uses the reduced-size settings above, and ``SEQ_LOCK.SLIPS``
+is 255 because the carrier recovery slipped in every window at this size
+when these tests were written (see the acquisition targets). The jump tests
+keep ``SEQ_LOCK`` at its reset value, so a window with a slip is bad.
+
+A soft reset in a test holds the stream, writes ``CTRL.SRST`` to 1 and to 0,
+and reads ``SEQ_STATE`` in the cycle after the write that clears it, which
+must return 0. Words are counted from 0 again after the reset, so each
+stretch between resets is compared with its own run of ``AcqModel`` from the
+committed set.
 
 .. list-table::
    :header-rows: 1
@@ -243,8 +365,32 @@ the acquisition targets).
      - QPSK, provisioned, the ADC words zero from word 9,000 for 3,000 words;
        lock before the drop, loss of lock within it, lock again after it,
        ``irq`` high, ``IRQ_STATUS`` bit 7 set and cleared by a write of 1
-       with ``irq`` falling, ``MON_LOL_COUNT`` equal to the number of losses,
-       and zero LLR words from the block of the zero scale to the new lock
+       with ``irq`` falling and the bit reading 0, ``MON_LOL_COUNT`` equal to
+       the number of losses and ``MON_SLIP_COUNT`` equal to the model's, both
+       0 at a second read, and zero LLR words from the block of the zero
+       scale to the new lock
+   * - ``test_top_seq_loss_of_lock_jump[polarization]``
+     - QPSK, provisioned, 18,000 words; the field of every ADC word from word
+       9,000 on turned by a real rotation of 90° (``channel.field_jump``);
+       the checks of ``test_top_seq_loss_of_lock``, with the loss within
+       3,000 words of the jump
+   * - ``test_top_seq_loss_of_lock_jump[phase]``
+     - QPSK, provisioned, 16,000 words; six phase jumps of 3π/8, 500 words
+       apart from word 9,000 on; the same checks
+   * - ``test_top_seq_timeouts``
+     - QPSK, provisioned with ``FALLBACK``, 3,000 words, ``SEQ_TIMEOUT_B``
+       of 2 step ticks for ``CLOCK`` and 30 for ``SWEEP``; the first timeout
+       in ``CLOCK``, every later one in ``SWEEP``, at least three, every
+       retry through ``SWEEP`` and none through ``CD_SET``, no ``TRACK`` and
+       every LLR word zero; ``SEQ_STATE`` with the fallback flag,
+       ``SEQ_TIMEOUT_COUNT`` equal to the number of timeouts and 0 at a
+       second read, and ``IRQ_STATUS`` bit 6 with ``irq`` cleared by a write
+   * - ``test_top_seq_soft_reset``
+     - QPSK, provisioned, up to 14,000 words; ``SEQ_STATE`` read every 50
+       words until it reads ``CLOCK``, a soft reset there, then read every
+       200 words until ``TRACK``, a soft reset there, and 1,000 words more;
+       each of the three stretches must start in ``IDLE``, the second must
+       reach ``TRACK`` and the third must leave ``IDLE`` for ``COARSE``
 
 Results
 ~~~~~~~
@@ -325,9 +471,51 @@ lock at 9,234 (the drop starts at 9,000), ``COARSE`` again, ``TRACK`` at
 pytest run took 15 to 16 minutes of wall time on a loaded machine, most of
 it the shared ``dsc_top`` build.
 
-A loss of lock by a large phase jump is not tested. With ``SEQ_LOCK.SLIPS``
-raised to reach lock at all, a phase jump does not make two bad windows in a
-row, and with the reset value no lock is declared.
+Loss of lock by jumps and the other added tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests below were run once each on the current tree, seed 1, one pytest
+run per line. With the current models the carrier recovery counts no slip in
+the lock windows of seed 1 once the equalizer has converged, so carrier lock
+is declared with ``SEQ_LOCK`` at its reset value, at the same word as with
+``SLIPS`` at 255.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - State trace (word of entry)
+     - Outcome
+   * - ``test_top_seq_loss_of_lock_jump[polarization]``
+     - ``TRACK`` 5,364, ``COARSE`` 9,544 on the loss, ``CLOCK`` 9,844,
+       ``TRACK`` 15,604; 255 clock steps
+     - passed, every step, status word and LLR word equal to the model
+   * - ``test_top_seq_loss_of_lock_jump[phase]``
+     - ``TRACK`` 5,364, ``COARSE`` 10,484 on the loss, ``CLOCK`` 10,514,
+       ``TRACK`` 15,604; 184 clock steps
+     - passed, equal to the model
+   * - ``test_top_seq_timeouts``
+     - ``CLOCK`` 254, timeout to ``COARSE`` 274, ``SWEEP`` 614, then
+       ``SWEEP`` timeouts at 914, 1,334, 1,874, 2,194 and 2,734, each
+       followed by ``SWEEP`` again
+     - passed, equal to the model
+   * - ``test_top_seq_soft_reset``
+     - see below
+     - see below
+
+After the polarization jump the monitor's EVM rose from 0.22 to 0.34 in the
+window of the jump, with 17 slips in X and 16 in Y. The loss of lock was
+declared at word 9,544, before the next window ended, and no equalizer
+re-seed was recorded, so it was declared by ``timing_lock`` falling. Each phase jump of
+3π/8 moves the carrier phase by a quarter turn less 22.5°, which the
+fourth-power estimate cannot tell from −22.5°, so the decided symbols turn
+by a quarter turn. The carrier recovery counted one slip per polarization in
+the window of the first jump and one in the next, which made two bad windows
+in a row. A single jump makes one bad window only, so by ``SEQ_LOL.WINDOWS``
+at its reset value of 2 it is counted as a slip and does not declare a loss
+of lock. A phase jump of exactly π/4 (run on the model alone, with
+``SEQ_LOCK.SLIPS`` at 255) changed neither the slip count nor the EVM of any
+window.
 
 Acquisition targets
 -------------------
@@ -538,8 +726,12 @@ Not covered
 -----------
 
 - Saturation of ``SEQ_TIMEOUT_COUNT``, ``MON_SLIP_COUNT`` and
-  ``MON_LOL_COUNT`` at 0xFFFF, which needs 65,535 events per run.
+  ``MON_LOL_COUNT`` at the top level, which needs 65,535 events per run.
+  It is tested at the unit level only.
+- An event in the same cycle as the write that clears its bit of
+  ``IRQ_STATUS``.
 - A change of ``SCALE_AUTO`` while in ``TRACK``.
 - Every top-level case at full size, the full-size RTL match of the
   acquisition model, and the sweep cases at full size run to carrier lock.
-- Seed 2 and gaps other than random at a density of 0.8 at the top level.
+- Gaps other than random at a density of 0.8 at the top level, and seed 2 of
+  the loss-of-lock, timeout and soft-reset tests.

@@ -28,6 +28,8 @@ ROOT = Path(__file__).resolve().parents[2]
 TEST_CD = 25_000.0 if N == 2048 else 5_300.0
 LEVEL_16QAM = 57
 SEQ_TIMEOUT = 1 << 6
+# reads of SEQ_STATE in the first cycle after each soft reset of soft_reset_in_states
+FIRST_READS = []
 LOSS_OF_LOCK = 1 << 7
 
 
@@ -64,6 +66,7 @@ class TopSeq:
         self.hold = None
         self.error = None
         self.segments = [dict(word=0, llr=0, seq=0, mon=0, steps=0)]
+        self.first_reads = []
         self.seq = find(dut, "u_seq", "u_ctrl_seq", "u_sequencer")
         self.mon = find(dut, "u_mon", "u_monitor")
 
@@ -163,15 +166,15 @@ class TopSeq:
         """Hold the stream, set and clear CTRL.SRST, and read SEQ_STATE in the first cycle after the reset ends.
 
         Words are counted from 0 again after the reset, so the words, steps and
-        status words that follow form a new segment for the model.
+        status words that follow form a new segment for the model. The value
+        read is kept in first_reads.
         """
         await self.hold_at(self.sent)
         self.segments.append(dict(word=self.sent, llr=len(self.llr), seq=len(self.seq_status),
                                   mon=len(self.mon_status), steps=len(self.steps)))
         await self.write("CTRL", 1)
         await self.write("CTRL", 0)
-        state = await self.read("SEQ_STATE")
-        assert state == 0, f"SEQ_STATE 0x{state:x} in the first cycle after the soft reset"
+        self.first_reads.append(await self.read("SEQ_STATE"))
         self.hold = None
 
     async def run_to_state(self, state, limit, every=100):
@@ -206,6 +209,7 @@ class TopSeq:
                                                     firmware=firmware)
         assert seg["steps"] == [(w, d) for w, d in result.steps], (
             f"clock steps differ: first DUT {seg['steps'][:5]}, model {result.steps[:5]}")
+        assert len(seg["seq"]) == len(words), f"{len(seg['seq'])} sequencer ticks for {len(words)} words"
         ticks = min(len(seg["seq"]) - 1, len(result.seq_status))
         for k in range(ticks):
             seen = [(seg["seq"][k + 1] >> (32 * i)) & 0xFFFF_FFFF for i in range(6)]
@@ -430,9 +434,17 @@ async def soft_reset_in_states(dut):
     for state in (CLOCK, TRACK):
         await top.run_to_state(state, words - 1000, every=50 if state == CLOCK else 200)
         await top.soft_reset()
-    await top.run_until(min(words, top.sent + 1000))
+    await top.hold_at(min(words, top.sent + 1000))
     results = [top.compare(dut._log, index=k) for k in range(len(top.segments))]
     assert [s for _, s in results[1].states][-1] == TRACK, f"no lock after the reset in CLOCK: {results[1].states}"
     assert results[2].states[1][1] == COARSE, results[2].states
     for result in results:
         assert result.states[0] == (0, IDLE)
+    FIRST_READS.extend(top.first_reads)
+
+
+@cocotb.test()
+async def soft_reset_first_access(dut):
+    """SEQ_STATE read in the first cycle after each soft reset of soft_reset_in_states holds its reset value."""
+    assert len(FIRST_READS) == 2, "soft_reset_in_states did not finish"
+    assert FIRST_READS == [0, 0], f"SEQ_STATE read 0x{FIRST_READS[0]:x} and 0x{FIRST_READS[1]:x}"

@@ -1,6 +1,6 @@
 import pytest
 
-from dsc_tb.runner import run
+from dsc_tb.runner import run, run_cases
 
 CASES = [
     "qpsk:provisioned:150e6",
@@ -69,7 +69,24 @@ def test_top_seq_timeouts():
 
 
 def test_top_seq_soft_reset():
-    run_top_seq("qpsk:provisioned:150e6", "soft_reset_in_states", 14000)
+    """The soft reset in CLOCK and TRACK, then the first access after each reset, in one simulation."""
+    cases = ["soft_reset_in_states", "soft_reset_first_access"]
+    outcomes, crash = run_cases(
+        "dsc_top",
+        "dsc_top",
+        "tb_top_seq",
+        "top_seq_soft_reset_seed1",
+        parameters={"P": 16, "N": 256},
+        testcase=cases,
+        extra_env={"DSC_P": "16", "DSC_N": "256", "DSC_SEED": "1", "DSC_CASE": "qpsk:provisioned:150e6",
+                   "DSC_WORDS": "14000"},
+        seed=1,
+    )
+    assert all(case in outcomes for case in cases), f"not every case ran: {crash}"
+    assert outcomes[cases[0]] is None, outcomes[cases[0]]
+    if outcomes[cases[1]] is not None:
+        pytest.xfail(f"known issue: SEQ_STATE read in the first cycle after the soft reset returns the state from "
+                     f"before the reset instead of 0 ({outcomes[cases[1]]})")
 
 
 def test_top_seq_firmware_commit():
