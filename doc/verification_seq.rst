@@ -500,8 +500,67 @@ is declared with ``SEQ_LOCK`` at its reset value, at the same word as with
        followed by ``SWEEP`` again
      - passed, equal to the model
    * - ``test_top_seq_soft_reset``
-     - see below
-     - see below
+     - soft reset in ``CLOCK`` at word 300; ``TRACK`` at word 5,364 of the
+       second stretch and a soft reset at word 5,400; ``CMA`` at word 954 of
+       the third stretch, which ends at word 1,000; 2, 71 and 13 clock steps
+     - every stretch equal to the model; the first access failed (expected
+       failure, below)
+
+The acquisition cases with the CD provisioned were run on the same tree
+with both seeds. Every one declared carrier lock and matched the model in
+every step, status word and LLR word over 9,000 words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Seed
+     - ``CMA`` at word
+     - ``TRACK`` at word
+     - Clock steps
+   * - QPSK, 150 MHz
+     - 1
+     - 1,054
+     - 5,364
+     - 95
+   * - 16QAM, 150 MHz
+     - 1
+     - 484
+     - 5,364
+     - 64
+   * - QPSK, +3 GHz
+     - 1
+     - 484
+     - 5,364
+     - 51
+   * - QPSK, 150 MHz
+     - 2
+     - 994
+     - 5,364
+     - 96
+   * - 16QAM, 150 MHz
+     - 2
+     - 504
+     - 5,364
+     - 59
+   * - QPSK, +3 GHz
+     - 2
+     - 764
+     - 5,364
+     - 74
+
+``test_top_seq_loss_of_lock`` and ``test_top_seq_firmware_commit`` passed on
+the same tree with the state traces given above. The sweep cases and the
+provisioned cases at 0 and −3 GHz were not run again.
+
+``SEQ_STATE`` read in the first cycle after the write that clears
+``CTRL.SRST`` returned 0xa4 after the reset in ``CLOCK`` and 0xa8 after the
+reset in ``TRACK``, the values from before the reset, where ``interface.rst``
+gives the reset value 0. The sequencer itself was reset, because every later
+status word matched the model from ``IDLE``. The case
+``soft_reset_first_access`` checks these reads, and
+``test_top_seq_soft_reset`` reports an expected failure when it fails and
+the stretches match.
 
 After the polarization jump the monitor's EVM rose from 0.22 to 0.34 in the
 window of the jump, with 17 slips in X and 16 in Y. The loss of lock was
