@@ -28,9 +28,9 @@ ROOT = Path(__file__).resolve().parents[2]
 TEST_CD = 25_000.0 if N == 2048 else 5_300.0
 LEVEL_16QAM = 57
 SEQ_TIMEOUT = 1 << 6
+LOSS_OF_LOCK = 1 << 7
 # reads of SEQ_STATE in the first cycle after each soft reset of soft_reset_in_states
 FIRST_READS = []
-LOSS_OF_LOCK = 1 << 7
 
 
 def acq_constant(name):
@@ -221,7 +221,7 @@ class TopSeq:
             if seen != result.mon_status[k]:
                 raise AssertionError(f"monitor status after tick {k}: {[hex(v) for v in seen]}, "
                                      f"model {[hex(v) for v in result.mon_status[k]]}")
-        expected = {index: (mode, llr) for index, mode, llr in result.llr}
+        expected = {word: (mode, llr) for word, mode, llr in result.llr}
         assert len(seg["llr"]) == len(expected), (len(seg["llr"]), len(expected))
         for w, (mode, data) in enumerate(seg["llr"]):
             want_mode, want = expected[w]
@@ -293,7 +293,7 @@ async def check_loss_of_lock(dut, top, result, start, length):
     assert losses and start <= losses[0] < start + length, f"loss of lock at {losses}: {result.states}"
     assert any(w > losses[0] for w in tracks), f"no lock again after the loss: {result.states}"
 
-    # the event sets IRQ_STATUS bit 7 and irq follows it; a write of 1 clears both
+    # interrupt raised and cleared
     assert any(top.irq), "irq never raised"
     status = await top.read("IRQ_STATUS")
     assert status & LOSS_OF_LOCK, f"IRQ_STATUS 0x{status:x}"
@@ -304,7 +304,7 @@ async def check_loss_of_lock(dut, top, result, start, length):
     status = await top.read("IRQ_STATUS")
     assert not status & LOSS_OF_LOCK, f"IRQ_STATUS 0x{status:x} after the clear"
 
-    # both counters read the model's last value and are cleared by the read
+    # counters and their clear on read
     count = await top.read("MON_LOL_COUNT")
     assert count == len(losses) == result.mon_status[-1][8], (count, losses)
     assert await top.read("MON_LOL_COUNT") == 0, "MON_LOL_COUNT not cleared by the read"
@@ -354,7 +354,7 @@ async def loss_of_lock_by_jump(dut):
         ch.field_jump(clock, start + k * int(every), jones)
     top = TopSeq(dut, clock, words, GapPattern("random", seed=SEED, density=0.8))
     changes = firmware("qpsk", "provisioned")
-    # slips count against the lock here, because a jump shows up as slips
+    # a jump shows up as slips, so slips count against the lock here
     changes["SEQ_LOCK"] = reset_values(N)["SEQ_LOCK"]
     await top.start(changes)
     await top.write("IRQ_ENABLE", LOSS_OF_LOCK)
@@ -394,7 +394,7 @@ async def timeouts_with_fallback(dut):
     top = TopSeq(dut, clock, words, GapPattern("random", seed=SEED, density=0.8))
     changes = firmware("qpsk", "provisioned")
     changes["SEQ_CTRL"] |= CTRL_FALLBACK
-    # CLOCK 2 and SWEEP 30 step ticks, far below the clock lock and the sweep
+    # CLOCK and SWEEP time out long before the clock locks or the sweep ends
     changes["SEQ_TIMEOUT_B"] = 2 << 16 | 30
     await top.start(changes)
     await top.write("IRQ_ENABLE", SEQ_TIMEOUT)
@@ -406,13 +406,13 @@ async def timeouts_with_fallback(dut):
     assert [name for _, name in timeouts[1:]] == ["SWEEP"] * (len(timeouts) - 1), f"timeouts {timeouts}"
     assert len(timeouts) >= 3, f"timeouts {timeouts}"
     entries = [state for _, state in result.states]
-    # every retry after the fallback sweeps; the run may end before the last one
+    # retries sweep after the fallback, and the run may end before the last one
     assert entries.count(SWEEP) >= len(timeouts) - 1, f"retries {result.states}"
     assert CD_SET not in entries[entries.index(SWEEP):], f"a retry took the provisioned CD: {result.states}"
     assert TRACK not in entries
     assert all(not np.any(data) for _, data in top.llr), "LLRs must stay zero without carrier lock"
 
-    # SEQ_STATE holds the fallback flag, the count clears on read, and the interrupt is cleared by a write
+    # status, clear on read and interrupt
     state = await top.read("SEQ_STATE")
     assert state & 0x10 and state & 0xF in (COARSE, SWEEP), f"SEQ_STATE 0x{state:x}"
     count = await top.read("SEQ_TIMEOUT_COUNT")
