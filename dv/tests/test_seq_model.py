@@ -32,7 +32,7 @@ def test_seq_model_160():
     run_seq_model(160, 2048, 1)
 
 
-# 65,535 timeouts at one per step tick take about a quarter of an hour of simulation
+# 65,535 timeouts at one per step tick take about 18 minutes of simulation
 @pytest.mark.slow
 def test_seq_model_timeout_count_saturates():
     run_seq_model(16, 256, 1, testcase="timeout_count_saturates")
