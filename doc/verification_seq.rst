@@ -229,7 +229,7 @@ both resets, because ``dsc_ctrl`` holds the sequencer in reset for
      - ``timeout_in_each_state``
      - ``fallback_from_each_state``
      - ``reset_in_each_state``
-     -
+     - timeout with retry to lock, ``test_top_seq_timeout_retry``
    * - ``DD``
      - ``timeout_in_each_state``
      - ``fallback_from_each_state``
@@ -385,6 +385,14 @@ committed set.
        every LLR word zero; ``SEQ_STATE`` with the fallback flag,
        ``SEQ_TIMEOUT_COUNT`` equal to the number of timeouts and 0 at a
        second read, and ``IRQ_STATUS`` bit 6 with ``irq`` cleared by a write
+   * - ``test_top_seq_timeout_retry``
+     - QPSK, provisioned, 12,000 words, a ``CMA`` timeout of 100 step ticks
+       against a dwell of 256; once ``SEQ_STATE`` reads ``CLOCK`` after the
+       timeout, firmware commits the reset ``SEQ_TIMEOUT_C`` with the stream
+       held; exactly one timeout, in ``CMA``, a retry through ``COARSE``,
+       ``CD_SET`` and ``CLOCK``, carrier lock after it, ``SEQ_TIMEOUT_COUNT``
+       1, the fallback flag clear, ``IRQ_STATUS`` bit 6 with ``irq`` high,
+       and every LLR word zero up to the lock
    * - ``test_top_seq_soft_reset``
      - QPSK, provisioned, up to 14,000 words; ``SEQ_STATE`` read every 50
        words until it reads ``CLOCK``, a soft reset there, then read every
@@ -498,6 +506,10 @@ is declared with ``SEQ_LOCK`` at its reset value, at the same word as with
      - ``CLOCK`` 254, timeout to ``COARSE`` 274, ``SWEEP`` 614, then
        ``SWEEP`` timeouts at 914, 1,334, 1,874, 2,194 and 2,734, each
        followed by ``SWEEP`` again
+     - passed, equal to the model
+   * - ``test_top_seq_timeout_retry``
+     - ``CMA`` 1,124, timeout to ``COARSE`` 2,124, ``CD_SET`` 2,164,
+       ``CLOCK`` 2,174, ``CMA`` 2,484, ``TRACK`` 7,414; 141 clock steps
      - passed, equal to the model
    * - ``test_top_seq_soft_reset``
      - soft reset in ``CLOCK`` at word 300; ``TRACK`` at word 5,364 of the

@@ -13,7 +13,7 @@ from dsc_model import fixed
 from dsc_model.acq import AcqModel
 from dsc_model.chain import reset_values
 from dsc_model.regs import register_table
-from dsc_model.seq import (CD_SET, CLOCK, COARSE, CTRL_CD_PROV, CTRL_ENABLE, CTRL_FALLBACK, CTRL_SCALE_AUTO, IDLE,
+from dsc_model.seq import (CD_SET, CLOCK, CMA, COARSE, CTRL_CD_PROV, CTRL_ENABLE, CTRL_FALLBACK, CTRL_SCALE_AUTO, IDLE,
                            STATE_NAMES, SWEEP, TRACK)
 from dsc_tb.apb import ApbMaster
 from dsc_tb.env import GapPattern, pack_adc, start_clock, value_of
@@ -448,3 +448,41 @@ async def soft_reset_first_access(dut):
     """SEQ_STATE read in the first cycle after each soft reset of soft_reset_in_states holds its reset value."""
     assert len(FIRST_READS) == 2, "soft_reset_in_states did not finish"
     assert FIRST_READS == [0, 0], f"SEQ_STATE read 0x{FIRST_READS[0]:x} and 0x{FIRST_READS[1]:x}"
+
+
+@cocotb.test()
+async def timeout_retry_to_lock(dut):
+    """CMA times out before its dwell ends, the retry takes the provisioned CD again, and a raised timeout locks."""
+    words = int(os.environ.get("DSC_WORDS", "12000"))
+    clock = make_clock("qpsk", 150e6, words + 64)
+    top = TopSeq(dut, clock, words, GapPattern("random", seed=SEED, density=0.8))
+    changes = firmware("qpsk", "provisioned")
+    # a CMA timeout of 100 step ticks against a dwell of 256
+    reset_timeout = reset_values(N)["SEQ_TIMEOUT_C"]
+    changes["SEQ_TIMEOUT_C"] = reset_timeout & 0xFFFF_0000 | 100
+    await top.start(changes)
+    await top.write("IRQ_ENABLE", SEQ_TIMEOUT)
+    await top.run_to_state(CMA, 3000)
+    top.hold = None
+    await top.run_to_state(CLOCK, 6000)
+    commit_word = top.sent
+    raised = {"SEQ_TIMEOUT_C": reset_timeout}
+    await top.write("SEQ_TIMEOUT_C", reset_timeout)
+    await top.write("COMMIT", 1)
+    top.hold = None
+    await top.run_until(words)
+    result = top.compare(dut._log, firmware=[(commit_word, raised)])
+
+    timeouts = [(w, STATE_NAMES[state]) for w, name, state in result.events if name == "SEQ_TIMEOUT"]
+    assert [name for _, name in timeouts] == ["CMA"], f"timeouts {timeouts}"
+    entries = [(w, state) for w, state in result.states if w >= timeouts[0][0]]
+    assert [state for _, state in entries][:3] == [COARSE, CD_SET, CLOCK], f"retry {result.states}"
+    assert entries[-1][1] == TRACK, f"no lock after the retry: {result.states}"
+    assert await top.read("SEQ_TIMEOUT_COUNT") == 1
+    state = await top.read("SEQ_STATE")
+    assert state & 0xF == TRACK and not state & 0x10, f"SEQ_STATE 0x{state:x}"
+    assert await top.read("IRQ_STATUS") & SEQ_TIMEOUT and value_of(dut.irq)
+    lock_block = (entries[-1][0] + 6) // 10 + 1
+    for w, (_, data) in enumerate(top.llr):
+        if w < 10 * lock_block:
+            assert not np.any(data), f"LLR word {w} is not zero before carrier lock"

@@ -68,6 +68,10 @@ def test_top_seq_timeouts():
     run_top_seq("qpsk:provisioned:150e6", "timeouts_with_fallback", 3000)
 
 
+def test_top_seq_timeout_retry():
+    run_top_seq("qpsk:provisioned:150e6", "timeout_retry_to_lock", 12000)
+
+
 def test_top_seq_soft_reset():
     """The soft reset in CLOCK and TRACK, then the first access after each reset, in one simulation."""
     cases = ["soft_reset_in_states", "soft_reset_first_access"]
