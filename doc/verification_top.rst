@@ -237,8 +237,6 @@ the two cases of seed 1 that failed there while the test file was being edited
 run again on their own) every case matched the model in every LLR word, mode tag and status read, kept the
 port rules and passed its own checks, with no checker assertion failing.
 
-The full-size runs are listed under Full-size runs below.
-
 Full-size runs
 --------------
 
@@ -302,7 +300,7 @@ Results
 ~~~~~~~
 
 The build took 20.5 minutes on two compile jobs. Simulation with the bench
-and the models took 25 to 35 s per 1,000 cycles. The wall times below
+and the models took 23 to 34 s per 1,000 cycles. The wall times below
 exclude the build.
 
 .. list-table::
@@ -337,13 +335,41 @@ exclude the build.
      - pass; 49 clock steps, 15,878 LLR words, ``CD_SET`` 1,367, ``CLOCK``
        1,377, ``CMA`` 2,467, ``DD`` 5,027, ``CARRIER`` 5,667, ``TRACK``
        7,417
+   * - ``test_top_tone_full``, −3 GHz
+     - c59dc4d
+     - 2,050
+     - 63 s
+     - every matrix and estimate equal to the model; estimates −96 and −95
+       bins against −94.12, so the one-bin check fails (expected failure)
+   * - ``test_top_tone_full``, +3 GHz
+     - c59dc4d
+     - 2,050
+     - 59 s
+     - pass; estimates 95 and 95 against 94.12
+   * - ``test_top_tone_full``, 0 Hz, ±25,000 ps/nm
+     - c59dc4d
+     - 2,050
+     - 55 s each
+     - pass; estimates −1 and 0 at either sign
+   * - ``test_top_clock_lock_full``, +20 ppm
+     - c59dc4d
+     - 5,776
+     - 191 s
+     - pass; lock at word 1,323, 792 steps, wander 0.0122 of a symbol
+       (bound 0.0312)
+   * - ``test_top_clock_lock_full``, −20 ppm
+     - c59dc4d
+     - 5,776
+     - 135 s
+     - pass; lock at word 1,283, 792 steps, wander 0.0132
 
 Of the wall time of an acquisition case about 160 s (QPSK) and 125 s
-(16QAM) is ``AcqModel``. The dwells of the firmware set are shorter than at
-reset, so these lock words are not the acquisition figures of
-``verification_seq.rst``, which are measured on the model with the reset
-dwells. The match shows that the model follows the full-size RTL over these
-20,000 cycles, and so stands for it in those figures.
+(16QAM) is ``AcqModel``. The firmware set of these cases has shorter dwells
+(``SEQ_DWELL`` 0x0040_0100) and accepts any slip count in a lock window
+(``SEQ_LOCK`` 0xFF02_6000), so their lock words are not the acquisition
+figures of ``verification_seq.rst``, which the model gives with the reset
+dwells and slip limit. The match covers the first 20,000 cycles of this set
+only.
 
 Targets on the model
 --------------------
