@@ -3,7 +3,7 @@ Equalizer adaptation
 
 ``dsc_adapt`` holds the 60 complex taps of the MIMO equalizer and updates all
 of them once per word. It forms a CMA, radius-directed (RDE, 16QAM) or
-decision-directed (DD-LMS, QPSK) error for G symbol positions per
+decision-directed (DD-LMS, QPSK or 16QAM) error for G symbol positions per
 polarization in every word, multiplies each error by the conjugate of the
 input window that produced the symbol, sums over the G positions and adds the
 scaled sum to the taps. Every few blocks it checks the determinant of the
@@ -158,8 +158,27 @@ whose square is nearest to ``p``, and a tie goes to the outer radius:
    er = clamp12((yr·d) >> 6)
    ei = clamp12((yi·d) >> 6)
 
-The RDE error needs no phase, so like CMA it runs before carrier lock. All
-three errors are 12-bit two's complement values per component.
+The RDE error needs no phase, so like CMA it runs before carrier lock.
+
+DD-LMS for 16QAM, taken instead of the RDE error when ``EQ_CTRL.QAM_DD`` is
+set and the phase word is valid (see Modes). ``a``, ``c``, ``s``, ``vr`` and
+``vi`` are those of the QPSK decision. Each part is decided among the four
+levels of the grid, with the boundary at twice the level in the scale of
+``vr``:
+
+.. code-block:: text
+
+   b  = 1022·A
+   sr = +3 if vr ≥ b,  +1 if 0 ≤ vr < b,  −1 if −b ≤ vr < 0,  −3 if vr < −b
+   si = the same for vi
+   ur = sr·A·c − si·A·s
+   ui = sr·A·s + si·A·c
+   er = ((ur + 256) >> 9) − yr
+   ei = ((ui + 256) >> 9) − yi
+
+The error is the distance to a grid point near the output, so it lies within
+−726 to 726 and needs no saturation. All four errors are 12-bit two's
+complement values per component.
 
 For 16QAM the CMA start-up target is ``R`` = 13.2·A² (the ratio of the
 fourth to the second moment of the grid), which fits ``EQ_CMA_RADIUS.R`` for
@@ -211,11 +230,38 @@ Modes
 ``EQ_CTRL.MODE`` selects the update of each word: 0 HOLD (no update), 1 CMA,
 2 DD (QPSK), 3 RDE (16QAM). A DD word whose phase word is not valid is handled
 as HOLD. CMA and RDE words are updated whether or not the phase word is valid.
+With ``EQ_CTRL.QAM_DD`` set, an RDE word whose phase word is valid takes the
+16QAM DD-LMS error and the step shift ``MU_DD``. Without a valid phase word
+it keeps the radius error and ``MU_CMA``. Its effective mode is RDE either
+way.
 The sequencer starts 16QAM in CMA and commits RDE once the CMA has converged,
 so the switch takes effect at a block boundary like every field.
 The result of these rules and of the forcing after a re-seed (below) is the
 word's effective mode. It is fixed at the tick that captures the word's phase,
 nine ticks before its update, and selects the error and the step shift.
+
+Tracking a rotating polarization
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The radius error holds the equalizer at 16/256 but not at the full size,
+where the reference channel's 50 krad/s rotation turns the polarization by
+1.25·10⁻⁴ rad per update and the loop delay is 55 words of 80 symbols. The
+restoring force of the radius error on crosstalk weakens as the output
+gain falls, and the radius decisions lower the gain when crosstalk adds
+power, so a lag that the loop does not remove grows. In the full-size
+bit-accurate chain at 16 dB the crosstalk of an output rose from −25 dB at
+the RDE commit to −6 dB 5,000 words later, with the gain on the wanted
+polarization falling from 170 to 120 output LSB. A larger RDE step (``MU_CMA``
+2 or 1) held one output and lost the other, and a floating-point model with
+the same decimation and delay drifted in the same way at a step below
+1·10⁻³. The CMA error and the 16QAM DD-LMS error keep their restoring
+force. DD-LMS also has about a tenth of the CMA gradient noise, so with
+``QAM_DD`` the full-size loop holds the crosstalk near −28 dB at ``MU_DD`` 2
+and the BER equals that of a run without rotation.
+
+The grid decisions add 130 flip-flops, four comparators and about ten
+adders of 20 to 21 bits to each error unit, so about 1,040 flip-flops at the
+full size, where the unit has eight error units.
 
 Fields and epochs
 -----------------
@@ -242,8 +288,8 @@ word taken on tick ``t`` is first seen in the EQ word taken on tick
 
 The ten stages from the phase to the bank are: capture of the phase with the
 delayed outputs, angle rounding and squares, table lookup and modulus error,
-products, decision signs with the rounded candidates and the clamped CMA
-error, error select, gradient products (60·G complex products in
+products, decision signs and 16QAM levels with the rounded candidates and
+the clamped CMA error, error select with the 16QAM point, gradient products (60·G complex products in
 ``dsc_cmul``, three real products each), sums of two positions, the final sum with the rounding constant, and the shift
 with the saturating add into the bank. The input windows wait in a delay line
 of ``PH_DELAY + 12`` words.
@@ -350,7 +396,8 @@ Configuration (shadow, loaded at an epoch as above):
      - ``EQ_CTRL``
      - RW sh
      - 0x1
-     - [1:0] ``MODE``: 0 HOLD, 1 CMA, 2 DD, 3 RDE
+     - [1:0] ``MODE``: 0 HOLD, 1 CMA, 2 DD, 3 RDE; [2] ``QAM_DD``, RDE words
+       with a valid phase word take the 16QAM DD-LMS error
    * - 0x1A4
      - ``EQ_STEP``
      - RW sh

@@ -856,7 +856,8 @@ Equalizer configuration
      - ``EQ_CTRL``
      - RW sh
      - 0x1
-     - [1:0] ``MODE``: 0 hold, 1 CMA, 2 DD, 3 RDE
+     - [1:0] ``MODE``: 0 hold, 1 CMA, 2 DD, 3 RDE; [2] ``QAM_DD``, RDE words
+       with a valid phase word take 16QAM grid decisions
    * - 0x1A4
      - ``EQ_STEP``
      - RW sh

@@ -56,7 +56,7 @@ module dsc_adapt #(
   localparam WIN_DEPTH = PH_DELAY + 12;
   localparam HOLDOFF = PH_DELAY + 17;
   localparam HOLD_W = $clog2(HOLDOFF + 1);
-  localparam FIELD_W = 61;
+  localparam FIELD_W = 62;
   localparam SIDE_STAGES = 9;
 
   localparam integer ROT_LAST_INT = S - 1;
@@ -78,8 +78,9 @@ module dsc_adapt #(
   localparam signed [SUM_W-1:0] SUM_MAX = 27'sh07f_ffff;
   localparam signed [SUM_W-1:0] SUM_MIN = -27'sh080_0000;
 
-  // field bundle: mode, mu_cma, mu_dd, radius, level, threshold, period
+  // field bundle: mode, mu_cma, mu_dd, radius, level, threshold, period, qam_dd
   wire [FIELD_W-1:0] cfg_fields = {
+    cfg_eq_ctrl[2],
     cfg_eq_sing[23:16],
     cfg_eq_sing[15:0],
     cfg_eq_dd_level[8:0],
@@ -220,6 +221,7 @@ module dsc_adapt #(
   wire [         15:0] line_radius = line_fields[27:12];
   wire [          8:0] line_level = line_fields[36:28];
   wire [         23:0] line_sing = line_fields[60:37];
+  wire                 line_qam_dd = line_fields[61];
 
   // phases of the chosen positions
   reg  [   G*2*PW-1:0] phase_select;
@@ -245,7 +247,8 @@ module dsc_adapt #(
   wire forced = force_cma_reg && !line_loaded && (base_mode != MODE_HOLD);
   wire [1:0] entry_mode = forced ? MODE_CMA :
                           (base_mode == MODE_DD && !s_ph_valid) ? MODE_HOLD : base_mode;
-  wire [4:0] entry_mu = (entry_mode == MODE_DD) ? line_mu_dd : line_mu_cma;
+  wire entry_grid = (entry_mode == MODE_RDE) && line_qam_dd && s_ph_valid;
+  wire [4:0] entry_mu = (entry_mode == MODE_DD || entry_grid) ? line_mu_dd : line_mu_cma;
 
   // capture stage
   reg [G*4*YW-1:0] out_e1_reg;
@@ -254,6 +257,7 @@ module dsc_adapt #(
   reg [8:0] level_e1_reg;
   reg dd_e1_reg;
   reg rde_e1_reg;
+  reg grid_e1_reg;
 
   always @(posedge clk) begin
     if (tick) begin
@@ -263,6 +267,7 @@ module dsc_adapt #(
       level_e1_reg  <= line_level;
       dd_e1_reg     <= (entry_mode == MODE_DD);
       rde_e1_reg    <= (entry_mode == MODE_RDE);
+      grid_e1_reg   <= entry_grid;
     end
   end
 
@@ -307,6 +312,7 @@ module dsc_adapt #(
             .s_level (level_e1_reg),
             .s_dd    (dd_e1_reg),
             .s_rde   (rde_e1_reg),
+            .s_grid  (grid_e1_reg),
             .m_err   (err_e6[(2*gv+pv)*24+:24])
         );
       end

@@ -12,6 +12,7 @@ module dsc_adapt_err (
     input  [            8:0] s_level,
     input                    s_dd,
     input                    s_rde,
+    input                    s_grid,
     output [           23:0] m_err
 );
 
@@ -28,6 +29,9 @@ module dsc_adapt_err (
   localparam LQ_W = 18;
   localparam R3_W = LQ_W + 5;
   localparam DIFF_W = R3_W + 1;
+  localparam BOUND_W = DEC_W;
+  localparam TRIPLE_W = CAND_W;
+  localparam GRID_W = EW + 9;
 
   wire signed [  YW-1:0] in_re = s_out[YW-1:0];
   wire signed [  YW-1:0] in_im = s_out[2*YW-1:YW];
@@ -43,6 +47,7 @@ module dsc_adapt_err (
   reg                    dd_e2_reg;
   reg         [LQ_W-1:0] level_sq_e2_reg;
   reg                    rde_e2_reg;
+  reg                    grid_e2_reg;
 
   always @(posedge clk) begin
     if (tick) begin
@@ -56,6 +61,7 @@ module dsc_adapt_err (
       radius_e2_reg   <= s_radius;
       level_e2_reg    <= s_level;
       dd_e2_reg       <= s_dd;
+      grid_e2_reg     <= s_grid;
     end
   end
 
@@ -83,6 +89,8 @@ module dsc_adapt_err (
   reg signed [YW-1:0] y_im_e3_reg;
   reg [8:0] level_e3_reg;
   reg dd_e3_reg;
+  reg grid_e3_reg;
+  reg signed [BOUND_W-1:0] bound_e3_reg;
 
   // rde radii and their midpoints, multiples of the squared level
   wire [R3_W-1:0] level_sq = {5'd0, level_sq_e2_reg};
@@ -115,6 +123,8 @@ module dsc_adapt_err (
       y_im_e3_reg  <= y_im_e2_reg;
       level_e3_reg <= level_e2_reg;
       dd_e3_reg    <= dd_e2_reg;
+      grid_e3_reg  <= grid_e2_reg;
+      bound_e3_reg <= ({11'd0, level_e2_reg} << 10) - ({11'd0, level_e2_reg} << 1);
     end
   end
 
@@ -134,6 +144,8 @@ module dsc_adapt_err (
   reg signed [YW-1:0] y_re_e4_reg;
   reg signed [YW-1:0] y_im_e4_reg;
   reg dd_e4_reg;
+  reg grid_e4_reg;
+  reg signed [BOUND_W-1:0] bound_e4_reg;
 
   // nearest rde radius, ties to the outer one
   wire [R3_W-1:0] power = {{(R3_W - SQ_W) {1'b0}}, power_e3_reg};
@@ -158,17 +170,19 @@ module dsc_adapt_err (
 
   always @(posedge clk) begin
     if (tick) begin
-      rc_reg      <= y_re_e3_reg * cos_reg;
-      is_reg      <= y_im_e3_reg * sin_reg;
-      ic_reg      <= y_im_e3_reg * cos_reg;
-      rs_reg      <= y_re_e3_reg * sin_reg;
-      ac_reg      <= level * cos_reg;
-      as_reg      <= level * sin_reg;
-      cma_re_reg  <= y_re_e3_reg * dist_reg;
-      cma_im_reg  <= y_im_e3_reg * dist_reg;
-      y_re_e4_reg <= y_re_e3_reg;
-      y_im_e4_reg <= y_im_e3_reg;
-      dd_e4_reg   <= dd_e3_reg;
+      rc_reg       <= y_re_e3_reg * cos_reg;
+      is_reg       <= y_im_e3_reg * sin_reg;
+      ic_reg       <= y_im_e3_reg * cos_reg;
+      rs_reg       <= y_re_e3_reg * sin_reg;
+      ac_reg       <= level * cos_reg;
+      as_reg       <= level * sin_reg;
+      cma_re_reg   <= y_re_e3_reg * dist_reg;
+      cma_im_reg   <= y_im_e3_reg * dist_reg;
+      y_re_e4_reg  <= y_re_e3_reg;
+      y_im_e4_reg  <= y_im_e3_reg;
+      dd_e4_reg    <= dd_e3_reg;
+      grid_e4_reg  <= grid_e3_reg;
+      bound_e4_reg <= bound_e3_reg;
     end
   end
 
@@ -209,6 +223,31 @@ module dsc_adapt_err (
   reg signed [CMA_W-1:0] rde_im_e5_reg;
   /* verilator lint_on UNUSEDSIGNAL */
   reg rde_e5_reg;
+
+  // 16qam decisions, outer level beyond twice the level
+  wire signed [DEC_W:0] bound = {bound_e4_reg[BOUND_W-1], bound_e4_reg};
+  wire outer_re = (dec_re >= bound) || (dec_re < -bound);
+  wire outer_im = (dec_im >= bound) || (dec_im < -bound);
+
+  reg outer_re_reg;
+  reg outer_im_reg;
+  reg grid_e5_reg;
+  reg signed [TRIPLE_W-1:0] ac_e5_reg;
+  reg signed [TRIPLE_W-1:0] as_e5_reg;
+  reg signed [TRIPLE_W-1:0] ac3_e5_reg;
+  reg signed [TRIPLE_W-1:0] as3_e5_reg;
+
+  always @(posedge clk) begin
+    if (tick) begin
+      outer_re_reg <= outer_re;
+      outer_im_reg <= outer_im;
+      grid_e5_reg  <= grid_e4_reg;
+      ac_e5_reg    <= ac;
+      as_e5_reg    <= as;
+      ac3_e5_reg   <= ac + (ac <<< 1);
+      as3_e5_reg   <= as + (as <<< 1);
+    end
+  end
 
   always @(posedge clk) begin
     if (tick) begin
@@ -268,6 +307,25 @@ module dsc_adapt_err (
     endcase
   end
 
+  // 16qam point rotated back, minus the output; the sums may wrap above
+  // GRID_W bits, because the error itself always fits 12 bits
+  wire signed [GRID_W-1:0] re_cos = outer_re_reg ? ac3_e5_reg : ac_e5_reg;
+  wire signed [GRID_W-1:0] re_sin = outer_re_reg ? as3_e5_reg : as_e5_reg;
+  wire signed [GRID_W-1:0] im_cos = outer_im_reg ? ac3_e5_reg : ac_e5_reg;
+  wire signed [GRID_W-1:0] im_sin = outer_im_reg ? as3_e5_reg : as_e5_reg;
+  wire signed [GRID_W-1:0] part_rc = sign_re_reg ? re_cos : -re_cos;
+  wire signed [GRID_W-1:0] part_rs = sign_re_reg ? re_sin : -re_sin;
+  wire signed [GRID_W-1:0] part_ic = sign_im_reg ? im_cos : -im_cos;
+  wire signed [GRID_W-1:0] part_is = sign_im_reg ? im_sin : -im_sin;
+  wire signed [GRID_W-1:0] y_re_up = {{(GRID_W - YW - 9) {y_re_e5_reg[YW-1]}}, y_re_e5_reg, 9'd0};
+  wire signed [GRID_W-1:0] y_im_up = {{(GRID_W - YW - 9) {y_im_e5_reg[YW-1]}}, y_im_e5_reg, 9'd0};
+  localparam signed [GRID_W-1:0] GRID_HALF = 256;
+  // the rounding bits are dropped on purpose
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [GRID_W-1:0] grid_re = part_rc - part_is + GRID_HALF - y_re_up;
+  wire signed [GRID_W-1:0] grid_im = part_rs + part_ic + GRID_HALF - y_im_up;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   wire signed [EW-1:0] dd_re = point_re - {{(EW - YW) {y_re_e5_reg[YW-1]}}, y_re_e5_reg};
   wire signed [EW-1:0] dd_im = point_im - {{(EW - YW) {y_im_e5_reg[YW-1]}}, y_im_e5_reg};
 
@@ -285,7 +343,10 @@ module dsc_adapt_err (
 
   always @(posedge clk) begin
     if (tick) begin
-      if (rde_e5_reg) begin
+      if (grid_e5_reg) begin
+        err_re_reg <= grid_re[GRID_W-1:9];
+        err_im_reg <= grid_im[GRID_W-1:9];
+      end else if (rde_e5_reg) begin
         err_re_reg <= clamp_err(rde_re_e5_reg[CMA_W-1:6]);
         err_im_reg <= clamp_err(rde_im_e5_reg[CMA_W-1:6]);
       end else if (dd_e5_reg) begin

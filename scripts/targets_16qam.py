@@ -25,6 +25,8 @@ THRESHOLD = 1.2e-2
 PENALTY_LIMIT_DB = 0.5
 SLIP_LIMIT = 1e-7
 TAPS = 15
+EQ_MODE_16QAM = 3
+EQ_QAM_DD = 1 << 2
 BANK_ONE = 1 << 22
 TAP_WRITE = 1
 START_FILTERS = (0, 3)
@@ -56,12 +58,14 @@ def start_commands():
     return commands
 
 
-def chain_registers(N, cd, track="rde"):
+def chain_registers(N, cd, track="dd"):
     # a level of 57 keeps the 16qam cma radius of 13.2 a^2 within EQ_CMA_RADIUS.
     # MU_CMA is one below reset, which had not converged 16qam by block 400, and
     # returns to reset for rde, whose ber at 15 db was lower than at the cma step.
-    # rde waits for block 500 because a singularity re-seed near block 330 (16 db,
-    # seed 3) left the re-seeded output too little cma time before block 400.
+    # the 16qam mode waits for block 500 because a singularity re-seed near block
+    # 330 (16 db, seed 3) left the re-seeded output too little cma time before
+    # block 400. With QAM_DD the mode takes grid decisions at MU_DD 2, because the
+    # radius error lets the full-size equalizer drift off the rotating polarization.
     # TRACK stays clear after the rde commit because the tracking foe slipped the
     # phase search on 16qam at 15 to 19.5 db.
     # a demapper scale of 1/2 is near 4 d / sigma^2 at the threshold, so only
@@ -83,11 +87,12 @@ def chain_registers(N, cd, track="rde"):
         "CPR_CTRL": 0x3 | gain_shift(N) << 4,
     })
     rde = dict(start)
-    rde.update({"EQ_CTRL": 3 if track == "rde" else 1, "EQ_STEP": 0x0403, "FOE_CTRL": 0x0602})
+    modes = {"dd": EQ_MODE_16QAM | EQ_QAM_DD, "rde": EQ_MODE_16QAM, "cma": 1}
+    rde.update({"EQ_CTRL": modes[track], "EQ_STEP": 0x0203 if track == "dd" else 0x0403, "FOE_CTRL": 0x0602})
     return {0: start, RDE_BLOCK: rde}
 
 
-def model_bits(out, P, N, cd, matched=True, track="rde"):
+def model_bits(out, P, N, cd, matched=True, track="dd"):
     result = eqchain.ChainModel(P, N).run(out.adc, chain_registers(N, cd, track), start_commands() if matched else ())
     syms = P // 2
     coin = np.random.default_rng(0).integers(0, 2, result.llr.shape)
@@ -176,7 +181,8 @@ def main():
     parser.add_argument("--slip-words", type=int, default=12000)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--start", choices=("matched", "spike"), default="matched", help="start taps of both chains")
-    parser.add_argument("--track", choices=("rde", "cma"), default="rde", help="mode of the bit-accurate equalizer from block 500")
+    parser.add_argument("--track", choices=("dd", "rde", "cma"), default="dd",
+                        help="error of the bit-accurate equalizer from block 500: 16QAM grid decisions, radius or CMA")
     parser.add_argument("--rotation", type=float, help="polarization rotation in rad/s instead of the reference channel's")
     parser.add_argument("--out", default="build/targets_16qam.json")
     args = parser.parse_args()

@@ -156,6 +156,32 @@ def dd_error(yr, yi, phi, level, error_w=ERROR_W):
     return fixed.sat(er, error_w), fixed.sat(ei, error_w)
 
 
+def dd16_error(yr, yi, phi, level, error_w=ERROR_W):
+    """Decision-directed error on the 16QAM grid of levels A and 3A, within +-726 at 12 bits."""
+    yr = fixed.as_int(yr)
+    yi = fixed.as_int(yi)
+    a = ((fixed.as_int(phi) + 8) >> 4) % 256
+    c = COS[a]
+    s = SIN[a]
+    vr = yr * c + yi * s
+    vi = yi * c - yr * s
+    edge = 1022 * level
+    sr = np.where(vr >= 0, np.where(vr >= edge, 3, 1), np.where(vr < -edge, -3, -1))
+    si = np.where(vi >= 0, np.where(vi >= edge, 3, 1), np.where(vi < -edge, -3, -1))
+    ur = sr * level * c - si * level * s
+    ui = sr * level * s + si * level * c
+    if error_w == ERROR_W:
+        return ((ur + 256) >> 9) - yr, ((ui + 256) >> 9) - yi
+    extra = error_w - ERROR_W
+    if extra > 0:
+        er = (((ur << extra) + 256) >> 9) - (yr << extra)
+        ei = (((ui << extra) + 256) >> 9) - (yi << extra)
+    else:
+        er = (((ur + 256) >> 9) - yr) >> -extra
+        ei = (((ui + 256) >> 9) - yi) >> -extra
+    return fixed.sat(er, error_w), fixed.sat(ei, error_w)
+
+
 def step_update(gradient, mu, shift=None, rounding_mode=fixed.ROUND_HALF_UP):
     """Step of 2^-mu; ``shift`` is the shift that gives it at other widths, mu when None."""
     if mu >= 25:
@@ -214,6 +240,7 @@ def pack_bank_taps(t_re, t_im):
 @dataclass(frozen=True)
 class Fields:
     mode: int
+    qam_dd: int
     mu_cma: int
     mu_dd: int
     radius: int
@@ -226,6 +253,7 @@ class Fields:
         ctrl, step, radius, level, sing = (int(w) for w in words)
         return cls(
             mode=fixed.field(ctrl, 0, 2),
+            qam_dd=fixed.field(ctrl, 2, 1),
             mu_cma=fixed.field(step, 0, 5),
             mu_dd=fixed.field(step, 8, 5),
             radius=fixed.field(radius, 0, 16),
@@ -253,6 +281,7 @@ class Captured:
     phi_y: np.ndarray
     windows: tuple
     forced: bool = False
+    grid: bool = False
 
 
 @dataclass
@@ -261,6 +290,7 @@ class Tick:
 
     update_valid: bool = False
     mode: int = MODE_HOLD
+    grid: bool = False
     check: bool = False
     reinit: bool = False
     updated: bool = False
@@ -401,7 +431,8 @@ class AdaptModel:
         ph_w = self.widths.ph_w
         phi_x = round_phase(fixed.as_int(phi_x)[k], ph_w)
         phi_y = round_phase(fixed.as_int(phi_y)[k], ph_w)
-        word = Captured(entry, mode, phi_x, phi_y, windows, forced)
+        grid = bool(mode == MODE_RDE and entry.fields.qam_dd and ph_valid)
+        word = Captured(entry, mode, phi_x, phi_y, windows, forced, grid)
         self.last_capture = (forced, forced and entry.fields.mode == MODE_DD and not ph_valid, entry.loaded)
         return word
 
@@ -411,6 +442,9 @@ class AdaptModel:
         if word.mode == MODE_CMA:
             ex = cma_error(*entry.out_x, entry.fields.radius, width)
             ey = cma_error(*entry.out_y, entry.fields.radius, width)
+        elif word.grid:
+            ex = dd16_error(*entry.out_x, word.phi_x, entry.fields.level, width)
+            ey = dd16_error(*entry.out_y, word.phi_y, entry.fields.level, width)
         elif word.mode == MODE_RDE:
             ex = rde_error(*entry.out_x, entry.fields.level, width)
             ey = rde_error(*entry.out_y, entry.fields.level, width)
@@ -436,7 +470,7 @@ class AdaptModel:
         return g_re, g_im
 
     def _apply(self, word):
-        mu = word.entry.fields.mu_dd if word.mode == MODE_DD else word.entry.fields.mu_cma
+        mu = word.entry.fields.mu_dd if word.mode == MODE_DD or word.grid else word.entry.fields.mu_cma
         g_re, g_im = self.gradient(word)
         shift = self.widths.shift(mu)
         rounding = self.widths.rounding
@@ -493,6 +527,7 @@ class AdaptModel:
         if word is not None and n > self.discard_until:
             result.update_valid = True
             result.mode = word.mode
+            result.grid = word.grid
             self.status_mode = word.mode
             period = word.entry.fields.period
             if period == 0:

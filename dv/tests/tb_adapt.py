@@ -18,8 +18,8 @@ PH_W = adapt.PH_W
 ZERO_EQ = (np.zeros(SYMS, dtype=np.int64), np.zeros(SYMS, dtype=np.int64))
 
 
-def cfg_words(mode=adapt.MODE_CMA, mu_cma=4, mu_dd=3, radius=0x8000, level=0x80, threshold=0x400, period=4):
-    return (mode, mu_cma | (mu_dd << 8), radius, level, threshold | (period << 16))
+def cfg_words(mode=adapt.MODE_CMA, mu_cma=4, mu_dd=3, radius=0x8000, level=0x80, threshold=0x400, period=4, qam_dd=0):
+    return (mode | qam_dd << 2, mu_cma | (mu_dd << 8), radius, level, threshold | (period << 16))
 
 
 def tap_word(re, im):
@@ -55,6 +55,7 @@ class AdaptBench:
             "checks": 0,
             "saturated": 0,
             "modes": set(),
+            "grid": 0,
             "loads": 0,
             "updates": 0,
             "busy_cycles": 0,
@@ -303,6 +304,7 @@ class AdaptBench:
             self.stats["commands"][result.command] += 1
         if result.update_valid:
             self.stats["modes"].add(result.mode)
+            self.stats["grid"] += int(result.grid)
         self.stats["reinit"] += int(result.reinit)
         self.stats["checks"] += int(result.check)
         self.stats["saturated"] += int(result.saturated)
@@ -388,9 +390,10 @@ def random_fields(rng, modes=(0, 1, 2, 3), junk=True):
         level=int(rng.choice([0x80, int(rng.integers(0, 512))])),
         threshold=int(rng.choice([0x400, int(rng.integers(0, 1 << 16))])),
         period=int(rng.choice([0, 1, 1, 2, 3])),
+        qam_dd=int(rng.integers(0, 2)),
     )
     if junk and rng.random() < 0.33:
-        masks = (0x3, 0x1F1F, 0xFFFF, 0x1FF, 0xFF_FFFF)
+        masks = (0x7, 0x1F1F, 0xFFFF, 0x1FF, 0xFF_FFFF)
         words = tuple(w | (int(rng.integers(0, 1 << 32, dtype=np.uint64)) & ~m & 0xFFFF_FFFF)
                       for w, m in zip(words, masks))
     return words
@@ -606,6 +609,24 @@ async def rde_levels(dut):
     await bench.flush()
     assert adapt.MODE_RDE in bench.stats["modes"]
     assert bench.stats["updates"] >= 250
+
+
+@cocotb.test()
+async def qam_dd_levels(dut):
+    """RDE words with QAM_DD on a 16QAM grid for levels across the range, with and without a valid phase word."""
+    bench = AdaptBench(dut, SEED + 90, cfg_words(mode=adapt.MODE_RDE, mu_dd=9, level=40, period=0, qam_dd=1))
+    await bench.start()
+    bench.kind = "qam16"
+    bench.phase_drop = 0.2
+    for level in (40, 1, 70, 128, 0, 170, 511, 23, 57):
+        fields = cfg_words(mode=adapt.MODE_RDE, mu_cma=int(bench.rng.integers(4, 14)),
+                           mu_dd=int(bench.rng.integers(4, 14)), level=level, period=0,
+                           qam_dd=int(bench.rng.choice([1, 1, 1, 0])))
+        bench.next_load = fields
+        await bench.traffic(50, density=0.7, invalid=0.05)
+    await bench.flush()
+    assert bench.stats["grid"] >= 150, f"{bench.stats['grid']} words with grid decisions"
+    assert bench.stats["updates"] - bench.stats["grid"] >= 20, "no RDE word without a phase or with QAM_DD clear"
 
 
 @cocotb.test()

@@ -89,6 +89,39 @@ def test_adapt_dd_decision_is_nearest_rotated_point():
     assert np.all(close | near_axis)
 
 
+def test_adapt_dd16_decision_is_nearest_rotated_grid_point():
+    rng = np.random.default_rng(8)
+    yr = rng.integers(-512, 512, 40000)
+    yi = rng.integers(-512, 512, 40000)
+    phi = rng.integers(0, 4096, yr.size)
+    for level in (40, 57, 128):
+        er, ei = adapt.dd16_error(yr, yi, phi, level)
+        a = ((phi + 8) >> 4) % 256
+        angle = np.exp(1j * 2 * np.pi * a / 256)
+        derotated = (yr + 1j * yi) / angle
+        grid = np.array([-3, -1, 1, 3]) * level
+        nearest = lambda v: grid[np.argmin(np.abs(v[:, None] - grid[None, :]), axis=1)]
+        target = (nearest(derotated.real) + 1j * nearest(derotated.imag)) * angle * (511 / 512)
+        # a decision may differ only within table rounding of a decision boundary
+        boundary = np.array([-2, 0, 2]) * level
+        near = lambda v: np.min(np.abs(v[:, None] - boundary[None, :]), axis=1) < 3
+        inside = (np.abs(target.real - yr) <= 2047) & (np.abs(target.imag - yi) <= 2047)
+        close = np.abs((er + yr + 1j * (ei + yi)) - target) <= 2.5
+        assert np.all(close | near(derotated.real) | near(derotated.imag) | ~inside)
+
+
+def test_adapt_dd16_error_range():
+    rng = np.random.default_rng(9)
+    edges = np.array([-512, -511, -1, 0, 1, 510, 511])
+    for level in range(512):
+        yr = np.concatenate([rng.integers(-512, 512, 4000), np.repeat(edges, len(edges))])
+        yi = np.concatenate([rng.integers(-512, 512, 4000), np.tile(edges, len(edges))])
+        phi = np.concatenate([rng.integers(0, 4096, 4000), rng.choice([0, 504, 512, 1024, 2048], len(edges) ** 2)])
+        er, ei = adapt.dd16_error(yr, yi, phi, level)
+        assert er.min() >= -726 and er.max() <= 726
+        assert ei.min() >= -726 and ei.max() <= 726
+
+
 def test_adapt_gradient_is_error_times_conjugate_input():
     rng = np.random.default_rng(5)
     model = adapt.AdaptModel(P)

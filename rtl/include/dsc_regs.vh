@@ -182,7 +182,7 @@
 `define DSC_CD_SCALE_MASK         32'hFFFF_FFFF
 `define DSC_CD_DELTA_MASK         32'h0000_0FFF
 `define DSC_CD_DELTA_RESET        32'h0000_0000
-`define DSC_EQ_CTRL_MASK          32'h0000_0003
+`define DSC_EQ_CTRL_MASK          32'h0000_0007
 `define DSC_EQ_CTRL_RESET         32'h0000_0001
 `define DSC_EQ_STEP_MASK          32'h0000_1F1F
 `define DSC_EQ_STEP_RESET         32'h0000_0403
@@ -258,6 +258,7 @@
 `define DSC_CD_VALUE_VALUE     17:0
 `define DSC_CD_DELTA_DELTA     11:0
 `define DSC_EQ_CTRL_MODE       1:0
+`define DSC_EQ_CTRL_QAM_DD     2
 `define DSC_EQ_STEP_MU_CMA     4:0
 `define DSC_EQ_STEP_MU_DD      12:8
 `define DSC_EQ_CMA_RADIUS_R    15:0

@@ -296,6 +296,8 @@
 #define DSC_EQ_MODE_CMA                  UINT32_C(1)
 #define DSC_EQ_MODE_DD                   UINT32_C(2)
 #define DSC_EQ_MODE_RDE                  UINT32_C(3)
+#define DSC_EQ_CTRL_QAM_DD_SHIFT         2
+#define DSC_EQ_CTRL_QAM_DD_MASK          UINT32_C(0x00000004)
 
 #define DSC_EQ_STEP_MU_CMA_SHIFT         0
 #define DSC_EQ_STEP_MU_CMA_MASK          UINT32_C(0x0000001F)
