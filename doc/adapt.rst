@@ -234,6 +234,13 @@ With ``EQ_CTRL.QAM_DD`` set, an RDE word whose phase word is valid takes the
 16QAM DD-LMS error and the step shift ``MU_DD``. Without a valid phase word
 it keeps the radius error and ``MU_CMA``. Its effective mode is RDE either
 way.
+
+For 16QAM, firmware sets ``QAM_DD`` with the rest of the 16QAM fields, and
+the switch from CMA to decision-directed adaptation is the commit of mode 3,
+which the sequencer makes once the CMA has converged. The grid decisions are
+only right on an opened constellation whose phase the carrier recovery
+follows, so ``QAM_DD`` must not be combined with a mode 3 commit before the
+CMA has converged.
 The sequencer starts 16QAM in CMA and commits RDE once the CMA has converged,
 so the switch takes effect at a block boundary like every field.
 The result of these rules and of the forcing after a re-seed (below) is the
@@ -246,18 +253,33 @@ Tracking a rotating polarization
 The radius error holds the equalizer at 16/256 but not at the full size,
 where the reference channel's 50 krad/s rotation turns the polarization by
 1.25·10⁻⁴ rad per update and the loop delay is 55 words of 80 symbols. The
-restoring force of the radius error on crosstalk weakens as the output
-gain falls, and the radius decisions lower the gain when crosstalk adds
-power, so a lag that the loop does not remove grows. In the full-size
-bit-accurate chain at 16 dB the crosstalk of an output rose from −25 dB at
-the RDE commit to −6 dB 5,000 words later, with the gain on the wanted
-polarization falling from 170 to 120 output LSB. A larger RDE step (``MU_CMA``
-2 or 1) held one output and lost the other, and a floating-point model with
-the same decimation and delay drifted in the same way at a step below
-1·10⁻³. The CMA error and the 16QAM DD-LMS error keep their restoring
-force. DD-LMS also has about a tenth of the CMA gradient noise, so with
-``QAM_DD`` the full-size loop holds the crosstalk near −28 dB at ``MU_DD`` 2
-and the BER equals that of a run without rotation.
+restoring force of the radius error on crosstalk weakens as the output gain
+falls, and the radius decisions lower the gain when crosstalk adds power, so
+a tracking lag that the loop does not remove grows until the output holds
+both polarizations. A regression of the full-size EQ words on the sent
+symbols showed the crosstalk of each output rising steadily after the RDE
+commit while the gain on the wanted polarization fell. A larger RDE step
+(``MU_CMA`` 2 or 1) held one output and still lost the other, and a
+floating-point equalizer with the same decimation and loop delay drifted in
+the same way at small steps. The CMA error and the 16QAM DD-LMS error keep
+their restoring force, and DD-LMS has much less gradient noise than CMA, so
+``QAM_DD`` is the tracking mode for 16QAM.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Full size, 15 dB, seed 1
+     - Bit-accurate BER
+   * - radius error (``--track rde``)
+     - 2.6·10⁻¹
+   * - radius error, no rotation (``--track rde --rotation 0``)
+     - 7.3·10⁻³
+   * - ``QAM_DD`` at ``MU_DD`` 2 (``--track dd``)
+     - 7.9·10⁻³
+
+The rows were measured by ``scripts/targets_16qam.py --size full --points 15``
+with the options shown. The 16QAM penalty with ``QAM_DD`` is measured by
+``make targets-16qam`` and ``scripts/targets_16qam.py --size full``.
 
 The grid decisions add 130 flip-flops, four comparators and about ten
 adders of 20 to 21 bits to each error unit, so about 1,040 flip-flops at the

@@ -59,6 +59,12 @@ slips of the tracking NCO in that format.
        committed at block 30, status read every 29 words after the commit
      - ``EQ_STATUS`` mode 3 after the commit; every mode tag 1; LLRs 2 and 3
        carry both signs; at least 480 LLR words
+   * - ``qam16_grid_decisions``
+     - as ``qam16_reference_channel`` with another channel seed, and
+       ``EQ_CTRL`` 0x7 (RDE with ``QAM_DD``) and ``EQ_STEP`` 0x0203
+       committed at block 30, so the words with a valid phase take the
+       16QAM grid decisions
+     - as above
    * - ``qam16_burst_gaps``
      - 500 words under burst gaps, RDE committed at block 14
      - as above, at least 380 LLR words
@@ -89,9 +95,10 @@ transmitted format is switched by splicing two records of the channel
 generator with the same seed, so fibre, lasers and polarization are the same
 on both sides of the switch.
 
-``dv/tests/test_top_16qam.py`` runs the five cases at 16/256 with seeds 1 and
-2, and ``test_top_16qam_full`` runs ``qam16_reference_channel`` at 160/2048
-with 500 words and RDE at block 25 (marked slow).
+``dv/tests/test_top_16qam.py`` runs the six cases at 16/256 with seeds 1 and
+2, and ``test_top_16qam_full`` runs ``qam16_reference_channel`` and
+``qam16_grid_decisions`` at 160/2048 with 500 words and the 16QAM mode
+committed at block 25 (marked slow).
 
 Blind phase search
 ------------------

@@ -23,6 +23,8 @@ LEVEL = 57
 ESN0_DB = 20.0
 MODE_QPSK = 0
 MODE_16QAM = 1
+EQ_RDE = 3
+EQ_QAM_DD = 1 << 2
 
 # the commit hold of the whole chain keeps commits at least this many blocks apart
 COMMIT_SPACING = -(-(LEAD + TIMING.llr_offset + 4) // 10) + 1
@@ -88,7 +90,7 @@ async def mode_after(top, word, expected):
     assert status["EQ_STATUS"] & 0x3 == expected, f"EQ_STATUS 0x{status['EQ_STATUS']:x}, expected mode {expected}"
 
 
-async def qam16_run(dut, seed, gaps, words, rde_block):
+async def qam16_run(dut, seed, gaps, words, rde_block, track=None):
     rng = np.random.default_rng(seed)
     config = ch.reference_channel("16qam", esn0_db=ESN0_DB, cd_ps_nm=TEST_CD)
     out = channel_words(config, words, int(rng.integers(1 << 30)))
@@ -98,7 +100,7 @@ async def qam16_run(dut, seed, gaps, words, rde_block):
     await top.provision({**provision_config(), **qam16_fields(), "DEMAP_CTRL": MODE_16QAM})
     await top.hold_at(10 * 4)
     await top.read_loop_status()
-    await top.commit_at(rde_block, {"EQ_CTRL": 3})
+    await top.commit_at(rde_block, track or {"EQ_CTRL": EQ_RDE})
     for word in range(10 * rde_block + 7, 10 * rde_block + TIMING.llr_offset, 29):
         await top.hold_at(word)
         await top.read_loop_status()
@@ -117,6 +119,18 @@ async def qam16_reference_channel(dut):
         assert top.compared >= 370, top.compared
     else:
         top = await qam16_run(dut, SEED, gaps_for("random", SEED), words=10 * 60, rde_block=30)
+        assert top.compared >= 480, top.compared
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def qam16_grid_decisions(dut):
+    """16QAM under the reference channel, CMA then RDE with QAM_DD, so the words with a valid phase take grid decisions."""
+    track = {"EQ_CTRL": EQ_RDE | EQ_QAM_DD, "EQ_STEP": 0x0203}
+    if FULL_SIZE:
+        top = await qam16_run(dut, SEED + 20, gaps_for("random", SEED + 20), words=10 * 50, rde_block=25, track=track)
+        assert top.compared >= 370, top.compared
+    else:
+        top = await qam16_run(dut, SEED + 20, gaps_for("random", SEED + 20), words=10 * 60, rde_block=30, track=track)
         assert top.compared >= 480, top.compared
 
 

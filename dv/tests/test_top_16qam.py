@@ -4,12 +4,13 @@ from dsc_tb.topcase import check_top_case
 
 CASES = [
     "qam16_reference_channel",
+    "qam16_grid_decisions",
     "qam16_burst_gaps",
     "qpsk_16qam_round_trip",
     "round_trip_differential",
     "qam16_resets_in_traffic",
 ]
-FULL_CASES = ["qam16_reference_channel"]
+FULL_CASES = ["qam16_reference_channel", "qam16_grid_decisions"]
 
 
 @pytest.mark.parametrize("seed", [1, 2])
