@@ -561,8 +561,11 @@ every step, status word and LLR word over 9,000 words.
      - 5,364
      - 74
 
-``test_top_seq_loss_of_lock`` and ``test_top_seq_firmware_commit`` passed on
-the same tree with the state traces given above. The sweep cases and the
+QPSK with the sweep, seed 2 (``-m slow``), passed over 50,000 words with
+``SWEEP`` at word 244, ``CLOCK`` at 41,364, ``TRACK`` at 46,324 and 75 clock
+steps, equal to the model. ``test_top_seq_loss_of_lock`` and
+``test_top_seq_firmware_commit`` passed on the same tree with the state
+traces given above. The 16QAM sweep case, seed 1 of the QPSK sweep and the
 provisioned cases at 0 and −3 GHz were not run again.
 
 ``SEQ_STATE`` read in the first cycle after the write that clears

@@ -1,8 +1,6 @@
 """Acquisition from reset on dsc_top, every sequencer status word and LLR word against the closed-loop model."""
 
 import os
-import re
-from pathlib import Path
 
 import cocotb
 import numpy as np
@@ -10,7 +8,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 from dsc_model import channel as ch
 from dsc_model import fixed
-from dsc_model.acq import AcqModel
+from dsc_model.acq import FIRMWARE_16QAM, AcqModel, acq_constant
 from dsc_model.chain import reset_values
 from dsc_model.regs import register_table
 from dsc_model.seq import (CD_SET, CLOCK, CMA, COARSE, CTRL_CD_PROV, CTRL_ENABLE, CTRL_FALLBACK, CTRL_SCALE_AUTO, IDLE,
@@ -24,18 +22,11 @@ N = int(os.environ.get("DSC_N", "256"))
 SEED = int(os.environ.get("DSC_SEED", "1"))
 CASE = os.environ.get("DSC_CASE", "qpsk:provisioned:150e6")
 ADDR = {reg.name: reg.addr for reg in register_table(P, N)}
-ROOT = Path(__file__).resolve().parents[2]
 TEST_CD = 25_000.0 if N == 2048 else 5_300.0
-LEVEL_16QAM = 57
 SEQ_TIMEOUT = 1 << 6
 LOSS_OF_LOCK = 1 << 7
 # reads of SEQ_STATE in the first cycle after each soft reset of soft_reset_in_states
 FIRST_READS = []
-
-
-def acq_constant(name):
-    text = (ROOT / "rtl" / "include" / "dsc_acq.vh").read_text()
-    return int(re.search(rf"`define\s+{name}\s+(\d+)", text).group(1))
 
 
 def find(dut, *names):
@@ -249,14 +240,7 @@ def firmware(modulation, path):
         # the reduced size runs the clock loop with the settings of its own closed-loop tests
         changes.update({"TIMING_CTRL": 0x0008_C501, "TIMING_LOCK": (16 << 16) | 16384})
     if modulation == "16qam":
-        changes.update({
-            "DEMAP_CTRL": 1,
-            # the step grows with the square of the input level, so FE_GAIN 0x2000 takes two shifts more
-            "EQ_STEP": 0x0404,
-            "EQ_CMA_RADIUS": int(13.2 * LEVEL_16QAM * LEVEL_16QAM),
-            "EQ_DD_LEVEL": LEVEL_16QAM,
-            "DEMAP_LEVEL": LEVEL_16QAM,
-        })
+        changes.update(FIRMWARE_16QAM)
     return changes
 
 
