@@ -482,8 +482,7 @@ it the shared ``dsc_top`` build.
 Loss of lock by jumps and the other added tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The tests below were run once each on the current tree, seed 1, one pytest
-run per line. With the current models the carrier recovery counts no slip in
+The tests below were run once each with seed 1, one pytest run per line. With the current models the carrier recovery counts no slip in
 the lock windows of seed 1 once the equalizer has converged, so carrier lock
 is declared with ``SEQ_LOCK`` at its reset value, at the same word as with
 ``SLIPS`` at 255.
@@ -518,8 +517,7 @@ is declared with ``SEQ_LOCK`` at its reset value, at the same word as with
      - every stretch equal to the model; the first access failed (expected
        failure, below)
 
-The acquisition cases with the CD provisioned were run on the same tree
-with both seeds. Every one declared carrier lock and matched the model in
+The acquisition cases with the CD provisioned were run with both seeds. Every one declared carrier lock and matched the model in
 every step, status word and LLR word over 9,000 words.
 
 .. list-table::
@@ -564,8 +562,8 @@ every step, status word and LLR word over 9,000 words.
 QPSK with the sweep, seed 2 (``-m slow``), passed over 50,000 words with
 ``SWEEP`` at word 244, ``CLOCK`` at 41,364, ``TRACK`` at 46,324 and 75 clock
 steps, equal to the model. ``test_top_seq_loss_of_lock`` and
-``test_top_seq_firmware_commit`` passed on the same tree with the state
-traces given above. The 16QAM sweep case, seed 1 of the QPSK sweep and the
+``test_top_seq_firmware_commit`` passed again with the state traces given
+above. The 16QAM sweep case, seed 1 of the QPSK sweep and the
 provisioned cases at 0 and −3 GHz were not run again.
 
 ``SEQ_STATE`` read in the first cycle after the write that clears
@@ -578,12 +576,13 @@ status word matched the model from ``IDLE``. The case
 the stretches match.
 
 After the polarization jump the monitor's EVM rose from 0.22 to 0.34 in the
-window of the jump, with 17 slips in X and 16 in Y. The loss of lock was
+window of the jump, with 16 slips in X and 17 in Y. The loss of lock was
 declared at word 9,544, before the next window ended, and no equalizer
-re-seed was recorded, so it was declared by ``timing_lock`` falling. Each phase jump of
-3π/8 moves the carrier phase by a quarter turn less 22.5°, which the
-fourth-power estimate cannot tell from −22.5°, so the decided symbols turn
-by a quarter turn. The carrier recovery counted one slip per polarization in
+re-seed was recorded, so it was declared by ``timing_lock`` falling.
+
+Each phase jump of 3π/8 moves the carrier phase by a quarter turn less
+22.5°, which the fourth-power estimate cannot tell from −22.5°, so the
+decided symbols turn by a quarter turn. The carrier recovery counted one slip per polarization in
 the window of the first jump and one in the next, which made two bad windows
 in a row. A single jump makes one bad window only, so by ``SEQ_LOL.WINDOWS``
 at its reset value of 2 it is counted as a slip and does not declare a loss
