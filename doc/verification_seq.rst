@@ -274,6 +274,8 @@ Running
 
    python3 -m pytest dv/tests/test_seq_model.py dv/tests/test_mon_model.py
    python3 -m pytest -m slow dv/tests/test_seq_model.py dv/tests/test_mon_model.py
+   python3 -m pytest dv/tests/test_top_seq.py
+   python3 -m pytest -m slow dv/tests/test_top_seq.py
    scripts/mutants.py run M37 M38
 
 Results
@@ -369,12 +371,13 @@ committed set.
        the number of losses and ``MON_SLIP_COUNT`` equal to the model's, both
        0 at a second read, and zero LLR words from the block of the zero
        scale to the new lock
-   * - ``test_top_seq_loss_of_lock_jump[polarization]``
+   * - ``test_top_seq_loss_of_lock_jump[polarization-1]``, seed 2 with
+       ``-m slow``
      - QPSK, provisioned, 18,000 words; the field of every ADC word from word
        9,000 on turned by a real rotation of 90° (``channel.field_jump``);
        the checks of ``test_top_seq_loss_of_lock``, with the loss within
        3,000 words of the jump
-   * - ``test_top_seq_loss_of_lock_jump[phase]``
+   * - ``test_top_seq_loss_of_lock_jump[phase-1]``, seed 2 with ``-m slow``
      - QPSK, provisioned, 16,000 words; six phase jumps of 3π/8, 500 words
        apart from word 9,000 on; the same checks
    * - ``test_top_seq_timeouts``
@@ -482,7 +485,8 @@ it the shared ``dsc_top`` build.
 Loss of lock by jumps and the other added tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The tests below were run once each with seed 1, one pytest run per line. With the current models the carrier recovery counts no slip in
+The tests below were run once each, with seed 1 where the name has no
+seed, one pytest run per line. With the current models the carrier recovery counts no slip in
 the lock windows of seed 1 once the equalizer has converged, so carrier lock
 is declared with ``SEQ_LOCK`` at its reset value, at the same word as with
 ``SLIPS`` at 255.
@@ -493,13 +497,21 @@ is declared with ``SEQ_LOCK`` at its reset value, at the same word as with
    * - Test
      - State trace (word of entry)
      - Outcome
-   * - ``test_top_seq_loss_of_lock_jump[polarization]``
+   * - ``test_top_seq_loss_of_lock_jump[polarization-1]``
      - ``TRACK`` 5,364, ``COARSE`` 9,544 on the loss, ``CLOCK`` 9,844,
        ``TRACK`` 15,604; 255 clock steps
      - passed, every step, status word and LLR word equal to the model
-   * - ``test_top_seq_loss_of_lock_jump[phase]``
+   * - ``test_top_seq_loss_of_lock_jump[phase-1]``
      - ``TRACK`` 5,364, ``COARSE`` 10,484 on the loss, ``CLOCK`` 10,514,
        ``TRACK`` 15,604; 184 clock steps
+     - passed, equal to the model
+   * - ``test_top_seq_loss_of_lock_jump[polarization-2]``
+     - ``TRACK`` 5,364, ``COARSE`` 10,484 on the loss, ``CLOCK`` 10,514,
+       ``TRACK`` 15,604; 206 clock steps
+     - passed, equal to the model
+   * - ``test_top_seq_loss_of_lock_jump[phase-2]``
+     - ``TRACK`` 5,364, ``COARSE`` 10,484 on the loss, ``CLOCK`` 10,624,
+       ``TRACK`` 15,604; 177 clock steps
      - passed, equal to the model
    * - ``test_top_seq_timeouts``
      - ``CLOCK`` 254, timeout to ``COARSE`` 274, ``SWEEP`` 614, then

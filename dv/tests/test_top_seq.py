@@ -59,9 +59,10 @@ JUMPS = [
 ]
 
 
+@pytest.mark.parametrize("seed", [1, pytest.param(2, marks=pytest.mark.slow)])
 @pytest.mark.parametrize("jump, words", JUMPS)
-def test_top_seq_loss_of_lock_jump(jump, words):
-    run_top_seq("qpsk:provisioned:150e6", "loss_of_lock_by_jump", words, DSC_JUMP=jump)
+def test_top_seq_loss_of_lock_jump(jump, words, seed):
+    run_top_seq("qpsk:provisioned:150e6", "loss_of_lock_by_jump", words, seed, DSC_JUMP=jump)
 
 
 def test_top_seq_timeouts():
