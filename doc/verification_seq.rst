@@ -590,7 +590,9 @@ the stretches match.
 After the polarization jump the monitor's EVM rose from 0.22 to 0.34 in the
 window of the jump, with 16 slips in X and 17 in Y. The loss of lock was
 declared at word 9,544, before the next window ended, and no equalizer
-re-seed was recorded, so it was declared by ``timing_lock`` falling.
+re-seed was recorded, so it was declared by ``timing_lock`` falling. With
+seed 2 the loss was declared at word 10,484, at the step tick that collected
+the second window after the jump.
 
 Each phase jump of 3π/8 moves the carrier phase by a quarter turn less
 22.5°, which the fourth-power estimate cannot tell from −22.5°, so the
