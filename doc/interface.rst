@@ -805,22 +805,22 @@ second at every smaller N.
    * - 0x130
      - ``TONE_CTRL``
      - RW sh
-     - 0x0007_3308, 0x0004_0601
+     - 0x0006_3308, 0x0004_0601
      - [5:0] ``NARROW``, [13:8] ``WIDE``, [19:16] ``AVG``
    * - 0x134
      - ``TIMING_CTRL``
      - RW sh
-     - 0x0005_A600
+     - 0x0005_A600, 0x0008_C500
      - [0] ``ENABLE``, [11:8] ``KP``, [15:12] ``KI``, [19:16] ``KF``
    * - 0x138
      - ``TIMING_LOCK``
      - RW sh
-     - 0x0010_1000
+     - 0x0010_1000, 0x0010_4000
      - [15:0] ``THRESHOLD``, [23:16] ``COUNT``
    * - 0x13C
      - ``CDEST_CTRL``
      - RW sh
-     - 0x0603_7702, 0x0300_7702
+     - 0x0907_7702, 0x0605_7702
      - [5:0] ``FLUSH``, [10:8] ``COARSE_ACC``, [14:12] ``FINE_ACC``,
        [20:16] ``COARSE_SHIFT``, [28:24] ``FINE_SHIFT``
    * - 0x140
@@ -856,7 +856,8 @@ Equalizer configuration
      - ``EQ_CTRL``
      - RW sh
      - 0x1
-     - [1:0] ``MODE``: 0 hold, 1 CMA, 2 DD, 3 RDE
+     - [1:0] ``MODE``: 0 hold, 1 CMA, 2 DD, 3 RDE; [2] ``QAM_DD``, RDE words
+       with a valid phase word take 16QAM grid decisions
    * - 0x1A4
      - ``EQ_STEP``
      - RW sh
