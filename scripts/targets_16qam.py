@@ -102,7 +102,18 @@ def model_bits(out, P, N, cd, matched=True, track="dd"):
     return bits, slip_events
 
 
-def float_bits(out, P, cd, matched=True):
+def float_carrier(start, track):
+    """Decisions and the total phase removed from each equalizer output."""
+    symbols = np.concatenate([start, track], axis=1)
+    symbols = symbols / np.sqrt(np.mean(np.abs(symbols[:, -SETTLED_SYMBOLS:]) ** 2, axis=1, keepdims=True))
+    offset = floatchain.fourth_power_offset(symbols[:, symbols.shape[1] // 2:])
+    symbols = floatchain.nco(symbols, offset)
+    phase = floatchain.blind_phase_search(symbols)
+    total = 2.0 * np.pi * offset * np.arange(symbols.shape[1]) + phase
+    return channel.hard_decision(symbols * np.exp(-1j * phase), "16qam"), total
+
+
+def float_bits(out, P, cd, matched=True, track="dd"):
     pols = floatchain.frontend(channel.adc_to_lanes(out.adc))
     pols = floatchain.cd_compensate(pols, 1024, 512, cd_ps_nm=cd)
     pols = pols / np.sqrt(np.mean(np.abs(pols) ** 2))
@@ -113,15 +124,15 @@ def float_bits(out, P, cd, matched=True):
         equalizer.h[0, 0] = equalizer.h[1, 1] = start_taps()
     split = 2 * 10 * RDE_BLOCK * (P // 2)
     start = equalizer.adapt(pols[:, :split], "cma", 1e-3, radius=1.32)
-    track = equalizer.adapt(pols[:, split:], "rde", 5e-4)
-    symbols = np.concatenate([start, track], axis=1)
-    symbols = symbols / np.sqrt(np.mean(np.abs(symbols[:, -SETTLED_SYMBOLS:]) ** 2, axis=1, keepdims=True))
+    converged = equalizer.h.copy()
+    bits, total = float_carrier(start, equalizer.adapt(pols[:, split:], "rde", 5e-4))
+    if track != "dd":
+        return bits
 
-    # frequency and carrier phase
-    offset = floatchain.fourth_power_offset(symbols[:, symbols.shape[1] // 2:])
-    symbols = floatchain.nco(symbols, offset)
-    phase = floatchain.blind_phase_search(symbols)
-    return channel.hard_decision(symbols * np.exp(-1j * phase), "16qam")
+    # a second pass from the cma taps decides on the grid with the carrier phase
+    # that the first pass found over the whole record, an ideal phase reference
+    equalizer.h = converged
+    return float_carrier(start, equalizer.adapt(pols[:, split:], "dd16", 5e-4, phases=total[:, split // 2:]))[0]
 
 
 def alignment(decided, sent):
@@ -182,7 +193,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--start", choices=("matched", "spike"), default="matched", help="start taps of both chains")
     parser.add_argument("--track", choices=("dd", "rde", "cma"), default="dd",
-                        help="error of the bit-accurate equalizer from block 500: 16QAM grid decisions, radius or CMA")
+                        help="equalizer error from block 500: 16QAM grid decisions (QAM_DD) in both chains,"
+                             " or radius or CMA in the bit-accurate chain against the radius in floating point")
     parser.add_argument("--rotation", type=float, help="polarization rotation in rad/s instead of the reference channel's")
     parser.add_argument("--out", default="build/targets_16qam.json")
     args = parser.parse_args()
@@ -198,7 +210,8 @@ def main():
         out = channel.generate(config, args.words, P, seed=args.seed + k)
         row = {"esn0_db": esn0_db}
         matched = args.start == "matched"
-        for name, bits in (("model", model_bits(out, P, N, cd, matched, args.track)[0]), ("float", float_bits(out, P, cd, matched))):
+        for name, bits in (("model", model_bits(out, P, N, cd, matched, args.track)[0]),
+                           ("float", float_bits(out, P, cd, matched, args.track))):
             errors, trials, slips = count(bits, out.bits, first)
             row[name] = {"errors": errors, "bits": trials, "ber": errors / trials,
                          "interval": interval(errors, trials), "quadrant_changes": slips}

@@ -176,8 +176,9 @@ class Equalizer:
     def adapt(self, pols, mode, mu, radius=1.0, phases=None):
         """Run the update over a record and return the outputs (2, symbols) before each update.
 
-        mode is "cma", "rde" (16QAM rings) or "dd" (QPSK decisions taken after
-        removing phases (2, symbols), in radians, when given).
+        mode is "cma", "rde" (16QAM rings), "dd" (QPSK decisions taken after
+        removing phases (2, symbols), in radians, when given) or "dd16" (the
+        same on the unit-energy 16QAM grid).
         """
         windows = self.windows(pols)
         outputs = np.empty((2, windows.shape[0]), dtype=complex)
@@ -196,6 +197,9 @@ class Equalizer:
                 derotated = y / rotation
                 decided = (np.sign(derotated.real) + 1j * np.sign(derotated.imag)) / np.sqrt(2.0)
                 error = decided * rotation - y
+            elif mode == "dd16":
+                rotation = np.exp(1j * phases[:, n]) if phases is not None else np.ones(2)
+                error = nearest_16qam(y / rotation) * rotation - y
             else:
                 raise ValueError(f"unknown mode {mode}")
             self.h += mu * error[:, None, None] * np.conj(window)[None, :, :]
