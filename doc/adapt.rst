@@ -282,8 +282,10 @@ with the options shown. The 16QAM penalty with ``QAM_DD`` is measured by
 ``make targets-16qam`` and ``scripts/targets_16qam.py --size full``.
 
 The grid decisions add 130 flip-flops, four comparators and about ten
-adders of 20 to 21 bits to each error unit, so about 1,040 flip-flops at the
-full size, where the unit has eight error units.
+adders of 20 to 21 bits to each error unit. Synthesized alone by
+``make synth-dsc_adapt_err``, one error unit takes 1,587 µm² (14,846 cells,
+worst slack 977 ps at the slow corner) against 1,339 µm² without them, so
+the eight error units of the full size grow by about 2,000 µm² (0.002 mm²).
 
 Fields and epochs
 -----------------

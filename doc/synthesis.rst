@@ -305,14 +305,14 @@ which holds the same registers and logic.
      - 0.2
    * - ``dsc_adapt_err``
      - full
-     - 938.4
+     - 977.0
      - 0
-     - 12590
-     - 1339
+     - 14846
+     - 1587
      - 17
-     - 1
-     - 1339
-     - 31
+     - 8
+     - 12699
+     - 48
      - 0.2
    * - ``dsc_adapt_sing``
      - full
