@@ -202,8 +202,8 @@ most 2^20 in magnitude and the sum fits 25 bits. The conjugate sample is one bit
 wider than the sample, because the conjugate of the most negative imaginary
 part does not fit the sample width.
 
-With ``mu`` the step shift of the word's mode (``EQ_STEP.MU_CMA`` for CMA
-and RDE, ``EQ_STEP.MU_DD`` for DD), each part of each tap is updated as
+With ``mu`` the step shift of the word's error (``EQ_STEP.MU_CMA`` for CMA
+and the radius error, ``EQ_STEP.MU_DD`` for both DD-LMS errors), each part of each tap is updated as
 
 .. code-block:: text
 
@@ -235,14 +235,13 @@ With ``EQ_CTRL.QAM_DD`` set, an RDE word whose phase word is valid takes the
 it keeps the radius error and ``MU_CMA``. Its effective mode is RDE either
 way.
 
-For 16QAM, firmware sets ``QAM_DD`` with the rest of the 16QAM fields, and
-the switch from CMA to decision-directed adaptation is the commit of mode 3,
-which the sequencer makes once the CMA has converged. The grid decisions are
-only right on an opened constellation whose phase the carrier recovery
-follows, so ``QAM_DD`` must not be combined with a mode 3 commit before the
-CMA has converged.
 The sequencer starts 16QAM in CMA and commits RDE once the CMA has converged,
 so the switch takes effect at a block boundary like every field.
+For 16QAM, firmware sets ``QAM_DD`` with the rest of the 16QAM fields, so
+that commit is the switch from CMA to decision-directed adaptation. The grid
+decisions are only right on an opened constellation whose phase the carrier
+recovery follows, so a mode 3 commit with ``QAM_DD`` must wait for the CMA
+to converge.
 The result of these rules and of the forcing after a re-seed (below) is the
 word's effective mode. It is fixed at the tick that captures the word's phase,
 nine ticks before its update, and selects the error and the step shift.
