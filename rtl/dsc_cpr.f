@@ -5,7 +5,6 @@ dsc_foe_angle.v
 dsc_cmul.v
 dsc_foe_rotate.v
 dsc_cpr_vv.v
-dsc_cmul.v
 dsc_cpr_bps_trial.v
 dsc_cpr_bps_rot.v
 dsc_cpr_bps_min.v
