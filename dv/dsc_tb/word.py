@@ -14,7 +14,7 @@ class WordBench:
 
     A subclass names the input bus and the committed words, reads its outputs
     in sample(), checks them in check(now, tick), where tick says the cycle
-    before was a tick out of reset, resets its model in restart(), records
+    before was a tick out of reset, resets its model in reset_model(), records
     the model's answer to each word in expect() and sets its latency in ticks.
     """
 
@@ -71,7 +71,7 @@ class WordBench:
         dut.rst.value = rst
         dut.tick.value = tick
         if rst:
-            self.restart()
+            self.reset_model()
             self.ticks = 0
             self.epoch = 0
             return

@@ -127,7 +127,7 @@ class CprBench(WordBench):
     async def cycle(self, rst=0, tick=0, valid=0, first=0, x=None, y=None, nco=0, freq=0, cfg=None):
         await super().cycle(rst, tick, valid, first, x, y, cfg, nco=nco, freq=freq)
 
-    def restart(self):
+    def reset_model(self):
         self.model.reset(*self.cfg)
 
     def expect(self, valid, first, x, y, nco, freq):

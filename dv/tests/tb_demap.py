@@ -106,7 +106,7 @@ class DemapBench(WordBench):
                 f"tick {self.ticks}: m_demap_first, m_demap_epoch {now['side'][1:]}, expected {(first, epoch)}"
             )
 
-    def restart(self):
+    def reset_model(self):
         self.model.reset(*self.cfg)
         self.expected = []
 

@@ -75,7 +75,7 @@ class FoeBench(WordBench):
         self.assert_symbols(where, "m_foe_y", now[4], y_out)
         self.compared += 1
 
-    def restart(self):
+    def reset_model(self):
         self.model.reset(*self.cfg)
         self.expected = []
         self.status = [self.model.status()]
