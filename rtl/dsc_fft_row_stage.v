@@ -20,7 +20,7 @@ module dsc_fft_row_stage #(
     output                         m_valid,
     output     [              2:0] m_seq,
     output     [       SIDE_W-1:0] m_side,
-    output reg [2*LANES*OUT_W-1:0] m_data
+    output     [2*LANES*OUT_W-1:0] m_data
 );
 
   `include "dsc_fft_twiddle.vh"
@@ -48,9 +48,7 @@ module dsc_fft_row_stage #(
   localparam [LANES*2*COEF_W-1:0] COEFFICIENTS = stage_coefficients(STEP);
 
   integer f;
-  integer e;
   integer base;
-  integer k;
 
   // sideband
   wire [DEPTH-1:0] stage_valid;
@@ -153,51 +151,25 @@ module dsc_fft_row_stage #(
   end
 
   // twiddle, round and saturate
-  reg  [ LANES*BF_W-1:0] bf_re;
-  reg  [ LANES*BF_W-1:0] bf_im;
-  wire [LANES*OUT_W-1:0] out_re;
-  wire [LANES*OUT_W-1:0] out_im;
-  reg  [LANES*OUT_W-1:0] out_re_reg;
-  reg  [LANES*OUT_W-1:0] out_im_reg;
-
-  always @* begin
-    for (e = 0; e < LANES; e = e + 1) begin
-      bf_re[e*BF_W+:BF_W] = bf_reg[2*e*BF_W+:BF_W];
-      bf_im[e*BF_W+:BF_W] = bf_reg[(2*e+1)*BF_W+:BF_W];
-    end
-  end
+  wire [2*LANES*OUT_W-1:0] out_next;
+  reg  [2*LANES*OUT_W-1:0] out_reg;
 
   generate
     if (LAST) begin : g_shift
       dsc_fft_round #(
-          .COUNT   (LANES),
+          .COUNT   (2 * LANES),
           .IN_W    (BF_W),
           .SHIFT   (SHIFT),
           .OUT_W   (OUT_W),
           .SUBTRACT(0)
-      ) u_round_re (
-          .addend_a(bf_re),
-          .addend_b({LANES{{BF_W{1'b0}}}}),
-          .result  (out_re)
-      );
-
-      dsc_fft_round #(
-          .COUNT   (LANES),
-          .IN_W    (BF_W),
-          .SHIFT   (SHIFT),
-          .OUT_W   (OUT_W),
-          .SUBTRACT(0)
-      ) u_round_im (
-          .addend_a(bf_im),
-          .addend_b({LANES{{BF_W{1'b0}}}}),
-          .result  (out_im)
+      ) u_round (
+          .addend_a(bf_reg),
+          .addend_b({(2 * LANES) {{BF_W{1'b0}}}}),
+          .result  (out_next)
       );
 
       always @(posedge clk) begin
-        if (tick && stage_valid[0]) begin
-          out_re_reg <= out_re;
-          out_im_reg <= out_im;
-        end
+        if (tick && stage_valid[0]) out_reg <= out_next;
       end
     end else begin : g_twiddle
       genvar lane;
@@ -213,10 +185,9 @@ module dsc_fft_row_stage #(
         localparam signed [COEF_W:0] COEF_SUM = COSINE + COEF_IM;
         localparam signed [COEF_W:0] COEF_DIFF = COEF_IM - COSINE;
 
-        wire signed [   BF_W-1:0] b_re = bf_re[lane*BF_W+:BF_W];
-        wire signed [   BF_W-1:0] b_im = bf_im[lane*BF_W+:BF_W];
-        wire signed [     BF_W:0] b_sum = {b_re[BF_W-1], b_re} + {b_im[BF_W-1], b_im};
-        wire        [2*OUT_W-1:0] product;
+        wire signed [BF_W-1:0] b_re = bf_reg[2*lane*BF_W+:BF_W];
+        wire signed [BF_W-1:0] b_im = bf_reg[(2*lane+1)*BF_W+:BF_W];
+        wire signed [  BF_W:0] b_sum = {b_re[BF_W-1], b_re} + {b_im[BF_W-1], b_im};
 
         dsc_cmul #(
             .A_W  (BF_W),
@@ -230,27 +201,16 @@ module dsc_fft_row_stage #(
             .tick     (tick & stage_valid[0]),
             .s_a      ({b_sum, b_im, b_re}),
             .s_b      ({COEF_SUM, COEF_DIFF, COSINE[COEF_W-1:0]}),
-            .m_product(product)
+            .m_product(out_next[2*lane*OUT_W+:2*OUT_W])
         );
-
-        assign out_re[lane*OUT_W+:OUT_W] = product[0+:OUT_W];
-        assign out_im[lane*OUT_W+:OUT_W] = product[OUT_W+:OUT_W];
       end
 
       always @(posedge clk) begin
-        if (tick && stage_valid[1]) begin
-          out_re_reg <= out_re;
-          out_im_reg <= out_im;
-        end
+        if (tick && stage_valid[1]) out_reg <= out_next;
       end
     end
   endgenerate
 
-  always @* begin
-    for (k = 0; k < LANES; k = k + 1) begin
-      m_data[2*k*OUT_W+:OUT_W]     = out_re_reg[k*OUT_W+:OUT_W];
-      m_data[(2*k+1)*OUT_W+:OUT_W] = out_im_reg[k*OUT_W+:OUT_W];
-    end
-  end
+  assign m_data = out_reg;
 
 endmodule
