@@ -89,7 +89,11 @@ has not completed a run, and ``make synth`` fails until every unit of
 ``dsc_mimo_fir`` and ``dsc_cpr_gain`` were run again on their own
 (``make synth-<unit>``) after their last changes. The
 transforms were run before their row counter moved into ``dsc_fft_seq``,
-which holds the same registers and logic.
+which holds the same registers and logic. The rows of ``dsc_fft``,
+``dsc_ifft``, ``dsc_fft_row_stage``, ``dsc_cd_hmul`` and ``dsc_foe_rotate``
+were measured before their twiddle and rotation multiplies moved into
+``dsc_cmul`` (three products instead of four, and the rounding inside the
+multiply) and have not been run again since.
 
 .. list-table::
    :header-rows: 1
@@ -557,9 +561,11 @@ frequency and carrier recovery (0.12 mm² each) and the Viterbi-Viterbi
 estimators (0.11 mm²).
 
 The multipliers hold most of the area, and the adder mapping decides their
-size. Every complex multiply of the MIMO filters, the tap gradients and the
-H_CD multiply uses ``dsc_cmul``, which takes three real products from
-operands pre-added by the caller. The pre-added sample and tap words of the
+size. The complex multiplies of the MIMO filters, the tap gradients, the
+H_CD multiply, the twiddles of both transforms, the tone matrices and the
+rotations of frequency and carrier recovery use ``dsc_cmul``, which takes
+three real products from operands pre-added by the caller and, where asked,
+rounds and limits the result. The pre-added sample and tap words of the
 MIMO equalizer are formed once and shared by every filter that reads them.
 
 These structures are out of proportion to what they do:
