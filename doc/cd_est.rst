@@ -106,6 +106,9 @@ is done and the refined result from then on.
 The cost falls off faster than a parabola beyond two steps, so the vertex of
 a link between two candidates is placed up to about a fifth of its distance
 short of it (100 ps/nm for a link 125 ps/nm from the best at full size).
+Near the CD reach of the reduced size the spread of the link is a third of a
+block, and the cost falls off faster on the side away from zero, which pulls
+the vertex about 50 ps/nm towards zero at ±5,300 ps/nm.
 
 For one candidate the estimator
 

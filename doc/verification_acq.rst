@@ -119,10 +119,24 @@ changes in a cycle without a tick.
        ps/nm (wide) around a random link value, turned by a random unitary;
        short and reset accumulations, a block count that wraps, equal
        energies, candidates past the 18-bit range, an abort, a restart
-       while busy and a reset in mid-sweep
+       while busy and a reset in mid-sweep; a link 90 to 120 ps/nm from a
+       fine candidate; noiseless profiles whose vertex lies more than a step
+       from the best and whose best is the last fine candidate
      - every request, value, ``m_busy``, ``m_done``, result, event and the
        three status words after every tick equal to the model; the result
-       within 125 ps/nm of the link; the first candidate kept on ties
+       within 125 ps/nm of the link, and within 50 ps/nm and off the fine
+       grid for the link between candidates; the vertex clamped to one step;
+       the last candidate kept where the fit window is incomplete; the first
+       candidate kept on ties
+   * - ``test_tone.py``, estimate tests
+     - the tone model on the reference channel, 16 windows of the reset
+       length at ±3 GHz at 16/256 and Es/N0 = 20 dB, and 12 windows at full
+       size and 14 dB (slow)
+     - every estimate of the sign of the offset and between the
+       floating-point centroid of its blocks and that centroid divided by
+       S/(S + N), within 0.6 bin; the mean within one bin below the noise
+       share of the offset and half a bin above the offset; the scatter
+       below 1.5 times B/√(12·M) of ``tone.rst``
    * - ``test_timing_clock.py``
      - the ADC clock model alone
      - integer instants give the channel record exactly; a fractional phase
@@ -141,10 +155,11 @@ changes in a cycle without a tick.
 
 At the reduced size a block holds 80 symbols, and the detector scatters by
 about 5,500 units of θ per block (1,000 to 1,500 at full size, measured on
-the model). The reset threshold of 4,096 is then never met sixteen blocks in
-a row, so the reduced-size loop tests set ``TIMING_LOCK`` to 0x0010_4000.
-The clock offset moves θ by a tenth as much per block, and the reduced-size
-tests also set ``TIMING_CTRL`` to KP = 5, KI = 12 and KF = 8.
+the model). ``TIMING_CTRL`` and ``TIMING_LOCK`` therefore reset by size
+(``timing.rst``). ``test_timing_loop.py`` locks with the reduced size's reset
+values, checks that the full-size threshold of 4,096 is never met sixteen
+blocks in a row there, and keeps the full-size gains at the reduced size as
+an expected failure, because they lose lock after about 2,400 words.
 
 Top-level bench
 ---------------
@@ -167,7 +182,8 @@ applied with ``CTRL.SRST``, so it holds from block 0.
        tick of root word 10b + 52, and every estimate, taken on the tick of
        10b + 65, equal to the model on the FE and CD models' spectra;
        ``TONE_DELTA`` and ``TONE_POWER``; each estimate within one bin of
-       S/(S + N) of the offset in bins
+       the floating-point centroid of its window's blocks on the model's
+       spectra, and within three bins of the offset
    * - ``test_top_clock_lock``
      - the channel of ``test_timing_loop.py`` through ``AdcClock``, whose
        words are made when the driver takes them and moved by the steps at

@@ -63,22 +63,7 @@ def test_top_sweep(target):
 
 
 @pytest.mark.slow
-@pytest.mark.parametrize(
-    "target",
-    [
-        "max",
-        "min",
-        pytest.param(
-            "zero",
-            marks=pytest.mark.xfail(
-                strict=False,
-                reason="known issue: the reduced-size sweep of a 0 ps/nm link ends at -250 ps/nm, "
-                "outside the 125 ps/nm of cd_est.rst",
-            ),
-        ),
-        "random",
-    ],
-)
+@pytest.mark.parametrize("target", ["max", "min", "zero", "random"])
 def test_top_sweep_reset_fields(target):
     run_top(f"sweep_reset_fields_{target}", "sweep", env={"DSC_SWEEP_CD": target, "DSC_SWEEP_ACC": "-1", "DSC_WORDS": "60000"})
 
