@@ -258,50 +258,99 @@ Running
 Results
 -------
 
-The runs below were made on the RTL with the revised tone reset load, the
-enable level of the clock recovery and the ``INDEX`` timing of the
-estimator, and with the shorter tick fan-out, where the step leaves three
-cycles after its ADC word, at 16/256 unless stated.
+The runs below were made on the RTL with the vertex refinement of the
+estimator, the tone products through ``dsc_cmul`` and the reset values by
+size, at 16/256 unless stated.
 
 .. list-table::
    :header-rows: 1
 
    * - Command
      - Outcome
-   * - ``pytest -n 2 test_tone.py test_timing.py test_cd_est.py``
-     - every unit output equal to the model on seeds 1 and 2
+   * - ``pytest -n 2 test_cd_est.py``
+     - every unit output equal to the model on seeds 1 and 2, including the
+       vertex cases
+   * - ``pytest -n 2 test_tone.py test_regs.py``
+     - every tone output equal to the model on seeds 1 and 2; the estimate
+       tests at 16/256 give means of −11.50 and 11.75 bins against an offset
+       of ±12 and a scatter of 1.22 and 1.03 bins (bound 1.35); every
+       register reset value equal to the model
    * - ``pytest -m slow test_tone.py``
-     - every tone output equal to the model at 160/2048
-   * - ``pytest test_timing_clock.py test_timing_loop.py``
-     - pass; lock at the reduced size at word 219 to 229 with the reduced
-       size's fields; the reset gains there lose lock after about 2,400
-       words on one of three states (expected failure)
-   * - ``pytest -m slow test_timing_loop.py``
-     - pass; lock at full size with the reset fields after about 1,300
-       words (130 blocks) at ±20 ppm, sampling phase within 1/32 symbol
-   * - ``pytest -n 2 test_top_acq.py``, then with ``-m slow``, tone cases
-     - every matrix and estimate equal to the model in all four cases;
-       estimates of −11 and −13 bins at −3 GHz (target −11.76, expected
-       failure of the one-bin check), 12 and 11 at +3 GHz, 0 and 0 at 0 Hz,
-       −1 and 0 with −5,300 ps/nm
-   * - the same, clock-lock cases
-     - every step equal to the model in all three cases; lock at word 219,
-       219 and 229; 60, 63 and 64 steps; wander 0.016, 0.032 and 0.012 of a
-       symbol against a bound of 0.125
-   * - the same, sweeps with eight blocks a candidate
-     - every ``u_cd_est`` output equal to the model in the four sweeps, the
-       soft reset and the firmware commit; with eight blocks a candidate the
-       results were +5,750, +6,250, −250 and −2,000 for links at +5,300,
-       −5,300, 0 and −2,012
-   * - ``pytest -m slow test_top_acq.py -k sweep_reset_fields``
-     - every ``u_cd_est`` output equal to the model; results +5,250,
-       −5,250 and −2,000 for links at +5,300, −5,300 and −2,012 ps/nm, and
-       −250 for a link at 0 (outside the 125 ps/nm bound, expected
-       failure); 30 requests and 51,895 cycles from the release of the soft
-       reset to the result in each run
-   * - ``scripts/mutants.py run M43 M34 M35``
+     - every tone output equal to the model at 160/2048; the full-size
+       estimate tests give means of −89.67 and 90.58 bins against an offset
+       of ±96 (88.92 after the noise share) and a scatter of 1.60 and 1.50
+       bins per 64-block window (B/√(12·M) = 1.27)
+   * - ``pytest test_timing.py test_timing_clock.py test_timing_loop.py``
+     - 18 passed; the full-size gains at the reduced size fail as expected
+   * - ``pytest test_top_acq.py``, with ``-m slow`` for the tone cases and
+       the reset-field sweeps
+     - the 12 cases run pass: the four tone cases, the clock lock at +20 ppm
+       on the first state, the sweep of the random link, the four
+       reset-field sweeps, the soft reset and the firmware commit, with
+       every matrix, estimate, step and estimator output equal to the model;
+       the other clock-lock cases, the eight-block sweeps of the other links
+       and the full-size cases were not run
+   * - ``scripts/mutants.py run M34 M35 M43``
      - all three killed by their tests
 
-The full-size top-level tests (clock lock and sweep) were not run,
-because a full-size build of ``dsc_top`` does not finish within the time
-available on the shared machine.
+``scripts/sweep_time.py`` runs the sweep on the closed-loop model of the
+whole chain, from the entry into ``SWEEP`` to the entry into ``CLOCK``, on
+the reference channel with QPSK at Es/N0 = 14 dB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - Link, ps/nm
+     - Result, ps/nm
+     - Error, ps/nm
+     - Sweep, words
+   * - 160/2048
+     - +25,000
+     - +24,995
+     - −5
+     - 49,470
+   * - 160/2048
+     - −25,000
+     - −24,999
+     - +1
+     - 49,470
+   * - 160/2048
+     - 0
+     - −7
+     - −7
+     - 49,470
+   * - 160/2048
+     - +20,170 (``--cd random``)
+     - +20,169
+     - −1
+     - 49,470
+   * - 16/256
+     - +5,300
+     - +5,221
+     - −79
+     - 41,250
+   * - 16/256
+     - −5,300 (``--seed 2``)
+     - −5,154
+     - +146
+     - 41,250
+   * - 16/256
+     - 0
+     - +3
+     - +3
+     - 41,140
+   * - 16/256
+     - +4,276 (``--cd random``)
+     - +4,250
+     - −26
+     - 41,140
+
+The budget of ``SEQ_TIMEOUT_B.SWEEP`` is 160,000 words. At the reduced size
+the link of −5,300 ps/nm ends 146 ps/nm from the link, outside the 125 ps/nm
+of ``cd_est.rst``. That size scores 13 bins of the wide range against 103,
+so its energies scatter three times as much, and at its reach the cost is
+skewed towards zero (``cd_est.rst``).
+
+The full-size top-level tests (clock lock and sweep) were not run here.
+They belong to the full-size runs of ``verification_top.rst``.
