@@ -143,12 +143,14 @@ async def sweep_finds_peak(dut):
     centre = fine[FINE_HALF]
     assert centre in coarse
     assert fine == [centre + (j - FINE_HALF) * FINE_STEP for j in range(2 * FINE_HALF + 1)]
-    assert seq.done == [7_250], seq.done
+    # the vertex of the fine cost moves the result from the nearest fine
+    # candidate, 7,250, towards the link
+    assert len(seq.done) == 1 and abs(seq.done[0] - TRUE_CD) <= 25, seq.done
     assert seq.events == 1
     assert value_of(dut.m_busy) == 0
     status = value_of(dut.stat_cdest)
     assert status & 0xF == 0b1010, hex(status)
-    assert fixed.to_signed((status >> 32) & 0x3_FFFF, CD_W) == 7_250
+    assert fixed.to_signed((status >> 32) & 0x3_FFFF, CD_W) == seq.done[0]
 
 
 @cocotb.test()
