@@ -225,10 +225,10 @@ block b_a, meets this by more than 40 words.
 
 The request for the first candidate is issued two ticks after the tick that
 takes ``s_start``, which captures the fields, and the tick between forms
-H_c·S_c and H_f·S_f. A later request is issued on tick t7(b) + 14, where b is the last
-block counted for the previous candidate. After the last fine candidate the
-refinement takes 16 more ticks, and on tick t7(b) + 30 ``m_busy`` falls, ``m_done`` is issued with ``m_result``,
-``DONE`` is set and ``evt_cdest_done`` is a one-cycle pulse in the following
+H_c·S_c and H_f·S_f. A later request is issued on tick t7(b) + 14, where b
+is the last block counted for the previous candidate. After the last fine
+candidate the refinement takes 16 more ticks, and on tick t7(b) + 30
+``m_busy`` falls, ``m_done`` is issued with ``m_result``, ``DONE`` is set and ``evt_cdest_done`` is a one-cycle pulse in the following
 cycle (event 5, ``CDEST_DONE``). The sequencer commits the result as the CD
 value in use and reports it in ``SEQ_SWEEP_CD``. It does not change
 ``SEQ_CD``, and a later acquisition sweeps again unless ``SEQ_CTRL.CD_PROV``

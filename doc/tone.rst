@@ -167,10 +167,10 @@ deviation of about B/√(12·M) bins. A block gives N/2 samples (N/32 lanes in
 each of eight rows, both polarizations). For the 0.1 roll-off band (B of
 about 1,130 and 140 bins) the reset windows of 64 blocks at full size and 16
 at the reduced size give 1.3 and 0.9 bin. The full-size window is 640 cycles,
-so the first estimate after a reset is ready within the 1,000 cycles that the
-acquisition allows the coarse offset. An error of one or two bins (31 to 63 MHz
-at full size) is well inside the capture range of the frequency estimator
-(``foe.rst``).
+so the coarse offset takes under a thousand of the 40,000 cycles that the
+specification allows for carrier lock with the CD provisioned. An error of
+one or two bins (31 to 63 MHz at full size) is well inside the capture range
+of the frequency estimator (``foe.rst``).
 
 With noise spread over the whole sampled band the centroid is pulled towards
 zero by the noise share of the power, at most by 1 − S/(S + N), about 10% at
@@ -276,8 +276,8 @@ Registers
 
 The reset widths are 8 and 51 bins at full size (51 bins is the upper roll-off
 edge of a 0.1 roll-off signal, ±0.05·Rs) and 1 and 6 bins at the reduced
-size, and the reset windows are 64 and 16 blocks. Both status words change only on ticks and read 0 after a reset until
-the first estimate.
+size, and the reset windows are 64 and 16 blocks. Both status words change
+only on ticks and read 0 after a reset until the first estimate.
 
 Ports
 -----
