@@ -15,7 +15,7 @@ from dsc_model import channel  # noqa: E402
 from dsc_model.acq import AcqModel  # noqa: E402
 from dsc_model.seq import CLOCK, SWEEP, STATE_NAMES  # noqa: E402
 
-# half a fine step of the reset fields (cd_est.rst)
+# the bound of cd_est.rst on the sweep result
 BOUND_PS_NM = 125
 
 
