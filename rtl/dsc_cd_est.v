@@ -325,14 +325,14 @@ module dsc_cd_est (
     else if (tick) begin
       if (refine_step_reg == REFINE_LOAD) begin
         remainder_reg <= fit_numerator_reg;
-        dividing_reg <= fit_valid_reg & (fit_numerator_reg < fit_denominator_reg);
+        dividing_reg <= fit_valid_reg & (fit_numerator_reg < fit_denominator_reg) & ~start & ~abort;
         quotient_reg  <= (fit_valid_reg & (fit_numerator_reg >= fit_denominator_reg)) ? {1'b1, {FRACTION_W{1'b0}}} : {(FRACTION_W + 1) {1'b0}};
       end else begin
         if (dividing_reg) begin
           remainder_reg <= quotient_bit ? remainder_less : remainder_double[FIT_W-1:0];
           quotient_reg  <= {quotient_reg[FRACTION_W-1:0], quotient_bit};
         end
-        dividing_reg <= dividing_reg & (refine_step_reg > REFINE_LOAD) & (refine_step_reg < REFINE_LAST_BIT);
+        dividing_reg <= dividing_reg & (refine_step_reg > REFINE_LOAD) & (refine_step_reg < REFINE_LAST_BIT) & ~start & ~abort;
       end
     end
   end

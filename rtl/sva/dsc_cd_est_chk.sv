@@ -17,7 +17,11 @@ module dsc_cd_est_chk (
     input [`DSC_BLOCK_W-1:0] s_ack_block,
     input m_busy,
     input m_done,
-    input evt_cdest_done
+    input evt_cdest_done,
+    input [4:0] refine_step,
+    input dividing,
+    input [16:0] offset,
+    input [15:0] fine_step
 );
 
   // properties start after the first reset, because state before it is random
@@ -86,6 +90,19 @@ module dsc_cd_est_chk (
   start_sets_busy :
   assert property (@(posedge clk) disable iff (rst || !reset_seen) tick && s_start |=> m_busy);
 
+  // the vertex moves the result by at most one fine step
+  vertex_within_step :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      tick && refine_step == 5'd17 |-> offset <= {1'b0, fine_step});
+
+  divide_inside_refinement :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      dividing |-> refine_step >= 5'd8 && refine_step <= 5'd15);
+
+  no_request_while_refining :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      refine_step != 5'd0 |-> !m_req_valid);
+
   no_request_in_reset :
   assert property (@(posedge clk) disable iff (!reset_seen)
       rst |=> !m_req_valid && !m_done && !m_busy && !evt_cdest_done);
@@ -105,7 +122,11 @@ bind dsc_cd_est dsc_cd_est_chk u_dsc_cd_est_chk (
     .s_ack_block   (s_ack_block),
     .m_busy        (m_busy),
     .m_done        (m_done),
-    .evt_cdest_done(evt_cdest_done)
+    .evt_cdest_done(evt_cdest_done),
+    .refine_step   (refine_step_reg),
+    .dividing      (dividing_reg),
+    .offset        (offset_reg),
+    .fine_step     (fine_step_reg)
 );
 
 `endif
