@@ -392,5 +392,7 @@ Assertions
 ``rtl/sva/dsc_cd_est_chk.sv`` checks that a request is issued only while busy
 and never while one is unacknowledged, that ``s_ack_valid`` comes only with a
 request outstanding and before the matrix of its block, that ``m_done`` and
-``evt_cdest_done`` are single pulses, and that ``m_busy`` is high from a start
-to its done or abort.
+``evt_cdest_done`` are single pulses, that ``m_busy`` is high from a start
+to its done or abort, that the vertex moves the result by at most one fine
+step, and that no request is issued and no quotient bit taken outside their
+own steps of the refinement.
