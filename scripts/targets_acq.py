@@ -9,15 +9,13 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "dv"))
 
 from dsc_model import channel  # noqa: E402
-from dsc_model.acq import FIRMWARE_16QAM, AcqModel, acq_constant  # noqa: E402
+from dsc_model.acq import EQ_QAM_DD, FIRMWARE_16QAM, FOE_CTRL_16QAM_FULL, AcqModel, acq_constant  # noqa: E402
 from dsc_model.chain import reset_values  # noqa: E402
 from dsc_model.seq import CTRL_CD_PROV, CTRL_ENABLE, CTRL_SCALE_AUTO, STATE_NAMES  # noqa: E402
 
 SIZES = {"reduced": (16, 256), "full": (160, 2048)}
 TARGET_CYCLES = {"provisioned": 40_000, "sweep": 200_000}
 ESN0_DB = {"qpsk": 14.0, "16qam": 20.0}
-REDUCED_TIMING_CTRL = 0x0008_C501
-REDUCED_TIMING_LOCK = (16 << 16) | 16384
 # cycles from an ADC word at the port to the unit tick that reads it
 TICK_DEPTH = 3
 
@@ -31,10 +29,6 @@ def reference_cd(P):
 def firmware_set(N, modulation, path, cd, lock_slips=None, foe_smooth=None):
     """Committed set that firmware provisions before traffic."""
     regs = reset_values(N)
-    if foe_smooth is not None:
-        regs["FOE_CTRL"] = (regs["FOE_CTRL"] & ~0xF000) | foe_smooth << 12
-    if lock_slips is not None:
-        regs["SEQ_LOCK"] = (regs["SEQ_LOCK"] & 0x00FF_FFFF) | lock_slips << 24
     ctrl = CTRL_ENABLE | CTRL_SCALE_AUTO | (CTRL_CD_PROV if path == "provisioned" else 0)
     regs.update({
         "SEQ_CTRL": ctrl,
@@ -42,12 +36,15 @@ def firmware_set(N, modulation, path, cd, lock_slips=None, foe_smooth=None):
         "FE_GAIN_X": 0x2000,
         "FE_GAIN_Y": 0x2000,
     })
-    if N == 256:
-        # the detector scatters too much at 80 symbols a block for the reset lock threshold,
-        # so the reduced size runs the clock loop with the settings of its own closed-loop tests
-        regs.update({"TIMING_CTRL": REDUCED_TIMING_CTRL, "TIMING_LOCK": REDUCED_TIMING_LOCK})
     if modulation == "16qam":
         regs.update(FIRMWARE_16QAM)
+        if N == 2048:
+            regs["EQ_CTRL"] |= EQ_QAM_DD
+            regs["FOE_CTRL"] = FOE_CTRL_16QAM_FULL
+    if foe_smooth is not None:
+        regs["FOE_CTRL"] = (regs["FOE_CTRL"] & ~0xF000) | foe_smooth << 12
+    if lock_slips is not None:
+        regs["SEQ_LOCK"] = (regs["SEQ_LOCK"] & 0x00FF_FFFF) | lock_slips << 24
     return regs
 
 

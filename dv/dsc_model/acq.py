@@ -50,6 +50,11 @@ FIRMWARE_16QAM = {
     "EQ_DD_LEVEL": LEVEL_16QAM,
     "DEMAP_LEVEL": LEVEL_16QAM,
 }
+# added at the full size: grid decisions once the sequencer commits RDE, and a
+# 512-word FOE window, because 64-word fourth-power estimates of 16QAM move the
+# NCO by tens of MHz and the phase search slips with it
+EQ_QAM_DD = 1 << 2
+FOE_CTRL_16QAM_FULL = 0x4903
 
 SEQ_CFG = dict(
     ctrl="SEQ_CTRL", cd="SEQ_CD", timeout_a="SEQ_TIMEOUT_A", timeout_b="SEQ_TIMEOUT_B",
