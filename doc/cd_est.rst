@@ -106,6 +106,9 @@ is done and the refined result from then on.
 The cost falls off faster than a parabola beyond two steps, so the vertex of
 a link between two candidates is placed up to about a fifth of its distance
 short of it (100 ps/nm for a link 125 ps/nm from the best at full size).
+Near the CD reach of the reduced size the spread of the link is a third of a
+block, and the cost falls off faster on the side away from zero, which pulls
+the vertex about 50 ps/nm towards zero at ±5,300 ps/nm.
 
 For one candidate the estimator
 
@@ -222,10 +225,10 @@ block b_a, meets this by more than 40 words.
 
 The request for the first candidate is issued two ticks after the tick that
 takes ``s_start``, which captures the fields, and the tick between forms
-H_c·S_c and H_f·S_f. A later request is issued on tick t7(b) + 14, where b is the last
-block counted for the previous candidate. After the last fine candidate the
-refinement takes 16 more ticks, and on tick t7(b) + 30 ``m_busy`` falls, ``m_done`` is issued with ``m_result``,
-``DONE`` is set and ``evt_cdest_done`` is a one-cycle pulse in the following
+H_c·S_c and H_f·S_f. A later request is issued on tick t7(b) + 14, where b
+is the last block counted for the previous candidate. After the last fine
+candidate the refinement takes 16 more ticks, and on tick t7(b) + 30
+``m_busy`` falls, ``m_done`` is issued with ``m_result``, ``DONE`` is set and ``evt_cdest_done`` is a one-cycle pulse in the following
 cycle (event 5, ``CDEST_DONE``). The sequencer commits the result as the CD
 value in use and reports it in ``SEQ_SWEEP_CD``. It does not change
 ``SEQ_CD``, and a later acquisition sweeps again unless ``SEQ_CTRL.CD_PROV``
@@ -389,5 +392,7 @@ Assertions
 ``rtl/sva/dsc_cd_est_chk.sv`` checks that a request is issued only while busy
 and never while one is unacknowledged, that ``s_ack_valid`` comes only with a
 request outstanding and before the matrix of its block, that ``m_done`` and
-``evt_cdest_done`` are single pulses, and that ``m_busy`` is high from a start
-to its done or abort.
+``evt_cdest_done`` are single pulses, that ``m_busy`` is high from a start
+to its done or abort, that the vertex moves the result by at most one fine
+step, and that no request is issued and no quotient bit taken outside their
+own steps of the refinement.
