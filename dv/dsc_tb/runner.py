@@ -134,6 +134,9 @@ def run(
     args += list(build_args)
     parameters = parameters or {}
     defines = defines or {}
+    # inlining the repeated MIMO and transform instances triples the full-size C++ model
+    if parameters.get("P", 0) >= 160:
+        args.append("-fno-inline")
     build_dir = shared_build_dir(toplevel, sources, parameters, defines, args + [f"OPT_FAST={OPT_FAST}"])
     build_dir.mkdir(parents=True, exist_ok=True)
     test_dir.mkdir(parents=True, exist_ok=True)
