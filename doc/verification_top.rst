@@ -244,7 +244,12 @@ The full size (P = 160, N = 2048) is simulated only by the slow tests below.
 They pass the same sources, parameters and options to the runner, which
 keys its build folder on these, so every one of them shares one Verilator
 build. A change of any of them would start a second build of about the same
-length.
+length. The runner adds ``-fno-inline`` to every build with P = 160, so each
+module stays a C++ class of its own that its instances share. Inlined into
+the root, the complex multipliers of the MIMO filters and the stages of
+the four transforms gave 1,198 MB of C++ with a 76 MB root header, against
+551 MB and 2.6 MB with the option. Without it the precompiled header alone
+had not compiled after 28 minutes on two jobs, when the build was stopped.
 
 .. list-table::
    :header-rows: 1
