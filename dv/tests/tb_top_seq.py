@@ -1,6 +1,8 @@
 """Acquisition from reset on dsc_top, every sequencer status word and LLR word against the closed-loop model."""
 
+import importlib.util
 import os
+from pathlib import Path
 
 import cocotb
 import numpy as np
@@ -244,6 +246,14 @@ def firmware(modulation, path):
     return changes
 
 
+def load_targets():
+    script = Path(__file__).resolve().parents[2] / "scripts" / "targets_acq.py"
+    spec = importlib.util.spec_from_file_location("targets_acq", script)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
 def make_clock(modulation, offset, words, **changes):
     esn0 = 14.0 if modulation == "qpsk" else 20.0
     config = ch.reference_channel(modulation, esn0_db=esn0, cd_ps_nm=TEST_CD, freq_offset_hz=offset, **changes)
@@ -256,9 +266,20 @@ async def acquisition_from_reset(dut):
     """Reset to carrier lock with the case's modulation, CD path and offset; everything equal to the model."""
     modulation, path, offset = CASE.split(":")
     words = int(os.environ.get("DSC_WORDS", "8000"))
-    clock = make_clock(modulation, float(offset), words + 64)
-    top = TopSeq(dut, clock, words, GapPattern("random", seed=SEED, density=0.8))
-    await top.start(firmware(modulation, path))
+    if os.environ.get("DSC_FIRMWARE") == "targets":
+        # the run of make targets-acq: its firmware set and record length, words back to back
+        targets = load_targets()
+        reset = reset_values(N)
+        regs = targets.firmware_set(N, modulation, path, TEST_CD)
+        changes = {name: value for name, value in regs.items() if value != reset[name]}
+        clock = make_clock(modulation, float(offset), targets.TARGET_CYCLES[path])
+        top = TopSeq(dut, clock, words, GapPattern("none"))
+    else:
+        changes = firmware(modulation, path)
+        clock = make_clock(modulation, float(offset), words + 64)
+        top = TopSeq(dut, clock, words, GapPattern("random", seed=SEED, density=0.8))
+    dut._log.info(f"firmware set {', '.join(f'{name} 0x{value:x}' for name, value in changes.items())}")
+    await top.start(changes)
     await top.run_until(words)
     result = top.compare(dut._log)
     assert result.lock_word is not None, f"no carrier lock within {words} words: {result.states}"

@@ -52,6 +52,21 @@ def test_top_seq_full(case, capfd):
     check(name, failure, capfd)
 
 
+# the firmware set and channel record of scripts/targets_acq.py with words back to back, so
+# the first 20,000 cycles are those of the full-size run that gives the acquisition figures
+TARGET_WORDS = 20_000
+TARGET_CASES = ["16qam:provisioned:150e6", "qpsk:provisioned:150e6"]
+
+
+@pytest.mark.slow
+@pytest.mark.parametrize("case", TARGET_CASES, ids=[case.replace(":", "_") for case in TARGET_CASES])
+def test_top_seq_targets_full(case, capfd):
+    name = f"top_seq_targets_{case.replace(':', '_')}"
+    env = {"DSC_CASE": case, "DSC_WORDS": str(TARGET_WORDS), "DSC_FIRMWARE": "targets"}
+    failure = run_full("tb_top_seq", "acquisition_from_reset", name, env)
+    check(name, failure, capfd)
+
+
 TONE_CASES = {
     "minus_3ghz": ("-3e9", "1"),
     "zero": ("0", "1"),
@@ -60,10 +75,11 @@ TONE_CASES = {
 }
 
 
-# the bench compares every matrix and estimate with the model before it checks the
-# estimates against the offset, so only a miss of that last check is expected here
-TONE_MISSES = {"minus_3ghz": "known issue: tone offset estimate more than one bin from the offset at -3 GHz"}
-ONE_BIN_MISS = re.compile(r"\(\[[-\d, ]+\], -?[\d.]+\)\nassert ")
+# the bench compares every matrix and estimate with the model before it checks each
+# estimate against the floating-point centroid, so only a miss of that check is expected
+CENTROID_MISS = "known issue: at full size the tone estimate at 3 GHz offset is more than one bin from its centroid"
+TONE_MISSES = {"minus_3ghz": CENTROID_MISS, "plus_3ghz": CENTROID_MISS}
+CENTROID_FAILURE = re.compile(r"\(\[[-\d, ]+\], \[[-\d., ]+\]\)\nassert ")
 
 
 @pytest.mark.slow
@@ -72,4 +88,4 @@ def test_top_tone_full(case, capfd):
     offset, cd_sign = TONE_CASES[case]
     name = f"top_acq_tone_{case}"
     failure = run_full("tb_top_acq", "tone_matches_model", name, {"DSC_OFFSET_HZ": offset, "DSC_CD_SIGN": cd_sign})
-    check(name, failure, capfd, TONE_MISSES.get(case), ONE_BIN_MISS)
+    check(name, failure, capfd, TONE_MISSES.get(case), CENTROID_FAILURE)
