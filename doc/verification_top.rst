@@ -263,8 +263,9 @@ had not compiled after 28 minutes on two jobs, when the build was stopped.
      - every LLR word, mode tag and status read equal to ``ChainModel``,
        with the checks of the case
    * - ``test_top_16qam.py::test_top_16qam_full``
-     - ``qam16_reference_channel`` of ``tb_top_16qam.py`` at 25,000 ps/nm,
-       500 words, RDE committed at block 25, seed 1
+     - ``qam16_reference_channel`` and ``qam16_grid_decisions`` of
+       ``tb_top_16qam.py`` at 25,000 ps/nm, 500 words, RDE committed at
+       block 25 (with ``QAM_DD`` in the second case), seed 1
      - the same, at least 370 LLR words
    * - ``test_top_full.py::test_top_seq_full``
      - ``acquisition_from_reset`` of ``tb_top_seq.py``: the reference
@@ -276,11 +277,19 @@ had not compiled after 28 minutes on two jobs, when the build was stopped.
        every tick, and every LLR word and mode tag equal to ``AcqModel`` on
        the ADC words presented; carrier lock declared; LLR words zero until
        the scale of ``TRACK`` takes effect
+   * - ``test_top_full.py::test_top_seq_targets_full``
+     - ``acquisition_from_reset`` with the firmware set and the
+       40,000-word channel record of ``scripts/targets_acq.py`` (reset
+       dwells and lock criterion, and for 16QAM ``QAM_DD`` and
+       ``FOE_CTRL`` 0x4903), words back to back for 20,000 cycles, seed 1
+     - as above, on the first 20,000 cycles of the run whose lock cycle
+       ``make targets-acq`` reports
    * - ``test_top_full.py::test_top_tone_full``
      - ``tone_matches_model`` of ``tb_top_acq.py`` at −3, 0 and +3 GHz with
        +25,000 ps/nm, and at 0 Hz with −25,000 ps/nm
      - every matrix and estimate of ``u_tone`` equal to the model, each
-       estimate within one bin of the offset
+       estimate within one bin of the floating-point centroid of its blocks
+       and within three bins of the offset
    * - ``test_top_acq.py::test_top_clock_lock_full``
      - ``clock_lock`` at +20 and −20 ppm, 4,000 words
      - every step equal to ``ClockLoop``, lock declared and held, wander
@@ -304,9 +313,13 @@ the 20,000 cycles of the match.
 Results
 ~~~~~~~
 
-The build took 20.5 minutes on two compile jobs. Simulation with the bench
-and the models took 23 to 34 s per 1,000 cycles. The wall times below
-exclude the build.
+The runs were made on two trees. The RTL of 19f0393 is the RTL that lands
+with this document. It was built with ``-fno-inline`` in 20 minutes on two
+compile jobs and simulated at 30 to 55 s per 1,000 cycles, bench and models
+included. The earlier RTL of c59dc4d, before the transform and multiplier
+folds, the phase-search and sweep changes and ``QAM_DD``, was built inlined
+in 20.5 minutes and simulated at 23 to 34 s per 1,000 cycles. The wall times
+below exclude the build.
 
 .. list-table::
    :header-rows: 1
@@ -316,7 +329,53 @@ exclude the build.
      - Cycles
      - Wall time
      - Outcome
-   * - ``test_top_16qam_full``
+   * - ``test_top_16qam_full``, ``qam16_reference_channel``
+     - 19f0393
+     - 1,169
+     - 64 s
+     - pass
+   * - ``test_top_16qam_full``, ``qam16_grid_decisions``
+     - 19f0393
+     - 1,170
+     - 43 s
+     - pass
+   * - ``test_top_llr_full``
+     - 19f0393
+     - 1,364
+     - 69 s
+     - pass
+   * - ``test_top_seq_full``, QPSK
+     - 19f0393
+     - 20,073
+     - 907 s
+     - pass; 110 clock steps, 15,878 LLR words; ``CD_SET`` at word 727,
+       ``CLOCK`` 737, ``CMA`` 2,087, ``DD`` 4,647, ``CARRIER`` 5,287,
+       ``TRACK`` 6,397
+   * - ``test_top_seq_full``, 16QAM
+     - 19f0393
+     - 20,083
+     - 890 s
+     - pass; 43 clock steps, 15,878 LLR words; ``CD_SET`` 727, ``CLOCK``
+       737, ``CMA`` 1,397, ``DD`` 3,957, ``CARRIER`` 4,597, ``TRACK``
+       6,397
+   * - ``test_top_tone_full``, −3 GHz
+     - 19f0393
+     - 2,050
+     - 68 s
+     - every matrix and estimate equal to the model; estimates −96 and −95
+       bins against centroids of −94.63 and −94.17 (expected failure)
+   * - ``test_top_tone_full``, +3 GHz
+     - 19f0393
+     - 2,050
+     - 62 s
+     - every matrix and estimate equal to the model; estimates 95 and 95
+       against centroids of 93.52 and 93.84 (expected failure)
+   * - ``test_top_tone_full``, 0 Hz, ±25,000 ps/nm
+     - 19f0393
+     - 2,050
+     - 64 s each
+     - pass; estimates −1 and 0 at either sign
+   * - ``test_top_16qam_full``, ``qam16_reference_channel``
      - c59dc4d
      - 1,169
      - 30 s
@@ -330,14 +389,14 @@ exclude the build.
      - c59dc4d
      - 20,073
      - 670 s
-     - pass; 88 clock steps, 15,878 LLR words, ``CD_SET`` at word 1,367,
-       ``CLOCK`` 1,377, ``CMA`` 2,737, ``DD`` 5,297, ``CARRIER`` 5,937,
-       ``TRACK`` 7,417
+     - pass; 88 clock steps, 15,878 LLR words; ``CD_SET`` 1,367, ``CLOCK``
+       1,377, ``CMA`` 2,737, ``DD`` 5,297, ``CARRIER`` 5,937, ``TRACK``
+       7,417
    * - ``test_top_seq_full``, 16QAM
      - c59dc4d
      - 20,083
      - 573 s
-     - pass; 49 clock steps, 15,878 LLR words, ``CD_SET`` 1,367, ``CLOCK``
+     - pass; 49 clock steps, 15,878 LLR words; ``CD_SET`` 1,367, ``CLOCK``
        1,377, ``CMA`` 2,467, ``DD`` 5,027, ``CARRIER`` 5,667, ``TRACK``
        7,417
    * - ``test_top_tone_full``, −3 GHz
@@ -345,7 +404,8 @@ exclude the build.
      - 2,050
      - 63 s
      - every matrix and estimate equal to the model; estimates −96 and −95
-       bins against −94.12, so the one-bin check fails (expected failure)
+       bins, more than one bin from the offset scaled by S/(S + N)
+       (−94.12), the bound of the bench at the time
    * - ``test_top_tone_full``, +3 GHz
      - c59dc4d
      - 2,050
@@ -368,13 +428,22 @@ exclude the build.
      - 135 s
      - pass; lock at word 1,283, 792 steps, wander 0.0132
 
-Of the wall time of an acquisition case about 160 s (QPSK) and 125 s
-(16QAM) is ``AcqModel``. The firmware set of these cases has shorter dwells
-(``SEQ_DWELL`` 0x0040_0100) and accepts any slip count in a lock window
-(``SEQ_LOCK`` 0xFF02_6000), so their lock words are not the acquisition
-figures of ``verification_seq.rst``, which the model gives with the reset
-dwells and slip limit. The match covers the first 20,000 cycles of this set
-only.
+Of the wall time of an acquisition case ``AcqModel`` takes about 125 to
+160 s. The firmware set of ``test_top_seq_full`` has shorter dwells
+(``SEQ_DWELL`` 0x0040_0100), accepts any slip count in a lock window
+(``SEQ_LOCK`` 0xFF02_6000), and in 16QAM leaves ``QAM_DD`` clear and
+``FOE_CTRL`` at reset, so its lock words are not the acquisition figures of
+``verification_seq.rst``. ``test_top_seq_targets_full`` runs the set and the
+channel record of ``make targets-acq``, so its match covers the first 20,000
+cycles of the run whose lock cycle that target reports.
+
+The following full-size runs were not made:
+
+- ``test_top_seq_targets_full`` in QPSK, for lack of time.
+- ``test_top_clock_lock_full`` on the RTL of 19f0393, for lack of time.
+- ``test_top_sweep_full``, on either tree. A sweep takes about 70,000 cycles
+  at the bench's density of 0.7, an estimated hour of simulation without
+  inlining.
 
 Targets on the model
 --------------------
@@ -573,3 +642,7 @@ Known issues
 - The ADC model does not move its sampling instant on a clock step. The LLR
   comparison does not depend on it, because the model takes the same ADC
   words.
+- At full size the tone estimates at ±3 GHz lie 1.4 to 1.5 bins from the
+  floating-point centroid of their blocks, beyond the one-bin bound of
+  ``tb_top_acq.py``, while every matrix and estimate equals the model.
+  Both cases are expected failures.
