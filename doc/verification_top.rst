@@ -313,13 +313,15 @@ the 20,000 cycles of the match.
 Results
 ~~~~~~~
 
-The runs were made on two trees. The RTL of 19f0393 is the RTL that lands
-with this document. It was built with ``-fno-inline`` in 20 minutes on two
-compile jobs and simulated at 30 to 55 s per 1,000 cycles, bench and models
-included. The earlier RTL of c59dc4d, before the transform and multiplier
-folds, the phase-search and sweep changes and ``QAM_DD``, was built inlined
-in 20.5 minutes and simulated at 23 to 34 s per 1,000 cycles. The wall times
-below exclude the build.
+The runs were made on two trees. The RTL modules of 19f0393 are those of
+the tree that lands with this document, which also binds the checker
+``dsc_adapt_err_chk.sv`` that these runs did not compile. 19f0393 was built
+with ``-fno-inline`` in 20 minutes on two compile jobs and simulated at 30
+to 55 s per 1,000 cycles, bench and models included. The earlier RTL of
+c59dc4d, before the transform and multiplier folds, the phase-search and
+sweep changes and ``QAM_DD``, was built inlined in 20.5 minutes and
+simulated at 23 to 34 s per 1,000 cycles. The wall times below exclude the
+build.
 
 .. list-table::
    :header-rows: 1
