@@ -360,6 +360,14 @@ build.
      - pass; 43 clock steps, 15,878 LLR words; ``CD_SET`` 727, ``CLOCK``
        737, ``CMA`` 1,397, ``DD`` 3,957, ``CARRIER`` 4,597, ``TRACK``
        6,397
+   * - ``test_top_seq_targets_full``, 16QAM
+     - 19f0393
+     - 20,048
+     - 1,067 s
+     - pass; 60 clock steps, 19,878 LLR words; ``CD_SET`` 727, ``CLOCK``
+       737, ``CMA`` 1,897, ``DD`` 13,897, ``CARRIER`` 17,897, ``TRACK``
+       at word 19,707, which is the lock at cycle 19,711 that ``make
+       targets-acq`` reports
    * - ``test_top_tone_full``, −3 GHz
      - 19f0393
      - 2,050
@@ -430,8 +438,8 @@ build.
      - 135 s
      - pass; lock at word 1,283, 792 steps, wander 0.0132
 
-Of the wall time of an acquisition case ``AcqModel`` takes about 125 to
-160 s. The firmware set of ``test_top_seq_full`` has shorter dwells
+Of the wall time of a ``test_top_seq_full`` case ``AcqModel`` takes about
+125 to 160 s, measured alone on the same words. The firmware set of ``test_top_seq_full`` has shorter dwells
 (``SEQ_DWELL`` 0x0040_0100), accepts any slip count in a lock window
 (``SEQ_LOCK`` 0xFF02_6000), and in 16QAM leaves ``QAM_DD`` clear and
 ``FOE_CTRL`` at reset, so its lock words are not the acquisition figures of
