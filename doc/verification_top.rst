@@ -438,8 +438,8 @@ build.
      - 135 s
      - pass; lock at word 1,283, 792 steps, wander 0.0132
 
-Of the wall time of a ``test_top_seq_full`` case ``AcqModel`` takes about
-125 to 160 s, measured alone on the same words. The firmware set of ``test_top_seq_full`` has shorter dwells
+The model alone took 125 to 160 s of a ``test_top_seq_full`` case on
+c59dc4d. The firmware set of ``test_top_seq_full`` has shorter dwells
 (``SEQ_DWELL`` 0x0040_0100), accepts any slip count in a lock window
 (``SEQ_LOCK`` 0xFF02_6000), and in 16QAM leaves ``QAM_DD`` clear and
 ``FOE_CTRL`` at reset, so its lock words are not the acquisition figures of
