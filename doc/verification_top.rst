@@ -385,6 +385,12 @@ build.
      - 2,050
      - 64 s each
      - pass; estimates −1 and 0 at either sign
+   * - ``test_top_clock_lock_full``, +20 ppm
+     - 19f0393
+     - 5,776
+     - 247 s
+     - pass; lock at word 1,323, 792 steps, wander 0.0122 of a symbol
+       (bound 0.0312)
    * - ``test_top_16qam_full``, ``qam16_reference_channel``
      - c59dc4d
      - 1,169
@@ -450,7 +456,6 @@ cycles of the run whose lock cycle that target reports.
 The following full-size runs were not made:
 
 - ``test_top_seq_targets_full`` in QPSK, for lack of time.
-- ``test_top_clock_lock_full`` on the RTL of 19f0393, for lack of time.
 - ``test_top_sweep_full``, on either tree. A sweep takes about 70,000 cycles
   at the bench's density of 0.7, an estimated hour of simulation without
   inlining.
