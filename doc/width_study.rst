@@ -332,8 +332,9 @@ search.
      - yes
    * - carrier recovery
      - 0.15
-     - 0.17 in 16QAM, 0.02 in QPSK, against the float chain
-     - no in 16QAM
+     - 0.12 in 16QAM and 0.02 in QPSK against the float chain, decided from
+       the LLR signs; −0.02 in 16QAM decided by the nearest point
+     - yes
    * - demapper
      - 0.05
      - 0.00
@@ -351,7 +352,9 @@ taken through the bit-accurate carrier recovery model (``cpr.py``, the blind
 phase search in 16QAM and the Viterbi-Viterbi estimate in QPSK) and the
 demapper model with the reset scale (``0x040``). A bit is decided from the
 sign of its LLR, and a zero LLR is decided by a seeded coin. The frequency
-recovery is not in the path, so the NCO word is zero.
+recovery is not in the path, so the NCO word is zero. The row ``shipped,
+nearest point`` decides the carrier recovery output by the nearest point
+instead, which leaves the demapper out.
 
 The reference is the floating-point chain of ``floatchain.py`` on the
 unrounded symbols: the two-stage blind phase search (16 coarse and 8 fine
@@ -377,8 +380,12 @@ value:
   carrier recovery model takes the 10-bit bus.
 - The derotation sine table (1,024 entries, ``foe.rotate``) is addressed by the
   angle rounded to fewer bits.
-- The group size and the window are ``GROUP`` and ``WINDOW_HALF`` of
-  ``cpr.py``, and the window spans 2·``WINDOW_HALF`` + 1 groups.
+- The group size and the windows are ``GROUP``, ``WINDOW_HALF`` and
+  ``BPS_HALF`` of ``cpr.py``, and a window spans 2·``WINDOW_HALF`` + 1 or
+  2·``BPS_HALF`` + 1 groups.
+- BPS trial entries of ``w`` bits are round(2^(w−2)·cos) and
+  round(2^(w−2)·sin) of the trial phases, and the rotation shifts by
+  ``w`` − 2.
 - The BPS distance clamp is ``DISTANCE_CLAMP`` of ``cpr.py``, the 255 of the
   distance e(x) in ``cpr.rst``.
 - The 12-bit ``DEMAP_SCALE`` field is rounded (half up) to its upper bits.
@@ -392,9 +399,10 @@ Carrier path results
 
 16QAM at full size, seed 1, measured by
 ``python3 scripts/width_study.py --table carrier --modulation 16qam --size full``.
-The float chain needs 13.77 dB and the shipped model 13.93 dB, a penalty of
-0.17 dB. At the reduced size (``--size reduced``, 12,000 symbols per
-polarization) seeds 1, 2 and 3 give 0.18, 0.11 and 0.12 dB.
+The float chain needs 13.77 dB and the shipped model 13.89 dB, a penalty of
+0.12 dB. Decided by the nearest point, the shipped model needs 13.75 dB.
+At the reduced size (``--size reduced``, 12,000 symbols per polarization)
+seeds 1, 2 and 3 give 0.13, 0.11 and 0.10 dB.
 
 .. list-table::
    :header-rows: 1
@@ -404,22 +412,28 @@ polarization) seeds 1, 2 and 3 give 0.18, 0.11 and 0.12 dB.
      - Penalty (dB) at the values swept
    * - EQ bus (``DSC_EQ_W``)
      - 10
-     - 7: 0.00, 8: −0.01, 9: 0.00
+     - 7: 0.01, 8: 0.00, 9: 0.00
    * - derotation table address
      - 10
-     - 7: 0.02, 8: 0.00, 9: 0.00
+     - 7: 0.03, 8: 0.01, 9: 0.00
    * - CPR group, symbols
      - 4
-     - 2: 0.71 (117 slips), 8: −0.08
-   * - CPR window, groups each side
-     - 3
-     - 1: 0.87 (157 slips), 2: 0.18, 4: −0.05, 5: −0.06
+     - 2: 0.36 (35 slips), 8: −0.04
+   * - phase-search window, groups each side
+     - 4
+     - 2: 0.20 (19 slips), 3: 0.05, 5: −0.02, 6: −0.03
    * - BPS distance clamp
      - 255
-     - 31: 0.72, 63: 0.12, 127: 0.00, 511: 0.00
+     - 31: 0.47 (30 slips), 63: 0.10, 127: 0.00, 511: 0.00
+   * - BPS trial entries
+     - 10
+     - 7: 0.03, 8: 0.02, 9: 0.00, 12: 0.00
    * - demapper scale, bits
      - 12
      - 4: every LLR zero, 6: 0.00, 8: 0.00
+   * - demapper input
+     - 10
+     - 6: −0.01, 7: 0.04, 8: 0.00, 9: −0.01
 
 QPSK at full size, seed 1, measured by
 ``python3 scripts/width_study.py --table carrier --modulation qpsk --size full``.
@@ -628,7 +642,7 @@ carrier path.
      - 255
      - 127: 0.000
    * - BPS trial entries
-     - 12
+     - 10 (12 when measured)
      - 8: 0.009, 9: −0.003, 10: 0.000
    * - demapper input
      - 10
@@ -713,25 +727,28 @@ The EQ bus, the derotation table and the distance clamp are not what limits
 the carrier path. At the 16QAM level of 80 the EQ bus could lose two bits
 for about 0.01 dB, the derotation table could be addressed with 9 bits (512
 entries) at no measurable cost, and the clamp could be 127 for no cost. A
-clamp of 63 cuts the outer points and costs 0.12 dB.
+clamp of 63 cuts the outer points and costs 0.10 dB. The BPS trial entries
+cost nothing measurable down to 9 bits.
 
-The group and the window decide the carrier recovery penalty. Groups of two
-symbols, or a window of one group each side, slip in both formats. A longer
-window (8-symbol groups, or four or five groups each side) gains 0.05 to
-0.11 dB at the phase noise of the reference channel, because 200 kHz of
-combined linewidth is slow against a 28-symbol window. The comparison with
-the float chain holds the window at 28 symbols, so the 0.17 dB against it
-is the cost of the two-stage search with shared fine windows and of its
-rounding, not of the window length. It is over the 0.15 dB share of the
-carrier recovery, and a window of four groups each side would bring it
-within the share at the cost of a longer look-ahead. No width swept lowers
-it: the EQ bus, the derotation table, the clamp and the trial entries cost
-nothing measurable at their shipped values, on the carrier path or in the
-closed loop.
+The group and the window decide the estimate. Groups of two symbols, or a
+window of one group each side in QPSK and two in 16QAM, slip. The phase
+search has its own window of nine groups (36 symbols), which gains 0.05 dB
+over seven groups, and longer windows gain a further 0.02 to 0.03 dB at the
+phase noise of the reference channel, because 200 kHz of combined linewidth
+is slow against these windows. The float chain keeps its window at 28
+symbols.
 
-The demapper scale has no effect on the pre-FEC BER as long as the reset
-value survives. At 4 bits the reset scale of ``0x040`` rounds to zero and
-every LLR is zero.
+Against the float chain the shipped 16QAM path costs 0.12 dB, within the
+0.15 dB share of the carrier recovery, and nearly all of it lies in the
+decision rather than in the phase estimate. Decided by the nearest point,
+the same estimates need 0.02 dB less than the float chain. At the reset
+scale of ``0x040`` a metric from −8 to 7 gives a zero LLR, which is a band
+16 LSB wide at every decision boundary, and deciding those bits by the coin
+costs the remaining 0.13 dB. A larger ``DEMAP_SCALE`` narrows the band.
+
+Rounding the demapper scale field to 6 or 8 bits leaves the reset value of
+``0x040`` unchanged, so those rows equal the shipped model. At 4 bits the
+scale rounds to zero and every LLR is zero.
 
 Closed loop findings
 ~~~~~~~~~~~~~~~~~~~~
@@ -779,8 +796,9 @@ wider alike, so that shortfall lies in the update and not in a width. This
 was found with runs of the same case that ``make width-study`` does not
 repeat, and it is why the 16QAM loop starts at its solution.
 
-The BPS trial entries could be 9 bits and the demapper input 8 bits at no
-measurable cost, and the clamp 127 as on the carrier path alone.
+The BPS trial entries cost nothing measurable at 9 bits, the demapper input
+could be 8 bits at no measurable cost, and the clamp 127 as on the carrier
+path alone.
 
 Trims
 ~~~~~

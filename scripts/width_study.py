@@ -153,6 +153,8 @@ def carrier(kind, modulation, size, seed, names, jobs):
     else:
         names = [n for n in names if n != "tap_w" and (n in QPSK_WIDTHS if modulation == "qpsk" else n != "window_half")]
     configs = [None, {}]
+    if kind == "carrier":
+        configs.append({"nearest": True})
     for name in names:
         configs += [{name: v} for v in CARRIER_SWEEPS[name] if v != getattr(wd.CARRIER_SHIPPED, name)]
     work = [(kind, modulation, size, seed, c) for c in configs]
@@ -175,6 +177,8 @@ def carrier(kind, modulation, size, seed, names, jobs):
     print(f"{'width':30s} {'value':>6s} {points}  {'slips':>5s} {'Es/N0':>8s} {'penalty':>8s} {'to float':>8s}")
     show("float chain", "-", " ", results[repr(None)])
     show("shipped", "-", " ", results[repr({})])
+    if kind == "carrier":
+        show("shipped, nearest point", "-", " ", results[repr({"nearest": True})])
     for name in names:
         for value in CARRIER_SWEEPS[name]:
             shipped = value == getattr(wd.CARRIER_SHIPPED, name)
@@ -367,6 +371,8 @@ def loop(modulation, size, seed, names, jobs):
     print(f"{'width':30s} {'value':>9s} {points}  {'slips':>5s} {'Es/N0':>8s} {'penalty':>8s} {'to float':>8s}")
     show("float chain", "-", " ", results[repr(None)])
     show("shipped", "-", " ", results[repr({})])
+    if kind == "carrier":
+        show("shipped, nearest point", "-", " ", results[repr({"nearest": True})])
     for name in names:
         values = LOOP_SWEEPS[name][modulation] if name == "step" else LOOP_SWEEPS[name]
         for value in values:

@@ -626,6 +626,7 @@ class CarrierWidths:
     tap_w: int = 10           # MIMO taps, DSC_MIMO_TAP_W
     trial_w: int = 10         # BPS trial rotation entries, 1.0 = 2^(trial_w - 2)
     llr_in_w: int = 10        # demapper symbol input
+    nearest: bool = False     # decide the CPR output by the nearest point instead of the LLR signs
 
     def varied(self, **changes):
         return replace(self, **changes)
@@ -746,13 +747,18 @@ class CarrierCase:
         return re, im
 
     def fixed_bits(self, esn0_db, w=CARRIER_SHIPPED):
-        """Decisions from the LLR signs of the CPR and demapper models, a zero LLR by the coin."""
+        """Decisions from the LLR signs of the CPR and demapper models, a zero LLR by the coin.
+
+        With w.nearest the CPR output is decided by the nearest point and the
+        demapper is left out.
+        """
         re, im = self.eq_bus(esn0_db, w)
         fmt = 1 if self.modulation == "16qam" else 0
         scale = narrow_scale(demap_unit.SCALE_RESET & 0xFFF, w.scale_w)
         scale_word = scale | scale << 16
         zero = np.zeros(self.syms, dtype=np.int64)
         llrs = []
+        symbols = []
         with carrier_constants(w):
             carrier = cpr_unit.CprModel(self.P, cpr_unit.CTRL_RESET, fmt, QAM_LEVEL)
             demapper = demap_unit.DemapModel(self.P, in_w=w.llr_in_w)
@@ -765,9 +771,13 @@ class CarrierCase:
                 else:
                     x = y = (zero, zero)
                 out = carrier.step(valid, 0, 0, x, y, 0, 0, cpr_unit.CTRL_RESET, fmt, QAM_LEVEL)
-                if out.valid:
+                if out.valid and w.nearest:
+                    symbols.append([out.x[0] + 1j * out.x[1], out.y[0] + 1j * out.y[1]])
+                elif out.valid:
                     _, word = demapper.step(1, 0, 0, out.x, out.y, fmt, scale_word, QAM_LEVEL)
                     llrs.append(word.reshape(2, self.syms, 4))
+        if w.nearest:
+            return decide(np.concatenate(symbols, axis=1) / math.sqrt(SYMBOL_ENERGY), self.modulation)
         llr = np.concatenate(llrs, axis=1)[..., : self.bits.shape[-1]]
         return np.where(llr == 0, self.coin, (llr < 0).astype(np.int64)).astype(np.uint8)
 

@@ -139,11 +139,6 @@ def test_carrier_path_equals_model_at_shipped(carrier_case):
     assert np.array_equal(foe.COS, foe.sin_table()[0])
 
 
-@pytest.mark.xfail(
-    strict=False,
-    reason="known issue: the carrier recovery measures 0.17 dB against the float chain in 16QAM at full size "
-    "(0.11 to 0.18 dB at the reduced size), above its 0.15 dB share; no width swept lowers it",
-)
 def test_carrier_recovery_penalty_within_share():
     case = wd.CarrierCase("16qam", "reduced", seed=1)
     penalty = wd.required_esn0(case.curve(wd.CARRIER_SHIPPED)) - wd.required_esn0(case.curve())
