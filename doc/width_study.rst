@@ -333,7 +333,7 @@ search.
    * - carrier recovery
      - 0.15
      - 0.12 in 16QAM and 0.02 in QPSK against the float chain, decided from
-       the LLR signs; −0.02 in 16QAM decided by the nearest point
+       the LLR signs; −0.02 in both formats decided by the nearest point
      - yes
    * - demapper
      - 0.05
@@ -438,7 +438,7 @@ seeds 1, 2 and 3 give 0.13, 0.11 and 0.10 dB.
 QPSK at full size, seed 1, measured by
 ``python3 scripts/width_study.py --table carrier --modulation qpsk --size full``.
 The float chain needs 7.33 dB and the shipped model 7.34 dB, a penalty of
-0.02 dB.
+0.02 dB. Decided by the nearest point, the shipped model needs 7.31 dB.
 
 .. list-table::
    :header-rows: 1
@@ -455,9 +455,12 @@ The float chain needs 7.33 dB and the shipped model 7.34 dB, a penalty of
    * - CPR group, symbols
      - 4
      - 2: 0.56 (58 slips), 8: −0.11
-   * - CPR window, groups each side
+   * - Viterbi-Viterbi window, groups each side
      - 3
      - 1: 0.58 (72 slips), 2: 0.15, 4: −0.05, 5: −0.08
+   * - demapper input
+     - 10
+     - 6: 0.00, 7: 0.02, 8: 0.00, 9: 0.00
 
 MIMO equalizer
 ~~~~~~~~~~~~~~
