@@ -133,7 +133,7 @@ stimulus is 16QAM with Gaussian noise of 2 LSB per component.
    * - ``bps_ramp_across_quadrants``
      - a ramp of 6 degrees per group that the search follows (120 words at
        P = 16, 40 at P = 160), then ramps of 14, 22, 30 and 38 degrees per
-       group after resets
+       group after resets, 100 words each
      - no quarter-turn error of the unwrapped phase on the followed ramp;
        the quadrant changes inside a word (twice inside one word at
        P = 160); a word with two quadrant changes on the fast ramps
