@@ -381,20 +381,9 @@ update of the track short enough for one clock cycle. ``K`` should be 2 to 4.
 With ``K`` = 1 the track is so fast that a slip spread over a few words can be
 counted twice, and with ``K`` = 0 the loop is unstable.
 
-From valid word 2 on, each group is compared with the track at its own
-position. With ``T`` and ``S`` before the word's update, group ``m`` has the
-distance
-
-.. code-block:: text
-
-   s     = signed22(S) >> 8                    slope per word, 1/4096 turn
-   c[m]  = round(256·(NG − 1 − m)/NG)          0 .. 243
-   o[m]  = (s·c[m] + 128) >> 8
-   dm    = signed14((Φ[m] − (T >> 8) + o[m]) mod 16384)
-
-where ``o[m]`` is the phase that the track's slope adds from group ``m`` to
-the last group of the word, which ``T`` predicts. The detector holds an
-outside flag ``O``, cleared by reset:
+From valid word 2 on, group ``m`` has the distance ``dm = signed14((Φ[m] −
+(T >> 8)) mod 16384)`` from the track, with ``T`` before the word's update.
+The detector holds an outside flag ``O``, cleared by reset:
 
 - ``O`` is set at a word with some ``dm`` above 512 or below −512;
 - ``O`` is cleared at a word with every ``dm`` in −256 to 256;
@@ -409,10 +398,10 @@ counted twice. Each slip increments the polarization's count in
 which the word reaches the track, three ticks before the word reaches
 ``m_cpr_*``. The count changes at the same tick.
 
-A constant residual offset therefore leaves every group on the track, up to
-the rounding of ``o[m]`` and of ``s``. At full size the first group of a word
-lies 76/80 of a word before the last, so without ``o[m]`` a residual offset
-of about 53 MHz would already spread the groups of a word past the limit.
+The groups of a word lie up to (P/2 − 4)/(P/2) of a word before the last
+group that the track predicts, so a residual offset ``Δf`` spreads ``dm`` by
+up to ``4096·(P/2 − 4)·Δf/Rs``: 195 at full size for 20 MHz, against the
+limit of 512.
 
 Fields
 ------

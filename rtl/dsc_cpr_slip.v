@@ -45,20 +45,6 @@ module dsc_cpr_slip #(
   wire [21:0] slope_next = slope_reg + slope_step[21:0] + {21'd0, slope_round};
   wire [21:0] track_next = track_reg + slope_next + track_step[21:0] + {21'd0, track_round};
 
-  reg [21:0] slope_load;
-
-  always @(*) begin
-    case (state_reg)
-      SEED_PHASE: slope_load = 22'd0;
-      SEED_SLOPE: slope_load = error;
-      default: slope_load = slope_next;
-    endcase
-  end
-
-  // The lag of each group behind the last group is formed when the slope is
-  // loaded, so the distance check of the next word sees it from a register.
-  wire signed [13:0] slope_word = slope_load[21:8];
-
   // distance of each group from the track
   wire [NG-1:0] group_far;
   wire [NG-1:0] group_near;
@@ -66,20 +52,7 @@ module dsc_cpr_slip #(
   genvar m;
   generate
     for (m = 0; m < NG; m = m + 1) begin : g_group
-      // lag factor round(256 (NG - 1 - m) / NG)
-      localparam integer LAG_VALUE = ((NG - 1 - m) * 512 + NG) / (2 * NG);
-      localparam [7:0] LAG = LAG_VALUE[7:0];
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [22:0] lag_sum = slope_word * $signed({1'b0, LAG}) + 23'sd128;
-      /* verilator lint_on UNUSEDSIGNAL */
-      reg [13:0] lag_reg;
-
-      always @(posedge clk) begin
-        if (rst) lag_reg <= 14'd0;
-        else if (tick && s_valid) lag_reg <= lag_sum[21:8];
-      end
-
-      wire signed [13:0] distance = s_phase[m*14+:14] - track_reg[21:8] + lag_reg;
+      wire signed [13:0] distance = s_phase[m*14+:14] - track_reg[21:8];
       assign group_far[m]  = distance > LIMIT || distance < -LIMIT;
       assign group_near[m] = distance <= RETURN && distance >= -RETURN;
     end
@@ -103,20 +76,22 @@ module dsc_cpr_slip #(
       case (state_reg)
         SEED_PHASE: begin
           track_reg <= {last, 8'd0};
+          slope_reg <= 22'd0;
           error_reg <= 22'd0;
           state_reg <= SEED_SLOPE;
         end
         SEED_SLOPE: begin
           track_reg <= {last, 8'd0} + error;
+          slope_reg <= error;
           error_reg <= 22'd0;
           state_reg <= TRACKING;
         end
         default: begin
           track_reg <= track_next;
+          slope_reg <= slope_next;
           error_reg <= error;
         end
       endcase
-      slope_reg <= slope_load;
 
       if (enter) outside_reg <= 1'b1;
       else if (leave) outside_reg <= 1'b0;

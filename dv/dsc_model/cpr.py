@@ -35,7 +35,6 @@ GAIN_W = 12
 GAIN_FRACTION = 12
 GAIN_ACC_W = GAIN_W + GAIN_FRACTION
 GAIN_DELAY = 5
-LAG_FRACTION = 8
 
 
 def groups_per_word(P):
@@ -208,17 +207,6 @@ class Gain:
         return re, im
 
 
-def lag_factors(groups):
-    """c[m] = round(2^8 (NG - 1 - m) / NG), the lag of group m behind the last group in words."""
-    return np.array([(((groups - 1 - m) << (LAG_FRACTION + 1)) + groups) // (2 * groups) for m in range(groups)])
-
-
-def lags(slope, groups):
-    """o[m]: the phase the track's slope gains from group m to the last group of a word."""
-    per_word = fixed.to_signed(slope, TRACK_W) >> 8
-    return (per_word * lag_factors(groups) + (1 << (LAG_FRACTION - 1))) >> LAG_FRACTION
-
-
 def rsh(value, shift):
     return value if shift == 0 else (value + (1 << (shift - 1))) >> shift
 
@@ -314,7 +302,7 @@ class Polarization:
         error = fixed.to_signed(last - self.track, TRACK_W)
         slip = 0
         if self.words >= 2:
-            d = fixed.wrap(phi - (self.track >> 8) + lags(self.slope, phi.size), PHI_W)
+            d = fixed.wrap(phi - (self.track >> 8), PHI_W)
             if np.any((d > 512) | (d < -512)):
                 slip = int(not self.outside)
                 self.outside = True

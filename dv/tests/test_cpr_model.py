@@ -127,34 +127,6 @@ def test_slow_track_follows_without_slip():
     assert model.slip_count == [0, 0]
 
 
-@pytest.mark.parametrize("offset", [80e6, -80e6])
-def test_groups_checked_at_their_own_position(offset):
-    """At full size a residual offset of 80 MHz turns a word by 72 degrees, so the
-    first group lies 780 units behind the last; the track's slope must carry every
-    group, and a quarter-turn step on top is still one slip."""
-    P = 160
-    rng = np.random.default_rng(19)
-    n = np.arange(80 * 60)
-    ramp = 2 * np.pi * offset / 32e9 * n
-    _, words = qpsk_words(rng, ramp, P, noise=3.0)
-    model = cpr.CprModel(P, ctrl=3)
-    run(model, words, ctrl=3)
-    assert model.slip_count == [0, 0]
-
-    step = np.radians(30.0) * ((n >= 80 * 30 - 24).astype(int) + (n >= 80 * 30) + (n >= 80 * 30 + 24))
-    data, words = qpsk_words(rng, ramp + step, P, noise=3.0)
-    model = cpr.CprModel(P, ctrl=3)
-    run(model, words, ctrl=3)
-    assert model.slip_count == [1, 1]
-
-
-def test_lag_factors_are_rounded_fractions():
-    assert cpr.lag_factors(2).tolist() == [128, 0]
-    factors = cpr.lag_factors(20)
-    assert factors.tolist() == [round(256 * (19 - m) / 20) for m in range(20)]
-    assert cpr.lags(-(5 << 8) % (1 << cpr.TRACK_W), 20)[0] == -5
-
-
 def test_total_phase_is_phase_removed():
     """The CPR output is the EQ word rotated back by phi, up to the two rotations' rounding."""
     P = 16
