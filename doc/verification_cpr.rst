@@ -189,12 +189,6 @@ search.
        slip per polarization
    * - ``test_slow_track_follows_without_slip``
      - a residual offset raises no slip
-   * - ``test_groups_checked_at_their_own_position``
-     - at P = 160 a residual offset of ±80 MHz, which turns the first group
-       of a word 780 units behind the last, raises no slip, and a quarter
-       turn in three steps on top of it is one slip per polarization
-   * - ``test_lag_factors_are_rounded_fractions``
-     - ``c[m]`` at both sizes and the sign and rounding of ``o[m]``
    * - ``test_total_phase_is_phase_removed``
      - through ``FoeModel`` and ``CprModel`` the output equals the EQ word
        rotated by ``−phi`` within 3 LSB
