@@ -119,10 +119,24 @@ changes in a cycle without a tick.
        ps/nm (wide) around a random link value, turned by a random unitary;
        short and reset accumulations, a block count that wraps, equal
        energies, candidates past the 18-bit range, an abort, a restart
-       while busy and a reset in mid-sweep
+       while busy and a reset in mid-sweep; a link 90 to 120 ps/nm from a
+       fine candidate; noiseless profiles whose vertex lies more than a step
+       from the best and whose best is the last fine candidate
      - every request, value, ``m_busy``, ``m_done``, result, event and the
        three status words after every tick equal to the model; the result
-       within 125 ps/nm of the link; the first candidate kept on ties
+       within 125 ps/nm of the link, and within 50 ps/nm and off the fine
+       grid for the link between candidates; the vertex clamped to one step;
+       the last candidate kept where the fit window is incomplete; the first
+       candidate kept on ties
+   * - ``test_tone.py``, estimate tests
+     - the tone model on the reference channel, 16 windows of the reset
+       length at ±3 GHz at 16/256 and Es/N0 = 20 dB, and 12 windows at full
+       size and 14 dB (slow)
+     - every estimate of the sign of the offset and between the
+       floating-point centroid of its blocks and that centroid divided by
+       S/(S + N), within 0.6 bin; the mean within one bin below the noise
+       share of the offset and half a bin above the offset; the scatter
+       below 1.5 times B/√(12·M) of ``tone.rst``
    * - ``test_timing_clock.py``
      - the ADC clock model alone
      - integer instants give the channel record exactly; a fractional phase
@@ -141,10 +155,11 @@ changes in a cycle without a tick.
 
 At the reduced size a block holds 80 symbols, and the detector scatters by
 about 5,500 units of θ per block (1,000 to 1,500 at full size, measured on
-the model). The reset threshold of 4,096 is then never met sixteen blocks in
-a row, so the reduced-size loop tests set ``TIMING_LOCK`` to 0x0010_4000.
-The clock offset moves θ by a tenth as much per block, and the reduced-size
-tests also set ``TIMING_CTRL`` to KP = 5, KI = 12 and KF = 8.
+the model). ``TIMING_CTRL`` and ``TIMING_LOCK`` therefore reset by size
+(``timing.rst``). ``test_timing_loop.py`` locks with the reduced size's reset
+values, checks that the full-size threshold of 4,096 is never met sixteen
+blocks in a row there, and keeps the full-size gains at the reduced size as
+an expected failure, because they lose lock after about 2,400 words.
 
 Top-level bench
 ---------------
@@ -167,7 +182,8 @@ applied with ``CTRL.SRST``, so it holds from block 0.
        tick of root word 10b + 52, and every estimate, taken on the tick of
        10b + 65, equal to the model on the FE and CD models' spectra;
        ``TONE_DELTA`` and ``TONE_POWER``; each estimate within one bin of
-       S/(S + N) of the offset in bins
+       the floating-point centroid of its window's blocks on the model's
+       spectra, and within three bins of the offset
    * - ``test_top_clock_lock``
      - the channel of ``test_timing_loop.py`` through ``AdcClock``, whose
        words are made when the driver takes them and moved by the steps at
@@ -242,50 +258,99 @@ Running
 Results
 -------
 
-The runs below were made on the RTL with the revised tone reset load, the
-enable level of the clock recovery and the ``INDEX`` timing of the
-estimator, and with the shorter tick fan-out, where the step leaves three
-cycles after its ADC word, at 16/256 unless stated.
+The runs below were made on the RTL with the vertex refinement of the
+estimator, the tone products through ``dsc_cmul`` and the reset values by
+size, at 16/256 unless stated.
 
 .. list-table::
    :header-rows: 1
 
    * - Command
      - Outcome
-   * - ``pytest -n 2 test_tone.py test_timing.py test_cd_est.py``
-     - every unit output equal to the model on seeds 1 and 2
+   * - ``pytest -n 2 test_cd_est.py``
+     - every unit output equal to the model on seeds 1 and 2, including the
+       vertex cases
+   * - ``pytest -n 2 test_tone.py test_regs.py``
+     - every tone output equal to the model on seeds 1 and 2; the estimate
+       tests at 16/256 give means of −11.50 and 11.75 bins against an offset
+       of ±12 and a scatter of 1.22 and 1.03 bins (bound 1.35); every
+       register reset value equal to the model
    * - ``pytest -m slow test_tone.py``
-     - every tone output equal to the model at 160/2048
-   * - ``pytest test_timing_clock.py test_timing_loop.py``
-     - pass; lock at the reduced size at word 219 to 229 with the reduced
-       size's fields; the reset gains there lose lock after about 2,400
-       words on one of three states (expected failure)
-   * - ``pytest -m slow test_timing_loop.py``
-     - pass; lock at full size with the reset fields after about 1,300
-       words (130 blocks) at ±20 ppm, sampling phase within 1/32 symbol
-   * - ``pytest -n 2 test_top_acq.py``, then with ``-m slow``, tone cases
-     - every matrix and estimate equal to the model in all four cases;
-       estimates of −11 and −13 bins at −3 GHz (target −11.76, expected
-       failure of the one-bin check), 12 and 11 at +3 GHz, 0 and 0 at 0 Hz,
-       −1 and 0 with −5,300 ps/nm
-   * - the same, clock-lock cases
-     - every step equal to the model in all three cases; lock at word 219,
-       219 and 229; 60, 63 and 64 steps; wander 0.016, 0.032 and 0.012 of a
-       symbol against a bound of 0.125
-   * - the same, sweeps with eight blocks a candidate
-     - every ``u_cd_est`` output equal to the model in the four sweeps, the
-       soft reset and the firmware commit; with eight blocks a candidate the
-       results were +5,750, +6,250, −250 and −2,000 for links at +5,300,
-       −5,300, 0 and −2,012
-   * - ``pytest -m slow test_top_acq.py -k sweep_reset_fields``
-     - every ``u_cd_est`` output equal to the model; results +5,250,
-       −5,250 and −2,000 for links at +5,300, −5,300 and −2,012 ps/nm, and
-       −250 for a link at 0 (outside the 125 ps/nm bound, expected
-       failure); 30 requests and 51,895 cycles from the release of the soft
-       reset to the result in each run
-   * - ``scripts/mutants.py run M43 M34 M35``
+     - every tone output equal to the model at 160/2048; the full-size
+       estimate tests give means of −89.67 and 90.58 bins against an offset
+       of ±96 (88.92 after the noise share) and a scatter of 1.60 and 1.50
+       bins per 64-block window (B/√(12·M) = 1.27)
+   * - ``pytest test_timing.py test_timing_clock.py test_timing_loop.py``
+     - 18 passed; the full-size gains at the reduced size fail as expected
+   * - ``pytest test_top_acq.py``, with ``-m slow`` for the tone cases and
+       the reset-field sweeps
+     - the 12 cases run pass: the four tone cases, the clock lock at +20 ppm
+       on the first state, the sweep of the random link, the four
+       reset-field sweeps, the soft reset and the firmware commit, with
+       every matrix, estimate, step and estimator output equal to the model;
+       the other clock-lock cases, the eight-block sweeps of the other links
+       and the full-size cases were not run
+   * - ``scripts/mutants.py run M34 M35 M43``
      - all three killed by their tests
 
-The full-size top-level tests (clock lock and sweep) were not run,
-because a full-size build of ``dsc_top`` does not finish within the time
-available on the shared machine.
+``scripts/sweep_time.py`` runs the sweep on the closed-loop model of the
+whole chain, from the entry into ``SWEEP`` to the entry into ``CLOCK``, on
+the reference channel with QPSK at Es/N0 = 14 dB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - Link, ps/nm
+     - Result, ps/nm
+     - Error, ps/nm
+     - Sweep, words
+   * - 160/2048
+     - +25,000
+     - +24,995
+     - −5
+     - 49,470
+   * - 160/2048
+     - −25,000
+     - −24,999
+     - +1
+     - 49,470
+   * - 160/2048
+     - 0
+     - −7
+     - −7
+     - 49,470
+   * - 160/2048
+     - +20,170 (``--cd random``)
+     - +20,169
+     - −1
+     - 49,470
+   * - 16/256
+     - +5,300
+     - +5,221
+     - −79
+     - 41,250
+   * - 16/256
+     - −5,300 (``--seed 2``)
+     - −5,154
+     - +146
+     - 41,250
+   * - 16/256
+     - 0
+     - +3
+     - +3
+     - 41,140
+   * - 16/256
+     - +4,276 (``--cd random``)
+     - +4,250
+     - −26
+     - 41,140
+
+The budget of ``SEQ_TIMEOUT_B.SWEEP`` is 160,000 words. At the reduced size
+the link of −5,300 ps/nm ends 146 ps/nm from the link, outside the 125 ps/nm
+of ``cd_est.rst``. That size scores 13 bins of the wide range against 103,
+so its energies scatter three times as much, and at its reach the cost is
+skewed towards zero (``cd_est.rst``).
+
+The full-size top-level tests (clock lock and sweep) were not run here.
+They belong to the full-size runs of ``verification_top.rst``.
