@@ -452,15 +452,15 @@ multiply) and have not been run again since.
      - 4.1
    * - ``dsc_cpr_bps``
      - 8 of 80 symbols of one polarization
-     - -201.3
-     - 1586
-     - 562783
-     - 58590
+     - 314.6
+     - 0
+     - 564435
+     - 58846
      - 11
      - 20
-     - 1171794
-     - 1212
-     - 4.1
+     - 1176929
+     - 2744
+     - 4.0
    * - ``dsc_tone``
      - full
      - 553.3
@@ -521,11 +521,14 @@ The units above add up to 5.91 mm² at full size. The last six rows were run
 on their own (``make synth-<unit>``) on the RTL as it is now, after the
 rows above.
 
-``dsc_cpr_bps`` misses by 201 ps on 1,586 endpoints. The register of the
-16QAM level (``coarse_level_reg``) drives 1,025 loads without buffers before
-placement, which costs 1,464 ps before the trial arithmetic starts. A copy of
-the level register per group of trials would bound the fan-out. The miss is
-listed as a known issue.
+``dsc_cpr_bps`` missed by 201 ps on 1,586 endpoints while one register of
+the 16QAM level fed the slicing of every trial, 1,025 loads without buffers
+before placement. Every symbol now slices with its own copy of the level,
+loaded on the same tick from the same value, so each copy drives only the
+trials of one symbol. A keep attribute on the copies stops synthesis from
+merging them back into one register. The copies add 256 µm² to the slice,
+and the worst path is now the symbol input into a constant trial rotation,
+with 314.6 ps of slack.
 
 ``dsc_cd_coef`` missed by 266 ps on 16 endpoints when the set select, the
 4 by 16 multiply and the row-term sum shared one stage after the request
@@ -562,8 +565,9 @@ estimators (0.11 mm²).
 
 The multipliers hold most of the area, and the adder mapping decides their
 size. The complex multiplies of the MIMO filters, the tap gradients, the
-H_CD multiply, the twiddles of both transforms, the tone matrices and the
-rotations of frequency and carrier recovery use ``dsc_cmul``, which takes
+H_CD multiply, the twiddles of both transforms, the tone matrices, the
+rotations of frequency and carrier recovery and the rotation to the coarse
+winner of the phase search use ``dsc_cmul``, which takes
 three real products from operands pre-added by the caller and, where asked,
 rounds and limits the result. The pre-added sample and tap words of the
 MIMO equalizer are formed once and shared by every filter that reads them.
