@@ -274,7 +274,7 @@ their restoring force, and DD-LMS has much less gradient noise than CMA, so
    * - radius error, no rotation (``--track rde --rotation 0``)
      - 7.3·10⁻³
    * - ``QAM_DD`` at ``MU_DD`` 2 (``--track dd``)
-     - 7.9·10⁻³
+     - 7.3·10⁻³
 
 The rows were measured by ``scripts/targets_16qam.py --size full --points 15``
 with the options shown. The 16QAM penalty with ``QAM_DD`` is measured by
