@@ -102,13 +102,30 @@ def model_bits(out, P, N, cd, matched=True, track="dd"):
     return bits, slip_events
 
 
+def phase_search(symbols, chunk=40000, margin=64):
+    """floatchain.blind_phase_search in pieces, to keep the trial arrays of a full-size record small.
+
+    Each piece is searched with a margin of symbols on both sides, wider than
+    the window, so every kept phase is the one of the whole record up to a
+    quarter turn, which the final unwrapping removes.
+    """
+    count = symbols.shape[-1]
+    pieces = []
+    for begin in range(0, count, chunk):
+        low = max(0, begin - margin)
+        high = min(count, begin + chunk + margin)
+        phase = floatchain.blind_phase_search(symbols[..., low:high])
+        pieces.append(phase[..., begin - low:begin - low + min(chunk, count - begin)])
+    return floatchain.unwrap_quarter(np.concatenate(pieces, axis=-1))
+
+
 def float_carrier(start, track):
     """Decisions and the total phase removed from each equalizer output."""
     symbols = np.concatenate([start, track], axis=1)
     symbols = symbols / np.sqrt(np.mean(np.abs(symbols[:, -SETTLED_SYMBOLS:]) ** 2, axis=1, keepdims=True))
     offset = floatchain.fourth_power_offset(symbols[:, symbols.shape[1] // 2:])
     symbols = floatchain.nco(symbols, offset)
-    phase = floatchain.blind_phase_search(symbols)
+    phase = phase_search(symbols)
     total = 2.0 * np.pi * offset * np.arange(symbols.shape[1]) + phase
     return channel.hard_decision(symbols * np.exp(-1j * phase), "16qam"), total
 
