@@ -437,15 +437,15 @@ which holds the same registers and logic.
      - 0.2
    * - ``dsc_adapt``
      - reduced size, parts counted in the rows above
-     - 380.0
+     - 197.4
      - 0
-     - 753019
-     - 86207
-     - 21
+     - 698559
+     - 79976
+     - 23
      - 0
      - 0
-     - 2121
-     - 4.1
+     - 3943
+     - 4.2
    * - ``dsc_cpr_bps``
      - 8 of 80 symbols of one polarization
      - -201.3
