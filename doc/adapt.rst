@@ -277,7 +277,8 @@ their restoring force, and DD-LMS has much less gradient noise than CMA, so
      - 7.3·10⁻³
 
 The rows were measured by ``scripts/targets_16qam.py --size full --points 15``
-with the options shown. The 16QAM penalty with ``QAM_DD`` is measured by
+with the options shown, the two radius rows before the trial words of the
+phase search were narrowed to 10 bits. The 16QAM penalty with ``QAM_DD`` is measured by
 ``make targets-16qam`` and ``scripts/targets_16qam.py --size full``.
 
 The grid decisions add 130 flip-flops, four comparators and about ten
