@@ -578,6 +578,12 @@ steps, equal to the model. ``test_top_seq_loss_of_lock`` and
 above. The 16QAM sweep case, seed 1 of the QPSK sweep and the
 provisioned cases at 0 and −3 GHz were not run again.
 
+After the later changes to the transforms, the adaptation, the phase search
+and the CD estimator, ``python3 -m pytest -n 2 dv/tests/test_top_seq.py``
+was run again on the final tree: nine tests passed and
+``test_top_seq_soft_reset`` reported its expected failure. That run did not
+print the state traces, so the words above are those of the earlier runs.
+
 ``SEQ_STATE`` read in the first cycle after the write that clears
 ``CTRL.SRST`` returned 0xa4 after the reset in ``CLOCK`` and 0xa8 after the
 reset in ``TRACK``, the values from before the reset, where ``interface.rst``
