@@ -313,6 +313,11 @@ The tests added later were run once each on the current tree, at 16/256:
    * - ``test_mon_model.py::test_mon_model_saturation``
      - passed
      - 388 s with the build, 310 s of simulation
+   * - ``test_seq_model.py::test_seq_model_160`` and
+       ``test_mon_model.py::test_mon_model_160`` (``-m slow``, full size,
+       with the added sequencer cases)
+     - passed
+     - 147 s for both
 
 The wall times were taken on a machine shared with other simulations and
 syntheses.
@@ -573,10 +578,13 @@ every step, status word and LLR word over 9,000 words.
 
 QPSK with the sweep, seed 2 (``-m slow``), passed over 50,000 words with
 ``SWEEP`` at word 244, ``CLOCK`` at 41,364, ``TRACK`` at 46,324 and 75 clock
-steps, equal to the model. ``test_top_seq_loss_of_lock`` and
+steps, equal to the model. On the final tree 16QAM with the sweep, seed 2,
+declared carrier lock (``CLOCK`` at 41,494, ``TRACK`` at 46,324, 59 clock
+steps) and matched the model, an unexpected pass of the case marked as an
+expected failure. ``test_top_seq_loss_of_lock`` and
 ``test_top_seq_firmware_commit`` passed again with the state traces given
-above. The 16QAM sweep case, seed 1 of the QPSK sweep and the
-provisioned cases at 0 and −3 GHz were not run again.
+above. Seed 1 of the QPSK sweep and the provisioned cases at 0 and −3 GHz were not
+run again.
 
 After the later changes to the transforms, the adaptation, the phase search
 and the CD estimator, ``python3 -m pytest -n 2 dv/tests/test_top_seq.py``
