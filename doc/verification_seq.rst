@@ -580,8 +580,9 @@ QPSK with the sweep, seed 2 (``-m slow``), passed over 50,000 words with
 ``SWEEP`` at word 244, ``CLOCK`` at 41,364, ``TRACK`` at 46,324 and 75 clock
 steps, equal to the model. On the final tree 16QAM with the sweep, seed 2,
 declared carrier lock (``CLOCK`` at 41,494, ``TRACK`` at 46,324, 59 clock
-steps) and matched the model, an unexpected pass of the case marked as an
-expected failure. ``test_top_seq_loss_of_lock`` and
+steps) and matched the model, and so did seed 1 (``CLOCK`` at 41,384,
+``TRACK`` at 46,324, 47 clock steps). Both were unexpected passes of the
+case then marked as an expected failure, so the mark was removed. ``test_top_seq_loss_of_lock`` and
 ``test_top_seq_firmware_commit`` passed again with the state traces given
 above. Seed 1 of the QPSK sweep and the provisioned cases at 0 and −3 GHz were not
 run again.

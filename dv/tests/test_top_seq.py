@@ -27,21 +27,11 @@ def run_top_seq(case, testcase, words, seed=1, **env):
     )
 
 
-RDE_RESEED = pytest.mark.xfail(
-    strict=False,
-    reason="known issue: the 16QAM sweep case failed on equalizer re-seeds after each entry into DD (RDE) "
-    "with the old firmware step, and has not been run since the step was lowered",
-)
-
-
 def marks(case, seed):
     # a sweep takes about 41,000 words at the reduced size, several minutes of simulation, and
     # 0 and -3 GHz repeat the provisioned path that 150 MHz and +3 GHz already take in make test
     slow = seed != 1 or "sweep" in case or case.endswith((":0", ":-3e9"))
-    found = [pytest.mark.slow] if slow else []
-    if case.startswith("16qam:sweep"):
-        found.append(RDE_RESEED)
-    return found
+    return [pytest.mark.slow] if slow else []
 
 
 @pytest.mark.parametrize("case, seed", [pytest.param(c, s, marks=marks(c, s)) for s in (1, 2) for c in CASES])
