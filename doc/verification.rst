@@ -89,10 +89,10 @@ has survived and needs a new test, or a waiver with its reason in
 raises ``BuildError``) is no kill and leaves the table, as does one whose
 line is gone. A run that passes the 30-minute limit is no kill either.
 
-A mutant whose test is in a ``test_top_*.py`` file (M08 to M11) needs a build
+A mutant whose test is in a ``test_top_*.py`` file (M09 to M11 and M44) needs a build
 of ``dsc_top`` of its own. Under ``ccache`` that build takes most of its
 objects from the build of ``make test``, which runs first in CI. Run that
-way, M08 took 77 s and M09 69 s in all, build included. ``scripts/mutants.py run
+way, M09 took 69 s in all, build included. ``scripts/mutants.py run
 --scope unit`` or ``--scope top`` runs only one of the two kinds.
 
 The 30 mutants of the block are allocated across the units in
