@@ -325,6 +325,16 @@ the reference channel with QPSK at Es/N0 = 14 dB.
      - +20,169
      - −1
      - 49,470
+   * - 160/2048
+     - +25,000 (``--seed 2``)
+     - +24,983
+     - −17
+     - 49,470
+   * - 160/2048
+     - −10,160 (``--seed 3 --cd random``)
+     - −10,161
+     - −1
+     - 49,470
    * - 16/256
      - +5,300
      - +5,221
@@ -334,6 +344,11 @@ the reference channel with QPSK at Es/N0 = 14 dB.
      - −5,300 (``--seed 2``)
      - −5,154
      - +146
+     - 41,250
+   * - 16/256
+     - −5,300 (``--seed 3``)
+     - −5,242
+     - +58
      - 41,250
    * - 16/256
      - 0
@@ -347,8 +362,8 @@ the reference channel with QPSK at Es/N0 = 14 dB.
      - 41,140
 
 The budget of ``SEQ_TIMEOUT_B.SWEEP`` is 160,000 words. At the reduced size
-the link of −5,300 ps/nm ends 146 ps/nm from the link, outside the 125 ps/nm
-of ``cd_est.rst``. That size scores 13 bins of the wide range against 103,
+the sweep of a −5,300 ps/nm link with seed 2 ends 146 ps/nm from the link,
+outside the 125 ps/nm of ``cd_est.rst``, and 58 ps/nm from it with seed 3. That size scores 13 bins of the wide range against 103,
 so its energies scatter three times as much, and at its reach the cost is
 skewed towards zero (``cd_est.rst``).
 
