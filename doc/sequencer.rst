@@ -301,6 +301,70 @@ the CD word up and the units return to the firmware's ``CD_VALUE``, so
 firmware that wants to keep a swept value copies ``SEQ_SWEEP_CD`` into
 ``CD_VALUE`` first.
 
+Acquisition settings
+--------------------
+
+The sequencer leaves every field that it does not own to firmware, and some
+of those fields decide whether the lock criterion can be met. With 16QAM at
+the full size, firmware commits ``EQ_CTRL.QAM_DD`` and ``FOE_CTRL`` = 0x4903
+(``AVG`` 9) together with the 16QAM fields of ``adapt.rst`` and ``demap.rst``.
+QPSK and the reduced size keep the reset ``FOE_CTRL``.
+
+The reset window of 64 words gives the fourth-power estimator 1,024
+differences. With 16QAM each estimate then scatters by about ±200 MHz
+(``MON_FREQ``), and with ``SMOOTH`` 4 the NCO wanders by tens of megahertz
+within a few thousand words. The unwrapped phase of the carrier recovery
+leaves the slip track by more than an eighth of a turn as the offset moves,
+and X and Y count slips at the same words, 2 to 12 in every monitor window
+of ``CARRIER`` in the model with seed 1. Because a slip-free window is what
+the lock criterion asks for, ``CARRIER`` timed out. A distance taken from the
+track's slope at each group's own position counted as many slips, so the
+counts are not an artefact of the detector's single prediction per word. The
+512-word window narrows the frequency loop to a time constant of about 8,000
+words, which the NCO preload of ``COARSE`` and the 16,000 words of ``CMA``
+and ``DD`` accommodate.
+
+``SEQ_LOCK.SLIPS`` keeps its reset value of 0. At the specified rate of one
+slip in 10^7 symbols a window of 163,840 symbols holds a slip with a
+probability below 2 %, so a limit of one slip per window would accept a
+receiver that slips many times faster than specified.
+
+Acquisition time
+----------------
+
+The cycles from the release of reset to carrier lock were measured on the
+closed-loop model at the full size with ``scripts/targets_acq.py --size full
+--seed S --case M:P``, under the reference channel at 25,000 ps/nm (Es/N0 of
+14 dB for QPSK and 20 dB for 16QAM), with the firmware set of the script and
+every sequencer field at its reset value. Carrier lock is the entry into
+``TRACK`` plus the three cycles from an ADC word at the port to the tick that
+reads it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Seed
+     - Carrier lock, cycles
+     - Target
+     - States (word of entry)
+   * - 16QAM, CD provisioned
+     - 1
+     - 19,711
+     - 40,000
+     - ``CD_SET`` 727, ``CLOCK`` 737, ``CMA`` 1,897, ``DD`` 13,897,
+       ``CARRIER`` 17,897, ``TRACK`` 19,707
+   * - 16QAM, CD provisioned
+     - 2
+     - 21,761
+     - 40,000
+     - ``CD_SET`` 727, ``CLOCK`` 737, ``CMA`` 1,957, ``DD`` 13,957,
+       ``CARRIER`` 17,957, ``TRACK`` 21,757
+
+Lock is declared at the step tick that collects a monitor window, and the
+windows end every 1,024 words at the full size, so the figures of different
+cases often coincide.
+
 Soft reset
 ----------
 
