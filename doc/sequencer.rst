@@ -360,10 +360,43 @@ reads it.
      - 40,000
      - ``CD_SET`` 727, ``CLOCK`` 737, ``CMA`` 1,957, ``DD`` 13,957,
        ``CARRIER`` 17,957, ``TRACK`` 21,757
+   * - QPSK, CD provisioned
+     - 1
+     - 19,711
+     - 40,000
+     - ``CD_SET`` 727, ``CLOCK`` 737, ``CMA`` 2,147, ``DD`` 14,147,
+       ``CARRIER`` 18,147, ``TRACK`` 19,707
+   * - QPSK, CD provisioned
+     - 2
+     - not declared in 40,000 (missed)
+     - 40,000
+     - ``CD_SET`` 727, ``CLOCK`` 737, ``CMA`` 1,707, ``DD`` 13,707,
+       ``CARRIER`` 17,707, timeout to ``COARSE`` 25,707, ``CMA`` 27,667,
+       ``DD`` 39,667
+   * - 16QAM, blind sweep
+     - 1
+     - 69,881
+     - 200,000
+     - ``SWEEP`` 727, ``CLOCK`` 50,197, ``CMA`` 51,427, ``DD`` 63,427,
+       ``CARRIER`` 67,427, ``TRACK`` 69,877
+   * - QPSK, blind sweep
+     - 1
+     - 68,861
+     - 200,000
+     - ``SWEEP`` 727, ``CLOCK`` 50,197, ``CMA`` 51,347, ``DD`` 63,347,
+       ``CARRIER`` 67,347, ``TRACK`` 68,857
 
-Lock is declared at the step tick that collects a monitor window, and the
-windows end every 1,024 words at the full size, so the figures of different
-cases often coincide.
+QPSK with the CD provisioned and seed 2 counted slips in every window of
+``CARRIER``, timed out and had not locked again by 40,000 cycles. Its cause
+has not been found. The sweep cases of seed 2 were not run. The channel record of a sweep case
+holds 200,000 words and is generated once, in about 3.4 GB, and a sweep case
+took about 50 minutes on a loaded machine.
+
+The dwells of ``CMA`` and ``DD`` are fixed, lock is declared at the step
+tick that collects a monitor window, and the windows end every 1,024 words
+from reset at the full size (words 18,676, 19,700, 20,724 and so on). Carrier
+lock therefore takes one of a few values, and the figures of different cases
+often coincide.
 
 Soft reset
 ----------
