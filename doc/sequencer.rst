@@ -386,8 +386,8 @@ reads it.
      - ``SWEEP`` 727, ``CLOCK`` 50,197, ``CMA`` 51,347, ``DD`` 63,347,
        ``CARRIER`` 67,347, ``TRACK`` 68,857
 
-QPSK with the CD provisioned and seed 2 counted slips in every window of
-``CARRIER``, timed out and had not locked again by 40,000 cycles. Its cause
+QPSK with the CD provisioned and seed 2 found no two good windows in a row
+in ``CARRIER``, timed out and had not locked again by 40,000 cycles. Its cause
 has not been found. The sweep cases of seed 2 were not run. The channel record of a sweep case
 holds 200,000 words and is generated once, in about 3.4 GB, and a sweep case
 took about 50 minutes on a loaded machine.
