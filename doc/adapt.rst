@@ -202,8 +202,8 @@ most 2^20 in magnitude and the sum fits 25 bits. The conjugate sample is one bit
 wider than the sample, because the conjugate of the most negative imaginary
 part does not fit the sample width.
 
-With ``mu`` the step shift of the word's mode (``EQ_STEP.MU_CMA`` for CMA
-and RDE, ``EQ_STEP.MU_DD`` for DD), each part of each tap is updated as
+With ``mu`` the step shift of the word's error (``EQ_STEP.MU_CMA`` for CMA
+and the radius error, ``EQ_STEP.MU_DD`` for both DD-LMS errors), each part of each tap is updated as
 
 .. code-block:: text
 
@@ -235,14 +235,13 @@ With ``EQ_CTRL.QAM_DD`` set, an RDE word whose phase word is valid takes the
 it keeps the radius error and ``MU_CMA``. Its effective mode is RDE either
 way.
 
-For 16QAM, firmware sets ``QAM_DD`` with the rest of the 16QAM fields, and
-the switch from CMA to decision-directed adaptation is the commit of mode 3,
-which the sequencer makes once the CMA has converged. The grid decisions are
-only right on an opened constellation whose phase the carrier recovery
-follows, so ``QAM_DD`` must not be combined with a mode 3 commit before the
-CMA has converged.
 The sequencer starts 16QAM in CMA and commits RDE once the CMA has converged,
 so the switch takes effect at a block boundary like every field.
+For 16QAM, firmware sets ``QAM_DD`` with the rest of the 16QAM fields, so
+that commit is the switch from CMA to decision-directed adaptation. The grid
+decisions are only right on an opened constellation whose phase the carrier
+recovery follows, so a mode 3 commit with ``QAM_DD`` must wait for the CMA
+to converge.
 The result of these rules and of the forcing after a re-seed (below) is the
 word's effective mode. It is fixed at the tick that captures the word's phase,
 nine ticks before its update, and selects the error and the step shift.
@@ -275,15 +274,18 @@ their restoring force, and DD-LMS has much less gradient noise than CMA, so
    * - radius error, no rotation (``--track rde --rotation 0``)
      - 7.3·10⁻³
    * - ``QAM_DD`` at ``MU_DD`` 2 (``--track dd``)
-     - 7.9·10⁻³
+     - 7.3·10⁻³
 
 The rows were measured by ``scripts/targets_16qam.py --size full --points 15``
-with the options shown. The 16QAM penalty with ``QAM_DD`` is measured by
+with the options shown, the two radius rows before the trial words of the
+phase search were narrowed to 10 bits. The 16QAM penalty with ``QAM_DD`` is measured by
 ``make targets-16qam`` and ``scripts/targets_16qam.py --size full``.
 
 The grid decisions add 130 flip-flops, four comparators and about ten
-adders of 20 to 21 bits to each error unit, so about 1,040 flip-flops at the
-full size, where the unit has eight error units.
+adders of 20 to 21 bits to each error unit. Synthesized alone by
+``make synth-dsc_adapt_err``, one error unit takes 1,587 µm² (14,846 cells,
+worst slack 977 ps at the slow corner) against 1,339 µm² without them, so
+the eight error units of the full size grow by about 2,000 µm² (0.002 mm²).
 
 Fields and epochs
 -----------------
