@@ -584,5 +584,5 @@ These structures are out of proportion to what they do:
   largest multiplier count of the front end.
 - The two-stage phase search computes 16 coarse and 8 fine trial distances
   per symbol for both polarizations in every word, 1.17 mm² at full size,
-  while 16QAM is only one of the two formats. Its trial rotations, which the
-  width study measures at 9 bits with no measurable cost, are 12 bits wide.
+  while 16QAM is only one of the two formats. Its trial entries were trimmed
+  from 12 to 10 bits after the run in the table (Width study, Trims).

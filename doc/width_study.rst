@@ -820,6 +820,18 @@ and its complex multiply 230 µm² instead of 263 µm², with a worst slack of
 0.19 mm² of 1.58 mm². The tap broadcast registers of ``dsc_mimo`` were not
 synthesized.
 
+The BPS trial entries are trimmed from twelve to ten bits (1.0 = 256), which
+costs nothing measurable on the carrier path (0.00 dB in 16QAM at full size)
+or in the closed loop (0.000 dB, measured with the twelve-bit entries
+rounded to ten). Nine bits measure the same, but at 1.0 = 128 the fine
+entries turn up to 2.2/4096 turn away from their nominal phases, over a
+quarter of the fine step, and one decision of
+``test_bps_ramp_unwrapped_continuously`` (16QAM, 6 degrees per group,
+P = 160) then falls across a boundary, so ten bits are taken. The constant
+trial rotations take 10-bit constants, and the rotation to the coarse winner
+is a ``dsc_cmul`` of 10 by 10 bits, three products in place of four of 10 by
+12 bits. The trimmed unit has not been synthesized.
+
 These trims are measured but not taken, because each changes a unit's
 arithmetic beyond its width definitions:
 
@@ -827,7 +839,7 @@ arithmetic beyond its width definitions:
   gradient products of ``dsc_adapt_grad`` from 12 by 11 to 8 by 11 bits;
 - a gradient sum of 18 bits and a bank of 20 bits (0.01 dB or less);
 - a phase bus of 8 bits, exact, which saves wires only;
-- a BPS trial table of 9 bits and a clamp of 127 (no measurable cost);
+- a BPS distance clamp of 127 (no measurable cost);
 - the front-end and CD trims listed in Findings above.
 
 Acquisition widths
