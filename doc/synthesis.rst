@@ -452,15 +452,15 @@ multiply) and have not been run again since.
      - 4.1
    * - ``dsc_cpr_bps``
      - 8 of 80 symbols of one polarization
-     - 314.6
+     - 362.6
      - 0
-     - 564435
-     - 58846
-     - 11
+     - 509147
+     - 53532
+     - 12
      - 20
-     - 1176929
-     - 2744
-     - 4.0
+     - 1070631
+     - 1328
+     - 3.6
    * - ``dsc_tone``
      - full
      - 553.3
@@ -527,8 +527,10 @@ before placement. Every symbol now slices with its own copy of the level,
 loaded on the same tick from the same value, so each copy drives only the
 trials of one symbol. A keep attribute on the copies stops synthesis from
 merging them back into one register. The copies add 256 µm² to the slice,
-and the worst path is now the symbol input into a constant trial rotation,
-with 314.6 ps of slack.
+and the worst path became the symbol input into a constant trial rotation,
+with 314.6 ps of slack. With the trial entries trimmed to ten bits (Width
+study, Trims) the slice takes 53,532 µm², and the same path has 362.6 ps of
+slack.
 
 ``dsc_cd_coef`` missed by 266 ps on 16 endpoints when the set select, the
 4 by 16 multiply and the row-term sum shared one stage after the request
@@ -553,7 +555,7 @@ Area
 ----
 
 The 160 MIMO filters take 1.39 of the 5.91 mm² measured, and the two-stage
-phase search takes 1.17 mm² (20 slices of 8 symbols, 58,590 µm² each), about
+phase search takes 1.07 mm² (20 slices of 8 symbols, 53,532 µm² each), about
 ten times the Viterbi-Viterbi estimators. With 12-bit taps
 they took 1.58 mm², 80% of it in their 30 complex multiplies each (263 µm² per
 ``dsc_cmul`` of 10 by 12 bits), and the filters now use the upper 10 bits. The
@@ -583,6 +585,5 @@ These structures are out of proportion to what they do:
   every sample of all four lanes (4,480 multipliers at full size), the
   largest multiplier count of the front end.
 - The two-stage phase search computes 16 coarse and 8 fine trial distances
-  per symbol for both polarizations in every word, 1.17 mm² at full size,
-  while 16QAM is only one of the two formats. Its trial entries were trimmed
-  from 12 to 10 bits after the run in the table (Width study, Trims).
+  per symbol for both polarizations in every word, 1.07 mm² at full size,
+  while 16QAM is only one of the two formats.

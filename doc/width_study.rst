@@ -830,7 +830,10 @@ quarter of the fine step, and one decision of
 P = 160) then falls across a boundary, so ten bits are taken. The constant
 trial rotations take 10-bit constants, and the rotation to the coarse winner
 is a ``dsc_cmul`` of 10 by 10 bits, three products in place of four of 10 by
-12 bits. The trimmed unit has not been synthesized.
+12 bits. Synthesized alone by ``make synth-dsc_cpr_bps``, one slice of eight
+symbols takes 53,532 µm² (509,147 cells) instead of 58,846 µm², with a
+worst slack of 362.6 ps at the slow corner, so the phase search at full
+size takes 1.07 mm² instead of 1.18 mm².
 
 These trims are measured but not taken, because each changes a unit's
 arithmetic beyond its width definitions:
