@@ -594,3 +594,7 @@ other than ``TAP_BUSY`` change only on ticks, that ``evt_eq_reinit`` is a
 single pulse after a tick and increments ``EQ_REINIT_COUNT``, that a command
 sets ``tap_busy``, that ``tap_busy`` clears after a tick, that no command
 arrives while ``tap_busy`` is set, and that reserved status bits are zero.
+``rtl/sva/dsc_adapt_err_chk.sv`` checks that every 16QAM DD-LMS error lies
+within −726 to 726, because the error unit takes it without saturation. The
+error unit has no reset, so the check starts six ticks after the start of
+simulation, when every stage holds values computed from its inputs.
