@@ -284,12 +284,11 @@ size, at 16/256 unless stated.
      - 18 passed; the full-size gains at the reduced size fail as expected
    * - ``pytest test_top_acq.py``, with ``-m slow`` for the tone cases and
        the reset-field sweeps
-     - the 12 cases run pass: the four tone cases, the clock lock at +20 ppm
-       on the first state, the sweep of the random link, the four
-       reset-field sweeps, the soft reset and the firmware commit, with
-       every matrix, estimate, step and estimator output equal to the model;
-       the other clock-lock cases, the eight-block sweeps of the other links
-       and the full-size cases were not run
+     - all 17 reduced-size cases pass: the four tone cases, the three
+       clock-lock cases, the four eight-block sweeps, the four reset-field
+       sweeps, the soft reset and the firmware commit, with every matrix,
+       estimate, step and estimator output equal to the model; the
+       full-size cases were not run here
    * - ``scripts/mutants.py run M34 M35 M43``
      - all three killed by their tests
 
