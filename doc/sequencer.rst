@@ -387,8 +387,9 @@ reads it.
        ``CARRIER`` 67,347, ``TRACK`` 68,857
 
 QPSK with the CD provisioned and seed 2 found no two good windows in a row
-in ``CARRIER``, timed out and had not locked again by 40,000 cycles. Its cause
-has not been found. The record depends on its length, and with seed 2 and a
+in ``CARRIER``, timed out and had not locked again by 40,000 cycles. Every
+second window of ``CARRIER`` counted one slip, mostly in X and Y at once, at an
+EVM of 0.20. The cause of these slips has not been found. The record depends on its length, and with seed 2 and a
 record of 26,000 words (``--words 26000``), a different draw of the same
 channel, QPSK locked at 19,711 cycles. The sweep cases of seed 2 were not run. The channel record of a sweep case
 holds 200,000 words and is generated once, in about 3.4 GB, and a sweep case
