@@ -274,10 +274,11 @@ their restoring force, and DD-LMS has much less gradient noise than CMA, so
    * - radius error, no rotation (``--track rde --rotation 0``)
      - 7.3·10⁻³
    * - ``QAM_DD`` at ``MU_DD`` 2 (``--track dd``)
-     - 7.9·10⁻³
+     - 7.3·10⁻³
 
 The rows were measured by ``scripts/targets_16qam.py --size full --points 15``
-with the options shown. The 16QAM penalty with ``QAM_DD`` is measured by
+with the options shown, the two radius rows before the trial words of the
+phase search were narrowed to 10 bits. The 16QAM penalty with ``QAM_DD`` is measured by
 ``make targets-16qam`` and ``scripts/targets_16qam.py --size full``.
 
 The grid decisions add 130 flip-flops, four comparators and about ten
@@ -593,3 +594,7 @@ other than ``TAP_BUSY`` change only on ticks, that ``evt_eq_reinit`` is a
 single pulse after a tick and increments ``EQ_REINIT_COUNT``, that a command
 sets ``tap_busy``, that ``tap_busy`` clears after a tick, that no command
 arrives while ``tap_busy`` is set, and that reserved status bits are zero.
+``rtl/sva/dsc_adapt_err_chk.sv`` checks that every 16QAM DD-LMS error lies
+within −726 to 726, because the error unit takes it without saturation. The
+error unit has no reset, so the check starts six ticks after the start of
+simulation, when every stage holds values computed from its inputs.

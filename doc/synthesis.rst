@@ -441,26 +441,26 @@ multiply) and have not been run again since.
      - 0.2
    * - ``dsc_adapt``
      - reduced size, parts counted in the rows above
-     - 380.0
+     - 197.4
      - 0
-     - 753019
-     - 86207
-     - 21
+     - 698559
+     - 79976
+     - 23
      - 0
      - 0
-     - 2121
-     - 4.1
+     - 3943
+     - 4.2
    * - ``dsc_cpr_bps``
      - 8 of 80 symbols of one polarization
-     - -201.3
-     - 1586
-     - 562783
-     - 58590
-     - 11
+     - 362.6
+     - 0
+     - 509147
+     - 53532
+     - 12
      - 20
-     - 1171794
-     - 1212
-     - 4.1
+     - 1070631
+     - 1328
+     - 3.6
    * - ``dsc_tone``
      - full
      - 553.3
@@ -521,11 +521,16 @@ The units above add up to 5.91 mm² at full size. The last six rows were run
 on their own (``make synth-<unit>``) on the RTL as it is now, after the
 rows above.
 
-``dsc_cpr_bps`` misses by 201 ps on 1,586 endpoints. The register of the
-16QAM level (``coarse_level_reg``) drives 1,025 loads without buffers before
-placement, which costs 1,464 ps before the trial arithmetic starts. A copy of
-the level register per group of trials would bound the fan-out. The miss is
-listed as a known issue.
+``dsc_cpr_bps`` missed by 201 ps on 1,586 endpoints while one register of
+the 16QAM level fed the slicing of every trial, 1,025 loads without buffers
+before placement. Every symbol now slices with its own copy of the level,
+loaded on the same tick from the same value, so each copy drives only the
+trials of one symbol. A keep attribute on the copies stops synthesis from
+merging them back into one register. The copies add 256 µm² to the slice,
+and the worst path became the symbol input into a constant trial rotation,
+with 314.6 ps of slack. With the trial entries trimmed to ten bits (Width
+study, Trims) the slice takes 53,532 µm², and the same path has 362.6 ps of
+slack.
 
 ``dsc_cd_coef`` missed by 266 ps on 16 endpoints when the set select, the
 4 by 16 multiply and the row-term sum shared one stage after the request
@@ -550,7 +555,7 @@ Area
 ----
 
 The 160 MIMO filters take 1.39 of the 5.91 mm² measured, and the two-stage
-phase search takes 1.17 mm² (20 slices of 8 symbols, 58,590 µm² each), about
+phase search takes 1.07 mm² (20 slices of 8 symbols, 53,532 µm² each), about
 ten times the Viterbi-Viterbi estimators. With 12-bit taps
 they took 1.58 mm², 80% of it in their 30 complex multiplies each (263 µm² per
 ``dsc_cmul`` of 10 by 12 bits), and the filters now use the upper 10 bits. The
@@ -562,8 +567,9 @@ estimators (0.11 mm²).
 
 The multipliers hold most of the area, and the adder mapping decides their
 size. The complex multiplies of the MIMO filters, the tap gradients, the
-H_CD multiply, the twiddles of both transforms, the tone matrices and the
-rotations of frequency and carrier recovery use ``dsc_cmul``, which takes
+H_CD multiply, the twiddles of both transforms, the tone matrices, the
+rotations of frequency and carrier recovery and the rotation to the coarse
+winner of the phase search use ``dsc_cmul``, which takes
 three real products from operands pre-added by the caller and, where asked,
 rounds and limits the result. The pre-added sample and tap words of the
 MIMO equalizer are formed once and shared by every filter that reads them.
@@ -579,6 +585,5 @@ These structures are out of proportion to what they do:
   every sample of all four lanes (4,480 multipliers at full size), the
   largest multiplier count of the front end.
 - The two-stage phase search computes 16 coarse and 8 fine trial distances
-  per symbol for both polarizations in every word, 1.17 mm² at full size,
-  while 16QAM is only one of the two formats. Its trial rotations, which the
-  width study measures at 9 bits with no measurable cost, are 12 bits wide.
+  per symbol for both polarizations in every word, 1.07 mm² at full size,
+  while 16QAM is only one of the two formats.

@@ -284,12 +284,11 @@ size, at 16/256 unless stated.
      - 18 passed; the full-size gains at the reduced size fail as expected
    * - ``pytest test_top_acq.py``, with ``-m slow`` for the tone cases and
        the reset-field sweeps
-     - the 12 cases run pass: the four tone cases, the clock lock at +20 ppm
-       on the first state, the sweep of the random link, the four
-       reset-field sweeps, the soft reset and the firmware commit, with
-       every matrix, estimate, step and estimator output equal to the model;
-       the other clock-lock cases, the eight-block sweeps of the other links
-       and the full-size cases were not run
+     - all 17 reduced-size cases pass: the four tone cases, the three
+       clock-lock cases, the four eight-block sweeps, the four reset-field
+       sweeps, the soft reset and the firmware commit, with every matrix,
+       estimate, step and estimator output equal to the model; the
+       full-size cases were not run here
    * - ``scripts/mutants.py run M34 M35 M43``
      - all three killed by their tests
 
@@ -325,6 +324,16 @@ the reference channel with QPSK at Es/N0 = 14 dB.
      - +20,169
      - −1
      - 49,470
+   * - 160/2048
+     - +25,000 (``--seed 2``)
+     - +24,983
+     - −17
+     - 49,470
+   * - 160/2048
+     - −10,160 (``--seed 3 --cd random``)
+     - −10,161
+     - −1
+     - 49,470
    * - 16/256
      - +5,300
      - +5,221
@@ -334,6 +343,11 @@ the reference channel with QPSK at Es/N0 = 14 dB.
      - −5,300 (``--seed 2``)
      - −5,154
      - +146
+     - 41,250
+   * - 16/256
+     - −5,300 (``--seed 3``)
+     - −5,242
+     - +58
      - 41,250
    * - 16/256
      - 0
@@ -347,8 +361,8 @@ the reference channel with QPSK at Es/N0 = 14 dB.
      - 41,140
 
 The budget of ``SEQ_TIMEOUT_B.SWEEP`` is 160,000 words. At the reduced size
-the link of −5,300 ps/nm ends 146 ps/nm from the link, outside the 125 ps/nm
-of ``cd_est.rst``. That size scores 13 bins of the wide range against 103,
+the sweep of a −5,300 ps/nm link with seed 2 ends 146 ps/nm from the link,
+outside the 125 ps/nm of ``cd_est.rst``, and 58 ps/nm from it with seed 3. That size scores 13 bins of the wide range against 103,
 so its energies scatter three times as much, and at its reach the cost is
 skewed towards zero (``cd_est.rst``).
 
