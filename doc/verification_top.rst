@@ -391,6 +391,11 @@ build.
      - 247 s
      - pass; lock at word 1,323, 792 steps, wander 0.0122 of a symbol
        (bound 0.0312)
+   * - ``test_top_clock_lock_full``, −20 ppm
+     - 19f0393
+     - 5,776
+     - 233 s
+     - pass; lock at word 1,283, 792 steps, wander 0.0132
    * - ``test_top_16qam_full``, ``qam16_reference_channel``
      - c59dc4d
      - 1,169
