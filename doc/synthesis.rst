@@ -87,13 +87,12 @@ multiplies the slice's area by its copies. A unit that is not in the table
 has not completed a run, and ``make synth`` fails until every unit of
 ``syn/units.tsv`` has. ``dsc_cd_coef``, ``dsc_tick``, ``dsc_ctrl``,
 ``dsc_mimo_fir`` and ``dsc_cpr_gain`` were run again on their own
-(``make synth-<unit>``) after their last changes. The
-transforms were run before their row counter moved into ``dsc_fft_seq``,
-which holds the same registers and logic. The rows of ``dsc_fft``,
-``dsc_ifft``, ``dsc_fft_row_stage``, ``dsc_cd_hmul`` and ``dsc_foe_rotate``
-were measured before their twiddle and rotation multiplies moved into
-``dsc_cmul`` (three products instead of four, and the rounding inside the
-multiply) and have not been run again since.
+(``make synth-<unit>``) after their last changes. The rows of
+``dsc_fft``, ``dsc_ifft``, ``dsc_fft_row_stage``, ``dsc_cd_hmul``,
+``dsc_foe_rotate``, ``dsc_tone``, ``dsc_timing``, ``dsc_cd_est`` and
+``dsc_ctrl`` were run again after their multiplies moved into ``dsc_cmul``
+and after the sweep refinement, and ``dsc_adapt``, ``dsc_adapt_err`` and
+``dsc_cpr_bps`` after the grid error and the phase-search changes.
 
 .. list-table::
    :header-rows: 1
@@ -122,14 +121,14 @@ multiply) and have not been run again since.
      - 0.2
    * - ``dsc_ctrl``
      - full
-     - 1102.6
+     - 1079.9
      - 0
-     - 20626
-     - 3005
-     - 48
+     - 19763
+     - 2916
+     - 49
      - 1
-     - 3005
-     - 22
+     - 2916
+     - 21
      - 0.2
    * - ``dsc_fe_dc``
      - full
@@ -232,37 +231,37 @@ multiply) and have not been run again since.
      - 0.8
    * - ``dsc_fft``
      - 64-point transform (8 of 256 lanes)
-     - 994.6
+     - 756.8
      - 0
-     - 107916
-     - 11793
-     - 16
+     - 133302
+     - 14268
+     - 14
      - 64
-     - 754768
-     - 207
-     - 0.7
+     - 913166
+     - 277
+     - 0.8
    * - ``dsc_ifft``
      - 64-point transform (8 of 256 lanes)
-     - 945.3
+     - 819.3
      - 0
-     - 120599
-     - 13151
-     - 17
+     - 150102
+     - 16099
+     - 14
      - 64
-     - 841674
-     - 348
-     - 0.6
+     - 1030325
+     - 265
+     - 0.9
    * - ``dsc_fft_row_stage``
      - one radix-4 stage of 32 lanes, part of dsc_fft
-     - 1207.5
+     - 1009.4
      - 0
-     - 104143
-     - 11033
-     - 14
+     - 181163
+     - 18347
+     - 9
      - 0
      - 0
-     - 293
-     - 0.6
+     - 452
+     - 1.3
    * - ``dsc_cd_coef``
      - reduced size (N = 256)
      - 1103.3
@@ -276,14 +275,14 @@ multiply) and have not been run again since.
      - 0.6
    * - ``dsc_cd_hmul``
      - 8 of 256 lanes
-     - 404.0
+     - 473.3
      - 0
-     - 37590
-     - 3823
+     - 38598
+     - 3876
      - 8
      - 64
-     - 244662
-     - 172
+     - 248090
+     - 122
      - 0.3
    * - ``dsc_mimo_fir``
      - one output of one of 80 symbol positions
@@ -364,14 +363,14 @@ multiply) and have not been run again since.
      - 0.3
    * - ``dsc_foe_rotate``
      - one of 320 rotations (FOE and carrier recovery)
-     - 891.0
+     - 1308.6
      - 0
-     - 3484
-     - 360
-     - 13
+     - 3468
+     - 368
+     - 15
      - 320
-     - 115245
-     - 10
+     - 117867
+     - 12
      - 0.2
    * - ``dsc_foe_sin``
      - one of 240 sines and cosines (FOE and carrier recovery)
@@ -463,15 +462,15 @@ multiply) and have not been run again since.
      - 3.6
    * - ``dsc_tone``
      - full
-     - 553.3
+     - 554.7
      - 0
-     - 666360
-     - 69674
+     - 660139
+     - 68852
      - 12
      - 1
-     - 69674
-     - 1174
-     - 4.5
+     - 68852
+     - 1224
+     - 4.1
    * - ``dsc_timing``
      - full
      - 605.7
@@ -481,18 +480,18 @@ multiply) and have not been run again since.
      - 19
      - 1
      - 3624
-     - 41
+     - 70
      - 0.3
    * - ``dsc_cd_est``
      - full
-     - 693.2
+     - 710.1
      - 0
-     - 26603
-     - 2888
-     - 15
+     - 38039
+     - 4267
+     - 21
      - 1
-     - 2888
-     - 38
+     - 4267
+     - 72
      - 0.3
    * - ``dsc_ctrl_seq``
      - full
@@ -517,9 +516,7 @@ multiply) and have not been run again since.
      - 169
      - 0.9
 
-The units above add up to 5.91 mm² at full size. The last six rows were run
-on their own (``make synth-<unit>``) on the RTL as it is now, after the
-rows above.
+The units above add up to 6.18 mm² at full size.
 
 ``dsc_cpr_bps`` missed by 201 ps on 1,586 endpoints while one register of
 the 16QAM level fed the slicing of every trial, 1,025 loads without buffers
@@ -547,6 +544,13 @@ register and one register per unit, and the word is registered twice
 (43,251 cells, 7,288 µm²). An ADC word now reaches the front end two cycles
 after the port, and its LLR word leaves three cycles after it.
 
+The transforms grew when their twiddle multiplies moved into ``dsc_cmul``:
+the three-product form with its pre-adders takes more area than the four
+products it replaced, 14,268 against 11,793 µm² for a 64-point forward slice,
+16,099 against 13,151 µm² for the inverse and 18,347 against 11,033 µm² for
+one row stage, about 0.35 mm² at full size. The four-product form should
+return for the transforms.
+
 The worst path of ``dsc_fe_dc`` (219 ps) is the enable ``dc_en`` gated onto
 160 samples through one NAND2 with a 1.8 ns slew, which buffering in
 placement removes.
@@ -554,14 +558,14 @@ placement removes.
 Area
 ----
 
-The 160 MIMO filters take 1.39 of the 5.91 mm² measured, and the two-stage
+The 160 MIMO filters take 1.39 of the 6.18 mm² measured, and the two-stage
 phase search takes 1.07 mm² (20 slices of 8 symbols, 53,532 µm² each), about
 ten times the Viterbi-Viterbi estimators. With 12-bit taps
 they took 1.58 mm², 80% of it in their 30 complex multiplies each (263 µm² per
 ``dsc_cmul`` of 10 by 12 bits), and the filters now use the upper 10 bits. The
-inverse and forward transforms follow (0.84 and 0.75 mm², scaled from a
+inverse and forward transforms follow (1.03 and 0.91 mm², scaled from a
 64-point slice), then the skew correction (0.52 mm²), the H_CD multiply
-(0.24 mm²), the demapper (0.14 mm²), the IQ correction and the rotations of
+(0.25 mm²), the demapper (0.14 mm²), the IQ correction and the rotations of
 frequency and carrier recovery (0.12 mm² each) and the Viterbi-Viterbi
 estimators (0.11 mm²).
 

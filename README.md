@@ -34,9 +34,10 @@ lock, CMA, decision-directed mode and carrier lock to tracking, and the
 top-level acquisition tests compare every clock step, sequencer and monitor
 status word and LLR word with the closed-loop acquisition model. The LLRs are
 zero from the block that enables the sequencer until carrier lock. At the
-full size the 16QAM equalizer does not yet follow the reference channel's
-polarization rotation in RDE, and the full-size runs are few (see the known
-issues).
+full size the RTL matches the models in both formats (LLR runs and the first
+20,000 cycles of acquisition from reset), and the full-size figures come from
+the bit-accurate models (see the known issues for what has not run at that
+size).
 
 | Feature | State |
 | --- | --- |
@@ -45,13 +46,13 @@ issues).
 | Front end: DC removal, fractional skew FIR, Gram-Schmidt IQ correction, gain control, IQ statistics | in `dsc_top`, tested |
 | CD compensation: framer, FFT, H_CD from the CD in use and δ, IFFT, deframer, spectrum port | in `dsc_top`, tested |
 | MIMO equalizer (`dsc_mimo`): four complex 15-tap T/2 FIRs with 10-bit taps, 2:1 decimation | in `dsc_top`, unit and top-level tests against the model |
-| Adaptation (`dsc_adapt`): CMA, DD-LMS (QPSK), RDE (16QAM), singularity re-seed, tap preload and snapshot | in `dsc_top`, unit and top-level tests against the model |
+| Adaptation (`dsc_adapt`): CMA, DD-LMS (QPSK), RDE and grid decisions (16QAM), singularity re-seed, tap preload and snapshot | in `dsc_top`, unit and top-level tests against the model |
 | Frequency recovery (`dsc_foe`): fourth-power estimator, smoothed tracking, NCO with preload | in `dsc_top`, unit and top-level tests against the model |
 | Carrier recovery (`dsc_cpr`): 16QAM gain, Viterbi-Viterbi, two-stage blind phase search, unwrapping across positions and words, slip track | in `dsc_top`, unit and top-level tests against the model |
 | Demapper (`dsc_demap`): QPSK and 16QAM max-log Gray LLRs, differential decoding, mode tag | in `dsc_top`, unit and top-level tests against the model |
 | Tone (`dsc_tone`): clock-tone matrices, coarse offset from the power centroid | in `dsc_top`, unit and top-level tests against the model |
 | Clock recovery (`dsc_timing`): tone-matrix phase detector, second-order loop, step port, lock, hold | in `dsc_top`, closed-loop tests through the ADC clock model |
-| CD estimator (`dsc_cd_est`): coarse and fine sweep through the CD datapath | in `dsc_top`, unit and top-level sweep tests against the model |
+| CD estimator (`dsc_cd_est`): coarse and fine sweep through the CD datapath, parabola refinement of the result | in `dsc_top`, unit and top-level sweep tests against the model |
 | Acquisition sequencer (`dsc_ctrl_seq`): states, timeouts, fallback, owned fields, loss of lock | in `dsc_top`, unit and top-level tests against the model, progress proof |
 | Monitor (`dsc_monitor`): SNR, EVM, LLR scale, residual offset, DGD and PDL, counters, tap snapshot | in `dsc_top`, unit and top-level tests against the model |
 
@@ -67,26 +68,30 @@ the RTL matches word for word at 16/256 in `make test`.
 | FFT against numpy.fft at N = 2048 | forward 3.72 LSB (6.75), inverse 0.99 LSB (1.5) | `make test-slow` |
 | CD output against the floating-point overlap-save filter, peak / rms | 1.25 / 0.38 LSB (bound 2.5 / 0.5) | `make test` |
 | LLR words of `dsc_top` equal to the model, QPSK: reference channel, gaps, commits, resets, ±3 GHz, re-seed, slips (14 cases) | every word equal | `make test` (`test_top_llr.py`) |
-| LLR words and mode tags equal to the model, 16QAM and QPSK to 16QAM round trips, gaps, resets (10 cases) | every word equal | `make test` (`test_top_16qam.py`) |
-| Clock steps, sequencer and monitor status and LLR words equal to the acquisition model: QPSK and 16QAM acquisition at 150 MHz, QPSK at +3 GHz, loss of lock by signal drop, firmware commit during acquisition | every word equal | `make test` (`test_top_seq.py`) |
-| Full-size QPSK run (`test_top_llr_full`) | every word equal, 45 s of simulation after a 31-minute build, on the tree before the two-level tick tree, the 10-bit MIMO taps and the nine-group phase search; not repeated since | `make test-slow` |
+| LLR words and mode tags equal to the model, 16QAM (radius error and grid decisions), QPSK to 16QAM round trips, gaps, resets (12 cases) | every word equal | `make test` (`test_top_16qam.py`) |
+| Clock steps, sequencer and monitor status and LLR words equal to the acquisition model: QPSK and 16QAM acquisition at 150 MHz, QPSK at +3 GHz, loss of lock by signal drop, polarization jump and phase jumps with the interrupt raised and cleared, timeouts with retry and fallback to the sweep, soft reset in `CLOCK` and `TRACK`, firmware commit during acquisition | every word equal (the first read after a soft reset is a known issue) | `make test` (`test_top_seq.py`); seed 2 and the sweep cases in `make test-slow` |
+| Full-size runs of `dsc_top` (P = 160, N = 2048): `test_top_llr_full` (QPSK, 1,364 cycles), `test_top_16qam_full` (reference channel and grid decisions, 1,169 and 1,170 cycles), `test_top_seq_full` (QPSK and 16QAM from reset under the reference channel, 20,073 and 20,083 cycles, bench dwells), `test_top_seq_targets_full` (16QAM, the first 20,048 cycles of the full-size target run, carrier lock at 19,711) | every LLR word, mode tag, clock step and status word equal to the models, on the design RTL that lands (build without inlining, 20 minutes; 32 to 55 s of simulation per 1,000 cycles) | `make test-slow` (`test_top_llr.py`, `test_top_16qam.py`, `test_top_full.py`) |
+| Full-size tone matrices and coarse offset at −3, 0 and +3 GHz and at ±25,000 ps/nm, RTL | every matrix and estimate equal to the model; estimates within one bin of the true offset (see the known issues for the centroid check) | `make test-slow` (`test_top_full.py`) |
+| Full-size clock lock at ±20 ppm, RTL | every step equal to the model, lock held, wander 0.012 and 0.013 symbol; run on the tree before the sweep refinement and the timing reset values by size, not repeated | `make test-slow` (`test_top_acq.py`) |
 | QPSK BER over pure AWGN through the whole chain model, matched-filter start taps, 37,856 bits per point | 114, 38 and 13 errors at 9, 10 and 11 dB, theory inside the 99 % interval (seed 11) | `make test` (`test_ber_chain.py`) |
 | QPSK BER over AWGN through the carrier-path models, 636,800 bits per point | 8.57e−4 at 10 dB (theory 7.83e−4, float chain 8.64e−4) | `make test` (`test_ber_qpsk.py`) |
-| DP-16QAM penalty against the floating-point chain at BER 1.2e−2, reference channel at 5,300 ps/nm, equalizer started from the matched filter by tap preload | 0.10 dB (99 % range −0.06 to 0.25) on seed 1, 0.08 dB on seed 11 (target 0.5 dB) | `make targets-16qam` |
-| The same from the center-spike start | 0.70 dB | `scripts/targets_16qam.py --start spike` |
-| DP-16QAM penalty at the full size, CMA kept after block 500 (RDE does not track the rotation there) | 0.73 dB (99 % range 0.53 to 0.90), target 0.5 dB, missed | `scripts/targets_16qam.py --size full --track cma` |
+| DP-16QAM penalty against the floating-point chain at BER 1.2e−2, whole reference channel at the full size, `EQ_CTRL.QAM_DD` set, both chains deciding on the 16QAM grid, matched-filter start; bit-accurate model, which the full-size RTL matched word for word in `test_top_16qam_full` | 0.27 dB (99 % range 0.09 to 0.45) on seed 1, 0.29 dB on seed 2 (target 0.5 dB); 0 quadrant changes in 940,480 symbols at 15.08 dB | `scripts/targets_16qam.py --size full --points 14 15 16` |
+| The same at 16/256 (reference channel at 5,300 ps/nm) | 0.05 dB (99 % range −0.11 to 0.21), seed 1 | `scripts/targets_16qam.py --points 13 14 15 16 17` |
+| 16/256 penalty from the center-spike start, radius error only (measured before `QAM_DD`, not repeated) | 0.70 dB | `scripts/targets_16qam.py --start spike --track rde` |
 | Cycle slips of the carrier path in 16QAM at 1 dB above threshold (14.79 dB, 200 kHz linewidth, 1 MHz residual offset) | 0 in 10,000,640 symbols (target at most 1 per 10^7) | `make targets-slips` |
-| Carrier lock from reset under the reference channel, CD provisioned, acquisition model | QPSK 18,678 cycles, 16QAM 23,798 cycles (target 40,000) | `make targets-acq` |
-| Carrier lock from reset, CD provisioned, full-size acquisition model, seed 1 | QPSK 19,711 cycles (target 40,000); 16QAM no lock within 40,000 cycles (missed) | `scripts/targets_acq.py --size full` |
-| Blind CD sweep over ±25,000 ps/nm at the full size, from the start of the sweep to clock lock, model | 49,450 cycles (budget 160,000), result within 250 ps/nm of a 25,000 ps/nm link | `scripts/sweep_time.py` |
-| Carrier lock from reset with the blind CD sweep, acquisition model | QPSK 59,638 cycles, 16QAM 126,198 cycles after one carrier timeout and a second sweep (target 200,000) | `make targets-acq` |
+| Carrier lock from reset under the reference channel, 16/256, acquisition model | CD provisioned: QPSK 18,678, 16QAM 23,798 cycles (target 40,000); blind sweep: QPSK 59,638, 16QAM 64,758 cycles (target 200,000); seed 1 | `make targets-acq` |
+| Carrier lock from reset under the whole reference channel at the full size, acquisition model, CD provisioned (target 40,000 cycles) | 16QAM 19,711 (seed 1) and 21,761 (seed 2); QPSK 19,711 (seed 1), no lock in 40,000 with seed 2 (missed) | `scripts/targets_acq.py --size full --seed S --case M:provisioned` |
+| The same with the blind CD sweep (target 200,000 cycles) | 16QAM 69,881, QPSK 68,861 (seed 1) | `scripts/targets_acq.py --size full --case M:sweep` |
+| Blind CD sweep over ±25,000 ps/nm at the full size, model, from the entry into `SWEEP` to `CLOCK` | 49,470 cycles (budget 160,000); results −17 to +1 ps/nm from links at +25,000 (two seeds), −25,000, 0, +20,170 and −10,160 ps/nm (bound 125) | `scripts/sweep_time.py --size full` |
+| The same at 16/256 | 41,140 to 41,250 cycles; errors +3, −26, −79, +58 ps/nm, and +146 ps/nm at −5,300 ps/nm with seed 2 (missed) | `scripts/sweep_time.py --size reduced` |
 | Width study: front end and CD widths at the 16QAM threshold | 0.009 dB of a 0.10 dB share | `make width-study` |
 | Width study: 10-bit MIMO taps in the closed loop | 0.05 dB in 16QAM, 0.00 dB in QPSK, of a 0.10 dB share | `make width-study` |
-| Width study: carrier recovery against the floating-point search in 16QAM | 0.17 dB of a 0.15 dB share (missed) | `make width-study` |
+| Width study: carrier recovery against the floating-point search in 16QAM, full size | 0.12 dB of a 0.15 dB share (−0.02 dB when its output is decided by the nearest point) | `make width-study` |
+| Width study: 10-bit phase-search trial entries | 0.00 dB in 16QAM | `make width-study` |
 | Sequencer leaves every state within its timeout (unbounded proof at small parameters) | proved | `make formal` |
-| Worst slack at the slow corner, 2.5 ns, every unit row of `syn/units.tsv` (37) | −201 ps in `dsc_cpr_bps` (missed, unbuffered fan-out of 1,025), +219 ps or more in every other unit (table in `doc/synthesis.rst`) | `make synth`, `make synth-<unit>` |
-| Area of every unit, scaled to full size | 5.91 mm², of which the MIMO filters 1.39 mm², the transforms 1.60 mm² and the phase search 1.17 mm² | `make synth` |
-| `.ci/run` on a clean clone restricted to two cores, cold ccache (target under 60 minutes) | 1,785 s: lint and elab 179 s, `make test` 1,016 s (304 passed, 3 expected failures, 3 unexpected passes), `make formal` 98 s, `make mutants` 490 s (34 killed, 7 proved or argued equivalent) | `.ci/run` under `taskset -c 0,1` |
+| Worst slack at the slow corner, 2.5 ns, every unit row of `syn/units.tsv` (37) | +197 ps in `dsc_adapt` (reduced size), +219 ps or more in every other unit; `dsc_cpr_bps` +363 ps after its level register was copied per symbol (table in `doc/synthesis.rst`) | `make synth`, `make synth-<unit>` |
+| Area of every unit, scaled to full size | 6.18 mm², of which the MIMO filters 1.39 mm², the transforms 1.94 mm² and the phase search 1.07 mm² | `make synth` |
+| `.ci/run` on a clean clone restricted to two cores, cold ccache, other jobs on the other cores (target under 60 minutes) | 2,405 s: lint and elab 203 s, `make test` 1,532 s (319 passed, 4 expected failures, 2 unexpected passes: `test_ber_qpsk` at 10 and 11 dB), `make formal` 96 s, `make mutants` 572 s (34 killed, 7 proved or argued equivalent) | `.ci/run` under `taskset -c 0,1` |
 
 ## Running the checks
 
@@ -131,99 +136,122 @@ and Python 3.11 with the packages in `dv/requirements.txt`.
 Each line is a missed target, a feature not built yet or a weakness found,
 with its reason.
 
-- At the full size the RDE does not follow the reference channel's
-  50 krad/s polarization rotation, so the bit-accurate 16QAM chain collapses
-  (BER 0.26 at 15 dB, 7.3e−3 with the rotation off). The taps are updated
-  once per word from 4 of 80 positions, five times more slowly per symbol
-  than at 16/256, and the floating-point RDE collapses the same way at that
-  rate. No step, gradient count or level setting rescues it. Staying in CMA
-  after block 500 converges at a penalty of 0.73 dB (99 % range 0.53 to
-  0.90, seed 1, `scripts/targets_16qam.py --size full --track cma`), above
-  the 0.5 dB target, so the full-size 16QAM penalty is missed.
-- The full-size 16QAM top-level run (`test_top_16qam_full`) and the P = 160
-  phase-search bench have not run, because their Verilator builds did not
-  finish in the time available, and the full-size QPSK run has not been
-  repeated since the tick tree, MIMO tap width and phase-search window
-  changed.
-- The 16QAM penalty holds with the matched filter loaded into the taps
-  before traffic. From the center spike it is 0.70 dB, because the
-  equalizer needs about 10,000 words at 16/256 to remove the out-of-band
-  noise that the spike passes. The sequencer does not load start taps, so
-  firmware must.
+- At the full size the 16QAM equalizer needs `EQ_CTRL.QAM_DD`, which firmware
+  sets with the 16QAM fields (`doc/adapt.rst`). With the radius error alone
+  the equalizer loses the 50 krad/s polarization rotation (BER 0.26 at
+  15 dB): the radius error's pull against crosstalk weakens as the gain
+  falls, and the gain falls as crosstalk grows. A commit of `QAM_DD` before
+  the CMA has converged is neither guarded nor tested.
+- The floating-point 16QAM reference decides on the grid with the carrier
+  phase of a first pass over the whole record, an ideal phase about 0.2 dB
+  stronger than the earlier radius-error reference. The full-size penalty
+  rests on two seeds and three points (14 to 16 dB), and the seed 2 interval
+  has no upper end within them.
+- The width-study trims of the adaptation (error 8 bits, gradient sum
+  18 bits, bank 20 bits), the phase bus (8 bits), the phase-search distance
+  clamp (127) and the front end and CD (about 0.24 mm² together) are measured
+  but not taken. The adaptation trims were measured with the radius error,
+  and the grid error of `QAM_DD` needs more than 8 bits (±726).
+- Folding the transforms' twiddle multiplies into `dsc_cmul` (three
+  products) made them larger: a 64-point forward slice went from 11,793 to
+  14,268 µm², the inverse from 13,151 to 16,099 µm² and one row stage from
+  11,033 to 18,347 µm², about 0.35 mm² more at full size. The four-product
+  form should come back for the transforms.
+- Full-size QPSK with the CD provisioned does not lock within 40,000 cycles
+  on the acquisition model with seed 2: every second `CARRIER` window counts
+  one slip (X and Y together, EVM 0.20), the state times out at 25,707 and
+  restarts. The cause has not been found. A record of 26,000 words of the
+  same seed locks at 19,711 cycles. The sweep cases ran for seed 1 only.
+- Full-size 16QAM acquisition depends on the firmware set's `FOE_CTRL`
+  0x4903 (a 512-word frequency window) and `QAM_DD`. With the reset 64-word
+  window the carrier recovery slips in every lock window, and a 1,024-word
+  window failed seed 2, so the margin is thin.
+- The full-size RTL matched the acquisition model over the first 20,048
+  cycles of the 16QAM target run with the CD provisioned (the firmware set
+  and channel record of `scripts/targets_acq.py`, carrier lock at 19,711
+  cycles in the RTL itself). QPSK was matched over 20,073 cycles with the
+  bench's shorter dwells and open slip limit only, not with the targets'
+  firmware set, and no sweep case has run on the full-size RTL, so those
+  full-size figures rest on the model with a weaker or no RTL match.
+- The full-size RTL sweep (`test_top_sweep_full`, about 60,000 words each)
+  has not run, and the full-size clock-lock and tone runs were made before
+  the sweep refinement and the size-dependent timing reset values. The
+  full-size sweep figures are model figures.
+- At 16/256 the sweep of a −5,300 ps/nm link ends 146 ps/nm from it with seed
+  2 (58 with seed 3), outside the 125 ps/nm of `doc/cd_est.rst`: the
+  energies at that size are noisy and the cost is skewed towards zero near
+  the size's CD reach.
+- The coarse offset is not shown to be within one bin of the true offset in
+  every window. Over the 64-block reset window at the full size the model's
+  estimate scatters by 1.5 to 1.6 bins rms at 14 dB, with its mean within
+  one bin. The top-level tone benches check each estimate against the
+  floating-point centroid of its own blocks (one bin) and the true offset
+  (three bins), not the one bin of the requirement. In the full-size RTL
+  runs the estimates were −96 and −95 bins at −3 GHz (true −96), 95 and 95
+  at +3 GHz (true 96) and −1 and 0 at 0 Hz, within one bin of the true
+  offset, but more than one bin from the centroid at ±3 GHz
+  (`test_top_tone_full`, expected failures; the RTL equals the model). The
+  window was halved from 128 blocks so that the coarse offset fits 640
+  cycles of the acquisition budget.
+- A read of `SEQ_STATE` whose setup is in the cycle after the write that
+  clears `CTRL.SRST` returns the value from before the reset
+  (`test_top_seq_soft_reset`, expected failure). The two register levels of
+  the tick tree bring the datapath reset three cycles after the write, not
+  in the cycle after it as `doc/interface.rst` states, and the register file
+  does not cover that gap.
+- The 16QAM penalty holds with the matched filter loaded into the taps before
+  traffic. From the center spike it was 0.70 dB with the radius error,
+  because the equalizer needs about 10,000 words at 16/256 to remove the
+  out-of-band noise that the spike passes. The sequencer does not load start
+  taps, so firmware must.
 - QPSK BER over pure AWGN through the chain model lies 1.2 to 1.8 times above
   theory at 9 to 11 dB on seeds 1 to 3, and theory falls outside the
   interval at four of those nine points. `test_ber_chain.py` runs seed 11,
   where it passes. The causes are the 28-symbol Viterbi-Viterbi window
   (about 1.16 times theory on the carrier path alone, `test_ber_qpsk.py`
   expected failure at 9 dB), DD-LMS gradient noise and the 15-tap cut.
-- The 16QAM RDE loop reaches 1.22 times the floating-point BER at its best
-  step (16 dB); the excess is attributed to the decimated, delayed gradient
-  and no fix is found.
+- In QPSK a 28-symbol Viterbi-Viterbi window slips about 8·10^−7 per symbol
+  over pure AWGN at 1 dB above the QPSK threshold (`test_floatchain_eq.py`,
+  expected failure).
 - The slip margin of the carrier recovery is thin: 5 slips per 10^7 symbols
   at the threshold itself, and 1 in 4·10^6 with a 20 MHz residual offset.
   `make targets-slips` models the carrier path alone, without the
   equalizer, the frequency recovery or the gain loop. A quarter-turn phase
-  excursion faster than the 36-symbol window is not counted as a slip.
+  excursion faster than the 36-symbol window is not counted as a slip, and a
+  constant residual offset of 80 MHz at the full size counts one false slip
+  in the model.
+- At the reset `DEMAP_SCALE` (0x040) a metric from −8 to 7 gives a zero LLR.
+  In the width study's 16QAM carrier path this costs 0.13 dB against
+  nearest-point decisions, above the demapper's 0.05 dB share.
 - The adaptation step grows with the square of the input level, so the
-  register value of `EQ_STEP` must follow `FE_GAIN` (`doc/adapt.rst`). At
-  `FE_GAIN` 0x2000 with `EQ_STEP` 0x0402 the 16QAM equalizer re-seeds
-  repeatedly and never locks.
+  register value of `EQ_STEP` must follow `FE_GAIN` (`doc/adapt.rst`).
 - With `FOE_CTRL.TRACK` set and `SMOOTH` 0 a single frequency estimate at
   16/256 can be more than 100 MHz off and the carrier recovery slips.
-  `SMOOTH` now resets to 4.
-- The acquisition figures are model figures. The full-size RTL has not been
-  matched with the acquisition model over 20,000 cycles. At the full size
-  16QAM with the CD provisioned declares no carrier lock within 40,000
-  cycles, because every lock window counts 2 to 12 carrier-recovery slips and
-  the reset slip limit of `SEQ_LOCK` is 0. The full-size sweep cases were not
-  run to lock (their channel record needs about 18 GB); QPSK is estimated at
-  about 70,000 cycles from a sweep run and a provisioned run. In the 16QAM sweep run at 16/256 the
-  carrier state timed out once and the sequencer swept again before it locked.
-- At 16/256 the timing detector scatters by about 5,500 units per block, so
-  the reset lock threshold never locks and the reset gains lose lock on one
-  of three DGD states. The reduced-size tests use `TIMING_CTRL`
-  0x0008_C501 and `TIMING_LOCK` 0x0010_4000. The full-size model locks at
-  ±20 ppm with the reset values; the full-size RTL loop is not run.
-- At 16/256 the sweep of a 0 ps/nm link ends at −250 ps/nm, outside the
-  125 ps/nm of `doc/cd_est.rst` (the RTL equals the model; the cost is
-  noisy at that size), and the narrow cost over 8 blocks cannot rank the
-  coarse candidates. At the full size both QPSK sweeps end one fine step
-  (250 ps/nm) from the link, on opposite sides.
-- One 64-block tone estimate at −3 GHz is 1.24 bins from the expected value
-  (`test_top_tone[minus_3ghz]`, expected failure). The reset offset window
-  at full size is 128 blocks (1,280 cycles), above the 1,000 cycles that the
-  acquisition budget gives the coarse offset.
-- Loss of lock by a large phase or polarization jump, counter saturation
-  and a second seed of the top-level acquisition tests are not tested. The
-  16QAM top-level tests check every LLR word but not the BER or RDE
-  convergence, because the runs are short.
-- In the width study the carrier recovery costs 0.17 dB in 16QAM against the
-  floating-point search, above its 0.15 dB share (`test_widths.py`, expected
-  failure); no width swept lowers it. The closed-loop tables were measured
-  with 12-bit MIMO taps. The trims of the adaptation error (8 bits), gradient
-  sum (18 bits), tap bank (20 bits), phase bus (8 bits), phase-search
-  trials (9 bits) and of the front end and CD are proposed, not taken.
-- `dsc_cpr_bps` misses 2.5 ns by 201 ps at the slow corner, so `make synth`
-  fails. Its 16QAM level register drives 1,025 loads without buffers before
-  placement; a copy of it per group of trials would bound the fan-out, and
-  was not tried. The rows of `doc/synthesis.rst` were run unit by unit
-  through the session, the transforms before their row counter was shared.
-  Broadcast fan-out is timed per slice only. `make pnr` is not written, and
-  no gate-level run has been made.
-- The two-stage phase search takes 1.17 mm² at full size, ten times the
-  Viterbi-Viterbi estimators, and its trial rotations are 12 bits where the
-  width study finds 9 enough.
+  `SMOOTH` resets to 4.
+- Counter saturation is tested at the unit level only (65,535 events per
+  run at the top level).
 - `dsc_adapt` keeps its input windows for `PH_DELAY` + 12 words, about
-  118,000 flip-flops at full size.
+  118,000 flip-flops at full size. Its worst path (+197 ps) is the step-shift
+  rounding constant, which drives 240 gradient sums through one unbuffered
+  gate before placement.
+- Broadcast fan-out is timed per slice only, and no gate-level run or
+  placement has been made (`make pnr` is not written).
 - The CI time relies on ccache: without it every top-level mutant is a whole
-  `dsc_top` build.
+  `dsc_top` build. Full-size Verilator builds are made without inlining
+  (`-fno-inline`), because with inlining the generated C++ of the folded
+  transforms and MIMO filters tripled and did not compile in the time
+  available; simulation is about half as fast.
 - Equivalent mutants: M19 (Yosys `equiv_*`), M26, M32, M33 and M39 (eqy)
   are proved; M06 and M28 are waived by argument. M36 left the table because
-  its line is gone (M43 replaces it), and M40 because its loop never ends
-  (M42 replaces it). `dsc_cpr_gain` has no mutant. M22 is labelled control
-  and M23 datapath in draw order, where their lines are datapath and control.
+  its line is gone (M43 replaces it), M40 because its loop never ends (M42
+  replaces it), and M08 because its line, the rounding bias of
+  `dsc_cd_hmul`, moved into `dsc_cmul` (M44 replaces it). `dsc_cpr_gain` has
+  no mutant. M22 is labelled control and M23 datapath in draw order, where
+  their lines are datapath and control.
 - Coverage is not measured, and the framer's no-loss proof is not built.
-- Tests run on one or two fixed seeds.
-- Repeated code remains between `dsc_fft` and `dsc_ifft`, the unit benches
-  of the carrier path (`tb_cpr`, `tb_demap`, `tb_foe`), several checkers, and
-  the FFT model and the width-study copy of it.
+- Most tests run on one or two fixed seeds.
+- Repeated code remains: the `duplicates` command lists 309 pairs in `rtl/`
+  and 113 in `dv/`, most of them alike in shape only (port lists, register
+  blocks). Among the identical runs are the FFT stage instances, the
+  framer and deframer checkers, the twin paths of `dsc_tone_centroid` and
+  `dsc_cpr`, and a few benches.
