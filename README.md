@@ -72,7 +72,7 @@ the RTL matches word for word at 16/256 in `make test`.
 | Clock steps, sequencer and monitor status and LLR words equal to the acquisition model: QPSK and 16QAM acquisition at 150 MHz, QPSK at +3 GHz, loss of lock by signal drop, polarization jump and phase jumps with the interrupt raised and cleared, timeouts with retry and fallback to the sweep, soft reset in `CLOCK` and `TRACK`, firmware commit during acquisition | every word equal (the first read after a soft reset is a known issue) | `make test` (`test_top_seq.py`); seed 2 and the sweep cases in `make test-slow` |
 | Full-size runs of `dsc_top` (P = 160, N = 2048): `test_top_llr_full` (QPSK, 1,364 cycles), `test_top_16qam_full` (reference channel and grid decisions, 1,169 and 1,170 cycles), `test_top_seq_full` (QPSK and 16QAM from reset under the reference channel, 20,073 and 20,083 cycles, bench dwells), `test_top_seq_targets_full` (16QAM, the first 20,048 cycles of the full-size target run, carrier lock at 19,711) | every LLR word, mode tag, clock step and status word equal to the models, on the design RTL that lands (build without inlining, 20 minutes; 32 to 55 s of simulation per 1,000 cycles) | `make test-slow` (`test_top_llr.py`, `test_top_16qam.py`, `test_top_full.py`) |
 | Full-size tone matrices and coarse offset at −3, 0 and +3 GHz and at ±25,000 ps/nm, RTL | every matrix and estimate equal to the model; estimates within one bin of the true offset (see the known issues for the centroid check) | `make test-slow` (`test_top_full.py`) |
-| Full-size clock lock at ±20 ppm, RTL | every step equal to the model, lock held, wander 0.012 and 0.013 symbol; run on the tree before the sweep refinement and the timing reset values by size, not repeated | `make test-slow` (`test_top_acq.py`) |
+| Full-size clock lock at ±20 ppm, RTL, 5,776 cycles | every step equal to the model, lock at words 1,323 and 1,283 and held | `make test-slow` (`test_top_acq.py`) |
 | QPSK BER over pure AWGN through the whole chain model, matched-filter start taps, 37,856 bits per point | 114, 38 and 13 errors at 9, 10 and 11 dB, theory inside the 99 % interval (seed 11) | `make test` (`test_ber_chain.py`) |
 | QPSK BER over AWGN through the carrier-path models, 636,800 bits per point | 8.57e−4 at 10 dB (theory 7.83e−4, float chain 8.64e−4) | `make test` (`test_ber_qpsk.py`) |
 | DP-16QAM penalty against the floating-point chain at BER 1.2e−2, whole reference channel at the full size, `EQ_CTRL.QAM_DD` set, both chains deciding on the 16QAM grid, matched-filter start; bit-accurate model, which the full-size RTL matched word for word in `test_top_16qam_full` | 0.27 dB (99 % range 0.09 to 0.45) on seed 1, 0.29 dB on seed 2 (target 0.5 dB); 0 quadrant changes in 940,480 symbols at 15.08 dB | `scripts/targets_16qam.py --size full --points 14 15 16` |
@@ -173,10 +173,11 @@ with its reason.
   bench's shorter dwells and open slip limit only, not with the targets'
   firmware set, and no sweep case has run on the full-size RTL, so those
   full-size figures rest on the model with a weaker or no RTL match.
-- The full-size RTL sweep (`test_top_sweep_full`, about 60,000 words each)
-  has not run, and the full-size clock-lock and tone runs were made before
-  the sweep refinement and the size-dependent timing reset values. The
-  full-size sweep figures are model figures.
+- The full-size RTL sweep (`test_top_sweep_full`, about 70,000 cycles and an
+  hour of simulation each) has not run, so the full-size sweep figures are
+  model figures. The full-size runs were built without
+  `rtl/sva/dsc_adapt_err_chk.sv`, a checker added after them; the design
+  RTL is the same.
 - At 16/256 the sweep of a −5,300 ps/nm link ends 146 ps/nm from it with seed
   2 (58 with seed 3), outside the 125 ps/nm of `doc/cd_est.rst`: the
   energies at that size are noisy and the cost is skewed towards zero near
