@@ -132,7 +132,8 @@ def rde_error(yr, yi, level, error_w=ERROR_W):
     return er, ei
 
 
-def dd_error(yr, yi, phi, level, error_w=ERROR_W):
+def _grid_error(yr, yi, phi, level, decide, error_w):
+    """Error against the decided point, rotated back by the carrier phase; decide() picks each axis."""
     yr = fixed.as_int(yr)
     yi = fixed.as_int(yi)
     a = ((fixed.as_int(phi) + 8) >> 4) % 256
@@ -140,8 +141,8 @@ def dd_error(yr, yi, phi, level, error_w=ERROR_W):
     s = SIN[a]
     vr = yr * c + yi * s
     vi = yi * c - yr * s
-    sr = np.where(vr >= 0, 1, -1)
-    si = np.where(vi >= 0, 1, -1)
+    sr = decide(vr)
+    si = decide(vi)
     ur = sr * level * c - si * level * s
     ui = sr * level * s + si * level * c
     if error_w == ERROR_W:
@@ -154,32 +155,20 @@ def dd_error(yr, yi, phi, level, error_w=ERROR_W):
         er = (((ur + 256) >> 9) - yr) >> -extra
         ei = (((ui + 256) >> 9) - yi) >> -extra
     return fixed.sat(er, error_w), fixed.sat(ei, error_w)
+
+
+def dd_error(yr, yi, phi, level, error_w=ERROR_W):
+    return _grid_error(yr, yi, phi, level, lambda v: np.where(v >= 0, 1, -1), error_w)
 
 
 def dd16_error(yr, yi, phi, level, error_w=ERROR_W):
     """Decision-directed error on the 16QAM grid of levels A and 3A, within +-726 at 12 bits."""
-    yr = fixed.as_int(yr)
-    yi = fixed.as_int(yi)
-    a = ((fixed.as_int(phi) + 8) >> 4) % 256
-    c = COS[a]
-    s = SIN[a]
-    vr = yr * c + yi * s
-    vi = yi * c - yr * s
     edge = 1022 * level
-    sr = np.where(vr >= 0, np.where(vr >= edge, 3, 1), np.where(vr < -edge, -3, -1))
-    si = np.where(vi >= 0, np.where(vi >= edge, 3, 1), np.where(vi < -edge, -3, -1))
-    ur = sr * level * c - si * level * s
-    ui = sr * level * s + si * level * c
-    if error_w == ERROR_W:
-        return ((ur + 256) >> 9) - yr, ((ui + 256) >> 9) - yi
-    extra = error_w - ERROR_W
-    if extra > 0:
-        er = (((ur << extra) + 256) >> 9) - (yr << extra)
-        ei = (((ui << extra) + 256) >> 9) - (yi << extra)
-    else:
-        er = (((ur + 256) >> 9) - yr) >> -extra
-        ei = (((ui + 256) >> 9) - yi) >> -extra
-    return fixed.sat(er, error_w), fixed.sat(ei, error_w)
+
+    def decide(v):
+        return np.where(v >= 0, np.where(v >= edge, 3, 1), np.where(v < -edge, -3, -1))
+
+    return _grid_error(yr, yi, phi, level, decide, error_w)
 
 
 def step_update(gradient, mu, shift=None, rounding_mode=fixed.ROUND_HALF_UP):
