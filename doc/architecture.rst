@@ -483,18 +483,20 @@ root word w" is word w of the numbering above. The constants are in
      - 7
    * - ``dsc_cpr`` (``CPR_LATENCY``, 28 + 2·D)
      - 30
-     - 32
+     - 42
    * - ``dsc_demap`` (``DEMAP_LATENCY``)
      - 6
      - 6
    * - chain, ADC word to LLR word (``CHAIN_LATENCY``)
      - 122
-     - 117
+     - 127
 
-D is the look-ahead of the carrier recovery window in words, ceil(4/(P/8))
-(``cpr.rst``). The test-only size 20/256 is built up to the CD compensation,
-where ``FE_LATENCY`` is 9 and ``CD_LATENCY`` is 58. The carrier recovery needs
-P/2 to be a multiple of four, so the chain after the CD is not built there.
+D is the look-ahead of the longest carrier recovery window in words,
+ceil(14/(P/8)) (``cpr.rst``), and does not depend on the window length
+selected in ``CPR_CTRL``. The test-only size 20/256 is built up to the CD
+compensation, where ``FE_LATENCY`` is 9 and ``CD_LATENCY`` is 58. The carrier
+recovery needs P/2 to be a multiple of four, so the chain after the CD is not
+built there.
 
 Because every unit advances on its own copy of the same tick, LLR word w is
 written to the demapper output registers by the tick of ADC word
@@ -522,13 +524,13 @@ word w first changes the taps that filter EQ word w + ``PH_DELAY`` + 18.
      - 16/256
    * - ``PH_DELAY``, EQ bus to phase bus
      - 37
-     - 39
+     - 49
    * - adaptation loop, ``PH_DELAY`` + 18
      - 55
-     - 57
+     - 67
    * - update tick of EQ word w, as root word
      - w + 126
-     - w + 121
+     - w + 131
    * - bank that filters EQ word w, ``B[n]`` of ``adapt.rst``
      - ``B[w + 71]``
      - ``B[w + 64]``
@@ -640,7 +642,7 @@ acquisition time are listed below. Timeouts and dwells are counted in hops.
      - 10
    * - owned change to the first LLR word that shows it, words
      - 10 + 3 + ``CHAIN_LATENCY`` = 135
-     - 10 + 6 + ``CHAIN_LATENCY`` = 133
+     - 10 + 6 + ``CHAIN_LATENCY`` = 143
    * - monitor window end to ``m_mon_valid``, ticks
      - 128
      - 128

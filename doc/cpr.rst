@@ -5,7 +5,8 @@ Carrier recovery
 positions are taken in groups of four, and every group gets one phase
 estimate from a sliding window of groups centred on it, which reaches into
 the neighbouring words on each side. In QPSK the estimate is the
-Viterbi-Viterbi estimate over seven groups. In 16QAM the symbols are first
+Viterbi-Viterbi estimate over 7, 15 or 29 groups, as ``CPR_CTRL.VV_WINDOW``
+selects. In 16QAM the symbols are first
 scaled by a gain that holds their mean power at that of the grid, and the
 estimate is found by a two-stage blind phase search (BPS) over nine groups:
 16 coarse trial phases over a quarter turn, then 8 fine trial phases around
@@ -22,25 +23,31 @@ that of ``foe.rst``. Every register changes only on a tick.
 Group size and window
 ---------------------
 
-The group size is four symbols. The Viterbi-Viterbi window is seven groups
-(28 symbols) and the BPS window nine groups (36 symbols). Four divides P/2 at
-both sizes, leaves two groups per word at the reduced size so that the
-parallel unwrapping is exercised there, and keeps the phase walk inside a
-group negligible for 100 kHz lasers. One estimate per four symbols cuts the
-angle computations to a quarter of one per symbol. A window of 28 symbols is
-near the best Viterbi-Viterbi averaging length for the reference linewidth
-at the QPSK threshold SNR. The BPS window is longer because the 16QAM
-metric is noisier per symbol. On the carrier input of the bit-accurate chain
+The group size is four symbols. The Viterbi-Viterbi window is 7, 15 or 29
+groups (28, 60 or 116 symbols), selected per word by ``VV_WINDOW``, and the BPS
+window is nine groups (36 symbols). Four divides P/2 at both sizes, leaves
+two groups per word at the reduced size so that the parallel unwrapping is
+exercised there, and keeps the phase walk inside a group negligible for
+100 kHz lasers. One estimate per four symbols cuts the angle computations to
+a quarter of one per symbol. A longer Viterbi-Viterbi window averages more
+noise and follows the laser phase more slowly, so the window length trades
+the BER and slip rate at the QPSK threshold against phase-noise tracking.
+The BPS window is longer than seven groups because the 16QAM metric is
+noisier per symbol. On the carrier input of the bit-accurate chain
 near the 16QAM threshold, nine groups gave a lower BER and fewer quadrant
 changes than seven, and eleven groups would have raised D at the reduced
 size.
 
 With NG = P/8 groups per word, group ``m`` of word ``w`` has the continuous
 index ``n = NG·w + m``, counted over the words the unit takes. The window of
-group ``n`` is groups ``n−H`` to ``n+H``, with ``H`` = 3 for Viterbi-Viterbi
-and ``H`` = 4 for BPS. It reaches ``D = ceil(4/NG)`` words ahead (1 at full
-size, 2 at the reduced size), so the estimate of a word is formed when the
-word ``D`` words later arrives.
+group ``n`` is groups ``n−H`` to ``n+H``. For BPS ``H`` is 4. For
+Viterbi-Viterbi ``H`` is 3, 7 or 14 for ``VV_WINDOW`` 0, 1, and 2 or 3, taken
+from the word that holds group ``n``, so the groups of one window may belong
+to words with different fields. The timing is set by the longest window,
+whatever the field: the unit reaches ``D = ceil(14/NG)`` words ahead (1 at
+full size, 7 at the reduced size), so the estimate of a word is formed when
+the word ``D`` words later arrives. The BPS window reaches ``DB =
+ceil(4/NG)`` words ahead (1 and 2).
 
 16QAM gain
 ----------
@@ -89,13 +96,35 @@ For every symbol ``z = zr + j·zi`` of the FOE output:
    ui = (2·sr·si + 128) >> 8                       −32736 .. 32736
 
 The group sum ``G[n]`` is the exact sum of ``u`` over the four symbols of the
-group. ``G`` of a word that is not valid is zero, and so is ``G`` of every
-word before the first valid word after reset. The window sum is negated,
-because the fourth power of a QPSK point lies at half a turn:
+group (18 bits). ``G`` of a word that is not valid is zero, and so is ``G`` of
+every word before the first valid word after reset. The window sum is
+negated, because the fourth power of a QPSK point lies at half a turn:
 
 .. code-block:: text
 
-   S[n] = −(G[n−3] + G[n−2] + ... + G[n+3])         21 bits
+   S[n] = −(G[n−H] + G[n−H+1] + ... + G[n+H])      23 bits
+
+with ``H`` of the word that holds group ``n``. ``|S|`` is at most
+29·130,944 = 3,797,376, below 2^22.
+
+The window sums are formed as differences of a running sum rather than by an
+adder tree per group. The unit keeps ``A``, the sum of ``G`` over every group
+up to the previous word, modulo 2^23, and forms for every group of a word
+
+.. code-block:: text
+
+   R[n] = (A + G[NG·w] + ... + G[n]) mod 2^23
+   S[n] = (R[n−H−1] − R[n+H]) mod 2^23              read as 23-bit signed
+
+which equals the sum above because ``|S|`` < 2^22. ``A`` and ``R`` of every
+group before the first word after reset are zero. The sums of a word's groups
+are a parallel prefix (Sklansky) of ``ceil(log2 NG)`` levels, so no chain of
+additions runs along the positions. Per polarization, component and word the
+window sums take 3·NG additions for the group sums, the prefix additions
+(40 at full size, 1 at the reduced size), NG additions of ``A`` and NG
+subtractions, and two 3-to-1 selections of 23 bits per group. At full size
+that is 140 additions and 40 selections per component, against 180 additions
+for the seven-group trees of sums and 620 for trees of 29 groups.
 
 ``S`` is brought to 12 bits as in ``foe.rst`` (``e = max(0, h − 10)``, ``x =
 Sr >> e``, ``y = Si >> e``) and its angle is found by the CORDIC of
@@ -301,9 +330,9 @@ group and word, in −512 to 511, at a fixed stage of the pipeline. Both
 estimators run on every word. The slot takes the BPS estimate for a word whose
 ``FORMAT`` (``DEMAP_CTRL.FORMAT``, loaded as under Fields) is 1 and the
 Viterbi-Viterbi estimate otherwise. The Viterbi-Viterbi estimate of a word is
-formed ``2 + D`` ticks before the BPS estimate of the same word and waits for
-it, so both reach the slot at the same stage and a change of format under
-traffic neither loses nor repeats a word. Across a change of format the
+formed ``1 + D`` ticks and the BPS estimate ``2·(D − DB)`` ticks before the
+word reaches the slot, and both wait for it there, so a change of format
+under traffic neither loses nor repeats a word. Across a change of format the
 windows of both estimators still contain the symbols of both words.
 
 Unwrapping
@@ -411,8 +440,9 @@ the unit takes a word with ``valid`` and ``first`` whose epoch differs from
 its own, and continuously in reset. The loaded fields travel with the word.
 ``FORMAT``, ``d`` and ``S`` of the word are used at the input, where the word
 is scaled and its gain update formed. ``d`` is used again when the word's
-symbols are sliced in either BPS stage, ``FORMAT`` when the word's estimates
-reach the slot and ``K`` when the word reaches the track.
+symbols are sliced in either BPS stage, ``VV_WINDOW`` when the word's groups
+are the centres of the Viterbi-Viterbi window sums, ``FORMAT`` when the word's
+estimates reach the slot and ``K`` when the word reaches the track.
 
 Registers
 ---------
@@ -428,10 +458,11 @@ Registers
    * - 0x1D0
      - ``CPR_CTRL``
      - RW sh
-     - 0x3
+     - 0x203
      - [3:0] ``TRACK_SHIFT``, gain shift ``K`` of the slip track, 2 to 4;
        [7:4] ``GAIN_SHIFT``, shift ``S`` of the 16QAM gain loop, 0 holds
-       the gain
+       the gain; [9:8] ``VV_WINDOW``, Viterbi-Viterbi window of 7 (0),
+       15 (1) or 29 (2 and 3) groups, read back as written
    * - 0x270
      - ``CPR_SLIP_COUNT``
      - RO dp
@@ -448,8 +479,8 @@ Timing
 ------
 
 The word taken at tick ``t`` is on ``m_cpr_*`` and ``m_ph_*`` at tick
-``t + 2·D + 28``, so the latency is 30 words at full size and 32 at the
-reduced size, in both formats.
+``t + 2·D + 28``, so the latency is 30 words at full size and 42 at the
+reduced size, in both formats and for every window length.
 
 The input stage scales the symbols of a 16QAM word by the gain. The gain
 loop takes the scaled word through the samples of the first symbol of each
@@ -463,15 +494,20 @@ looks up the table entry of the winner), the products of the rotation to the
 winner, its sums, fine trials,
 slicing, distances, fine group metrics (the newest word of the fine line),
 the shared window metric in two stages, and the minimum search in two stages
-with ``θ`` formed in the second. The coarse winners of a word are known when
-the word ``D`` words later enters the coarse line, and the fine window of a
-word is complete when the word ``D`` words later enters the fine line.
+with ``θ`` formed in the second, followed by ``2·(D − DB)`` delay stages
+(none at full size, 10 at the reduced size). The coarse winners of a word are known when
+the word ``DB`` words later enters the coarse line, and the fine window of a
+word is complete when the word ``DB`` words later enters the fine line.
 
 The Viterbi-Viterbi stages are: input, squares, clamp, squares, fourth power,
-group sums (the newest word of the group-sum line), the window sum in two
-stages, the leading-bit search, the shift, the CORDIC fold, five CORDIC stages
-of two iterations and the rounding to ``θ``, followed by ``2 + D`` delay
-stages.
+group sums, the prefix levels within blocks of eight groups, the remaining
+levels with the addition of ``A`` (the newest word of the running-sum line),
+the window difference, the leading-bit search, the shift, the CORDIC fold,
+five CORDIC stages of two iterations and the rounding to ``θ``, followed by
+``1 + D`` delay stages. The running-sum line holds ``2·D + 1`` words, and one
+more where ``D·NG`` = 14 (the reduced size), because the window of the first
+group of a word then reaches back to the last group of the word before the
+line.
 
 After the slot come the jumps, three prefix stages of two levels each, the
 quadrant and ``Φ`` with the products ``k·F``, the angles ``a[k]`` with the
@@ -480,7 +516,7 @@ clamp with the total phase.
 
 The phase word of EQ word ``w`` is therefore on the phase bus
 ``7 + 2·D + 28`` ticks after the EQ word was on the EQ bus: ``PH_DELAY`` of
-``dsc_adapt`` is 37 at full size and 39 at the reduced size.
+``dsc_adapt`` is 37 at full size and 49 at the reduced size.
 
 Ports
 -----

@@ -239,8 +239,8 @@ latency (``CHAIN_LATENCY``).
      - 122
      - 129
    * - 16/256
-     - 117
      - 127
+     - 137
 
 In cycles, when ADC word w + L is presented with ``s_adc_valid`` in cycle c,
 LLR word w is on the port with ``m_llr_valid`` high in cycle c + 3. No other
@@ -905,8 +905,9 @@ Carrier path configuration
    * - 0x1D0
      - ``CPR_CTRL``
      - RW sh
-     - 0x3
-     - [3:0] ``TRACK_SHIFT``, [7:4] ``GAIN_SHIFT``
+     - 0x203
+     - [3:0] ``TRACK_SHIFT``, [7:4] ``GAIN_SHIFT``, [9:8] ``VV_WINDOW``:
+       0 seven groups, 1 fifteen groups, 2 and 3 twenty-nine groups
    * - 0x1E0
      - ``DEMAP_CTRL``
      - RW sh
