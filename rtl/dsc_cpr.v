@@ -31,12 +31,14 @@ module dsc_cpr #(
   localparam SYMS = P / 2;
   localparam NG = SYMS / 4;
   localparam EW = `DSC_EQ_W;
-  localparam AHEAD = (3 + NG - 1) / NG;
+  localparam AHEAD = (14 + NG - 1) / NG;
+  localparam BPS_AHEAD = (4 + NG - 1) / NG;
   localparam LATENCY = 28 + 2 * AHEAD;
 
   // slots of the word along the pipeline, counted from the input register
-  localparam VV_SLOT = 17 + AHEAD;
-  localparam FINE_SLOT = 9 + AHEAD;
+  localparam VV_SLOT = 18 + AHEAD;
+  localparam FINE_SLOT = 9 + BPS_AHEAD;
+  localparam BPS_SLOT = 19 + 2 * BPS_AHEAD;
   localparam THETA_SLOT = 19 + 2 * AHEAD;
   localparam NCO_SLOT = THETA_SLOT + 4;
   localparam PHASE_SLOT = THETA_SLOT + 5;
@@ -52,6 +54,7 @@ module dsc_cpr #(
   reg [1:0] epoch_reg;
   reg [3:0] shift_reg;
   reg [3:0] gain_shift_reg;
+  reg [1:0] window_reg;
   reg format_reg;
   reg [8:0] level_reg;
 
@@ -62,12 +65,14 @@ module dsc_cpr #(
       epoch_reg      <= 2'd0;
       shift_reg      <= ctrl_word[3:0];
       gain_shift_reg <= ctrl_word[7:4];
+      window_reg     <= ctrl_word[9:8];
       format_reg     <= format_word[0];
       level_reg      <= level_word[8:0];
     end else if (tick && load) begin
       epoch_reg      <= s_foe_epoch;
       shift_reg      <= ctrl_word[3:0];
       gain_shift_reg <= ctrl_word[7:4];
+      window_reg     <= ctrl_word[9:8];
       format_reg     <= format_word[0];
       level_reg      <= level_word[8:0];
     end
@@ -84,6 +89,7 @@ module dsc_cpr #(
   reg [3:0] shift_d_reg[1:PHASE_SLOT];
   reg [THETA_SLOT:1] format_d_reg;
   reg [8:0] level_d_reg[1:FINE_SLOT];
+  reg [1:0] window_d_reg;
   reg [19:0] nco_d_reg[1:NCO_SLOT];
   reg [19:0] freq_d_reg[1:NCO_SLOT];
   integer s;
@@ -100,6 +106,7 @@ module dsc_cpr #(
       shift_d_reg[1] <= load ? ctrl_word[3:0] : shift_reg;
       format_d_reg <= {format_d_reg[THETA_SLOT-1:1], format_in};
       level_d_reg[1] <= level_in;
+      window_d_reg <= load ? ctrl_word[9:8] : window_reg;
       for (s = 2; s <= FINE_SLOT; s = s + 1) level_d_reg[s] <= level_d_reg[s-1];
       nco_d_reg[1]  <= s_foe_nco;
       freq_d_reg[1] <= s_foe_freq;
@@ -171,9 +178,10 @@ module dsc_cpr #(
       .clk    (clk),
       .rst    (rst),
       .tick   (tick),
-      .s_valid(valid_reg[1]),
-      .s_z    (x_d_reg[1]),
-      .m_theta(vv_x)
+      .s_valid (valid_reg[1]),
+      .s_z     (x_d_reg[1]),
+      .s_window(window_d_reg),
+      .m_theta (vv_x)
   );
 
   dsc_cpr_vv #(
@@ -182,9 +190,10 @@ module dsc_cpr #(
       .clk    (clk),
       .rst    (rst),
       .tick   (tick),
-      .s_valid(valid_reg[1]),
-      .s_z    (y_d_reg[1]),
-      .m_theta(vv_y)
+      .s_valid (valid_reg[1]),
+      .s_z     (y_d_reg[1]),
+      .s_window(window_d_reg),
+      .m_theta (vv_y)
   );
 
   always @(posedge clk) begin
@@ -198,9 +207,12 @@ module dsc_cpr #(
     end
   end
 
-  // blind phase search estimates
+  // blind phase search estimates, delayed to the slot where the
+  // viterbi-viterbi window reaches further ahead
   wire [NG*10-1:0] bps_x;
   wire [NG*10-1:0] bps_y;
+  wire [NG*10-1:0] bps_slot_x;
+  wire [NG*10-1:0] bps_slot_y;
 
   dsc_cpr_bps #(
       .SYMS(SYMS)
@@ -232,9 +244,33 @@ module dsc_cpr #(
       .m_theta     (bps_y)
   );
 
+  generate
+    if (THETA_SLOT > BPS_SLOT) begin : g_bps_delay
+      reg [NG*10-1:0] bps_x_d_reg[BPS_SLOT+1:THETA_SLOT];
+      reg [NG*10-1:0] bps_y_d_reg[BPS_SLOT+1:THETA_SLOT];
+
+      always @(posedge clk) begin
+        if (tick) begin
+          bps_x_d_reg[BPS_SLOT+1] <= bps_x;
+          bps_y_d_reg[BPS_SLOT+1] <= bps_y;
+          for (s = BPS_SLOT + 2; s <= THETA_SLOT; s = s + 1) begin
+            bps_x_d_reg[s] <= bps_x_d_reg[s-1];
+            bps_y_d_reg[s] <= bps_y_d_reg[s-1];
+          end
+        end
+      end
+
+      assign bps_slot_x = bps_x_d_reg[THETA_SLOT];
+      assign bps_slot_y = bps_y_d_reg[THETA_SLOT];
+    end else begin : g_bps_direct
+      assign bps_slot_x = bps_x;
+      assign bps_slot_y = bps_y;
+    end
+  endgenerate
+
   // estimator slot, selected by the format of the word
-  wire [NG*10-1:0] theta_x = format_d_reg[THETA_SLOT] ? bps_x : vv_x_d_reg[THETA_SLOT];
-  wire [NG*10-1:0] theta_y = format_d_reg[THETA_SLOT] ? bps_y : vv_y_d_reg[THETA_SLOT];
+  wire [NG*10-1:0] theta_x = format_d_reg[THETA_SLOT] ? bps_slot_x : vv_x_d_reg[THETA_SLOT];
+  wire [NG*10-1:0] theta_y = format_d_reg[THETA_SLOT] ? bps_slot_y : vv_y_d_reg[THETA_SLOT];
 
   // unwrapping
   wire [NG*14-1:0] phase_x;

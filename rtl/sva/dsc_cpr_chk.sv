@@ -57,7 +57,7 @@ module dsc_cpr_chk #(
 endmodule
 
 bind dsc_cpr dsc_pipe_chk #(
-    .LATENCY(28 + 2 * ((3 + P / 8 - 1) / (P / 8))),
+    .LATENCY(28 + 2 * ((14 + P / 8 - 1) / (P / 8))),
     .HOLD_W (1 + 2 * P * `DSC_EQ_W + P * `DSC_PH_W + 32 * 2)
 ) u_dsc_cpr_pipe_chk (
     .clk    (clk),
