@@ -35,8 +35,8 @@ from .seq import TRACK, SeqInputs, SeqModel
 from .timing import TimingModel
 from .tone import ToneModel, delta_ticks
 
-COMMIT_HOLD = {(16, 256): 127, (160, 2048): 129}
-CHAIN_LATENCY = {(16, 256): 117, (160, 2048): 122}
+COMMIT_HOLD = {(16, 256): 137, (160, 2048): 129}
+CHAIN_LATENCY = {(16, 256): 127, (160, 2048): 122}
 # root ticks between FE word w and the tick on which dsc_cd takes it
 FE_TO_CD = 10
 

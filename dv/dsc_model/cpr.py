@@ -12,11 +12,15 @@ PH_W = 12
 PHI_W = 14
 TRACK_W = 22
 GROUP = 4
-WINDOW_HALF = 3
+# groups each side of the Viterbi-Viterbi window for VV_WINDOW codes 0 to 3
+VV_HALVES = (3, 7, 14, 14)
+VV_WINDOW_RESET = 2
+# a set value replaces the half-window of the field (width study only)
+WINDOW_HALF = None
 BPS_HALF = 4
 CORDIC_Z = 14
 CORDIC_ITERATIONS = 10
-CTRL_RESET = 0x3
+CTRL_RESET = 0x203
 DEMAP_CTRL_RESET = 0
 DEMAP_LEVEL_RESET = 0x40
 FORMAT_16QAM = 1
@@ -41,9 +45,17 @@ def groups_per_word(P):
     return P // 2 // GROUP
 
 
+def vv_half(ctrl):
+    """Groups each side of the Viterbi-Viterbi window for a CPR_CTRL word."""
+    if WINDOW_HALF is not None:
+        return WINDOW_HALF
+    return VV_HALVES[fixed.field(ctrl, 8, 2)]
+
+
 def lookahead(P):
-    """Words D that the wider of the two windows reaches ahead of a word."""
-    return -(-max(WINDOW_HALF, BPS_HALF) // groups_per_word(P))
+    """Words D that the widest window of any VV_WINDOW code reaches ahead of a word."""
+    widest = max(VV_HALVES) if WINDOW_HALF is None else WINDOW_HALF
+    return -(-max(widest, BPS_HALF) // groups_per_word(P))
 
 
 def latency(P):
@@ -235,6 +247,7 @@ class Word:
     first: int
     epoch: int
     shift: int
+    vv_half: int
     format: int
     level: int
     nco: int
@@ -369,6 +382,7 @@ class CprModel:
     def _load(self, ctrl, demap_ctrl, demap_level):
         self.shift = fixed.field(ctrl, 0, 4)
         self.gain_shift = fixed.field(ctrl, 4, 4)
+        self.vv_half = vv_half(ctrl)
         self.format = fixed.field(demap_ctrl, 0, 1)
         self.level = fixed.field(demap_level, 0, 9)
 
@@ -377,7 +391,7 @@ class CprModel:
         coarse = np.zeros((self.groups, COARSE), dtype=np.int64)
         fine = np.zeros((self.groups, FINE), dtype=np.int64)
         winners = np.zeros(self.groups, dtype=np.int64)
-        return Word(0, 0, 0, 0, 0, 0, 0, 0, None, ((zero, zero), (zero, zero)), (coarse, coarse), (winners, winners), (fine, fine))
+        return Word(0, 0, 0, 0, 0, 0, 0, 0, 0, None, ((zero, zero), (zero, zero)), (coarse, coarse), (winners, winners), (fine, fine))
 
     def _window(self, values, centre, half):
         """Window sums of 2·half + 1 groups for the groups of word ``centre`` of the buffer."""
@@ -412,7 +426,8 @@ class CprModel:
     def _thetas(self, index, pol):
         """Viterbi-Viterbi and BPS estimates of buffer word ``index``."""
         span = [self.words[k] for k in range(index - self.ahead, index + self.ahead + 1)]
-        sums = [self._window([w.sums[pol][part] for w in span], self.ahead, WINDOW_HALF) for part in (0, 1)]
+        half = self.words[index].vv_half
+        sums = [self._window([w.sums[pol][part] for w in span], self.ahead, half) for part in (0, 1)]
         vv = estimate(-sums[0], -sums[1])
 
         winners = np.concatenate([w.winners[pol] for w in span])
@@ -466,7 +481,7 @@ class CprModel:
         )
         if valid:
             word = Word(
-                1, first, epoch, self.shift, self.format, self.level, nco, freq, symbols,
+                1, first, epoch, self.shift, self.vv_half, self.format, self.level, nco, freq, symbols,
                 tuple(group_sums(*z) for z in symbols),
                 tuple(coarse_metrics(*z, self.level) for z in symbols),
             )

@@ -454,7 +454,7 @@ class CarrierWidths:
     eq_w: int = 10            # EQ bus into the carrier recovery, DSC_EQ_W
     table_w: int = 10         # address of the derotation sine table
     group: int = 4            # symbols per CPR group
-    window_half: int = 3      # groups each side of the Viterbi-Viterbi window
+    window_half: int = cpr_unit.VV_HALVES[cpr_unit.VV_WINDOW_RESET]  # groups each side of the Viterbi-Viterbi window
     bps_half: int = 4         # groups each side of the phase-search window
     clamp: int = 255          # BPS distance clamp per component
     scale_w: int = 12         # demapper scale

@@ -19,7 +19,7 @@ P = int(os.environ.get("DSC_P", "16"))
 N = int(os.environ.get("DSC_N", "256"))
 MODE = os.environ.get("DSC_REGS_MODE", "top")
 # chain latency in words to the last built unit (CHAIN_LATENCY of architecture.rst)
-CHAIN_LATENCY_TABLE = {(160, 2048): 122, (16, 256): 117, (20, 256): 118}
+CHAIN_LATENCY_TABLE = {(160, 2048): 122, (16, 256): 127, (20, 256): 128}
 CHAIN_LATENCY = CHAIN_LATENCY_TABLE[(P, N)]
 
 ADDR = {r.name: r.addr for r in regs.register_table(P, N)}

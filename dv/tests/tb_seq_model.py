@@ -13,7 +13,7 @@ from dsc_tb.env import start_clock, value_of
 P = int(os.environ.get("DSC_P", "16"))
 N = int(os.environ.get("DSC_N", "256"))
 SEED = int(os.environ.get("DSC_SEED", "1"))
-COMMIT_HOLD = {16: 127, 160: 129}[P]
+COMMIT_HOLD = {16: 137, 160: 129}[P]
 
 CFG_PORTS = dict(
     ctrl="cfg_seq_ctrl",

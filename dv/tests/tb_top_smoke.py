@@ -13,7 +13,7 @@ N = int(os.environ.get("DSC_N", "256"))
 SEED = int(os.environ.get("DSC_SEED", "1"))
 
 # chain latency in words and commit lead, from the tables of architecture.rst and interface.rst
-CHAIN_LATENCY = {(16, 256): 117, (160, 2048): 122}[(P, N)]
+CHAIN_LATENCY = {(16, 256): 127, (160, 2048): 122}[(P, N)]
 LEAD = {(16, 256): 6, (160, 2048): 3}[(P, N)]
 
 ADDR_CTRL = 0x008

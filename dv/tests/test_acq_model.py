@@ -24,7 +24,7 @@ def test_disabled_sequencer_gives_the_chain_model():
     adc = adc_words(400)
     chain = ChainModel(P, N).run(adc, {0: regs})
     acq = AcqModel(P, N, regs).run(adc, len(adc), stop_at_track=False, keep=True)
-    assert len(acq.llr) == len(chain.llr) == 400 - 117
+    assert len(acq.llr) == len(chain.llr) == 400 - 127
     for index, mode, llr in acq.llr:
         assert mode == chain.mode[index]
         assert np.array_equal(llr, chain.llr[index]), index

@@ -3,7 +3,7 @@ import pytest
 from dsc_tb.runner import run
 
 # PH_DELAY of dsc_params.vh at each built size, and the module default
-TOP_DELAY = {16: 39, 160: 37}
+TOP_DELAY = {16: 49, 160: 37}
 DEFAULT_DELAY = 12
 
 

@@ -46,8 +46,8 @@ def test_vector_cordic_matches_scalar():
 
 @pytest.mark.parametrize("P", [16, 160])
 def test_latency_and_phase_delay(P):
-    assert cpr.lookahead(P) == {16: 2, 160: 1}[P]
-    assert cpr.ph_delay(P) == {16: 39, 160: 37}[P]
+    assert cpr.lookahead(P) == {16: 7, 160: 1}[P]
+    assert cpr.ph_delay(P) == {16: 49, 160: 37}[P]
     model = cpr.CprModel(P)
     rng = np.random.default_rng(1)
     _, words = qpsk_words(rng, np.zeros(P // 2 * 3), P)
@@ -82,7 +82,8 @@ def test_ramp_unwrapped_continuously(P, degrees_per_group):
     n = np.arange(P // 2 * words_count)
     phase = np.radians(degrees_per_group) / cpr.GROUP * n
     data, words = qpsk_words(rng, phase, P)
-    outputs = run(cpr.CprModel(P), words)
+    # the seven-group window, because 29 groups span more than a turn of the fourth power
+    outputs = run(cpr.CprModel(P, ctrl=3), words, ctrl=3)
     assert len(outputs) == words_count
     crossings = 0
     for index, out in enumerate(outputs):
@@ -168,13 +169,78 @@ def test_invalid_words_count_as_zero_in_window():
     assert len(first) == sum(valid)
 
 
+def direct_thetas(words, valid, codes, P):
+    """theta of every valid word from window sums taken straight over the group stream."""
+    groups = P // 8
+    sums_re, sums_im = [], []
+    for word, v in zip(words, valid):
+        if v:
+            re, im = cpr.group_sums(*word)
+        else:
+            re = im = np.zeros(groups, dtype=np.int64)
+        sums_re.append(re)
+        sums_im.append(im)
+    line_re = np.concatenate(sums_re)
+    line_im = np.concatenate(sums_im)
+    thetas = []
+    for w, (v, code) in enumerate(zip(valid, codes)):
+        if not v:
+            continue
+        half = {0: 3, 1: 7, 2: 14, 3: 14}[code]
+        total_re, total_im = [], []
+        for n in range(groups * w, groups * (w + 1)):
+            low, high = max(0, n - half), n + half + 1
+            total_re.append(line_re[low:high].sum())
+            total_im.append(line_im[low:high].sum())
+        thetas.append(cpr.estimate(-np.array(total_re), -np.array(total_im)))
+    return thetas
+
+
+@pytest.mark.parametrize("P", [16, 160])
+@pytest.mark.parametrize("codes", [(0, 0), (1, 1), (2, 2), (3, 3), (0, 2), (2, 1)])
+def test_window_field_lengths(P, codes):
+    """VV_WINDOW selects 7, 15 or 29 groups, from the block boundary on, across gaps and word edges."""
+    rng = np.random.default_rng(29 + P + 4 * codes[0] + codes[1])
+    count = 40 if P == 16 else 12
+    phase = np.cumsum(rng.normal(0.0, 0.03, P // 2 * count))
+    _, words = qpsk_words(rng, phase, P, noise=40.0)
+    valid = [int(rng.random() > 0.2) for _ in words]
+    valid[0] = 1
+    switch = count // 2
+    while not valid[switch]:
+        switch += 1
+    controls = [codes[0] << 8 | 3 if w < switch else codes[1] << 8 | 3 for w in range(count)]
+    model = cpr.CprModel(P, ctrl=controls[0])
+    assert model.latency == cpr.latency(P) == 28 + 2 * -(-14 // (P // 8))
+    zero = np.zeros(P // 2, dtype=np.int64)
+    outputs = []
+    epoch = 0
+    for w, (word, v) in enumerate(zip(words, valid)):
+        first = int(w == switch)
+        epoch = (epoch + first) % 4
+        outputs.append(model.step(v, first, epoch, word if v else (zero, zero), word if v else (zero, zero), 0, 0, controls[w]))
+    for _ in range(model.latency):
+        outputs.append(model.step(0, 0, epoch, (zero, zero), (zero, zero), 0, 0, controls[-1]))
+    seen = [o for o in outputs if o.valid]
+    expected = direct_thetas(words, valid, [c >> 8 & 3 for c in controls], P)
+    assert len(seen) == len(expected) == sum(valid)
+    for out, theta in zip(seen, expected):
+        for phi in out.unwrapped:
+            assert np.array_equal(((phi + 512) % 1024) - 512, theta)
+
+
+def test_window_reset_value():
+    assert cpr.CTRL_RESET >> 8 & 3 == cpr.VV_WINDOW_RESET == 2
+    assert cpr.vv_half(cpr.CTRL_RESET) == 14
+
+
 def test_reset_restarts_quadrant_and_track():
     rng = np.random.default_rng(23)
     n = np.arange(8 * 40)
     _, words = qpsk_words(rng, np.radians(9.0) / 4 * n, 16)
     model = cpr.CprModel(16)
     run(model, words)
-    model.reset(3)
+    model.reset()
     again = run(model, words)
     reference = cpr.CprModel(16)
     fresh = run(reference, words)

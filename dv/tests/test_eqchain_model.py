@@ -49,11 +49,11 @@ def record_symbols(records, pol):
 
 def test_timing_matches_unit_latencies():
     # chain latency to the CD output of architecture.rst, then MIMO 6, FOE 7,
-    # CPR 2·D + 28 of cpr.rst and demapper 6
+    # CPR 2·D + 28 with D = ceil(14/NG) and demapper 6
     reduced = eqchain.Timing(16, 256)
     assert reduced.cd_take == 66 + 1
-    assert reduced.ph_delay == 7 + 2 * 2 + 28 == 39
-    assert reduced.llr_tick == 66 + 6 + 7 + 32 + 6
+    assert reduced.ph_delay == 7 + 2 * 7 + 28 == 49
+    assert reduced.llr_tick == 66 + 6 + 7 + 42 + 6
     full = eqchain.Timing(160, 2048)
     assert full.cd_take == 73 + 1
     assert full.ph_delay == 7 + 2 * 1 + 28 == 37
@@ -63,7 +63,7 @@ def test_timing_matches_unit_latencies():
 def test_llr_count_follows_ticks():
     out = aligned_channel(300, seed=1)
     result = eqchain.ChainModel(P, N).run(out.adc, {0: regs()})
-    assert len(result.llr) == eqchain.Timing(P, N).llr_words(300) == 300 - 117
+    assert len(result.llr) == eqchain.Timing(P, N).llr_words(300) == 300 - 127
     assert np.array_equal(np.flatnonzero(result.first), np.arange(0, len(result.llr), 10))
     assert np.all(result.llr[:, :, 2:] == 0) and np.all(result.mode == 0)
 
@@ -86,11 +86,12 @@ def test_phase_word_belongs_to_its_eq_word():
     assert worst < 3.0, worst
 
 
-def test_tap_write_reaches_the_equalizer_three_ticks_later():
+@pytest.mark.parametrize("window, ahead", [(0, 2), (2, 7)])
+def test_tap_write_reaches_the_equalizer_three_ticks_later(window, ahead):
     out = aligned_channel(220, seed=3)
     model = eqchain.ChainModel(P, N)
     timing = model.timing
-    hold = {0: regs(EQ_CTRL=0)}
+    hold = {0: regs(EQ_CTRL=0, CPR_CTRL=window << 8 | 3)}
     base = model.run(out.adc, hold, trace=True)
     tick = timing.cd_take + 40
     half = (adapt.BANK_ONE // 2, 0)
@@ -102,10 +103,15 @@ def test_tap_write_reaches_the_equalizer_three_ticks_later():
     ]
     assert differs and differs[0] == tick + 3 - timing.cd_take
 
-    # the carrier window reaches three groups ahead, so the LLRs change two
-    # words earlier at this size
+    # the carrier window reaches 3 or 14 groups ahead, so the LLRs can change
+    # up to 2 or 7 words earlier at this size. A halved word moves the angle
+    # of a 29-group window by less than an LSB at its far end, so there the
+    # first change is only bounded.
     llr_differs = np.flatnonzero(np.any(base.llr != changed.llr, axis=(1, 2)))
-    assert llr_differs[0] == differs[0] - 2
+    if window == 0:
+        assert llr_differs[0] == differs[0] - ahead
+    else:
+        assert differs[0] - ahead <= llr_differs[0] < differs[0]
 
 
 def test_cma_then_dd_converge_on_aligned_channel():
