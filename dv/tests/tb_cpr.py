@@ -23,8 +23,10 @@ def with_noise_bits(rng, word, width):
     return word
 
 
-def ctrl_word(rng, shift):
-    return with_noise_bits(rng, shift, 4)
+def ctrl_word(rng, shift, window=None):
+    if window is None:
+        return with_noise_bits(rng, shift, 4)
+    return with_noise_bits(rng, shift | int(rng.integers(0, 16)) << 4 | window << 8, 10)
 
 
 def fields(rng, shift, qam16=None, level=None):
@@ -284,7 +286,7 @@ async def reset_in_traffic(dut):
         for _ in range(length):
             await bench.cycle(rst=1, cfg=fields(bench.rng, int(bench.rng.integers(1, 5)), qam16=0))
         await bench.word("carrier")
-        await bench.traffic(40, density=0.7, kind="carrier")
+        await bench.traffic(50, density=0.7, kind="carrier")
     await bench.flush()
     assert bench.compared >= 150
 
@@ -404,3 +406,47 @@ async def one_cycle_reset_after_slip(dut):
     await bench.traffic(40, density=0.8, kind="carrier", invalid=0.0)
     await bench.flush()
     assert bench.compared >= 70
+
+
+@cocotb.test()
+async def window_lengths(dut):
+    """Every VV_WINDOW code on a noisy wandering carrier with gaps and invalid words, entered by a reset in traffic."""
+    bench = CprBench(dut, SEED + 120)
+    await bench.start()
+    for code in (0, 1, 2, 3, 0):
+        # the previous code's words are still in flight when the reset comes
+        for _ in range(2):
+            await bench.cycle(rst=1, cfg=(ctrl_word(bench.rng, 3, code), 0, cpr.DEMAP_LEVEL_RESET))
+        bench.carrier = Carrier(bench.rng, noise=45.0)
+        bench.carrier.rate = np.radians(float(bench.rng.uniform(-1.5, 1.5))) / cpr.GROUP
+        bench.carrier.steps[int(bench.rng.integers(10, 30)) * SYMS + 2] = np.radians(35.0)
+        await bench.traffic(100, density=0.7, kind="carrier", invalid=0.15)
+    await bench.flush()
+    assert bench.compared >= 200
+
+
+@cocotb.test()
+async def window_switch_in_flight(dut):
+    """VV_WINDOW changes at new epochs under traffic, so one window holds groups of words with different codes."""
+    bench = CprBench(dut, SEED + 130, ctrl=3)
+    bench.carrier = Carrier(bench.rng, noise=40.0)
+    bench.carrier.rate = np.radians(0.8) / cpr.GROUP
+    await bench.start()
+    codes = []
+    while bench.ticks < 400:
+        if bench.gaps.random() >= 0.7:
+            await bench.cycle()
+            continue
+        valid = int(bench.rng.random() >= 0.1)
+        first = int(valid and bench.ticks % 10 == 0)
+        cfg = None
+        if first and bench.rng.random() < 0.7:
+            bench.epoch = (bench.epoch + 1) % 4
+            code = int(bench.rng.integers(0, 4))
+            codes.append(code)
+            cfg = (ctrl_word(bench.rng, 3, code), 0, cpr.DEMAP_LEVEL_RESET)
+        x = bench.carrier.word()
+        await bench.cycle(tick=1, valid=valid, first=first, x=x, y=(x[0], -x[1]), nco=0, freq=0, cfg=cfg)
+    await bench.flush()
+    assert set(codes) == {0, 1, 2, 3}, f"codes {codes}"
+    assert bench.compared >= 300

@@ -15,6 +15,8 @@ CASES = [
     "format_switch",
     "back_to_back_slips",
     "one_cycle_reset_after_slip",
+    "window_lengths",
+    "window_switch_in_flight",
 ]
 
 
