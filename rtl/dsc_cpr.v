@@ -175,9 +175,9 @@ module dsc_cpr #(
   dsc_cpr_vv #(
       .SYMS(SYMS)
   ) u_vv_x (
-      .clk    (clk),
-      .rst    (rst),
-      .tick   (tick),
+      .clk     (clk),
+      .rst     (rst),
+      .tick    (tick),
       .s_valid (valid_reg[1]),
       .s_z     (x_d_reg[1]),
       .s_window(window_d_reg),
@@ -187,9 +187,9 @@ module dsc_cpr #(
   dsc_cpr_vv #(
       .SYMS(SYMS)
   ) u_vv_y (
-      .clk    (clk),
-      .rst    (rst),
-      .tick   (tick),
+      .clk     (clk),
+      .rst     (rst),
+      .tick    (tick),
       .s_valid (valid_reg[1]),
       .s_z     (y_d_reg[1]),
       .s_window(window_d_reg),

@@ -248,8 +248,12 @@ module dsc_cpr_vv #(
         if (tick) code_group_reg <= code_reg[CODE_DEPTH];
       end
 
-      wire short_window = code_group_reg == 2'd0;
-      wire medium_window = code_group_reg == 2'd1;
+      wire short_window;
+      wire medium_window;
+
+      assign short_window  = code_group_reg == 2'd0;
+      assign medium_window = code_group_reg == 2'd1;
+
       wire signed [S_W-1:0] top_sel_re = short_window ? top_re[0] : medium_window ? top_re[1] : top_re[2];
       wire signed [S_W-1:0] top_sel_im = short_window ? top_im[0] : medium_window ? top_im[1] : top_im[2];
       wire signed [S_W-1:0] bottom_sel_re = short_window ? bottom_re[0] : medium_window ? bottom_re[1] : bottom_re[2];
