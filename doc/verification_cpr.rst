@@ -156,6 +156,17 @@ Tests
      - a staircase that is counted as a slip, a reset of one cycle, a valid
        word in the next cycle and 40 more words
      - the counts and the outputs restart from their reset values
+   * - ``window_lengths``
+     - QPSK with noise of 45 LSB on a slow ramp with one step of 35 degrees,
+       100 words at 70 % with 15 % invalid words for each ``VV_WINDOW`` code
+       0, 1, 2, 3 and 0 again, each code entered by a reset of two cycles
+       while the words of the previous code are in flight
+     - at least 200 words compared
+   * - ``window_switch_in_flight``
+     - QPSK with noise of 40 LSB on a slow ramp, a random ``VV_WINDOW`` code
+       at 70 % of the first words, 400 ticks at 70 % with 10 % invalid
+       words, so one window holds groups of words with different codes
+     - every code loaded, at least 300 words compared
 
 The 160-sample build (``test_cpr_160``) runs the same module with seed 1 and
 is marked ``slow``.
@@ -351,8 +362,11 @@ Mutants
      - Rows
      - Killed by
    * - ``dsc_cpr``
-     - M22, M23
+     - M23, M45, M46
      - ``test_cpr.py::test_cpr_16``
+   * - ``dsc_cpr``
+     - M47
+     - ``test_cpr.py::test_cpr_160``
    * - ``dsc_foe``
      - M24
      - ``test_foe.py::test_foe_16``
@@ -361,8 +375,12 @@ Mutants
      - ``test_demap.py::test_demap_16``
 
 The draw labelled M22 as control and M23 as datapath, in draw order. By
-their lines M22 is in the group sums (datapath) and M23 in the quadrant
-register (control).
+its line M23 is in the quadrant register (control). M22, in the group sums,
+left the table when the window sums became differences of running sums, and
+M45 replaces it. M46 and M47 were drawn from ``dsc_cpr_vv.v`` for the window
+length field. M47 is in the prefix levels across blocks of eight groups,
+which exist only where a word holds more than eight groups, so its test is
+the 160-sample build.
 
 Known issues
 ------------

@@ -232,9 +232,11 @@ module dsc_cpr_vv #(
         localparam BOTTOM = CENTER - HALF - 1;
         localparam BOTTOM_WORD = WORDS - 1 - BOTTOM / NG;
 
-        // running sums written before the reset count as zero
-        assign top_re[h] = written_reg[TOP_WORD] ? line_re_reg[TOP_WORD][TOP%NG] : {S_W{1'b0}};
-        assign top_im[h] = written_reg[TOP_WORD] ? line_im_reg[TOP_WORD][TOP%NG] : {S_W{1'b0}};
+        // Running sums written before the reset count as zero. Only the older
+        // operand is masked, because the newer one of a word that leaves
+        // valid was always written after the reset.
+        assign top_re[h] = line_re_reg[TOP_WORD][TOP%NG];
+        assign top_im[h] = line_im_reg[TOP_WORD][TOP%NG];
         assign bottom_re[h] = written_reg[BOTTOM_WORD] ? line_re_reg[BOTTOM_WORD][BOTTOM%NG] : {S_W{1'b0}};
         assign bottom_im[h] = written_reg[BOTTOM_WORD] ? line_im_reg[BOTTOM_WORD][BOTTOM%NG] : {S_W{1'b0}};
       end
