@@ -362,7 +362,7 @@ Mutants
      - Rows
      - Killed by
    * - ``dsc_cpr``
-     - M23, M45, M46
+     - M23, M45 (M48 is equivalent, see the waivers)
      - ``test_cpr.py::test_cpr_16``
    * - ``dsc_cpr``
      - M47
@@ -378,9 +378,13 @@ The draw labelled M22 as control and M23 as datapath, in draw order. By
 its line M23 is in the quadrant register (control). M22, in the group sums,
 left the table when the window sums became differences of running sums, and
 M45 replaces it. M46 and M47 were drawn from ``dsc_cpr_vv.v`` for the window
-length field. M47 is in the prefix levels across blocks of eight groups,
-which exist only where a word holds more than eight groups, so its test is
-the 160-sample build.
+length field. M46 survived: it changed the reset mask of the newer operand of
+a window difference, which can act only on words that are not valid. The
+mask was removed as redundant, so M46 left the table with its line, and M48
+replaces it. M48 widens a sign replication that is cut back to the same
+bits, and is proved equivalent. M47 is in the prefix levels across blocks of
+eight groups, which exist only where a word holds more than eight groups, so
+its test is the 160-sample build.
 
 Known issues
 ------------
