@@ -116,8 +116,8 @@ up to the previous word, modulo 2^23, and forms for every group of a word
    R[n] = (A + G[NG·w] + ... + G[n]) mod 2^23
    S[n] = (R[n−H−1] − R[n+H]) mod 2^23              read as 23-bit signed
 
-which equals the sum above because ``|S|`` < 2^22. ``A`` and ``R`` of every
-group before the first word after reset are zero. The sums of a word's groups
+which equals the sum above because ``|S|`` < 2^22. Reset clears ``A``, and
+``R`` of every group taken before the reset counts as zero. The sums of a word's groups
 are a parallel prefix (Sklansky) of ``ceil(log2 NG)`` levels, so no chain of
 additions runs along the positions. Per polarization, component and word the
 window sums take 3·NG additions for the group sums, the prefix additions
