@@ -10,7 +10,7 @@ size_n = $(word 2,$(subst _, ,$(1)))
 
 TOP_SOURCES = $(shell $(PYTHON) scripts/filelist.py dsc_top)
 
-.PHONY: all lint lint-verilator lint-slang elab test test-slow formal width-study targets-16qam targets-slips targets-acq chain-loss mutants synth synth-units clean
+.PHONY: all lint lint-verilator lint-slang elab test test-slow formal width-study targets-16qam targets-slips targets-slips-chain targets-acq vv-window chain-loss mutants synth synth-units clean
 
 all: lint elab test
 
@@ -84,6 +84,25 @@ targets-16qam:
 targets-slips:
 	@mkdir -p $(BUILD)
 	$(PYTHON) scripts/targets_slips.py --out $(BUILD)/targets_slips.json
+	$(PYTHON) scripts/targets_slips.py --modulation qpsk --out $(BUILD)/targets_slips_qpsk.json
+
+# whole chain model at full size, QPSK and 16QAM, 10^7 symbols each after lock
+targets-slips-chain:
+	@mkdir -p $(BUILD)
+	$(PYTHON) scripts/targets_slips_chain.py --jobs $(JOBS) --out $(BUILD)/targets_slips_chain.json
+
+# QPSK BER and carrier-path slips for every VV_WINDOW length
+vv-window:
+	@mkdir -p $(BUILD)
+	$(PYTHON) scripts/vv_window.py --window 2 --jobs $(JOBS) --out $(BUILD)/vv_window_2.json
+	$(PYTHON) scripts/vv_window.py --window 1 0 --words 8000 --no-float --jobs $(JOBS) --out $(BUILD)/vv_window_01.json
+	@set -e; for window in 0 1 2; do \
+	  json=$(BUILD)/vv_window_slips_$$window.json; \
+	  rm -f $$json; \
+	  $(PYTHON) scripts/targets_slips.py --modulation qpsk --window $$window --out $$json || \
+	    echo "VV_WINDOW $$window over the slip limit"; \
+	  test -s $$json || { echo "VV_WINDOW $$window: no result"; exit 1; }; \
+	done
 
 targets-acq:
 	@mkdir -p $(BUILD)

@@ -22,6 +22,7 @@ CHUNK_GROUPS = 1 << 16
 MARGIN = 2 * cpr.BPS_HALF
 CHECK_WORDS = 400
 FLOAT_POINTS = (13.0, 13.5, 14.0, 14.5)
+QPSK_AMPLITUDE = 128.0
 FLOAT_SYMBOLS = 100_000
 
 
@@ -41,6 +42,23 @@ def received(rng, count, esn0_db, phase):
     re = np.clip(np.round(noisy.real), -511, 511).astype(np.int64)
     im = np.clip(np.round(noisy.imag), -511, 511).astype(np.int64)
     return bits, re, im
+
+
+def received_qpsk(rng, count, esn0_db, phase):
+    """QPSK on the carrier at the CPR input, components of QPSK_AMPLITUDE, rounded to the EQ bus."""
+    bits = rng.integers(0, 2, (count, 2)).astype(np.uint8)
+    signal = ((1 - 2.0 * bits[:, 0]) + 1j * (1 - 2.0 * bits[:, 1])) * np.exp(1j * phase)
+    sigma = math.sqrt(1.0 / 10.0 ** (esn0_db / 10.0))
+    noisy = QPSK_AMPLITUDE * (signal + sigma * (rng.standard_normal(count) + 1j * rng.standard_normal(count)))
+    re = np.clip(np.round(noisy.real), -511, 511).astype(np.int64)
+    im = np.clip(np.round(noisy.imag), -511, 511).astype(np.int64)
+    return bits, re, im
+
+
+def vv_theta(re, im, half):
+    """theta of every group of a continuous run of valid words, as CprModel forms the Viterbi-Viterbi estimate."""
+    sum_re, sum_im = cpr.group_sums(re, im)
+    return cpr.estimate(-window(sum_re, half), -window(sum_im, half))
 
 
 def window(values, half):
@@ -82,27 +100,34 @@ def unwrapped(theta):
     return theta + 1024 * np.cumsum(cpr.jumps(theta, None))
 
 
-def self_check(rng, esn0_db):
-    """The vectorized search must equal CprModel word by word on a run of valid 16QAM words."""
+def self_check(rng, esn0_db, modulation="16qam", code=cpr.VV_WINDOW_RESET):
+    """The vectorized estimate must equal CprModel word by word on a run of valid words."""
     P = 160
     syms = P // 2
     count = CHECK_WORDS * syms
-    _, re, im = received(rng, count, esn0_db, carrier(rng, count, 20e6))
-    phi = unwrapped(bps_theta(re, im, LEVEL)) % (1 << cpr.PHI_W)
-    ctrl = cpr.CTRL_RESET
-    model = cpr.CprModel(P, ctrl, cpr.FORMAT_16QAM, LEVEL)
+    phase = carrier(rng, count, 20e6)
+    ctrl = cpr.CTRL_RESET & ~0x300 | code << 8
+    if modulation == "qpsk":
+        _, re, im = received_qpsk(rng, count, esn0_db, phase)
+        phi = unwrapped(vv_theta(re, im, cpr.VV_HALVES[code])) % (1 << cpr.PHI_W)
+        fmt = 0
+    else:
+        _, re, im = received(rng, count, esn0_db, phase)
+        phi = unwrapped(bps_theta(re, im, LEVEL)) % (1 << cpr.PHI_W)
+        fmt = cpr.FORMAT_16QAM
+    model = cpr.CprModel(P, ctrl, fmt, LEVEL)
     zero = np.zeros(syms, dtype=np.int64)
     seen = []
     for tick in range(CHECK_WORDS + model.latency):
         valid = int(tick < CHECK_WORDS)
         span = slice(tick * syms, (tick + 1) * syms)
         x = (re[span], im[span]) if valid else (zero, zero)
-        out = model.step(valid, 0, 0, x, x, 0, 0, ctrl, cpr.FORMAT_16QAM, LEVEL)
+        out = model.step(valid, 0, 0, x, x, 0, 0, ctrl, fmt, LEVEL)
         if out.valid:
             seen.append(out.unwrapped[0])
     seen = np.concatenate(seen)
     if seen.size != phi.size or not np.array_equal(seen, phi):
-        raise SystemExit("FAIL: the vectorized search differs from CprModel")
+        raise SystemExit("FAIL: the vectorized estimate differs from CprModel")
 
 
 def slips_against_carrier(phi, phase):
@@ -124,13 +149,17 @@ def detector_slips(phi, P, shift):
     return sum(track.follow(wrapped[w * groups : (w + 1) * groups], shift) for w in range(words))
 
 
-def bit_errors(bits, re, im, phi, phase_phi):
+def bit_errors(bits, re, im, phi, phase_phi, modulation="16qam"):
     """Bit errors after the model's rotation, with the quadrant of the true carrier removed."""
     r = ((phi + 2) >> 2) % 1024
     per_symbol = np.repeat(r, cpr.GROUP)
     count = per_symbol.size
     out_re, out_im = foe.rotate(re[:count], im[:count], per_symbol)
     turn = np.repeat(phase_phi, cpr.GROUP)
+    if modulation == "qpsk":
+        points = (out_re + 1j * out_im) * 1j**turn
+        decided = np.stack([points.real < 0, points.imag < 0], axis=1).astype(np.uint8)
+        return int(np.count_nonzero(decided != bits[:count])), decided.size
     points = (out_re + 1j * out_im) * 1j**turn / (LEVEL * math.sqrt(10.0))
     decided = channel.hard_decision(points, "16qam")
     return int(np.count_nonzero(decided != bits[:count])), decided.size
@@ -158,27 +187,39 @@ def main():
     parser.add_argument("--esn0", type=float, default=None, help="Es/N0 in dB instead of 1 dB above the float threshold")
     parser.add_argument("--size", type=int, default=160, help="P for the slip detector's words")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--modulation", choices=("16qam", "qpsk"), default="16qam")
+    parser.add_argument("--window", type=int, choices=range(4), default=cpr.VV_WINDOW_RESET,
+                        help="CPR_CTRL.VV_WINDOW in QPSK")
     parser.add_argument("--out", default="build/targets_slips.json")
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
     began = time.time()
-    self_check(rng, 15.0)
-    print(f"vectorized search equals CprModel over {CHECK_WORDS} words", flush=True)
+    qpsk = args.modulation == "qpsk"
+    self_check(rng, 9.0 if qpsk else 15.0, args.modulation, args.window)
+    print(f"vectorized estimate equals CprModel over {CHECK_WORDS} words", flush=True)
 
-    threshold = float_threshold(rng) if args.esn0 is None else None
+    if qpsk:
+        # theory reaches the threshold BER at 20·log10(2.2571) dB
+        threshold = 20.0 * math.log10(2.2571)
+    else:
+        threshold = float_threshold(rng) if args.esn0 is None else None
     esn0_db = args.esn0 if args.esn0 is not None else threshold + 1.0
     per_pol = int(math.ceil(args.symbols / 2 / (4 * args.size)) * 4 * args.size)
     shift = cpr.CTRL_RESET & 0xF
     total = {"symbols": 0, "slips": 0, "quadrant_steps": 0, "detector": 0, "errors": 0, "bits": 0}
     for pol in range(2):
         phase = carrier(rng, per_pol, args.offset)
-        bits, re, im = received(rng, per_pol, esn0_db, phase)
-        phi = unwrapped(bps_theta(re, im, LEVEL))
+        if qpsk:
+            bits, re, im = received_qpsk(rng, per_pol, esn0_db, phase)
+            phi = unwrapped(vv_theta(re, im, cpr.VV_HALVES[args.window]))
+        else:
+            bits, re, im = received(rng, per_pol, esn0_db, phase)
+            phi = unwrapped(bps_theta(re, im, LEVEL))
         slips, steps = slips_against_carrier(phi, phase)
         centre = phase[cpr.GROUP // 2 :: cpr.GROUP][: phi.size]
         quarter = np.round((phi * (2.0 * math.pi / 4096.0) - centre) / (math.pi / 2.0)).astype(np.int64)
-        errors, trials = bit_errors(bits, re, im, phi, quarter)
+        errors, trials = bit_errors(bits, re, im, phi, quarter, args.modulation)
         detected = detector_slips(phi, args.size, shift)
         for key, value in (("symbols", per_pol), ("slips", slips), ("quadrant_steps", steps),
                            ("detector", detected), ("errors", errors), ("bits", trials)):
@@ -188,11 +229,12 @@ def main():
 
     rate = total["slips"] / total["symbols"]
     print(f"{total['slips']} slips in {total['symbols']} symbols at {esn0_db:.2f} dB"
-          f" (float threshold {threshold if threshold is None else round(threshold, 2)} dB),"
+          f" ({args.modulation}, threshold {threshold if threshold is None else round(threshold, 2)} dB),"
           f" rate {rate:.2e} (limit {SLIP_LIMIT:g}), detector {total['detector']},"
           f" BER {total['errors'] / total['bits']:.3e}")
     Path(args.out).parent.mkdir(parents=True, exist_ok=True)
-    Path(args.out).write_text(json.dumps({"esn0_db": esn0_db, "float_threshold_db": threshold,
+    Path(args.out).write_text(json.dumps({"modulation": args.modulation, "window": args.window if qpsk else None,
+                                          "esn0_db": esn0_db, "threshold_db": threshold,
                                           "offset_hz": args.offset, "linewidth_hz": LINEWIDTH_HZ,
                                           "level": LEVEL, "size": args.size, **total}, indent=1))
     failed = []

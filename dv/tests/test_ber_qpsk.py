@@ -15,11 +15,8 @@ ESN0_DB = [9.0, 10.0, 11.0]
 # Es/N0 of the 1.2e-2 pre-FEC threshold in QPSK, plus 1 dB
 SLIP_ESN0_DB = 8.07
 SLIP_LIMIT = 1e-7
-VV_PENALTY = (
-    "known issue: the phase noise of the 28-symbol Viterbi-Viterbi window raises the QPSK BER "
-    "above Q(sqrt(Es/N0)) by 10 to 20 percent at Es/N0 of 9 to 11 dB"
-)
-
+# symbols of the Viterbi-Viterbi window at the reset CPR_CTRL
+WINDOW_SYMBOLS = cpr.GROUP * (2 * cpr.vv_half(cpr.CTRL_RESET) + 1)
 
 
 @functools.lru_cache(maxsize=None)
@@ -74,7 +71,6 @@ def error_count(bits, decided):
     return int(np.count_nonzero(bits[:, kept] != decided[:, kept])), bits[:, kept].size
 
 
-@pytest.mark.xfail(strict=False, raises=AssertionError, reason=VV_PENALTY)
 @pytest.mark.parametrize("esn0_db", ESN0_DB)
 def test_carrier_path_qpsk_ber_matches_theory(esn0_db):
     """Bit-accurate FOE, CPR and demapper against Q(sqrt(Es/N0)), Clopper-Pearson 99 %."""
@@ -92,7 +88,7 @@ def test_carrier_path_qpsk_ber_matches_float_chain(esn0_db):
     bits, decided, received, slips = carrier_path(esn0_db)
     assert slips == 0
     errors, trials = error_count(bits, decided)
-    phase = floatchain.viterbi_viterbi(received, 28)
+    phase = floatchain.viterbi_viterbi(received, WINDOW_SYMBOLS)
     float_bits = floatchain.decided_bits(floatchain.maxlog_llrs(received * np.exp(-1j * phase), "qpsk", 1.0), "qpsk")
     float_errors, _ = error_count(bits, float_bits)
     low, high = floatchain.binomial_interval(errors, trials)

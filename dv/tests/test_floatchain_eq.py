@@ -1,7 +1,7 @@
 import numpy as np
 import pytest
 
-from dsc_model import channel, floatchain
+from dsc_model import channel, cpr, floatchain
 
 BAUD = 32e9
 
@@ -176,17 +176,19 @@ def test_float_qpsk_ber_matches_theory(esn0_db):
     assert low <= theory <= high, f"{errors} errors in {trials} bits, theory {theory:.3e}, interval {low:.3e} to {high:.3e}"
 
 
-@pytest.mark.xfail(
-    strict=False,
-    raises=AssertionError,
-    reason="known issue: a 28-symbol Viterbi-Viterbi window slips about 8e-7 per symbol in QPSK at 1 dB above the threshold",
+WINDOW_0_SLIPS = "known issue: the 28-symbol window of VV_WINDOW 0 slips about 8e-7 per symbol in QPSK at 1 dB above the threshold"
+
+
+@pytest.mark.parametrize(
+    "code", [pytest.param(0, marks=pytest.mark.xfail(strict=False, raises=AssertionError, reason=WINDOW_0_SLIPS)), 2]
 )
-def test_viterbi_viterbi_qpsk_slip_rate_at_one_db_above_threshold():
-    """Slips of the hardware's window length over pure AWGN against one per 10^7 symbols (99 % lower bound).
+def test_viterbi_viterbi_qpsk_slip_rate_at_one_db_above_threshold(code):
+    """Slips of the hardware's window lengths over pure AWGN against one per 10^7 symbols (99 % lower bound).
 
     A slip is a lasting change of the quadrant of the median phase of blocks
     of 256 symbols. Pure AWGN is the best case of the reference channel.
     """
+    window = cpr.GROUP * (2 * cpr.VV_HALVES[code] + 1)
     rng = np.random.default_rng(7)
     esn0_db = 20.0 * np.log10(2.2571) + 1.0
     assert abs(float(floatchain.ber_qpsk(esn0_db - 1.0)) - 1.2e-2) < 1e-4
@@ -194,7 +196,7 @@ def test_viterbi_viterbi_qpsk_slip_rate_at_one_db_above_threshold():
     slips = 0
     for _ in range(16):
         symbols = np.exp(1j * (np.pi / 4 + np.pi / 2 * rng.integers(0, 4, count)))
-        phase = floatchain.viterbi_viterbi(symbols + noise(rng, count, esn0_db), 28)
+        phase = floatchain.viterbi_viterbi(symbols + noise(rng, count, esn0_db), window)
         blocks = np.round(np.median(phase[: count // 256 * 256].reshape(-1, 256), axis=1) / (np.pi / 2))
         slips += int(np.count_nonzero(np.diff(blocks)))
     low, _ = floatchain.binomial_interval(slips, 16 * count)

@@ -1,0 +1,71 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import sys
+import time
+from concurrent.futures import ProcessPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+sys.path.insert(0, str(ROOT / "dv"))
+sys.path.insert(0, str(ROOT / "dv" / "tests"))
+
+import test_ber_chain as bench  # noqa: E402
+from dsc_model import cpr, floatchain  # noqa: E402
+
+
+def point(job):
+    window, seed, esn0_db, words, with_float = job
+    began = time.time()
+    errors, trials, out = bench.chain_errors(esn0_db, seed, window, words)
+    row = {"window": window, "seed": seed, "esn0_db": esn0_db, "errors": errors, "bits": trials}
+    if with_float:
+        row["float_errors"], row["float_bits"] = bench.float_chain_errors(out, 2 * cpr.VV_HALVES[window] + 1)
+    row["seconds"] = round(time.time() - began, 1)
+    return row
+
+
+def main():
+    parser = argparse.ArgumentParser(description="QPSK BER over pure AWGN through the chain model per VV_WINDOW code")
+    parser.add_argument("--window", type=int, nargs="+", choices=range(4), default=[2, 1, 0])
+    parser.add_argument("--seed", type=int, nargs="+", default=list(bench.SEEDS))
+    parser.add_argument("--esn0", type=float, nargs="+", default=list(bench.ESN0_POINTS))
+    parser.add_argument("--words", type=int, default=bench.POINT_WORDS)
+    parser.add_argument("--no-float", action="store_true", help="leave out the floating-point chain")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--out", default="build/vv_window.json")
+    args = parser.parse_args()
+
+    jobs = [(w, s, e, args.words, not args.no_float) for w in args.window for s in args.seed for e in args.esn0]
+    rows = []
+    with ProcessPoolExecutor(max_workers=args.jobs) as pool:
+        for row in pool.map(point, jobs):
+            theory = float(floatchain.ber_qpsk(row["esn0_db"]))
+            low, high = floatchain.binomial_interval(row["errors"], row["bits"])
+            row["ratio"] = row["errors"] / row["bits"] / theory
+            row["inside"] = bool(low <= theory <= high)
+            text = (f"VV_WINDOW {row['window']} ({2 * cpr.VV_HALVES[row['window']] + 1} groups) seed {row['seed']}"
+                    f" {row['esn0_db']:.1f} dB: {row['errors']} errors in {row['bits']} bits,"
+                    f" {row['ratio']:.2f} of theory, theory {'inside' if row['inside'] else 'outside'} the 99 % interval")
+            if "float_errors" in row:
+                row["float_ratio"] = row["float_errors"] / row["float_bits"] / theory
+                text += f", float chain {row['float_ratio']:.2f}"
+            print(text + f", {row['seconds']:.0f} s", flush=True)
+            rows.append(row)
+
+    print("window  Es/N0  errors/bits over seeds  of theory  points inside")
+    for w in args.window:
+        for e in args.esn0:
+            chosen = [r for r in rows if r["window"] == w and r["esn0_db"] == e]
+            errors = sum(r["errors"] for r in chosen)
+            bits = sum(r["bits"] for r in chosen)
+            ratio = errors / bits / float(floatchain.ber_qpsk(e))
+            inside = sum(r["inside"] for r in chosen)
+            print(f"{w:6d} {e:6.1f}  {errors:6d}/{bits:<9d}  {ratio:14.2f}  {inside}/{len(chosen)}")
+    Path(args.out).parent.mkdir(parents=True, exist_ok=True)
+    Path(args.out).write_text(json.dumps(rows, indent=1))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
