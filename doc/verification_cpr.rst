@@ -13,7 +13,9 @@ Reference model
 ---------------
 
 ``dv/dsc_model/cpr.py`` holds ``CprModel``, driven once per tick with the
-values on the input ports. It keeps the last ``3·D + 1`` words, so that the
+values on the input ports. ``D`` is set by the longest Viterbi-Viterbi
+window, ``ceil(14/NG)``, whatever ``VV_WINDOW`` holds. The model keeps the
+last ``3·D + 1`` words, so that the
 coarse winners of a word are formed when the word ``D`` words later arrives
 and both estimates of a word when the word ``2·D`` words later arrives, as
 ``cpr.rst`` times them. The result of a word then passes through a line of
@@ -30,7 +32,8 @@ count changes and after which the event is raised.
      - Content
    * - Viterbi-Viterbi
      - fourth power with its clamps and roundings, group sums, the negated
-       seven-group window, the scaling to 12 bits, the CORDIC (Z = 14, 10
+       window of 7, 15 or 29 groups from the ``VV_WINDOW`` of the word that
+       holds the centre group, the scaling to 12 bits, the CORDIC (Z = 14, 10
        iterations, a vector form of the CORDIC of ``foe.py``) and ``θ``
    * - blind phase search
      - coarse and fine tables computed from their formulas, the trial
@@ -183,7 +186,9 @@ search.
    * - ``test_ramp_unwrapped_continuously``
      - ramps of about 10 degrees per group, several quadrant changes inside one
        word at P = 160, ``Φ`` within 12 of the true phase and no symbol
-       decided in the wrong quadrant
+       decided in the wrong quadrant, with the seven-group window (a
+       29-group window spans more than a turn of the fourth power at this
+       rate)
    * - ``test_quarter_turn_staircase_on_boundary``
      - the quadrant jump falls on the chosen group, no quadrant error, one
        slip per polarization
@@ -196,6 +201,13 @@ search.
      - the symbols of an invalid word never reach an estimate
    * - ``test_reset_restarts_quadrant_and_track``
      - after a reset the model repeats a fresh model
+   * - ``test_window_field_lengths``
+     - at both sizes, for every ``VV_WINDOW`` code and for a change of code at
+       a block boundary, with 20 % invalid words, every ``θ`` equals the
+       estimate of a window sum taken directly over the group stream with
+       the half-window of the word's own code
+   * - ``test_window_reset_value``
+     - ``CPR_CTRL`` resets to a 29-group window
    * - ``test_bps_tables_match_the_listed_entries``
      - the tables equal those printed in ``cpr.rst`` and no entry is a tie
    * - ``test_fine_trials_tile_the_quarter_turn``
@@ -265,10 +277,12 @@ scored over the whole window at one phase), and max-log LLRs.
        the nearest-point decisions
    * - ``test_viterbi_viterbi_qpsk_slip_rate_at_one_db_above_threshold``
      - at 8.07 dB, 1.6·10^7 QPSK symbols over pure AWGN through
-       Viterbi-Viterbi with the 28-symbol window of the hardware, the 99 %
-       lower bound of the slip rate must not exceed one per 10^7 symbols. A
-       slip is a lasting change of the quadrant of the median phase of blocks
-       of 256 symbols. It fails with 13 slips (see Known issues).
+       Viterbi-Viterbi with the 28- and 116-symbol windows of ``VV_WINDOW``
+       0 and 2, the 99 % lower bound of the slip rate must not exceed one per
+       10^7 symbols. A slip is a lasting change of the quadrant of the median
+       phase of blocks of 256 symbols. The 28-symbol window fails with 13
+       slips and is an expected failure (see Known issues). The 116-symbol
+       window passes.
    * - ``test_float_qpsk_ber_matches_theory``
      - at 4, 7 and 9 dB, 800,000 bits each, Q(√(Es/N0)) inside the
        Clopper-Pearson 99 % interval of the measured BER

@@ -49,19 +49,19 @@ latency table of ``architecture.rst`` and the unit documents.
      - c + 80
      - c + 87
    * - adaptation takes the phase word of c, demapper takes word c
-     - c + 112
+     - c + 122
      - c + 117
    * - demapper output registers take LLR word c
-     - c + 117
+     - c + 127
      - c + 122
    * - ``PH_DELAY``
-     - 39
+     - 49
      - 37
    * - adaptation loop, in words
-     - 57
+     - 67
      - 55
 
-A segment of W words therefore yields max(0, W − 117) LLR words at the
+A segment of W words therefore yields max(0, W − 127) LLR words at the
 reduced size, and LLR word c belongs to CD word c. The status after k words is
 the model state after tick k − 1. A loop event (``EQ_REINIT``, ``CPR_SLIP``)
 is counted at the tick that raises it.
@@ -143,7 +143,7 @@ The monitor checks the port in every cycle:
 - neither valid is high once a reset has been held for three cycles.
 
 Two watchdogs fail a hang. The monitor fails a test when no LLR word leaves
-for 8 · 117 + 400 cycles while ADC words are offered, and every test has a
+for 8 · 127 + 400 cycles (16/256) while ADC words are offered, and every test has a
 simulation time limit of 40,000 cycles (100 µs at the reduced size).
 
 Tests

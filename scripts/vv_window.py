@@ -15,10 +15,11 @@ from dsc_model import cpr, floatchain  # noqa: E402
 
 
 def point(job):
-    window, seed, esn0_db, words, with_float = job
+    window, seed, esn0_db, words, with_float, decision = job
+    bench.DECISION.update(decision)
     began = time.time()
     errors, trials, out = bench.chain_errors(esn0_db, seed, window, words)
-    row = {"window": window, "seed": seed, "esn0_db": esn0_db, "errors": errors, "bits": trials}
+    row = {"window": window, "seed": seed, "esn0_db": esn0_db, "errors": errors, "bits": trials, "decision": decision}
     if with_float:
         row["float_errors"], row["float_bits"] = bench.float_chain_errors(out, 2 * cpr.VV_HALVES[window] + 1)
     row["seconds"] = round(time.time() - began, 1)
@@ -32,11 +33,18 @@ def main():
     parser.add_argument("--esn0", type=float, nargs="+", default=list(bench.ESN0_POINTS))
     parser.add_argument("--words", type=int, default=bench.POINT_WORDS)
     parser.add_argument("--no-float", action="store_true", help="leave out the floating-point chain")
+    parser.add_argument("--mu-dd", type=int, help="EQ_STEP.MU_DD from the decision-directed commit on")
+    parser.add_argument("--foe-ctrl", type=lambda text: int(text, 0), help="FOE_CTRL from the decision-directed commit on")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--out", default="build/vv_window.json")
     args = parser.parse_args()
 
-    jobs = [(w, s, e, args.words, not args.no_float) for w in args.window for s in args.seed for e in args.esn0]
+    decision = {}
+    if args.mu_dd is not None:
+        decision["EQ_STEP"] = bench.reset_values(bench.N)["EQ_STEP"] & ~0x1F00 | args.mu_dd << 8
+    if args.foe_ctrl is not None:
+        decision["FOE_CTRL"] = args.foe_ctrl
+    jobs = [(w, s, e, args.words, not args.no_float, decision) for w in args.window for s in args.seed for e in args.esn0]
     rows = []
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
         for row in pool.map(point, jobs):
