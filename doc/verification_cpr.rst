@@ -298,7 +298,7 @@ are decided from the LLR signs, a zero LLR by a fair coin, and the first and
 last 400 symbols of each polarization are not counted (636,800 bits). The
 interval is the two-sided Clopper-Pearson 99 % interval of the measured rate.
 
-.. list-table::
+.. list-table:: Reset ``CPR_CTRL`` (29-group window)
    :header-rows: 1
 
    * - Es/N0 (dB)
@@ -308,40 +308,42 @@ interval is the two-sided Clopper-Pearson 99 % interval of the measured rate.
      - Q(√(Es/N0))
      - Float chain BER
    * - 9.0
-     - 1785
-     - 2.803e−3
-     - 2.635e−3 to 2.978e−3
+     - 1575
+     - 2.473e−3
+     - 2.316e−3 to 2.638e−3
      - 2.413e−3
-     - 2.817e−3
+     - 2.465e−3
    * - 10.0
-     - 546
-     - 8.574e−4
-     - 7.659e−4 to 9.565e−4
+     - 473
+     - 7.428e−4
+     - 6.578e−4 to 8.353e−4
      - 7.827e−4
-     - 8.637e−4
+     - 7.553e−4
    * - 11.0
-     - 146
-     - 2.293e−4
-     - 1.834e−4 to 2.828e−4
+     - 135
+     - 2.120e−4
+     - 1.680e−4 to 2.637e−4
      - 1.940e−4
-     - 2.387e−4
+     - 2.120e−4
    * - 8.07
-     - 4204
-     - 6.602e−3
-     - 6.343e−3 to 6.868e−3
+     - 3701
+     - 5.812e−3
+     - 5.569e−3 to 6.062e−3
      - 5.667e−3
-     - 6.572e−3
+     - 5.831e−3
 
-``test_carrier_path_qpsk_ber_matches_theory`` fails at 9 dB, where theory
-lies below the interval. The phase noise of the 28-symbol Viterbi-Viterbi
-window raises the BER by 10 to 20 % at these Es/N0, which the float chain
-with the same window shows too, so the test is marked as a known issue.
-``test_carrier_path_qpsk_ber_matches_float_chain`` checks that the float
-chain on the same samples lies inside the interval of the bit-accurate BER,
-and passes at all three points. ``test_carrier_path_qpsk_slips_at_one_db_above_threshold``
-runs at 8.07 dB (1 dB above the QPSK Es/N0 of the 1.2e−2 threshold) and
-found no slip in 320,000 symbols, which cannot show the rate of one per 10^7
-symbols met.
+With the reset window of 29 groups (116 symbols) theory lies inside the
+interval at every point, and ``test_carrier_path_qpsk_ber_matches_theory``
+is a plain test. With the 28-symbol window of ``VV_WINDOW`` 0 the BER was
+2.803e−3 at 9 dB (1.16 times theory, outside the interval), 8.574e−4 at
+10 dB and 2.293e−4 at 11 dB. The float chain runs Viterbi-Viterbi over the
+same 116 symbols, centred on every symbol, and
+``test_carrier_path_qpsk_ber_matches_float_chain`` checks that it lies
+inside the interval of the bit-accurate BER, which it does at all three
+points. ``test_carrier_path_qpsk_slips_at_one_db_above_threshold`` runs at
+8.07 dB (1 dB above the QPSK Es/N0 of the 1.2e−2 threshold) and found no
+slip in 320,000 symbols, which cannot show the rate of one per 10^7 symbols
+met. The figures above come from the functions of the test module.
 
 ``dv/tests/test_ber_16qam.py`` sends 16QAM with ``d`` = 80 over AWGN through
 ``CprModel`` in the 16QAM format and ``DemapModel`` at P = 160, 600 words

@@ -24,11 +24,11 @@ THRESHOLD = 1.2e-2
 # make targets-16qam in 16QAM (14.25 dB at 16/256, 14.08 dB at full size)
 THRESHOLD_DB = {"qpsk": {"reduced": None, "full": None}, "16qam": {"reduced": 14.25, "full": 14.08}}
 QPSK_DD_BLOCK = 60
-# tracking over windows of 1024 words, F moving a sixteenth of the way to each estimate
-QPSK_FOE_TRACKING = 0x4A01
 # one LLR step per output LSB, so no sign is lost to the rounding of the scale
 QPSK_LLR_SCALE = 0x0400_0400
-SETTLED_WORDS = {"qpsk": 2000, "16qam": 6000}
+# from the matched-filter start the full-size QPSK equalizer needs about 5,000
+# words at 8 dB, so both formats count from word 6,000 on
+SETTLED_WORDS = {"qpsk": 6000, "16qam": 6000}
 MAX_LAG = 160
 ALIGN_SYMBOLS = 2000
 
@@ -52,20 +52,24 @@ def threshold_db(modulation, size):
 
 
 def qpsk_registers(N, cd, window):
+    # FE_GAIN stays at reset, because EQ_STEP and the singularity threshold of
+    # EQ_SING hold for the reset input level. With FE_GAIN 0x2000 the check
+    # re-seeded the bank after the DD commit and the equalizer stayed in CMA.
     start = reset_values(N)
     start.update({
         "CD_VALUE": int(cd) & 0x3FFFF,
         "CD_DELTA": int(round(OFFSET_HZ * N / 64e9)) & 0xFFF,
         "FOE_NCO": int(round(OFFSET_HZ * 2**20 / 32e9)) & 0xF_FFFF,
         "FOE_CTRL": 0x0602,
-        "FE_GAIN_X": 0x2000,
-        "FE_GAIN_Y": 0x2000,
         "EQ_CTRL": 1,
         "DEMAP_SCALE": QPSK_LLR_SCALE,
     })
     start["CPR_CTRL"] = start["CPR_CTRL"] & ~0x300 | window << 8
+    # TRACK stays clear, as in the 16QAM set: with FOE_CTRL 0x4A01 from the DD
+    # commit the estimate moved from the provisioned 150 MHz to 87 to 125 MHz
+    # at full size and 8.07 dB, and the carrier recovery slipped
     decision = dict(start)
-    decision.update({"EQ_CTRL": 2, "FOE_CTRL": QPSK_FOE_TRACKING})
+    decision["EQ_CTRL"] = 2
     return {0: start, QPSK_DD_BLOCK: decision}
 
 

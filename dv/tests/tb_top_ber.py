@@ -13,6 +13,7 @@ from test_ber_chain import (
     DECISION,
     ESN0_DB,
     PROVISION,
+    SEEDS,
     SETTLED_WORD,
     WORDS,
     errors_at_best_alignment,
@@ -26,7 +27,7 @@ SYMS = P // 2
 @cocotb.test(timeout_time=WORDS * 40 * 2.5 / 1000, timeout_unit="us")
 async def qpsk_awgn_ber(dut):
     """QPSK over pure AWGN at the LLR port, exact against the chain model; the bit errors of the LLR signs are written for the test."""
-    out = pure_awgn(ESN0_DB, WORDS, seed=11)
+    out = pure_awgn(ESN0_DB, WORDS, seed=SEEDS[0])
     top = TopLlr(dut, GapPattern("random", seed=SEED, density=0.8))
     await top.start()
     top.add_words(out.adc)

@@ -4,14 +4,20 @@ import numpy as np
 import pytest
 
 from dsc_model import channel, eqchain, floatchain
+from dsc_model import cpr as cpr_unit
 from dsc_model.chain import reset_values
 
 P = 16
 N = 256
+SYMS = P // 2
+# 2500 words for the top-level run; the model points count at least 500,000 bits after SETTLED_WORD
 WORDS = 2500
+POINT_WORDS = 17_100
 SETTLED_WORD = 1200
 ESN0_DB = 10.0
 ESN0_POINTS = (9.0, 10.0, 11.0)
+SEEDS = (1, 2, 3)
+MIN_BITS = 500_000
 DD_BLOCK = 60
 NUM_TAPS = 15
 CENTER_TAP = 7
@@ -22,9 +28,12 @@ START_FILTERS = (0, 3)
 LLR_SCALE = 0x0400_0400
 # tracking over windows of 1024 words, F moving a sixteenth of the way to each estimate
 FOE_TRACKING = 0x4A01
+# float chain beside the model: CMA from the start filter, then decisions with the phase of a first pass
+FLOAT_CMA_STEP = 1e-3
+FLOAT_DD_STEP = 1e-4
 CHAIN_LOSS = (
-    "known issue: the 15-tap equalizer, its gradient noise and the 28-symbol Viterbi-Viterbi window "
-    "raise the chain BER by 25 to 70 percent at 9 to 11 dB"
+    "known issue: the cut of the matched filter to 15 taps raises the BER by about 8 % and the "
+    "fixed-point loop by about 5 %, which 500,000 bits resolve at 9 and 10 dB"
 )
 
 
@@ -55,9 +64,12 @@ PROVISION = {
 DECISION = {"EQ_CTRL": 2, "FOE_CTRL": FOE_TRACKING}
 
 
-def chain_registers():
+def chain_registers(window=None):
+    """Registers by block; the carrier window stays at its reset value unless ``window`` sets VV_WINDOW."""
     start = reset_values(N)
     start.update(PROVISION)
+    if window is not None:
+        start["CPR_CTRL"] = start["CPR_CTRL"] & ~0x300 | window << 8
     decision = dict(start)
     decision.update(DECISION)
     return {0: start, DD_BLOCK: decision}
@@ -83,11 +95,16 @@ def start_commands():
     return commands
 
 
-def errors_at_best_alignment(llr, sent):
+def errors_at_best_alignment(llr, sent, settled=None):
     """Bit errors from the LLR signs (a zero LLR by a fair coin) at the symbol lag and quarter-turn rotation with the fewest errors."""
     coin = np.random.default_rng(0).integers(0, 2, llr.shape)
     decided = np.where(llr == 0, coin, (llr < 0).astype(np.int64))
-    kept = np.arange(SETTLED_WORD * P // 2, decided.shape[0])
+    return errors_of_bits(decided, sent, SETTLED_WORD * SYMS if settled is None else settled)
+
+
+def errors_of_bits(decided, sent, first):
+    """Errors of decided bits (symbols, 2) from symbol ``first`` on, at the best lag and quarter turn."""
+    kept = np.arange(first, decided.shape[0])
     best = None
     for lag in range(64):
         for quarter in range(4):
@@ -99,27 +116,106 @@ def errors_at_best_alignment(llr, sent):
     return best
 
 
-def chain_errors(esn0_db):
-    out = pure_awgn(esn0_db, WORDS, seed=11)
-    result = eqchain.ChainModel(P, N).run(out.adc, chain_registers(), start_commands())
-    syms = P // 2
+def chain_errors(esn0_db, seed, window=None, words=POINT_WORDS):
+    """Bit errors and bits counted of the LLR signs of the chain model, with the channel record."""
+    out = pure_awgn(esn0_db, words, seed=seed)
+    result = eqchain.ChainModel(P, N).run(out.adc, chain_registers(window), start_commands())
     errors, trials = 0, 0
     for pol in range(2):
-        llr = result.llr[:, pol * syms : (pol + 1) * syms, :2].reshape(-1, 2)
+        llr = result.llr[:, pol * SYMS : (pol + 1) * SYMS, :2].reshape(-1, 2)
         counted, lag, quarter = errors_at_best_alignment(llr, out.symbols[pol])
         errors += counted
-        trials += 2 * (llr.shape[0] - SETTLED_WORD * syms)
+        trials += 2 * (llr.shape[0] - SETTLED_WORD * SYMS)
+    return errors, trials, out
+
+
+def float_chain_errors(out, window_groups):
+    """Bit errors of the floating-point chain with the same 15 T/2 taps, start filter and carrier window.
+
+    The equalizer runs CMA over the first DD_BLOCK blocks and decisions after
+    them, like the model. The decisions are taken against the phase that a
+    first pass (CMA throughout) finds with the same window, so the float
+    chain has an ideal phase reference for its error. The counted symbols are
+    decided after Viterbi-Viterbi over 4·window_groups symbols.
+    """
+    pols = floatchain.frontend(channel.adc_to_lanes(out.adc), dc=False, iq=False)
+    pols = pols / np.sqrt(np.mean(np.abs(pols) ** 2))
+    # symbol k sits at sample 2k + 1; the equalizer centres its output n on sample 2n
+    pols = np.roll(pols, -int(round(out.config.sampling_phase)), axis=1)
+    split = 2 * 10 * DD_BLOCK * SYMS
+    window = 4 * window_groups
+    start = start_taps() / BANK_ONE
+
+    equalizer = floatchain.Equalizer(NUM_TAPS)
+    equalizer.h[0, 0] = equalizer.h[1, 1] = start
+    first = equalizer.adapt(pols, "cma", FLOAT_CMA_STEP)
+    phases = floatchain.viterbi_viterbi(first, window)
+
+    equalizer = floatchain.Equalizer(NUM_TAPS)
+    equalizer.h[0, 0] = equalizer.h[1, 1] = start
+    head = equalizer.adapt(pols[:, :split], "cma", FLOAT_CMA_STEP)
+    tail = equalizer.adapt(pols[:, split:], "dd", FLOAT_DD_STEP, phases=phases[:, split // 2 :])
+    symbols = np.concatenate([head, tail], axis=1)
+    symbols = symbols * np.exp(-1j * floatchain.viterbi_viterbi(symbols, window))
+    errors, trials = 0, 0
+    first_symbol = SETTLED_WORD * SYMS
+    for pol in range(2):
+        decided = np.stack([symbols[pol].real < 0, symbols[pol].imag < 0], axis=1).astype(np.int64)
+        counted, _, _ = errors_of_bits(decided, out.symbols[pol], first_symbol)
+        errors += counted
+        trials += 2 * (decided.shape[0] - first_symbol)
     return errors, trials
 
 
-@pytest.mark.parametrize("esn0_db", ESN0_POINTS)
-def test_chain_qpsk_ber_matches_theory(esn0_db):
-    """QPSK over pure AWGN through the bit-accurate chain, LLR signs against Q(sqrt(Es/N0)), Clopper-Pearson 99 %."""
-    errors, trials = chain_errors(esn0_db)
+def reset_window_groups():
+    return 2 * cpr_unit.vv_half(cpr_unit.CTRL_RESET) + 1
+
+
+def point_id(point):
+    seed, esn0_db = point
+    return f"seed{seed}-{esn0_db:g}dB"
+
+
+FAST_POINT = (1, 10.0)
+POINTS = [(seed, esn0_db) for seed in SEEDS for esn0_db in ESN0_POINTS]
+# points where theory lies below the interval, with the errors in 504,736 bits
+# of the chain model and of the floating-point chain beside it
+KNOWN_MISSES = {
+    (1, 9.0): "1438 errors (1.18 of theory), float chain 1.12",
+    (1, 10.0): "466 errors (1.18 of theory), float chain 1.10",
+}
+
+
+def point_params():
+    params = []
+    for point in POINTS:
+        marks = [] if point == FAST_POINT else [pytest.mark.slow]
+        if point in KNOWN_MISSES:
+            reason = f"{CHAIN_LOSS}: {KNOWN_MISSES[point]}"
+            marks.append(pytest.mark.xfail(strict=False, raises=AssertionError, reason=reason))
+        params.append(pytest.param(point, marks=marks, id=point_id(point)))
+    return params
+
+
+@pytest.mark.parametrize("point", point_params())
+def test_chain_qpsk_ber_matches_theory(point, record_property):
+    """QPSK over pure AWGN through the bit-accurate chain at the reset carrier window and start taps, LLR signs
+    against Q(sqrt(Es/N0)), Clopper-Pearson 99 %, with the floating-point chain of the same 15 taps beside it."""
+    seed, esn0_db = point
+    errors, trials, out = chain_errors(esn0_db, seed)
     theory = float(floatchain.ber_qpsk(esn0_db))
+    float_errors, float_trials = float_chain_errors(out, reset_window_groups())
     low, high = floatchain.binomial_interval(errors, trials)
-    assert errors < trials / 10, f"{errors} errors in {trials} bits, the chain did not converge"
-    assert low <= theory <= high, f"{errors} errors in {trials} bits, theory {theory:.3e}, interval {low:.3e} to {high:.3e}"
+    summary = (
+        f"{errors} errors in {trials} bits ({errors / trials / theory:.2f} of theory), interval "
+        f"{low:.3e} to {high:.3e}, theory {theory:.3e}; float chain with 15 taps {float_errors} in "
+        f"{float_trials} ({float_errors / float_trials / theory:.2f} of theory)"
+    )
+    print(summary)
+    record_property("ber", summary)
+    assert trials >= MIN_BITS, summary
+    assert errors < trials / 10, f"the chain did not converge: {summary}"
+    assert low <= theory <= high, summary
 
 
 @pytest.mark.slow
