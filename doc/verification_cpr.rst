@@ -357,6 +357,71 @@ LLR signs with theory at 9, 10 and 11 dB. Its set-up, results and the
 decision SNR of every stage are given in ``verification_eq.rst``. The slow ``test_top_qpsk_ber_matches_theory`` runs the same stimulus at the
 LLR port of ``dsc_top``.
 
+Window length
+-------------
+
+The reset value of ``CPR_CTRL.VV_WINDOW`` was chosen from the models in
+QPSK. 16QAM runs the phase search and does not use the field. ``make
+vv-window`` runs ``scripts/vv_window.py``, which measures the BER over pure
+AWGN for every window length, and ``scripts/targets_slips.py --modulation
+qpsk --window W``, which counts slips on the carrier path over 10^7 symbols
+at 8.07 dB (1 dB above the QPSK Es/N0 of the 1.2·10⁻² threshold).
+
+The carrier-path BER (``vv_window.py --carrier``) takes QPSK at an
+amplitude of 128 per component with complex white noise, the
+Viterbi-Viterbi estimate and the rotation of ``CprModel`` in vector form
+and the decisions of the rotated symbols, 10^6 bits per point. The
+slip count takes the same path on a carrier with Wiener phase noise of
+200 kHz combined linewidth and a residual offset of 1 MHz (or 20 MHz),
+counts the lasting quarter-turn changes of the estimate against the true
+carrier phase and reports the ``CPR_SLIP`` count of the model's slip track
+beside it. Both scripts first check that the vector form equals
+``CprModel`` word by word over 400 words at full size.
+
+.. list-table:: Carrier path, BER divided by theory (an asterisk marks theory outside the 99 % interval)
+   :header-rows: 1
+
+   * - Window
+     - Seed 1, 9 / 10 / 11 dB
+     - Seed 2
+     - Seed 3
+     - Slips in 10^7 symbols, 1 MHz (``CPR_SLIP``)
+     - The same at 20 MHz
+   * - 7 groups (code 0)
+     - 1.13* / 1.16* / 1.32*
+     - 1.17* / 1.18* / 1.24*
+     - 1.17* / 1.19* / 1.23*
+     - 6 (11), BER 6.56·10⁻³
+     - 6 (55)
+   * - 15 groups (code 1)
+     - 1.05 / 1.09 / 1.23*
+     - 1.09* / 1.06 / 1.11
+     - 1.10* / 1.08 / 1.09
+     - 0 (1), BER 6.07·10⁻³
+     - 0 (8)
+   * - 29 groups (code 2)
+     - 1.01 / 1.06 / 1.19
+     - 1.04 / 1.03 / 1.05
+     - 1.06* / 1.03 / 1.08
+     - 0 (0), BER 5.90·10⁻³
+     - 0 (3)
+
+Theory is 5.67·10⁻³ at 8.07 dB. Over the three seeds the 29-group window
+is 1.04, 1.04 and 1.11 times theory at 9, 10 and 11 dB, the 15-group window
+1.08, 1.08 and 1.14 and the 7-group window 1.15, 1.18 and 1.26. The longest
+window has the lowest BER and no slip, so ``VV_WINDOW`` resets to 2. Its
+cost is a lower tolerance to a residual frequency offset, because the
+fourth power turns by 4·2π·f·T per symbol over 116 symbols. At 20 MHz it
+still counted no slip.
+
+Through the chain model at 16/256 (``vv_window.py``, the set-up of
+``test_ber_chain.py``, 504,736 bits per point) the 29-group window gave
+1.18, 1.18 and 0.91 times theory at 9, 10 and 11 dB on seed 1, where the
+7-group window had given 1.53, 1.79 and 1.36 (37,856 bits,
+``verification_eq.rst``). The 15-group window gave 1.14 and 1.12 at 9 and
+10 dB on seed 1 (213,536 bits). The chain runs of the other seeds and of
+the 7-group window at 500,000 bits were not made.
+
 Mutants
 -------
 
@@ -383,11 +448,11 @@ register (control).
 Known issues
 ------------
 
-- QPSK BER over AWGN through the carrier-path models lies above theory by
-  the phase noise of the Viterbi-Viterbi window.
-- In QPSK at 1 dB above the threshold, Viterbi-Viterbi over 28 symbols slips
-  about 8·10^−7 per symbol over pure AWGN (99 % interval 3.5·10^−7 to
-  1.6·10^−6), above the limit of one per 10^7 symbols. In 16QAM the
+- With ``VV_WINDOW`` 0 (28 symbols) the QPSK BER over AWGN through the
+  carrier path lies 15 to 26 % above theory, and Viterbi-Viterbi slips
+  about 6·10^−7 per symbol at 1 dB above the threshold (8·10^−7 in the
+  floating-point test), above the limit of one per 10^7 symbols. The reset
+  window of 29 groups meets both. In 16QAM the
   bit-accurate search meets the limit at 1 dB above its threshold (``make
   targets-slips``, ``cpr.rst``), but at the threshold itself or with a
   residual offset of 20 MHz it slips more often than the limit.

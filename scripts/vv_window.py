@@ -10,8 +10,28 @@ ROOT = Path(__file__).resolve().parents[1]
 sys.path.insert(0, str(ROOT / "dv"))
 sys.path.insert(0, str(ROOT / "dv" / "tests"))
 
+import numpy as np  # noqa: E402
+import targets_slips  # noqa: E402
 import test_ber_chain as bench  # noqa: E402
 from dsc_model import cpr, floatchain  # noqa: E402
+
+CARRIER_SYMBOLS = 250_000
+
+
+def carrier_point(job):
+    """The same point on the carrier path alone: QPSK over AWGN through the Viterbi-Viterbi estimate of CprModel."""
+    window, seed, esn0_db, _, _, _ = job
+    rng = np.random.default_rng(1000 * seed + int(10 * esn0_db))
+    errors = bits = 0
+    for _ in range(2):
+        phase = np.zeros(CARRIER_SYMBOLS)
+        sent, re, im = targets_slips.received_qpsk(rng, CARRIER_SYMBOLS, esn0_db, phase)
+        phi = targets_slips.unwrapped(targets_slips.vv_theta(re, im, cpr.VV_HALVES[window]))
+        quarter = np.round(phi / 1024.0).astype(np.int64)
+        e, n = targets_slips.bit_errors(sent, re, im, phi, quarter, "qpsk")
+        errors += e
+        bits += n
+    return {"window": window, "seed": seed, "esn0_db": esn0_db, "errors": errors, "bits": bits, "seconds": 0.0}
 
 
 def point(job):
@@ -35,6 +55,7 @@ def main():
     parser.add_argument("--no-float", action="store_true", help="leave out the floating-point chain")
     parser.add_argument("--mu-dd", type=int, help="EQ_STEP.MU_DD from the decision-directed commit on")
     parser.add_argument("--foe-ctrl", type=lambda text: int(text, 0), help="FOE_CTRL from the decision-directed commit on")
+    parser.add_argument("--carrier", action="store_true", help="the carrier path alone instead of the chain")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--out", default="build/vv_window.json")
     args = parser.parse_args()
@@ -47,12 +68,12 @@ def main():
     jobs = [(w, s, e, args.words, not args.no_float, decision) for w in args.window for s in args.seed for e in args.esn0]
     rows = []
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
-        for row in pool.map(point, jobs):
+        for row in pool.map(carrier_point if args.carrier else point, jobs):
             theory = float(floatchain.ber_qpsk(row["esn0_db"]))
             low, high = floatchain.binomial_interval(row["errors"], row["bits"])
             row["ratio"] = row["errors"] / row["bits"] / theory
             row["inside"] = bool(low <= theory <= high)
-            text = (f"VV_WINDOW {row['window']} ({2 * cpr.VV_HALVES[row['window']] + 1} groups) seed {row['seed']}"
+            text = ("carrier path " if args.carrier else "") + (f"VV_WINDOW {row['window']} ({2 * cpr.VV_HALVES[row['window']] + 1} groups) seed {row['seed']}"
                     f" {row['esn0_db']:.1f} dB: {row['errors']} errors in {row['bits']} bits,"
                     f" {row['ratio']:.2f} of theory, theory {'inside' if row['inside'] else 'outside'} the 99 % interval")
             if "float_errors" in row:
