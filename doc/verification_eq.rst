@@ -447,8 +447,11 @@ Bit error rate through the chain
 
 ``dv/tests/test_ber_chain.py`` sends QPSK over pure AWGN (8-bit ADC, no
 other impairment) through ``eqchain.ChainModel`` at P = 16 and N = 256,
-2500 words with seed 11 at each of 9, 10 and 11 dB. The registers and tap
-commands are those that firmware sets before traffic:
+17,100 words at each of 9, 10 and 11 dB with each of seeds 1, 2 and 3. The
+point of seed 1 at 10 dB runs in ``make test`` and the other eight are
+marked ``slow``. ``CPR_CTRL`` keeps its reset value, a Viterbi-Viterbi
+window of 29 groups. The registers and tap commands are those that firmware
+sets before traffic:
 
 .. list-table::
    :header-rows: 1
@@ -467,7 +470,9 @@ commands are those that firmware sets before traffic:
      - ``EQ_CTRL`` 2 (DD-LMS) and ``FOE_CTRL`` 0x4A01 (tracking over
        windows of 1024 words with ``SMOOTH`` = 4)
 
-The start filter is the receive matched filter at T/2, cut to 15 taps:
+The start filter is the receive matched filter at T/2, cut to 15 taps, and
+is the value to which the tap bank resets (``adapt.rst``). The writes are
+kept so that the test does not depend on the reset value of the bank:
 
 .. code-block:: text
 
@@ -482,49 +487,33 @@ the reset scale of 0x40, 0.3 % of the LLRs are zero at 10 dB and 1.7 % at
 7 dB, and each of them counts as a fair coin.
 
 Bits are decided from the LLR signs and counted from word 1200, at the
-symbol lag and quarter turn with the fewest errors. The test passes when
-Q(√(Es/N0)) lies in the 99 % Clopper-Pearson interval of the measured BER.
+symbol lag and quarter turn with the fewest errors, 504,736 bits per point.
+The test passes when Q(√(Es/N0)) lies in the 99 % Clopper-Pearson interval
+of the measured BER and at least 500,000 bits were counted.
 
-.. list-table::
-   :header-rows: 1
+Beside the model the test runs the floating-point chain of ``floatchain.py``
+with the same 15 T/2 taps on the same ADC words: no front-end correction,
+the same start filter, CMA (step 10⁻³) up to block 60 and DD-LMS (step
+10⁻⁴) after it, per symbol, with the phase that a first pass under CMA found
+over the same 116-symbol window, then Viterbi-Viterbi over 116 symbols and
+the signs. Its BER is printed with the model's and states the loss of the
+equalizer of 15 taps without the fixed-point loop.
 
-   * - Es/N0
-     - Errors
-     - Bits
-     - BER
-     - 99 % interval
-     - Theory
-   * - 9 dB
-     - 114
-     - 37,856
-     - 3.01·10^−3
-     - 2.34·10^−3 to 3.82·10^−3
-     - 2.41·10^−3
-   * - 10 dB
-     - 38
-     - 37,856
-     - 1.00·10^−3
-     - 6.34·10^−4 to 1.50·10^−3
-     - 7.83·10^−4
-   * - 11 dB
-     - 13
-     - 37,856
-     - 3.43·10^−4
-     - 1.47·10^−4 to 6.73·10^−4
-     - 1.94·10^−4
+RESULTS_TABLE
 
-``test_top_qpsk_ber_matches_theory`` (marked ``slow``) sends the 10 dB
-stimulus to ``dsc_top`` through the top-level LLR harness with random gaps
+``test_top_qpsk_ber_matches_theory`` (marked ``slow``) sends 2500 words of
+the 10 dB stimulus of seed 1 to ``dsc_top`` through the top-level LLR harness with random gaps
 at 80 % density. It provisions the same registers under the soft reset,
 issues the 30 WRITE commands one word apart from word 0 and commits DD-LMS
 for block 60. Every LLR word must equal the chain model before the bits are
-counted. In its run every LLR word equalled the chain model and theory lay
-within the interval.
+counted. It ran with seed 11 and the seven-group window before, when every
+LLR word equalled the chain model and theory lay within the interval. It
+has not run with seed 1 and the reset window.
 
 Decision SNR by stage
 ~~~~~~~~~~~~~~~~~~~~~
 
-``scripts/chain_loss.py`` (``make chain-loss``) runs the same stimulus and
+``scripts/chain_loss.py`` (``make chain-loss``) runs the 2500-word stimulus and
 measures the SNR of every stage against the sent symbols, with a complex
 gain fitted by least squares, from word 1200. The ADC, front-end and CD
 samples first pass the floating-point matched filter, so their rows give the
@@ -596,10 +585,12 @@ With the start filter the equalizer output is within 0.15 dB of the
 matched filter from word 1200 on. Of this, 0.05 to 0.08 dB is the cut to
 15 taps (the 15-tap bound), and the rest is the noise of the adaptation.
 The carrier recovery leaves the SNR unchanged, but the phase noise of the
-28-symbol Viterbi-Viterbi window raises the BER, by 16 % at 9 dB through
-the carrier path alone (``verification_cpr.rst``).
+28-symbol Viterbi-Viterbi window raised the BER, by 16 % at 9 dB through
+the carrier path alone (``verification_cpr.rst``). The figures of this
+subsection were measured with that window, before ``VV_WINDOW``, and have
+not been repeated with the reset window.
 
-.. list-table:: Start filter, LLR-sign BER divided by theory (99 % interval)
+.. list-table:: Start filter, seven-group window, 37,856 bits, LLR-sign BER divided by theory (99 % interval)
    :header-rows: 1
 
    * - Seed
@@ -623,8 +614,8 @@ the carrier path alone (``verification_cpr.rst``).
      - 1.45 (0.94 to 2.12)
      - 1.23 (0.43 to 2.72)
 
-On seed 11, which the test uses, theory lies within the interval at every
-point. On seeds 1 to 3 it lies below the interval at four of the nine
+On seed 11, which the test used then, theory lay within the interval at
+every point. On seeds 1 to 3 it lay below the interval at four of the nine
 points. The BER is 1.2 to 1.8 times theory at every point, about 0.25 dB of
 Es/N0 at 10 dB. No count shows a quarter-turn slip in the counted words,
 and ``FOE_FREQ`` stays within 300 of zero in these runs.
@@ -638,10 +629,7 @@ the BER is 65 times theory (``make chain-loss``, last run).
 
 The following remain known issues of the chain at 16/256:
 
-- The BER of the LLR signs lies 1.2 to 1.8 times above theory at 9 to
-  11 dB, which 37,856 bits resolve at four of the twelve points above. The
-  28-symbol Viterbi-Viterbi window, the noise of DD-LMS at ``MU_DD`` = 4
-  and the cut to 15 taps add to it.
+- KNOWN_CHAIN_LOSS
 - With ``TRACK`` set and ``SMOOTH`` = 0 a single estimate at 9 dB can
   leave a residual offset of over 100 MHz at 16/256, after which the
   carrier recovery slips. ``SMOOTH`` resets to 4, and a commit must not

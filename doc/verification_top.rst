@@ -475,7 +475,9 @@ generator at each Es/N0. The run is at the reduced size (16/256) with the
 reference impairments at 5,300 ps/nm, the largest D·L whose spread fits the
 reduced overlap. ``--size full`` runs the full size at 25,000 ps/nm (see
 Full size below). ``make targets-slips`` counts the slips over 10⁷ symbols
-on the carrier path alone (``cpr.rst``, Results).
+on the carrier path alone (``cpr.rst``, Results), and ``make
+targets-slips-chain`` counts them through the whole chain model (Slips
+through the chain below).
 
 Before the first word, the matched filter of the receiver (the root-raised
 cosine sampled at T/2 and cut to 15 taps) is written into the XX and YY
@@ -603,6 +605,53 @@ bits by a coin raised the BER. The CMA step during RDE added gradient noise, and
 centre spike the equalizer had not removed the noise outside the signal band
 when counting began. A seven-group search window slipped more than the
 nine-group window that ``dsc_cpr`` now uses.
+
+Slips through the chain
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``make targets-slips-chain`` runs ``scripts/targets_slips_chain.py``, which
+sends the reference channel (25,000 ps/nm, 20 ps DGD, rotating
+polarization at 50 krad/s, 150 MHz offset, 100 kHz on each laser, 8-bit
+ADC) through ``ChainModel`` at the full size, in QPSK at 8.07 dB (1 dB above
+the Es/N0 at which Q(√(Es/N0)) is 1.2·10⁻²) and in 16QAM at 15.08 dB (1 dB
+above the floating-point threshold of ``make targets-16qam`` at full
+size). Each format runs four records from reset with seeds of their own,
+and every record counts 15,625 words (2,500,000 symbols over both
+polarizations) from word 6,000 on, after the equalizer and the carrier
+recovery have locked. The decisions of the LLR signs are aligned with the
+transmitted bits once per polarization, and every segment of 256 symbols is
+turned by the quarter turn that fits it best. A change of that quarter turn
+from one segment to the next counts as a slip, so a slip that the slip
+track misses is counted too. The ``CPR_SLIP`` events after the counted
+start are reported beside it. The target fails when fewer than 10⁷ symbols
+are counted or the slips exceed one per 10⁷ symbols.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Registers
+   * - QPSK
+     - ``CD_VALUE``, ``CD_DELTA`` and ``FOE_NCO`` for the channel,
+       ``FOE_CTRL`` 0x0602, ``EQ_CTRL`` 1, ``DEMAP_SCALE`` 0x0400_0400,
+       the matched filter written into XX and YY from tick 0, and
+       ``EQ_CTRL`` 2 from block 60
+   * - 16QAM
+     - the set of ``make targets-16qam`` with ``QAM_DD`` (``EQ_CTRL`` 3 with
+       ``QAM_DD`` and ``EQ_STEP`` 0x0203 from block 500)
+
+Both keep ``FOE_CTRL.TRACK`` clear, so the NCO holds the provisioned
+offset, and both keep ``CPR_CTRL.VV_WINDOW`` at reset. ``FE_GAIN`` stays at
+reset in QPSK. In probes of 9,000 words (seed 1000, not kept as a target)
+the singularity check with ``FE_GAIN`` 0x2000 re-seeded the bank six times,
+four of them after the DD commit, and the equalizer stayed in forced CMA. In the same probes, with ``FOE_CTRL`` 0x4A01 from the DD commit, the
+frequency estimate moved from 4,915 (150 MHz) to between 2,864 and 4,112
+and the carrier recovery slipped. From the matched-filter start the
+full-size QPSK equalizer needs about 5,000 words at 8.07 dB before the BER
+of a 1,000-word span falls below 10⁻²; the bank takes one update per word
+from four of 80 positions.
+
+SLIPS_RESULTS
 
 Full size
 ~~~~~~~~~

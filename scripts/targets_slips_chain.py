@@ -113,7 +113,11 @@ def segment(job):
     began = time.time()
     config = channel.reference_channel(modulation, esn0_db=esn0_db, cd_ps_nm=cd)
     out = channel.generate(config, words, P, seed=seed)
-    result = eqchain.ChainModel(P, N).run(out.adc, registers(modulation, N, cd, window), targets_16qam.start_commands())
+    # only the ADC words and the sent bits are kept, to hold four records in memory at once
+    adc, sent_bits = out.adc, out.bits
+    del out
+    result = eqchain.ChainModel(P, N).run(adc, registers(modulation, N, cd, window), targets_16qam.start_commands())
+    del adc
     syms = P // 2
     used = used_bits(modulation)
     coin = np.random.default_rng(seed).integers(0, 2, result.llr.shape)
@@ -122,10 +126,10 @@ def segment(job):
     row = {"seed": seed, "words": words, "symbols": 0, "slips": 0, "errors": 0, "bits": 0}
     for pol in range(2):
         bits = decided[:, pol * syms:(pol + 1) * syms, :used].reshape(-1, used)
-        source, lag = alignment(bits, out.bits, modulation)
-        stop = min(bits.shape[0], out.bits.shape[1] + lag)
+        source, lag = alignment(bits, sent_bits, modulation)
+        stop = min(bits.shape[0], sent_bits.shape[1] + lag)
         kept = np.arange(max(first, lag), stop)
-        sent = out.bits[source, kept - lag, :used][None]
+        sent = sent_bits[source, kept - lag, :used][None]
         errors, changes = widths.quadrant_aligned_errors(sent, bits[kept][None], modulation)
         _, initial = widths.quadrant_aligned_errors(sent[:, :widths.SEGMENT], bits[kept[:widths.SEGMENT]][None], modulation)
         row["slips"] += changes - initial

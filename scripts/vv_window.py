@@ -34,6 +34,26 @@ def carrier_point(job):
     return {"window": window, "seed": seed, "esn0_db": esn0_db, "errors": errors, "bits": bits, "seconds": 0.0}
 
 
+def bound_point(job):
+    """BER of the least-squares T/2 filter of ``taps`` taps from the ADC samples to the known symbols."""
+    taps, seed, esn0_db, words, _, _ = job
+    out = bench.pure_awgn(esn0_db, words, seed)
+    lanes = bench.channel.adc_to_lanes(out.adc).astype(float)
+    errors = bits = 0
+    for pol in range(2):
+        samples = lanes[2 * pol] + 1j * lanes[2 * pol + 1]
+        sent = out.symbols[pol]
+        index = np.arange(taps, sent.size - taps)
+        centre = 2 * index + int(round(out.config.sampling_phase))
+        window = samples[centre[:, None] + np.arange(-(taps // 2), taps // 2 + 1)[None, :]]
+        filter_taps, *_ = np.linalg.lstsq(window, sent[index], rcond=None)
+        seen = window @ filter_taps
+        errors += int(np.count_nonzero((seen.real < 0) != (sent[index].real < 0)))
+        errors += int(np.count_nonzero((seen.imag < 0) != (sent[index].imag < 0)))
+        bits += 2 * index.size
+    return {"window": None, "taps": taps, "seed": seed, "esn0_db": esn0_db, "errors": errors, "bits": bits, "seconds": 0.0}
+
+
 def point(job):
     window, seed, esn0_db, words, with_float, decision = job
     bench.DECISION.update(decision)
@@ -56,6 +76,8 @@ def main():
     parser.add_argument("--mu-dd", type=int, help="EQ_STEP.MU_DD from the decision-directed commit on")
     parser.add_argument("--foe-ctrl", type=lambda text: int(text, 0), help="FOE_CTRL from the decision-directed commit on")
     parser.add_argument("--carrier", action="store_true", help="the carrier path alone instead of the chain")
+    parser.add_argument("--bound", type=int, nargs="+", metavar="TAPS",
+                        help="least-squares filters of these tap counts instead of the chain")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--out", default="build/vv_window.json")
     args = parser.parse_args()
@@ -65,15 +87,22 @@ def main():
         decision["EQ_STEP"] = bench.reset_values(bench.N)["EQ_STEP"] & ~0x1F00 | args.mu_dd << 8
     if args.foe_ctrl is not None:
         decision["FOE_CTRL"] = args.foe_ctrl
-    jobs = [(w, s, e, args.words, not args.no_float, decision) for w in args.window for s in args.seed for e in args.esn0]
+    kinds = args.bound if args.bound else args.window
+    jobs = [(k, s, e, args.words, not args.no_float, decision) for k in kinds for s in args.seed for e in args.esn0]
+    work = bound_point if args.bound else carrier_point if args.carrier else point
     rows = []
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
-        for row in pool.map(carrier_point if args.carrier else point, jobs):
+        for row in pool.map(work, jobs):
             theory = float(floatchain.ber_qpsk(row["esn0_db"]))
             low, high = floatchain.binomial_interval(row["errors"], row["bits"])
             row["ratio"] = row["errors"] / row["bits"] / theory
             row["inside"] = bool(low <= theory <= high)
-            text = ("carrier path " if args.carrier else "") + (f"VV_WINDOW {row['window']} ({2 * cpr.VV_HALVES[row['window']] + 1} groups) seed {row['seed']}"
+            if args.bound:
+                label = f"least-squares {row['taps']} taps"
+            else:
+                label = ("carrier path " if args.carrier else "") + (
+                    f"VV_WINDOW {row['window']} ({2 * cpr.VV_HALVES[row['window']] + 1} groups)")
+            text = (f"{label} seed {row['seed']}"
                     f" {row['esn0_db']:.1f} dB: {row['errors']} errors in {row['bits']} bits,"
                     f" {row['ratio']:.2f} of theory, theory {'inside' if row['inside'] else 'outside'} the 99 % interval")
             if "float_errors" in row:
@@ -82,10 +111,11 @@ def main():
             print(text + f", {row['seconds']:.0f} s", flush=True)
             rows.append(row)
 
-    print("window  Es/N0  errors/bits over seeds  of theory  points inside")
-    for w in args.window:
+    print(("taps" if args.bound else "window") + "  Es/N0  errors/bits over seeds  of theory  points inside")
+    key = "taps" if args.bound else "window"
+    for w in kinds:
         for e in args.esn0:
-            chosen = [r for r in rows if r["window"] == w and r["esn0_db"] == e]
+            chosen = [r for r in rows if r[key] == w and r["esn0_db"] == e]
             errors = sum(r["errors"] for r in chosen)
             bits = sum(r["bits"] for r in chosen)
             ratio = errors / bits / float(floatchain.ber_qpsk(e))
