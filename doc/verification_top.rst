@@ -644,12 +644,13 @@ Both keep ``FOE_CTRL.TRACK`` clear, so the NCO holds the provisioned
 offset, and both keep ``CPR_CTRL.VV_WINDOW`` at reset. ``FE_GAIN`` stays at
 reset in QPSK. In probes of 9,000 words (seed 1000, not kept as a target)
 the singularity check with ``FE_GAIN`` 0x2000 re-seeded the bank six times,
-four of them after the DD commit, and the equalizer stayed in forced CMA. In the same probes, with ``FOE_CTRL`` 0x4A01 from the DD commit, the
+four of them after the DD commit, and the equalizer stayed in forced CMA.
+In the same probes, with ``FOE_CTRL`` 0x4A01 from the DD commit, the
 frequency estimate moved from 4,915 (150 MHz) to between 2,864 and 4,112
 and the carrier recovery slipped. From the matched-filter start the
-full-size QPSK equalizer needs about 5,000 words at 8.07 dB before the BER
-of a 1,000-word span falls below 10⁻²; the bank takes one update per word
-from four of 80 positions.
+full-size QPSK equalizer needed about 5,000 words at 8.07 dB before the BER
+of a 1,000-word span fell below 10⁻², because the bank takes one update per
+word from four of 80 positions.
 
 SLIPS_RESULTS
 
