@@ -410,9 +410,11 @@ Theory is 5.67·10⁻³ at 8.07 dB. Over the three seeds the 29-group window
 is 1.04, 1.04 and 1.11 times theory at 9, 10 and 11 dB, the 15-group window
 1.08, 1.08 and 1.14 and the 7-group window 1.15, 1.18 and 1.26. The longest
 window has the lowest BER and no slip, so ``VV_WINDOW`` resets to 2. Its
-cost is a lower tolerance to a residual frequency offset, because the
-fourth power turns by 4·2π·f·T per symbol over 116 symbols. At 20 MHz it
-still counted no slip.
+expected cost is a lower tolerance to a residual frequency offset, because
+the fourth power turns by 4·2π·f·T per symbol over 116 symbols. At 20 MHz
+it still counted no slip. At 50 MHz (``--offset 50e6``) it counted 36 slips
+in 10^7 symbols (458 ``CPR_SLIP``), above the limit, and the 7-group window
+counted 5,878, so the longer window was the better one there too.
 
 Through the chain model at 16/256 (``vv_window.py``, the set-up of
 ``test_ber_chain.py``, 504,736 bits per point) the 29-group window gave
@@ -476,3 +478,5 @@ Running
    python3 -m pytest dv/tests/test_cpr_model.py dv/tests/test_floatchain_eq.py dv/tests/test_ber_qpsk.py dv/tests/test_ber_16qam.py dv/tests/test_ber_chain.py
    python3 -m pytest -n 2 dv/tests/test_cpr.py
    python3 -m pytest -m slow dv/tests/test_cpr.py dv/tests/test_ber_chain.py
+   make targets-slips
+   make vv-window
