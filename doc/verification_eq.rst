@@ -499,7 +499,94 @@ over the same 116-symbol window, then Viterbi-Viterbi over 116 symbols and
 the signs. Its BER is printed with the model's and states the loss of the
 equalizer of 15 taps without the fixed-point loop.
 
-RESULTS_TABLE
+.. list-table:: Reset window, 504,736 bits per point, BER divided by theory (99 % interval), floating-point chain and least-squares 15-tap bound beside it
+   :header-rows: 1
+
+   * - Seed
+     - Es/N0
+     - Errors
+     - Model
+     - Float chain, 15 taps
+     - Least-squares 15 taps
+   * - 1
+     - 9 dB
+     - 1438
+     - 1.18 (1.10 to 1.26)
+     - 1.12
+     - 1.05
+   * - 1
+     - 10 dB
+     - 466
+     - 1.18 (1.04 to 1.33)
+     - 1.10
+     - 1.09
+   * - 1
+     - 11 dB
+     - 89
+     - 0.91 (0.68 to 1.19)
+     - 0.91
+     - 0.90
+   * - 2
+     - 9 dB
+     - 1440
+     - 1.18 (1.10 to 1.26)
+     - 1.13
+     - 1.08
+   * - 2
+     - 10 dB
+     - 481
+     - 1.22 (1.08 to 1.37)
+     - 1.14
+     - 1.14
+   * - 2
+     - 11 dB
+     - 141
+     - 1.44 (1.15 to 1.78)
+     - 1.31
+     - 1.21
+   * - 3
+     - 9 dB
+     - 1465
+     - 1.20 (1.12 to 1.29)
+     - 1.11
+     - 1.03
+   * - 3
+     - 10 dB
+     - 474
+     - 1.20 (1.06 to 1.35)
+     - 1.06
+     - 1.01
+   * - 3
+     - 11 dB
+     - 136
+     - 1.39 (1.10 to 1.73)
+     - 1.26
+     - 1.25
+
+Theory lies inside the interval at one point (seed 1, 11 dB) and below it at
+the other eight, which stay in the test as expected failures with these
+figures. The model column is ``scripts/vv_window.py --window 2`` (``make
+vv-window``), the same records and set-up as the test, and the test of seed
+1 at 10 dB gave the same 466 errors. The least-squares column is
+``scripts/vv_window.py --bound 15`` on the same records: the best 15-tap T/2
+filter from the ADC samples to the known symbols, 547,080 bits. With 63 taps
+the same bound gave 0.98, 0.92 and 0.74 on seed 1.
+
+The loss was traced on these records. The cut of the matched filter to 15
+taps, which the requirements fix, costs 1 to 25 % of BER by itself (the
+least-squares column), and theory already lies outside the bound's own
+interval at seed 2 at 9 and 10 dB. The floating-point chain with the same
+taps adds the noise of its adaptation and its carrier estimate and lies
+6 to 31 % above theory. The fixed-point chain adds about 5 % more. The
+Viterbi-Viterbi window costs little at its reset length: through the carrier
+path alone it is 1.04, 1.04 and 1.11 times theory over the three seeds
+(``verification_cpr.rst``), against 1.15, 1.18 and 1.26 with the seven-group
+window. The DD-LMS step and the frequency tracking were varied at 9 dB on
+seed 1 with 8,000 words (213,536 bits, ``vv_window.py --words 8000
+--no-float --mu-dd M`` and ``--foe-ctrl 0x0602``): ``MU_DD`` of 4 (reset),
+5 and 6 gave 1.14, 1.12 and 1.15 times theory, and tracking off gave 1.13,
+so neither the step, nor the misadjustment that a smaller step would
+remove, nor the tracking is a measurable part of the loss.
 
 ``test_top_qpsk_ber_matches_theory`` (marked ``slow``) sends 2500 words of
 the 10 dB stimulus of seed 1 to ``dsc_top`` through the top-level LLR harness with random gaps
@@ -629,7 +716,10 @@ the BER is 65 times theory (``make chain-loss``, last run).
 
 The following remain known issues of the chain at 16/256:
 
-- KNOWN_CHAIN_LOSS
+- With the reset window the BER of the LLR signs lies 18 to 44 % above
+  theory at eight of the nine points of seeds 1 to 3 (``test_ber_chain.py``,
+  expected failures). The cut to 15 taps is the largest part, and the
+  fixed-point loop adds about 5 %.
 - With ``TRACK`` set and ``SMOOTH`` = 0 a single estimate at 9 dB can
   leave a residual offset of over 100 MHz at 16/256, after which the
   carrier recovery slips. ``SMOOTH`` resets to 4, and a commit must not

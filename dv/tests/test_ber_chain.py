@@ -32,8 +32,9 @@ FOE_TRACKING = 0x4A01
 FLOAT_CMA_STEP = 1e-3
 FLOAT_DD_STEP = 1e-4
 CHAIN_LOSS = (
-    "known issue: the cut of the matched filter to 15 taps raises the BER by about 8 % and the "
-    "fixed-point loop by about 5 %, which 500,000 bits resolve at 9 and 10 dB"
+    "known issue: the cut of the matched filter to 15 taps (the least-squares 15-tap filter alone is 1.01 to "
+    "1.25 times theory) and the adaptation noise of the fixed-point loop (about 5 % over the float chain) raise "
+    "the BER 18 to 44 % above theory, which 500,000 bits resolve"
 )
 
 
@@ -186,6 +187,9 @@ KNOWN_MISSES = {
     (2, 9.0): "1440 errors (1.18 of theory), float chain 1.13",
     (2, 10.0): "481 errors (1.22 of theory), float chain 1.14",
     (2, 11.0): "141 errors (1.44 of theory), float chain 1.31",
+    (3, 9.0): "1465 errors (1.20 of theory), float chain 1.11",
+    (3, 10.0): "474 errors (1.20 of theory), float chain 1.06",
+    (3, 11.0): "136 errors (1.39 of theory), float chain 1.26",
 }
 
 
