@@ -577,7 +577,8 @@ taps, which the requirements fix, costs 1 to 25 % of BER by itself (the
 least-squares column), and theory already lies outside the bound's own
 interval at seed 2 at 9 and 10 dB. The floating-point chain with the same
 taps adds the noise of its adaptation and its carrier estimate and lies
-6 to 31 % above theory. The fixed-point chain adds about 5 % more. The
+6 to 31 % above theory. The fixed-point chain has 6 % more errors than the
+floating-point chain on average (−1 to 13 % per point). The
 Viterbi-Viterbi window costs little at its reset length: through the carrier
 path alone it is 1.04, 1.04 and 1.11 times theory over the three seeds
 (``verification_cpr.rst``), against 1.15, 1.18 and 1.26 with the seven-group
@@ -719,7 +720,7 @@ The following remain known issues of the chain at 16/256:
 - With the reset window the BER of the LLR signs lies 18 to 44 % above
   theory at eight of the nine points of seeds 1 to 3 (``test_ber_chain.py``,
   expected failures). The cut to 15 taps is the largest part, and the
-  fixed-point loop adds about 5 %.
+  fixed-point loop adds about 6 %.
 - With ``TRACK`` set and ``SMOOTH`` = 0 a single estimate at 9 dB can
   leave a residual offset of over 100 MHz at 16/256, after which the
   carrier recovery slips. ``SMOOTH`` resets to 4, and a commit must not

@@ -33,7 +33,7 @@ FLOAT_CMA_STEP = 1e-3
 FLOAT_DD_STEP = 1e-4
 CHAIN_LOSS = (
     "known issue: the cut of the matched filter to 15 taps (the least-squares 15-tap filter alone is 1.01 to "
-    "1.25 times theory) and the adaptation noise of the fixed-point loop (about 5 % over the float chain) raise "
+    "1.25 times theory) and the fixed-point loop (about 6 % over the float chain) raise "
     "the BER 18 to 44 % above theory, which 500,000 bits resolve"
 )
 
