@@ -437,6 +437,8 @@ BER_THRESHOLD = 1.2e-2
 CARRIER_SIZES = {"quick": (16, 400), "reduced": (16, 1500), "full": (160, 1500)}
 ESN0_POINTS = {"16qam": (13.5, 14.5), "qpsk": (7.25, 8.0)}
 FLOAT_WINDOW = 28
+# the float Viterbi-Viterbi takes the symbols of the reset VV_WINDOW
+FLOAT_VV_WINDOW = cpr_unit.GROUP * (2 * cpr_unit.VV_HALVES[cpr_unit.VV_WINDOW_RESET] + 1)
 SEGMENT = 256
 
 # share of the 0.5 dB implementation budget held by the units after the CD
@@ -617,12 +619,12 @@ class CarrierCase:
         return np.where(llr == 0, self.coin, (llr < 0).astype(np.int64)).astype(np.uint8)
 
     def float_bits(self, esn0_db):
-        """Decisions of the floating-point search over the same 28-symbol window."""
+        """Decisions of the floating-point search over 28 symbols, or Viterbi-Viterbi over the reset window."""
         received = self.received(esn0_db) / math.sqrt(SYMBOL_ENERGY)
         if self.modulation == "16qam":
             phase = floatchain.blind_phase_search(received, window=FLOAT_WINDOW)
         else:
-            phase = floatchain.viterbi_viterbi(received, window=FLOAT_WINDOW)
+            phase = floatchain.viterbi_viterbi(received, window=FLOAT_VV_WINDOW)
         return decide(received * np.exp(-1j * phase), self.modulation)
 
     def errors(self, decided):
@@ -886,7 +888,7 @@ class LoopCase(MimoCase):
         if qam:
             phase = floatchain.blind_phase_search(symbols, window=FLOAT_WINDOW)
         else:
-            phase = floatchain.viterbi_viterbi(symbols, window=FLOAT_WINDOW)
+            phase = floatchain.viterbi_viterbi(symbols, window=FLOAT_VV_WINDOW)
         return decide(symbols * np.exp(-1j * phase), self.modulation)
 
     def curve(self, config=None):
