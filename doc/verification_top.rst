@@ -652,7 +652,36 @@ full-size QPSK equalizer needed about 5,000 words at 8.07 dB before the BER
 of a 1,000-word span fell below 10⁻², because the bank takes one update per
 word from four of 80 positions.
 
-SLIPS_RESULTS
+.. list-table:: Full size (160/2048), ``CPR_CTRL`` at reset, four records of 2,501,120 counted symbols per format
+   :header-rows: 1
+
+   * - Format
+     - Es/N0
+     - Slips
+     - ``CPR_SLIP`` after word 6,000
+     - BER
+     - Run time
+   * - QPSK
+     - 8.07 dB
+     - 0 in 10,004,480 symbols
+     - 0
+     - 9.53·10⁻³
+     - 2,219 s
+   * - 16QAM
+     - 15.08 dB
+     - 2 in 10,004,480 symbols (seeds 1001 and 1002, one each)
+     - 4
+     - 6.98·10⁻³
+     - 2,265 s
+
+QPSK meets the limit of one slip per 10⁷ symbols. 16QAM misses it with two
+slips, each seen by the slip track as well, while the carrier path alone
+(``make targets-slips``) counted none in 10⁷ symbols at 14.79 dB. The two
+formats ran as ``scripts/targets_slips_chain.py --format qpsk --jobs 4`` and
+``--format 16qam --jobs 4``, four records in parallel each, niced on a
+loaded machine, so the run times are wall-clock times well above the
+model's own speed (about 8 ms per full-size word). The QPSK BER is 1.68
+times theory at 8.07 dB under the reference channel.
 
 Full size
 ~~~~~~~~~
@@ -709,6 +738,9 @@ Known issues
   same set-up at 16 dB found the frequency estimate far from the
   provisioned offset and many quadrant changes, so the penalty run keeps the
   NCO at the provisioned offset. That run is not part of a make target.
+- Through the whole chain model at full size 16QAM slips twice in
+  10,004,480 symbols at 1 dB above threshold (``make
+  targets-slips-chain``), above the limit of one per 10⁷ symbols.
 - The ADC model does not move its sampling instant on a clock step. The LLR
   comparison does not depend on it, because the model takes the same ADC
   words.
