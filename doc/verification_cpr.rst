@@ -13,7 +13,9 @@ Reference model
 ---------------
 
 ``dv/dsc_model/cpr.py`` holds ``CprModel``, driven once per tick with the
-values on the input ports. It keeps the last ``3·D + 1`` words, so that the
+values on the input ports. ``D`` is set by the longest Viterbi-Viterbi
+window, ``ceil(14/NG)``, whatever ``VV_WINDOW`` holds. The model keeps the
+last ``3·D + 1`` words, so that the
 coarse winners of a word are formed when the word ``D`` words later arrives
 and both estimates of a word when the word ``2·D`` words later arrives, as
 ``cpr.rst`` times them. The result of a word then passes through a line of
@@ -30,7 +32,8 @@ count changes and after which the event is raised.
      - Content
    * - Viterbi-Viterbi
      - fourth power with its clamps and roundings, group sums, the negated
-       seven-group window, the scaling to 12 bits, the CORDIC (Z = 14, 10
+       window of 7, 15 or 29 groups from the ``VV_WINDOW`` of the word that
+       holds the centre group, the scaling to 12 bits, the CORDIC (Z = 14, 10
        iterations, a vector form of the CORDIC of ``foe.py``) and ``θ``
    * - blind phase search
      - coarse and fine tables computed from their formulas, the trial
@@ -194,7 +197,9 @@ search.
    * - ``test_ramp_unwrapped_continuously``
      - ramps of about 10 degrees per group, several quadrant changes inside one
        word at P = 160, ``Φ`` within 12 of the true phase and no symbol
-       decided in the wrong quadrant
+       decided in the wrong quadrant, with the seven-group window (a
+       29-group window spans more than a turn of the fourth power at this
+       rate)
    * - ``test_quarter_turn_staircase_on_boundary``
      - the quadrant jump falls on the chosen group, no quadrant error, one
        slip per polarization
@@ -207,6 +212,13 @@ search.
      - the symbols of an invalid word never reach an estimate
    * - ``test_reset_restarts_quadrant_and_track``
      - after a reset the model repeats a fresh model
+   * - ``test_window_field_lengths``
+     - at both sizes, for every ``VV_WINDOW`` code and for a change of code at
+       a block boundary, with 20 % invalid words, every ``θ`` equals the
+       estimate of a window sum taken directly over the group stream with
+       the half-window of the word's own code
+   * - ``test_window_reset_value``
+     - ``CPR_CTRL`` resets to a 29-group window
    * - ``test_bps_tables_match_the_listed_entries``
      - the tables equal those printed in ``cpr.rst`` and no entry is a tie
    * - ``test_fine_trials_tile_the_quarter_turn``
@@ -276,10 +288,12 @@ scored over the whole window at one phase), and max-log LLRs.
        the nearest-point decisions
    * - ``test_viterbi_viterbi_qpsk_slip_rate_at_one_db_above_threshold``
      - at 8.07 dB, 1.6·10^7 QPSK symbols over pure AWGN through
-       Viterbi-Viterbi with the 28-symbol window of the hardware, the 99 %
-       lower bound of the slip rate must not exceed one per 10^7 symbols. A
-       slip is a lasting change of the quadrant of the median phase of blocks
-       of 256 symbols. It fails with 13 slips (see Known issues).
+       Viterbi-Viterbi with the 28- and 116-symbol windows of ``VV_WINDOW``
+       0 and 2, the 99 % lower bound of the slip rate must not exceed one per
+       10^7 symbols. A slip is a lasting change of the quadrant of the median
+       phase of blocks of 256 symbols. The 28-symbol window fails with 13
+       slips and is an expected failure (see Known issues). The 116-symbol
+       window passes.
    * - ``test_float_qpsk_ber_matches_theory``
      - at 4, 7 and 9 dB, 800,000 bits each, Q(√(Es/N0)) inside the
        Clopper-Pearson 99 % interval of the measured BER
@@ -295,7 +309,7 @@ are decided from the LLR signs, a zero LLR by a fair coin, and the first and
 last 400 symbols of each polarization are not counted (636,800 bits). The
 interval is the two-sided Clopper-Pearson 99 % interval of the measured rate.
 
-.. list-table::
+.. list-table:: Reset ``CPR_CTRL`` (29-group window)
    :header-rows: 1
 
    * - Es/N0 (dB)
@@ -305,40 +319,42 @@ interval is the two-sided Clopper-Pearson 99 % interval of the measured rate.
      - Q(√(Es/N0))
      - Float chain BER
    * - 9.0
-     - 1785
-     - 2.803e−3
-     - 2.635e−3 to 2.978e−3
+     - 1575
+     - 2.473e−3
+     - 2.316e−3 to 2.638e−3
      - 2.413e−3
-     - 2.817e−3
+     - 2.465e−3
    * - 10.0
-     - 546
-     - 8.574e−4
-     - 7.659e−4 to 9.565e−4
+     - 473
+     - 7.428e−4
+     - 6.578e−4 to 8.353e−4
      - 7.827e−4
-     - 8.637e−4
+     - 7.553e−4
    * - 11.0
-     - 146
-     - 2.293e−4
-     - 1.834e−4 to 2.828e−4
+     - 135
+     - 2.120e−4
+     - 1.680e−4 to 2.637e−4
      - 1.940e−4
-     - 2.387e−4
+     - 2.120e−4
    * - 8.07
-     - 4204
-     - 6.602e−3
-     - 6.343e−3 to 6.868e−3
+     - 3701
+     - 5.812e−3
+     - 5.569e−3 to 6.062e−3
      - 5.667e−3
-     - 6.572e−3
+     - 5.831e−3
 
-``test_carrier_path_qpsk_ber_matches_theory`` fails at 9 dB, where theory
-lies below the interval. The phase noise of the 28-symbol Viterbi-Viterbi
-window raises the BER by 10 to 20 % at these Es/N0, which the float chain
-with the same window shows too, so the test is marked as a known issue.
-``test_carrier_path_qpsk_ber_matches_float_chain`` checks that the float
-chain on the same samples lies inside the interval of the bit-accurate BER,
-and passes at all three points. ``test_carrier_path_qpsk_slips_at_one_db_above_threshold``
-runs at 8.07 dB (1 dB above the QPSK Es/N0 of the 1.2e−2 threshold) and
-found no slip in 320,000 symbols, which cannot show the rate of one per 10^7
-symbols met.
+With the reset window of 29 groups (116 symbols) theory lies inside the
+interval at every point, and ``test_carrier_path_qpsk_ber_matches_theory``
+is a plain test. With the 28-symbol window of ``VV_WINDOW`` 0 the BER was
+2.803e−3 at 9 dB (1.16 times theory, outside the interval), 8.574e−4 at
+10 dB and 2.293e−4 at 11 dB. The float chain runs Viterbi-Viterbi over the
+same 116 symbols, centred on every symbol, and
+``test_carrier_path_qpsk_ber_matches_float_chain`` checks that it lies
+inside the interval of the bit-accurate BER, which it does at all three
+points. ``test_carrier_path_qpsk_slips_at_one_db_above_threshold`` runs at
+8.07 dB (1 dB above the QPSK Es/N0 of the 1.2e−2 threshold) and found no
+slip in 320,000 symbols, which cannot show the rate of one per 10^7 symbols
+met. The figures above come from the functions of the test module.
 
 ``dv/tests/test_ber_16qam.py`` sends 16QAM with ``d`` = 80 over AWGN through
 ``CprModel`` in the 16QAM format and ``DemapModel`` at P = 160, 600 words
@@ -351,6 +367,73 @@ bit-accurate chain model at P = 16 and N = 256 and compares the BER of the
 LLR signs with theory at 9, 10 and 11 dB. Its set-up, results and the
 decision SNR of every stage are given in ``verification_eq.rst``. The slow ``test_top_qpsk_ber_matches_theory`` runs the same stimulus at the
 LLR port of ``dsc_top``.
+
+Window length
+-------------
+
+The reset value of ``CPR_CTRL.VV_WINDOW`` was chosen from the models in
+QPSK. 16QAM runs the phase search and does not use the field. ``make
+vv-window`` runs ``scripts/vv_window.py``, which measures the BER over pure
+AWGN for every window length, and ``scripts/targets_slips.py --modulation
+qpsk --window W``, which counts slips on the carrier path over 10^7 symbols
+at 8.07 dB (1 dB above the QPSK Es/N0 of the 1.2·10⁻² threshold).
+
+The carrier-path BER (``vv_window.py --carrier``) takes QPSK at an
+amplitude of 128 per component with complex white noise, the
+Viterbi-Viterbi estimate and the rotation of ``CprModel`` in vector form
+and the decisions of the rotated symbols, 10^6 bits per point. The
+slip count takes the same path on a carrier with Wiener phase noise of
+200 kHz combined linewidth and a residual offset of 1 MHz (or 20 MHz),
+counts the lasting quarter-turn changes of the estimate against the true
+carrier phase and reports the ``CPR_SLIP`` count of the model's slip track
+beside it. Both scripts first check that the vector form equals
+``CprModel`` word by word over 400 words at full size.
+
+.. list-table:: Carrier path, BER divided by theory (an asterisk marks theory outside the 99 % interval)
+   :header-rows: 1
+
+   * - Window
+     - Seed 1, 9 / 10 / 11 dB
+     - Seed 2
+     - Seed 3
+     - Slips in 10^7 symbols, 1 MHz (``CPR_SLIP``)
+     - The same at 20 MHz
+   * - 7 groups (code 0)
+     - 1.13* / 1.16* / 1.32*
+     - 1.17* / 1.18* / 1.24*
+     - 1.17* / 1.19* / 1.23*
+     - 6 (11), BER 6.56·10⁻³
+     - 6 (55)
+   * - 15 groups (code 1)
+     - 1.05 / 1.09 / 1.23*
+     - 1.09* / 1.06 / 1.11
+     - 1.10* / 1.08 / 1.09
+     - 0 (1), BER 6.07·10⁻³
+     - 0 (8)
+   * - 29 groups (code 2)
+     - 1.01 / 1.06 / 1.19
+     - 1.04 / 1.03 / 1.05
+     - 1.06* / 1.03 / 1.08
+     - 0 (0), BER 5.90·10⁻³
+     - 0 (3)
+
+Theory is 5.67·10⁻³ at 8.07 dB. Over the three seeds the 29-group window
+is 1.04, 1.04 and 1.11 times theory at 9, 10 and 11 dB, the 15-group window
+1.08, 1.08 and 1.14 and the 7-group window 1.15, 1.18 and 1.26. The longest
+window has the lowest BER and no slip, so ``VV_WINDOW`` resets to 2. Its
+expected cost is a lower tolerance to a residual frequency offset, because
+the fourth power turns by 4·2π·f·T per symbol over 116 symbols. At 20 MHz
+it still counted no slip. At 50 MHz (``--offset 50e6``) it counted 36 slips
+in 10^7 symbols (458 ``CPR_SLIP``), above the limit, and the 7-group window
+counted 5,878, so the longer window was the better one there too.
+
+Through the chain model at 16/256 (``vv_window.py``, the set-up of
+``test_ber_chain.py``, 504,736 bits per point) the 29-group window gave
+1.18, 1.18 and 0.91 times theory at 9, 10 and 11 dB on seed 1, where the
+7-group window had given 1.53, 1.79 and 1.36 (37,856 bits,
+``verification_eq.rst``). The 15-group window gave 1.14 and 1.12 at 9 and
+10 dB on seed 1 (213,536 bits). The chain runs of the other seeds and of
+the 7-group window at 500,000 bits were not made.
 
 Mutants
 -------
@@ -389,11 +472,11 @@ its test is the 160-sample build.
 Known issues
 ------------
 
-- QPSK BER over AWGN through the carrier-path models lies above theory by
-  the phase noise of the Viterbi-Viterbi window.
-- In QPSK at 1 dB above the threshold, Viterbi-Viterbi over 28 symbols slips
-  about 8·10^−7 per symbol over pure AWGN (99 % interval 3.5·10^−7 to
-  1.6·10^−6), above the limit of one per 10^7 symbols. In 16QAM the
+- With ``VV_WINDOW`` 0 (28 symbols) the QPSK BER over AWGN through the
+  carrier path lies 15 to 26 % above theory, and Viterbi-Viterbi slips
+  about 6·10^−7 per symbol at 1 dB above the threshold (8·10^−7 in the
+  floating-point test), above the limit of one per 10^7 symbols. The reset
+  window of 29 groups meets both. In 16QAM the
   bit-accurate search meets the limit at 1 dB above its threshold (``make
   targets-slips``, ``cpr.rst``), but at the threshold itself or with a
   residual offset of 20 MHz it slips more often than the limit.
@@ -417,3 +500,5 @@ Running
    python3 -m pytest dv/tests/test_cpr_model.py dv/tests/test_floatchain_eq.py dv/tests/test_ber_qpsk.py dv/tests/test_ber_16qam.py dv/tests/test_ber_chain.py
    python3 -m pytest -n 2 dv/tests/test_cpr.py
    python3 -m pytest -m slow dv/tests/test_cpr.py dv/tests/test_ber_chain.py
+   make targets-slips
+   make vv-window

@@ -49,19 +49,19 @@ latency table of ``architecture.rst`` and the unit documents.
      - c + 80
      - c + 87
    * - adaptation takes the phase word of c, demapper takes word c
-     - c + 112
+     - c + 122
      - c + 117
    * - demapper output registers take LLR word c
-     - c + 117
+     - c + 127
      - c + 122
    * - ``PH_DELAY``
-     - 39
+     - 49
      - 37
    * - adaptation loop, in words
-     - 57
+     - 67
      - 55
 
-A segment of W words therefore yields max(0, W − 117) LLR words at the
+A segment of W words therefore yields max(0, W − 127) LLR words at the
 reduced size, and LLR word c belongs to CD word c. The status after k words is
 the model state after tick k − 1. A loop event (``EQ_REINIT``, ``CPR_SLIP``)
 is counted at the tick that raises it.
@@ -143,7 +143,7 @@ The monitor checks the port in every cycle:
 - neither valid is high once a reset has been held for three cycles.
 
 Two watchdogs fail a hang. The monitor fails a test when no LLR word leaves
-for 8 · 117 + 400 cycles while ADC words are offered, and every test has a
+for 8 · 127 + 400 cycles (16/256) while ADC words are offered, and every test has a
 simulation time limit of 40,000 cycles (100 µs at the reduced size).
 
 Tests
@@ -475,7 +475,9 @@ generator at each Es/N0. The run is at the reduced size (16/256) with the
 reference impairments at 5,300 ps/nm, the largest D·L whose spread fits the
 reduced overlap. ``--size full`` runs the full size at 25,000 ps/nm (see
 Full size below). ``make targets-slips`` counts the slips over 10⁷ symbols
-on the carrier path alone (``cpr.rst``, Results).
+on the carrier path alone (``cpr.rst``, Results), and ``make
+targets-slips-chain`` counts them through the whole chain model (Slips
+through the chain below).
 
 Before the first word, the matched filter of the receiver (the root-raised
 cosine sampled at T/2 and cut to 15 taps) is written into the XX and YY
@@ -604,6 +606,83 @@ centre spike the equalizer had not removed the noise outside the signal band
 when counting began. A seven-group search window slipped more than the
 nine-group window that ``dsc_cpr`` now uses.
 
+Slips through the chain
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``make targets-slips-chain`` runs ``scripts/targets_slips_chain.py``, which
+sends the reference channel (25,000 ps/nm, 20 ps DGD, rotating
+polarization at 50 krad/s, 150 MHz offset, 100 kHz on each laser, 8-bit
+ADC) through ``ChainModel`` at the full size, in QPSK at 8.07 dB (1 dB above
+the Es/N0 at which Q(√(Es/N0)) is 1.2·10⁻²) and in 16QAM at 15.08 dB (1 dB
+above the floating-point threshold of ``make targets-16qam`` at full
+size). Each format runs four records from reset with seeds of their own,
+and every record counts 15,625 words (2,500,000 symbols over both
+polarizations) from word 6,000 on, after the equalizer and the carrier
+recovery have locked. The decisions of the LLR signs are aligned with the
+transmitted bits once per polarization, and every segment of 256 symbols is
+turned by the quarter turn that fits it best. A change of that quarter turn
+from one segment to the next counts as a slip, so a slip that the slip
+track misses is counted too. The ``CPR_SLIP`` events after the counted
+start are reported beside it. The target fails when fewer than 10⁷ symbols
+are counted or the slips exceed one per 10⁷ symbols.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Registers
+   * - QPSK
+     - ``CD_VALUE``, ``CD_DELTA`` and ``FOE_NCO`` for the channel,
+       ``FOE_CTRL`` 0x0602, ``EQ_CTRL`` 1, ``DEMAP_SCALE`` 0x0400_0400,
+       the matched filter written into XX and YY from tick 0, and
+       ``EQ_CTRL`` 2 from block 60
+   * - 16QAM
+     - the set of ``make targets-16qam`` with ``QAM_DD`` (``EQ_CTRL`` 3 with
+       ``QAM_DD`` and ``EQ_STEP`` 0x0203 from block 500)
+
+Both keep ``FOE_CTRL.TRACK`` clear, so the NCO holds the provisioned
+offset, and both keep ``CPR_CTRL.VV_WINDOW`` at reset. ``FE_GAIN`` stays at
+reset in QPSK. In probes of 9,000 words (seed 1000, not kept as a target)
+the singularity check with ``FE_GAIN`` 0x2000 re-seeded the bank six times,
+four of them after the DD commit, and the equalizer stayed in forced CMA.
+In the same probes, with ``FOE_CTRL`` 0x4A01 from the DD commit, the
+frequency estimate moved from 4,915 (150 MHz) to between 2,864 and 4,112
+and the carrier recovery slipped. From the matched-filter start the
+full-size QPSK equalizer needed about 5,000 words at 8.07 dB before the BER
+of a 1,000-word span fell below 10⁻², because the bank takes one update per
+word from four of 80 positions.
+
+.. list-table:: Full size (160/2048), ``CPR_CTRL`` at reset, four records of 2,501,120 counted symbols per format
+   :header-rows: 1
+
+   * - Format
+     - Es/N0
+     - Slips
+     - ``CPR_SLIP`` after word 6,000
+     - BER
+     - Run time
+   * - QPSK
+     - 8.07 dB
+     - 0 in 10,004,480 symbols
+     - 0
+     - 9.53·10⁻³
+     - 2,219 s
+   * - 16QAM
+     - 15.08 dB
+     - 2 in 10,004,480 symbols (seeds 1001 and 1002, one each)
+     - 4
+     - 6.98·10⁻³
+     - 2,265 s
+
+QPSK meets the limit of one slip per 10⁷ symbols. 16QAM misses it with two
+slips, each seen by the slip track as well, while the carrier path alone
+(``make targets-slips``) counted none in 10⁷ symbols at 14.79 dB. The two
+formats ran as ``scripts/targets_slips_chain.py --format qpsk --jobs 4`` and
+``--format 16qam --jobs 4``, four records in parallel each, niced on a
+loaded machine, so the run times are wall-clock times well above the
+model's own speed (about 8 ms per full-size word). The QPSK BER is 1.68
+times theory at 8.07 dB under the reference channel.
+
 Full size
 ~~~~~~~~~
 
@@ -659,6 +738,9 @@ Known issues
   same set-up at 16 dB found the frequency estimate far from the
   provisioned offset and many quadrant changes, so the penalty run keeps the
   NCO at the provisioned offset. That run is not part of a make target.
+- Through the whole chain model at full size 16QAM slips twice in
+  10,004,480 symbols at 1 dB above threshold (``make
+  targets-slips-chain``), above the limit of one per 10⁷ symbols.
 - The ADC model does not move its sampling instant on a clock step. The LLR
   comparison does not depend on it, because the model takes the same ADC
   words.
