@@ -24,13 +24,82 @@ output of polarization ``p(f)`` (X for XX and XY, Y for YX and YY) from the
 input of polarization ``q(f)`` (X for XX and YX, Y for XY and YY), as in
 ``mimo.rst``.
 
-The center-spike setting is 1.0 (0x40_0000) in the real part of XX tap 7 and
-YY tap 7 and zero everywhere else. The bank takes it on reset, on the INIT
-command and nowhere else.
+The bank takes the start setting on reset, on the INIT command and nowhere
+else. ``B[n]`` denotes the bank after tick ``n``, where ticks are counted from
+the first tick after the end of reset (``n`` = 0). For ``n`` < 0, ``B[n]`` is
+the start setting.
 
-``B[n]`` denotes the bank after tick ``n``, where ticks are counted from the
-first tick after the end of reset (``n`` = 0). For ``n`` < 0, ``B[n]`` is the
-center-spike setting.
+Start setting
+~~~~~~~~~~~~~
+
+The start setting loads XX and YY with the receive matched filter, so the
+equalizer rejects the noise outside the signal band from the first word. The
+real parts of XX tap ``j`` and YY tap ``j`` are
+
+.. code-block:: text
+
+   h[j] = round(2^22 · r((j − 7)/2) / 2),   j = 0 .. 14
+
+and every other part of the bank is zero (the imaginary parts of XX and YY,
+and all of XY and YX). ``r(t)`` is the root-raised-cosine pulse with roll-off
+β = 0.1, ``t`` in symbol periods, scaled to unit energy per symbol period:
+
+.. code-block:: text
+
+   r(t)          = (sin(π·t·(1 − β)) + 4·β·t·cos(π·t·(1 + β)))
+                   / (π·t·(1 − (4·β·t)²))
+   r(0)          = 1 − β + 4·β/π
+   r(±1/(4·β))   = (β/√2)·((1 + 2/π)·sin(π/(4·β)) + (1 − 2/π)·cos(π/(4·β)))
+
+The third line is the limit of the first at ``t`` = ±2.5, which taps 2 and 12
+reach. The factor 1/2 gives the T/2 filter a gain of 0.993 on the symbol
+pulse at its peak. ``round`` is to the nearest integer with ties away from zero.
+No value of ``2^22·r/2`` is within 0.01 of a tie, so any double-precision
+evaluation of the formula gives the same integers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``j``
+     - ``h[j]``
+     - 24-bit word
+     - ``h[j] >> 12``
+   * - 0, 14
+     - −157,632
+     - 0xFD_9840
+     - −39
+   * - 1, 13
+     - −52,430
+     - 0xFF_3332
+     - −13
+   * - 2, 12
+     - 242,696
+     - 0x03_B408
+     - 59
+   * - 3, 11
+     - 55,099
+     - 0x00_D73B
+     - 13
+   * - 4, 10
+     - −430,157
+     - 0xF9_6FB3
+     - −106
+   * - 5, 9
+     - −56,746
+     - 0xFF_2256
+     - −14
+   * - 6, 8
+     - 1,330,084
+     - 0x14_4BA4
+     - 324
+   * - 7
+     - 2,154,454
+     - 0x20_DFD6
+     - 525
+
+The values are a constant table in ``rtl/include/dsc_eq_start_table.vh``,
+which ``scripts/gen_eq_start.py`` generates from the formula. The re-seed
+after a singularity (below) is independent of the start setting.
 
 Taps to the MIMO
 ~~~~~~~~~~~~~~~~
@@ -330,6 +399,7 @@ The tap sums of the broadcast taps form a 2x2 matrix, scaled to 1.0 = 64:
    m   = |Re det| + |Im det|                        1.0 = 4096
 
 The check metric at tick ``n`` is ``m`` computed from ``B[n−6]``.
+The start setting gives ``a_XX`` = ``a_YY`` = 60 and ``m`` = 3,600.
 Because the taps scale inversely with the input level, the metric of a
 healthy bank scales with the inverse square of it, and ``EQ_SING.THRESHOLD``
 must be chosen for the input level that the front-end gain sets.
@@ -382,21 +452,11 @@ pattern with several bits set executes the highest one only.
    * - SNAP
      - the snapshot takes ``B[n−1]``, all 60 taps
    * - INIT
-     - ``B[n]`` is the center-spike setting, whatever the update or re-seed
+     - ``B[n]`` is the start setting, whatever the update or re-seed
 
-Before traffic, firmware should load XX and YY with the receive matched
-filter, one WRITE per tap, because the center-spike setting passes the noise
-outside the signal band. LMS removes that noise only at the rate that the
-noise power sets, which at the reset steps takes thousands of words (see
-``verification_eq.rst``). The start filter is
-
-.. code-block:: text
-
-   h[j] = round(2^22 · r((j − 7)/2) / 2),   j = 0 .. 14
-
-with ``r(t)`` the root-raised-cosine pulse of the transmitter (roll-off
-0.1, unit energy per symbol period, ``t`` in symbol periods) in the real
-parts. XY, YX and the imaginary parts stay zero.
+Firmware that needs another start filter loads it with one WRITE per tap
+before traffic. The taps that the start setting gives to the MIMO and the
+monitor are ``h[j] >> 12`` in the table above.
 
 The snapshot is read through ``EQ_TAP_RRE`` and ``EQ_TAP_RIM`` at the tap
 selected by ``EQ_TAP_ADDR``. ``tap_rdata`` is a combinational select of the

@@ -260,9 +260,9 @@ only at LLR word 10b of a block b at which a commit took effect
 (``COMMIT_BLOCK``).
 
 The first LLR words after a reset are computed with history that counts as
-zero, as stated under Resets, and with the center-spike taps of the
-equalizer. The delays of the adaptation loop, in words at each size, are
-listed in ``architecture.rst``.
+zero, as stated under Resets, and with the start taps of the equalizer (the
+receive matched filter of ``adapt.rst``). The delays of the adaptation loop,
+in words at each size, are listed in ``architecture.rst``.
 
 APB3 slave
 ----------
@@ -1206,7 +1206,9 @@ words arrive ``TAP_BUSY`` stays set, so every further write of
      - ``EQ_TAP_CMD``
      - WO dp
      - 0
-     - [0] ``WRITE``, [1] ``SNAP``, [2] ``INIT``
+     - [0] ``WRITE``, [1] ``SNAP``, [2] ``INIT``; INIT loads the start
+       taps of ``adapt.rst`` (the matched filter in XX and YY, zero in XY and
+       YX) into the whole bank
    * - 0x310
      - ``EQ_TAP_RRE``
      - RO dp
