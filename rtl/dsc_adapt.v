@@ -51,6 +51,8 @@ module dsc_adapt #(
   localparam TW = `DSC_TAP_W;
   localparam BW = 24;
   localparam SUM_W = 27;
+  localparam ROUND_W = 25;
+  localparam FILTERS = 4;
   localparam WIN_BITS = 2 * TAPS * CW;
   localparam SLOT_BITS = 2 * WIN_BITS;
   localparam WIN_DEPTH = PH_DELAY + 12;
@@ -72,7 +74,8 @@ module dsc_adapt #(
   localparam [2:0] OP_SNAP = 3'b010;
   localparam [2:0] OP_INIT = 3'b100;
 
-  localparam signed [BW-1:0] SPIKE = 24'sh40_0000;
+`include "dsc_eq_start_table.vh"
+
   localparam signed [BW-1:0] BANK_MAX = 24'sh7f_ffff;
   localparam signed [BW-1:0] BANK_MIN = -24'sh80_0000;
   localparam signed [SUM_W-1:0] SUM_MAX = 27'sh07f_ffff;
@@ -319,11 +322,22 @@ module dsc_adapt #(
     end
   endgenerate
 
-  // rounding constant of the step shift, taken with the word entering the last sum
-  wire [4:0] mu_e8 = side_reg[7][6:2];
-  wire [4:0] mu_e8_clamped = (mu_e8 > 5'd25) ? 5'd25 : mu_e8;
-  wire [SUM_W-1:0] round_e8 = (mu_e8_clamped == 5'd0) ? {SUM_W{1'b0}} :
-                              ({{(SUM_W - 1) {1'b0}}, 1'b1} << (mu_e8_clamped - 5'd1));
+  // rounding constant of the step shift, formed one stage ahead of the last sum
+  wire [4:0] mu_e7 = side_reg[6][6:2];
+  wire [4:0] mu_e7_clamped = (mu_e7 > 5'd25) ? 5'd25 : mu_e7;
+  wire [ROUND_W-1:0] round_e7 = (mu_e7_clamped == 5'd0) ? {ROUND_W{1'b0}} :
+                                ({{(ROUND_W - 1) {1'b0}}, 1'b1} << (mu_e7_clamped - 5'd1));
+
+  // One copy of the constant per filter bounds its fan-out to the 15 gradients
+  // of that filter. keep stops synthesis merging the copies.
+  (* keep *) reg [ROUND_W-1:0] round_e8_reg[0:FILTERS-1];
+
+  always @(posedge clk) begin : round_loop
+    integer f;
+    if (tick) begin
+      for (f = 0; f < FILTERS; f = f + 1) round_e8_reg[f] <= round_e7;
+    end
+  end
 
   // gradients
   wire [2*SUM_W-1:0] grad[0:NT-1];
@@ -353,7 +367,7 @@ module dsc_adapt #(
           .tick    (tick),
           .s_err   (err_slots),
           .s_sample(sample_slots),
-          .s_round (round_e8),
+          .s_round ({{(SUM_W - ROUND_W) {1'b0}}, round_e8_reg[F]}),
           .m_grad  (grad[tv])
       );
     end
@@ -435,6 +449,25 @@ module dsc_adapt #(
   reg signed [SUM_W-1:0] sum_re;
   reg signed [SUM_W-1:0] sum_im;
 
+  // matched-filter start in the real parts of xx and yy
+  function signed [BW-1:0] start_re;
+    input integer index;
+    begin
+      if (index < TAPS) start_re = EQ_START_TAPS[index*BW+:BW];
+      else if (index >= 3 * TAPS) start_re = EQ_START_TAPS[(index-3*TAPS)*BW+:BW];
+      else start_re = {BW{1'b0}};
+    end
+  endfunction
+
+  function [TW-1:0] start_tap;
+    input integer index;
+    begin
+      if (index < TAPS) start_tap = EQ_START_TAPS[index*BW+BW-TW+:TW];
+      else if (index >= 3 * TAPS) start_tap = EQ_START_TAPS[(index-3*TAPS)*BW+BW-TW+:TW];
+      else start_tap = {TW{1'b0}};
+    end
+  endfunction
+
   function signed [BW-1:0] negate;
     input signed [BW-1:0] value;
     begin
@@ -488,7 +521,7 @@ module dsc_adapt #(
         bank_im_next[i] = op_data_reg[2*BW-1:BW];
       end
       if (exec_init) begin
-        bank_re_next[i] = (i == 7 || i == 3 * TAPS + 7) ? SPIKE : {BW{1'b0}};
+        bank_re_next[i] = start_re(i);
         bank_im_next[i] = {BW{1'b0}};
       end
     end
@@ -498,7 +531,7 @@ module dsc_adapt #(
     integer i;
     if (rst) begin
       for (i = 0; i < NT; i = i + 1) begin
-        bank_re_reg[i] <= (i == 7 || i == 3 * TAPS + 7) ? SPIKE : {BW{1'b0}};
+        bank_re_reg[i] <= start_re(i);
         bank_im_reg[i] <= {BW{1'b0}};
       end
     end else if (tick) begin
@@ -525,7 +558,7 @@ module dsc_adapt #(
     integer i;
     if (rst) begin
       for (i = 0; i < NT; i = i + 1) begin
-        tap_reg[2*i*TW+:TW]     <= (i == 7 || i == 3 * TAPS + 7) ? SPIKE[BW-1-:TW] : {TW{1'b0}};
+        tap_reg[2*i*TW+:TW]     <= start_tap(i);
         tap_reg[(2*i+1)*TW+:TW] <= {TW{1'b0}};
       end
     end else if (tick) tap_reg <= tap_now;

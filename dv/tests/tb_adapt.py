@@ -521,6 +521,37 @@ async def tap_commands(dut):
 
 
 @cocotb.test()
+async def start_setting(dut):
+    """Reset and INIT load the start taps: snapshots read back before traffic, after writes and under traffic."""
+    bench = AdaptBench(dut, SEED + 100, cfg_words(mu_cma=6, period=1))
+    await bench.start()
+    bench.kind = "qpsk"
+
+    async def read_all():
+        for addr in range(64):
+            await bench.cycle(addr=addr)
+
+    # snapshot of the reset bank, taken at the first tick
+    await bench.command(adapt.CMD_SNAP, tick=1)
+    await read_all()
+    start = bench.model.snapshot
+    assert int(start[0][0, 7]) != 0 and int(start[0][0, 6]) != 0, "reset bank has no start taps"
+
+    # writes over the start taps, then INIT with and without traffic
+    for index in range(3):
+        for addr in bench.rng.choice(60, 12, replace=False):
+            await bench.command(adapt.CMD_WRITE, int(addr), tap_word(int(bench.rng.integers(-(1 << 23), 1 << 23)), 7))
+        await bench.traffic(30, density=0.7)
+        await bench.command(adapt.CMD_INIT, tick=index % 2)
+        await bench.command(adapt.CMD_SNAP)
+        await read_all()
+        await bench.traffic(40 + PH_DELAY, density=0.8)
+    await bench.flush()
+    assert bench.stats["commands"][adapt.CMD_INIT] == 3
+    assert bench.stats["nonzero_reads"] >= 4 * 28
+
+
+@cocotb.test()
 async def forced_singularity(dut):
     """Both outputs preloaded onto one polarization are re-seeded, with the event, the count and CMA forcing."""
     bench = AdaptBench(dut, SEED + 40, cfg_words(mode=adapt.MODE_HOLD, mu_cma=18, mu_dd=18, period=1))
@@ -535,6 +566,8 @@ async def forced_singularity(dut):
         (0 * 15 + 3, tap_word(-(one // 3), adapt.BANK_MIN)),
         (2 * 15 + 3, tap_word(-(one // 3), adapt.BANK_MIN)),
     ]
+    # clear the start taps of XX and YY so that the rows above are all the bank holds
+    stuck = [(f * 15 + j, 0) for f in (0, 3) for j in range(15) if j not in (3, 7)] + stuck
     for addr, value in stuck:
         await bench.command(adapt.CMD_WRITE, addr, value)
     await bench.traffic(60 + PH_DELAY, density=0.8, invalid=0.0)
