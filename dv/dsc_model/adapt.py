@@ -40,7 +40,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from dsc_model import fixed
+from dsc_model import channel, fixed
 
 NUM_TAPS = 15
 FILTERS = 4
@@ -59,6 +59,7 @@ ERROR_W = 12
 METRIC_W = 27
 COUNT_W = 16
 CENTER = 7
+START_ROLLOFF = 0.1
 
 FILTER_OUTPUT = (0, 0, 1, 1)
 FILTER_INPUT = (0, 1, 0, 1)
@@ -202,6 +203,21 @@ def center_spike(one=BANK_ONE):
     im = np.zeros((FILTERS, NUM_TAPS), dtype=np.int64)
     re[0, CENTER] = one
     re[3, CENTER] = one
+    return re, im
+
+
+def start_response():
+    """Receive matched filter at T/2 around the centre tap, 1.0 at the bank's unit."""
+    return channel.rrc_impulse((np.arange(NUM_TAPS) - CENTER) / 2.0, START_ROLLOFF) / 2.0
+
+
+def start_taps(one=BANK_ONE):
+    """Bank at reset and after INIT: the matched filter in XX and YY, real only."""
+    re = np.zeros((FILTERS, NUM_TAPS), dtype=np.int64)
+    im = np.zeros((FILTERS, NUM_TAPS), dtype=np.int64)
+    taps = np.floor(start_response() * one + 0.5).astype(np.int64)
+    re[0] = taps
+    re[3] = taps
     return re, im
 
 
@@ -353,12 +369,12 @@ class AdaptModel:
         self.cd_count = 0
         zero = np.zeros(HISTORY, dtype=np.int64)
         self.history = {"x": (zero, zero), "y": (zero, zero)}
-        self.bank = center_spike(1 << (self.widths.bank_w - 2))
-        spike = broadcast(*self.bank, self.tap_shift)
+        self.bank = start_taps(1 << (self.widths.bank_w - 2))
+        start = broadcast(*self.bank, self.tap_shift)
         # banks after the last ticks, newest last, for the metric and m_tap
         self.past = [self.bank] * (METRIC_AGE + 1)
-        self.tap_out = spike
-        self.tap_next = spike
+        self.tap_out = start
+        self.tap_next = start
         self.eq_line = [None] * self.ph_delay
         self.cd_line = [None] * (self.ph_delay + CD_TO_EQ)
         self.capture_line = [None] * CAPTURE_TO_UPDATE
@@ -474,7 +490,7 @@ class AdaptModel:
         bits, addr, wdata = command
         bits = int(bits) & 0x7
         if bits & CMD_INIT:
-            self.bank = center_spike(1 << (self.widths.bank_w - 2))
+            self.bank = start_taps(1 << (self.widths.bank_w - 2))
             return CMD_INIT
         if bits & CMD_SNAP:
             self.snapshot = (before[0].copy(), before[1].copy())

@@ -177,7 +177,9 @@ def test_adapt_cma_separates_rotated_polarizations():
 
 def test_adapt_singular_preload_is_reseeded():
     model = adapt.AdaptModel(P, cfg=(adapt.MODE_CMA, 0x0403, 0x8000, 0x80, (1 << 16) | 0x400))
-    commands = {2: (adapt.CMD_WRITE, 2 * 15 + 7, adapt.BANK_ONE), 4: (adapt.CMD_WRITE, 3 * 15 + 7, 0)}
+    # yx centre to one and every yy tap to zero, so the start bank turns singular
+    commands = {2: (adapt.CMD_WRITE, 2 * 15 + 7, adapt.BANK_ONE)}
+    commands.update({3 + j: (adapt.CMD_WRITE, 3 * 15 + j, 0) for j in range(adapt.NUM_TAPS)})
     events = []
     for t in range(120):
         valid = int(t >= mimo.LATENCY)
@@ -208,3 +210,27 @@ def test_adapt_rde_target_is_nearest_radius():
     # a symbol on a ring has no error
     er, ei = adapt.rde_error(np.array([30, 90, 90]), np.array([30, 30, 90]), 30)
     assert not np.any(er) and not np.any(ei)
+
+
+def test_adapt_start_taps_at_reset_and_init():
+    # centre and first tap from the closed rrc form at roll-off 0.1, t = 0 and t = -3.5
+    beta = 0.1
+    center = (1 - beta + 4 * beta / np.pi) / 2
+    t = -3.5
+    edge = (np.sin(np.pi * t * (1 - beta)) + 4 * beta * t * np.cos(np.pi * t * (1 + beta))) / (
+        np.pi * t * (1 - (4 * beta * t) ** 2)) / 2
+    model = adapt.AdaptModel(P)
+    re, im = model.bank
+    assert re[0, adapt.CENTER] == round(center * adapt.BANK_ONE) == 2_154_454
+    assert re[0, 0] == re[0, 14] == round(edge * adapt.BANK_ONE)
+    assert np.array_equal(re[0], re[3]) and np.array_equal(re[0], re[0][::-1])
+    assert not np.any(re[1]) and not np.any(re[2]) and not np.any(im)
+    assert np.array_equal(model.tap_next[0], adapt.broadcast(re, im, adapt.TAP_SHIFT)[0])
+
+    # a write, then INIT brings the start bank back
+    model.step((0, (np.zeros(P), np.zeros(P)), (np.zeros(P), np.zeros(P))), (0, 0, 0, (ZERO, ZERO), (ZERO, ZERO)), (0, ZERO, ZERO), None,
+               (adapt.CMD_WRITE, 7, 0))
+    assert model.bank[0][0, adapt.CENTER] == 0
+    model.step((0, (np.zeros(P), np.zeros(P)), (np.zeros(P), np.zeros(P))), (0, 0, 0, (ZERO, ZERO), (ZERO, ZERO)), (0, ZERO, ZERO), None,
+               (adapt.CMD_INIT, 0, 0))
+    assert np.array_equal(model.bank[0], re) and np.array_equal(model.bank[1], im)
