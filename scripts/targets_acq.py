@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import itertools
 import json
 import sys
 import time
@@ -9,9 +10,9 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "dv"))
 
 from dsc_model import channel  # noqa: E402
-from dsc_model.acq import EQ_QAM_DD, FIRMWARE_16QAM, FOE_CTRL_16QAM_FULL, AcqModel, acq_constant  # noqa: E402
+from dsc_model.acq import LEVEL_16QAM, AcqModel, acq_constant  # noqa: E402
 from dsc_model.chain import reset_values  # noqa: E402
-from dsc_model.seq import CTRL_CD_PROV, CTRL_ENABLE, CTRL_SCALE_AUTO, STATE_NAMES  # noqa: E402
+from dsc_model.seq import CTRL_CD_PROV, CTRL_ENABLE, STATE_NAMES  # noqa: E402
 
 SIZES = {"reduced": (16, 256), "full": (160, 2048)}
 TARGET_CYCLES = {"provisioned": 40_000, "sweep": 200_000}
@@ -26,29 +27,35 @@ def reference_cd(P):
     return 5_300.0
 
 
-def firmware_set(N, modulation, path, cd, lock_slips=None, foe_smooth=None):
-    """Committed set that firmware provisions before traffic."""
+def format_fields(modulation):
+    """Fields that a user sets for the format: DEMAP_CTRL.FORMAT and the 16QAM levels of adapt.rst and demap.rst."""
+    if modulation == "qpsk":
+        return {}
+    return {
+        "DEMAP_CTRL": 1,
+        "EQ_CMA_RADIUS": int(13.2 * LEVEL_16QAM * LEVEL_16QAM),
+        "EQ_DD_LEVEL": LEVEL_16QAM,
+        "DEMAP_LEVEL": LEVEL_16QAM,
+    }
+
+
+def firmware_set(N, modulation, path, cd, lock_slips=None, foe_smooth=None, changes=None):
+    """Committed set with what a user provisions (format, CD or sweep, enable) and every other field at reset."""
     regs = reset_values(N)
-    ctrl = CTRL_ENABLE | CTRL_SCALE_AUTO | (CTRL_CD_PROV if path == "provisioned" else 0)
     regs.update({
-        "SEQ_CTRL": ctrl,
+        "SEQ_CTRL": CTRL_ENABLE | (CTRL_CD_PROV if path == "provisioned" else 0),
         "SEQ_CD": int(cd) & 0x3_FFFF,
-        "FE_GAIN_X": 0x2000,
-        "FE_GAIN_Y": 0x2000,
     })
-    if modulation == "16qam":
-        regs.update(FIRMWARE_16QAM)
-        if N == 2048:
-            regs["EQ_CTRL"] |= EQ_QAM_DD
-            regs["FOE_CTRL"] = FOE_CTRL_16QAM_FULL
+    regs.update(format_fields(modulation))
     if foe_smooth is not None:
         regs["FOE_CTRL"] = (regs["FOE_CTRL"] & ~0xF000) | foe_smooth << 12
     if lock_slips is not None:
         regs["SEQ_LOCK"] = (regs["SEQ_LOCK"] & 0x00FF_FFFF) | lock_slips << 24
+    regs.update(changes or {})
     return regs
 
 
-def run_case(size, modulation, path, seed, words=None, lock_slips=None, foe_smooth=None, seq_cd=None):
+def run_case(size, modulation, path, seed, words=None, lock_slips=None, foe_smooth=None, seq_cd=None, changes=None):
     P, N = SIZES[size]
     cd = reference_cd(P)
     provisioned = cd if seq_cd is None else seq_cd
@@ -57,7 +64,7 @@ def run_case(size, modulation, path, seed, words=None, lock_slips=None, foe_smoo
     clock = channel.AdcClock(config, limit, P, seed=seed, step_div=acq_constant("DSC_CLK_STEP_DIV"),
                   step_latency=acq_constant("DSC_CLK_STEP_LATENCY"))
     started = time.time()
-    regs = firmware_set(N, modulation, path, provisioned, lock_slips, foe_smooth)
+    regs = firmware_set(N, modulation, path, provisioned, lock_slips, foe_smooth, changes)
     result = AcqModel(P, N, regs).run(clock, limit)
     cycles = None if result.lock_word is None else result.lock_word + 1 + TICK_DEPTH
     return {
@@ -67,6 +74,7 @@ def run_case(size, modulation, path, seed, words=None, lock_slips=None, foe_smoo
         "seed": seed,
         "lock_slips": lock_slips,
         "foe_smooth": foe_smooth,
+        "changes": {name: hex(value) for name, value in (changes or {}).items()},
         "cd_ps_nm": cd,
         "seq_cd": provisioned,
         "esn0_db": ESN0_DB[modulation],
@@ -92,23 +100,32 @@ def main():
     parser.add_argument("--lock-slips", type=int, help="SEQ_LOCK.SLIPS in place of its reset value, for diagnosis")
     parser.add_argument("--foe-smooth", type=int, help="FOE_CTRL.SMOOTH committed by firmware")
     parser.add_argument("--seq-cd", type=int, help="SEQ_CD in place of the link's CD, for diagnosis")
+    parser.add_argument("--set", action="append", default=[], metavar="NAME=VALUE",
+                        help="a committed field in place of its reset value, for diagnosis")
+    parser.add_argument("--seeds", type=int, nargs="+", help="several seeds in one run")
     parser.add_argument("--out", default="build/targets_acq.json")
     args = parser.parse_args()
     cases = args.case or ["qpsk:provisioned", "16qam:provisioned", "qpsk:sweep", "16qam:sweep"]
 
+    changes = {}
+    for item in args.set:
+        name, value = item.split("=")
+        changes[name] = int(value, 0)
+    seeds = args.seeds or [args.seed]
+
     rows = []
     failed = 0
-    for case in cases:
+    for seed, case in itertools.product(seeds, cases):
         modulation, path = case.split(":")
-        row = run_case(args.size, modulation, path, args.seed, args.words, args.lock_slips, args.foe_smooth,
-                       args.seq_cd)
+        row = run_case(args.size, modulation, path, seed, args.words, args.lock_slips, args.foe_smooth,
+                       args.seq_cd, changes)
         row["pass"] = row["lock_cycles"] is not None and row["lock_cycles"] <= row["target_cycles"]
         failed += not row["pass"]
         rows.append(row)
-        print(f"{args.size} {modulation} {path}: carrier lock at {row['lock_cycles']} cycles "
+        print(f"{args.size} seed {seed} {modulation} {path}: carrier lock at {row['lock_cycles']} cycles "
               f"(target {row['target_cycles']}), {row['words_run']} words in {row['seconds']} s, "
-              f"{'pass' if row['pass'] else 'FAIL'}")
-        print(f"  states {row['states']}")
+              f"{'pass' if row['pass'] else 'FAIL'}", flush=True)
+        print(f"  states {row['states']}", flush=True)
     Path(args.out).parent.mkdir(parents=True, exist_ok=True)
     Path(args.out).write_text(json.dumps(rows, indent=1) + "\n")
     if args.size != "full":
@@ -118,6 +135,10 @@ def main():
         return 1
     if args.seq_cd is not None:
         print(f"SEQ_CD set to {args.seq_cd} ps/nm: a diagnosis, not the target")
+        return 1
+    if changes or args.foe_smooth is not None:
+        print(f"fields set beyond the provisioned set ({', '.join(args.set)}"
+              f"{'' if args.foe_smooth is None else f' FOE_CTRL.SMOOTH={args.foe_smooth}'}): a diagnosis, not the target")
         return 1
     return 1 if failed else 0
 

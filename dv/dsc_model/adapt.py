@@ -215,7 +215,9 @@ def start_taps(one=BANK_ONE):
     """Bank at reset and after INIT: the matched filter in XX and YY, real only."""
     re = np.zeros((FILTERS, NUM_TAPS), dtype=np.int64)
     im = np.zeros((FILTERS, NUM_TAPS), dtype=np.int64)
-    taps = np.floor(start_response() * one + 0.5).astype(np.int64)
+    scaled = start_response() * one
+    # nearest, ties away from zero
+    taps = (np.sign(scaled) * np.floor(np.abs(scaled) + 0.5)).astype(np.int64)
     re[0] = taps
     re[3] = taps
     return re, im

@@ -226,6 +226,7 @@ def test_adapt_start_taps_at_reset_and_init():
     assert np.array_equal(re[0], re[3]) and np.array_equal(re[0], re[0][::-1])
     assert not np.any(re[1]) and not np.any(re[2]) and not np.any(im)
     assert np.array_equal(model.tap_next[0], adapt.broadcast(re, im, adapt.TAP_SHIFT)[0])
+    assert adapt.metric(re, im) == 3600
 
     # a write, then INIT brings the start bank back
     model.step((0, (np.zeros(P), np.zeros(P)), (np.zeros(P), np.zeros(P))), (0, 0, 0, (ZERO, ZERO), (ZERO, ZERO)), (0, ZERO, ZERO), None,
