@@ -52,3 +52,12 @@ def test_start_table_equals_formula():
     assert got == want, f"table {got}, formula {want}"
     assert got == got[::-1]
     assert got[CENTER] == max(got)
+
+
+def test_model_start_bank_equals_formula():
+    from dsc_model import adapt
+
+    re, im = adapt.start_taps()
+    want = expected_taps()
+    assert re[0].tolist() == want and re[3].tolist() == want
+    assert not re[1].any() and not re[2].any() and not im.any()
