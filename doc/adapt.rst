@@ -384,8 +384,12 @@ delayed outputs, angle rounding and squares, table lookup and modulus error,
 products, decision signs and 16QAM levels with the rounded candidates and
 the clamped CMA error, error select with the 16QAM point, gradient products (60·G complex products in
 ``dsc_cmul``, three real products each), sums of two positions, the final sum with the rounding constant, and the shift
-with the saturating add into the bank. The input windows wait in a delay line
-of ``PH_DELAY + 12`` words.
+with the saturating add into the bank. The rounding constant of the step
+shift is formed from the word's step one stage ahead of the final sum and
+registered once per filter, so that each copy drives only the 15 gradients
+of its filter. The input windows wait in a delay line of ``PH_DELAY + 12``
+words, which is the least the loop delay allows (``synthesis.rst``,
+Adaptation windows).
 
 Singularity check
 -----------------
