@@ -555,6 +555,82 @@ The worst path of ``dsc_fe_dc`` (219 ps) is the enable ``dc_en`` gated onto
 160 samples through one NAND2 with a 1.8 ns slew, which buffering in
 placement removes.
 
+Adaptation windows
+~~~~~~~~~~~~~~~~~~
+
+The row of ``dsc_adapt`` is the reduced size with the module's default
+``PH_DELAY`` of 12, and its parts are counted in the rows above. The delay
+line of its input windows is in none of them. A word of the line holds, for
+each of the G chosen positions, 15 complex samples of each polarization at
+the CD width of 10 bits per part, which is 600·G bits, and the line is
+``PH_DELAY`` + 12 words deep.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - G
+     - ``PH_DELAY``
+     - Depth (words)
+     - Window flip-flops
+   * - full size in ``dsc_top``
+     - 4
+     - 37
+     - 49
+     - 117,600
+   * - reduced size in ``dsc_top``
+     - 2
+     - 39
+     - 51
+     - 61,200
+   * - reduced size, ``dsc_adapt`` row above
+     - 2
+     - 12
+     - 24
+     - 28,800
+
+Yosys confirms the full-size figure. Read at P = 160 and ``PH_DELAY`` = 37
+by ``syn/flops.tcl`` (``DSC_UNIT=dsc_adapt DSC_PARAMS="P=160 PH_DELAY=37"
+yosys -c syn/flops.tcl``), the unit holds 157,583 memory bits and 29,550
+bits of other flip-flops after ``proc``. The window line is the largest
+memory, 49 words of 2,400 bits, and 18,432 of the memory bits are the
+quarter-wave sine tables of the eight error units, which are logic. The unit
+therefore holds 168,701 flip-flops before optimization, 70 % of them in the
+window line.
+
+The window line was kept as it is, so the count is 117,600 before and after.
+The windows are stored at the width the gradient multiplies, and every bit
+of a sample enters the exact gradient sum, so a narrower sample changes the
+update. The depth is the least that the loop delay allows. The update of
+tick ``n`` uses the CD word of tick ``n − PH_DELAY − 15`` and forms its
+products three ticks before the bank, so the window of that word is held
+``PH_DELAY`` + 12 ticks. Holding it for fewer ticks with the same loop delay
+needs one more stage after the products for every tick saved, and such a
+stage holds the 60 gradients (3,240 bits at full size) or a step of the bank
+(2,880 bits), more than the 2,400 bits of window it saves.
+
+The line shrinks only if the arithmetic or the specified timing changes:
+
+- Samples of 8 bits per part would hold 94,080 bits at full size, 23,520
+  fewer. The gradient then differs from the model, and the cost has not
+  been measured.
+- Holding the bank k ticks ahead of today and delaying the tap bus by k
+  ticks instead keeps the words of the datapath, and saves 2,400 − 1,440 =
+  960 bits per tick. It moves the tap commands, the snapshot and the status
+  of ``adapt.rst`` by k ticks against the words.
+- A two-port RAM of 49 words of 2,400 bits behind a wrapper would replace the
+  flip-flops. The design has no RAM, and the flow maps none.
+
+Rounding constant of the gradient sums
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The worst path of ``dsc_adapt`` (197.4 ps) ran from the step of the word in
+the sideband through the decode of the rounding constant and one unbuffered
+gate into the final sums of all 60 gradients. The constant is now decoded
+one stage earlier and registered once per filter, four copies of 25 bits
+under a keep attribute, so each copy drives the sums of 15 gradients from a
+register. The words of the unit are unchanged.
+
 Area
 ----
 
