@@ -330,14 +330,22 @@ module dsc_adapt #(
 
   // One copy of the constant per filter bounds its fan-out to the 15 gradients
   // of that filter. keep stops synthesis merging the copies.
-  (* keep *) reg [ROUND_W-1:0] round_e8_reg[0:FILTERS-1];
+  wire [FILTERS*ROUND_W-1:0] round_e8;
 
-  always @(posedge clk) begin : round_loop
-    integer f;
-    if (tick) begin
-      for (f = 0; f < FILTERS; f = f + 1) round_e8_reg[f] <= round_e7;
+  genvar fv;
+
+  generate
+    for (fv = 0; fv < FILTERS; fv = fv + 1) begin : g_round
+      reg [ROUND_W-1:0] round_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (tick) round_reg <= round_e7;
+      end
+
+      assign round_e8[fv*ROUND_W+:ROUND_W] = round_reg;
     end
-  end
+  endgenerate
 
   // gradients
   wire [2*SUM_W-1:0] grad[0:NT-1];
@@ -367,7 +375,7 @@ module dsc_adapt #(
           .tick    (tick),
           .s_err   (err_slots),
           .s_sample(sample_slots),
-          .s_round ({{(SUM_W - ROUND_W) {1'b0}}, round_e8_reg[F]}),
+          .s_round ({{(SUM_W - ROUND_W) {1'b0}}, round_e8[F*ROUND_W+:ROUND_W]}),
           .m_grad  (grad[tv])
       );
     end
