@@ -87,7 +87,7 @@ targets-slips:
 
 targets-acq:
 	@mkdir -p $(BUILD)
-	$(PYTHON) scripts/targets_acq.py --out $(BUILD)/targets_acq.json
+	$(PYTHON) scripts/targets_acq.py --seeds 1 2 3 --out $(BUILD)/targets_acq.json
 
 chain-loss:
 	$(PYTHON) scripts/chain_loss.py --start spike --esn0 10

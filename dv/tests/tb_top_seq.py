@@ -12,9 +12,9 @@ from dsc_model import channel as ch
 from dsc_model import fixed
 from dsc_model.acq import FIRMWARE_16QAM, AcqModel, acq_constant
 from dsc_model.chain import reset_values
-from dsc_model.regs import register_table
-from dsc_model.seq import (CD_SET, CLOCK, CMA, COARSE, CTRL_CD_PROV, CTRL_ENABLE, CTRL_FALLBACK, CTRL_SCALE_AUTO, IDLE,
-                           STATE_NAMES, SWEEP, TRACK)
+from dsc_model.regs import ID_VALUE, register_table
+from dsc_model.seq import (CD_SET, CLOCK, CMA, COARSE, CTRL_CD_PROV, CTRL_ENABLE, CTRL_FALLBACK, CTRL_SCALE_AUTO, DD,
+                           IDLE, STATE_NAMES, SWEEP, TRACK)
 from dsc_tb.apb import ApbMaster
 from dsc_tb.env import GapPattern, pack_adc, start_clock, value_of
 from tb_top_llr import PORT_TO_LLR_CYCLES
@@ -26,7 +26,12 @@ CASE = os.environ.get("DSC_CASE", "qpsk:provisioned:150e6")
 ADDR = {reg.name: reg.addr for reg in register_table(P, N)}
 TEST_CD = 25_000.0 if N == 2048 else 5_300.0
 SEQ_TIMEOUT = 1 << 6
+MODE_CMA = 1
+EQ_RDE = 3
+EQ_QAM_DD = 1 << 2
 LOSS_OF_LOCK = 1 << 7
+# wait states of a dp access whose setup is back to back with the write that clears SRST
+DP_WAITS_AFTER_SRST = 2
 # reads of SEQ_STATE in the first cycle after each soft reset of soft_reset_in_states
 FIRST_READS = []
 
@@ -167,8 +172,25 @@ class TopSeq:
                                   mon=len(self.mon_status), steps=len(self.steps)))
         await self.write("CTRL", 1)
         await self.write("CTRL", 0)
-        self.first_reads.append(await self.read("SEQ_STATE"))
+        waits = self.apb.wait_cycles
+        value = await self.read("SEQ_STATE")
+        self.first_reads.append((value, self.apb.wait_cycles - waits))
         self.hold = None
+
+    async def read_after_soft_reset(self, name, delay):
+        """Set and clear CTRL.SRST with the stream held, and read `name` with its setup `delay` cycles later
+        than back to back. Returns the value and the wait states."""
+        await self.hold_at(self.sent)
+        self.segments.append(dict(word=self.sent, llr=len(self.llr), seq=len(self.seq_status),
+                                  mon=len(self.mon_status), steps=len(self.steps)))
+        await self.write("CTRL", 1)
+        await self.write("CTRL", 0)
+        for _ in range(delay):
+            await RisingEdge(self.dut.clk)
+        waits = self.apb.wait_cycles
+        data, error = await self.apb.read(ADDR[name], aligned=delay > 0)
+        assert not error, f"read of {name} failed"
+        return data, self.apb.wait_cycles - waits
 
     async def run_to_state(self, state, limit, every=100):
         """Run in steps of `every` words, holding the stream to read SEQ_STATE, until it reads `state`."""
@@ -392,6 +414,51 @@ async def firmware_commit_during_acquisition(dut):
 
 
 @cocotb.test()
+async def qam_dd_commit_in_cma(dut):
+    """16QAM: firmware commits RDE with QAM_DD while the equalizer is still in CMA, with the sequencer disabled
+    (applied at the block boundary) or enabled (deferred, the sequencer's mode stays in force)."""
+    words = int(os.environ.get("DSC_WORDS", "9000"))
+    enabled = os.environ.get("DSC_SEQUENCER", "on") == "on"
+    early = {"EQ_CTRL": EQ_RDE | EQ_QAM_DD}
+    clock = make_clock("16qam", 150e6, words + 64)
+    top = TopSeq(dut, clock, words, GapPattern("random", seed=SEED, density=0.8))
+    changes = firmware("16qam", "provisioned")
+    if not enabled:
+        # firmware runs the modes by hand, from CMA at the reset EQ_CTRL
+        del changes["SEQ_CTRL"]
+        changes["CD_VALUE"] = int(TEST_CD) & 0x3_FFFF
+    await top.start(changes)
+    if enabled:
+        await top.run_to_state(CMA, 4000, every=50)
+        commit_word = top.sent + 200
+    else:
+        commit_word = 1500
+    await top.hold_at(commit_word)
+    for name, value in early.items():
+        await top.write(name, value)
+    await top.write("COMMIT", 1)
+    top.hold = None
+    await top.run_until(words)
+    result = top.compare(dut._log, firmware=[(commit_word, early)])
+
+    latched = [block for _, name, block in result.events if name == "FIRMWARE"]
+    assert latched, "the firmware commit was not latched"
+    blocks = sorted(result.configs)
+    in_force = [result.configs[b]["EQ_CTRL"] for b in blocks if b >= latched[0]]
+    if enabled:
+        entries = [(w, state) for w, state in result.states]
+        dd_word = next(w for w, state in entries if state == DD)
+        assert 10 * latched[0] < dd_word, f"commit at block {latched[0]} not before DD at word {dd_word}"
+        assert in_force[0] == MODE_CMA, f"EQ_CTRL 0x{in_force[0]:x} in CMA after the firmware commit"
+        assert EQ_RDE | EQ_QAM_DD in in_force, "the sequencer never set RDE with QAM_DD"
+        assert result.lock_word is not None, f"no carrier lock within {words} words: {result.states}"
+    else:
+        assert in_force[0] == EQ_RDE | EQ_QAM_DD, f"EQ_CTRL 0x{in_force[0]:x} after the firmware commit"
+        assert result.states == [(0, IDLE)]
+    assert await top.read("EQ_CTRL") == EQ_RDE | EQ_QAM_DD, "the shadow register reads back as written"
+
+
+@cocotb.test()
 async def timeouts_with_fallback(dut):
     """CLOCK times out before the clock can lock, the fallback sends the retry to the sweep, and SWEEP times out."""
     words = int(os.environ.get("DSC_WORDS", "3000"))
@@ -450,9 +517,40 @@ async def soft_reset_in_states(dut):
 
 @cocotb.test()
 async def soft_reset_first_access(dut):
-    """SEQ_STATE read in the first cycle after each soft reset of soft_reset_in_states holds its reset value."""
+    """SEQ_STATE read back to back with the write that ends each soft reset of soft_reset_in_states: its reset
+    value, after the two wait states of interface.rst."""
     assert len(FIRST_READS) == 2, "soft_reset_in_states did not finish"
-    assert FIRST_READS == [0, 0], f"SEQ_STATE read 0x{FIRST_READS[0]:x} and 0x{FIRST_READS[1]:x}"
+    values = [value for value, _ in FIRST_READS]
+    waits = [count for _, count in FIRST_READS]
+    assert values == [0, 0], f"SEQ_STATE read {[hex(v) for v in values]}"
+    assert waits == [DP_WAITS_AFTER_SRST] * 2, f"wait states {waits}"
+
+
+@cocotb.test()
+async def soft_reset_wait_states(dut):
+    """A dp read with its setup one, two and three cycles after the write that clears SRST waits until the
+    datapath is out of reset and reads the reset value; a register that is not dp never waits."""
+    words = int(os.environ.get("DSC_WORDS", "3000"))
+    clock = make_clock("qpsk", 150e6, words + 64)
+    top = TopSeq(dut, clock, words, GapPattern("random", seed=SEED, density=0.8))
+    await top.start(firmware("qpsk", "provisioned"))
+    seen = []
+    for delay in range(DP_WAITS_AFTER_SRST + 1):
+        await top.run_to_state(CLOCK, words - 500, every=50)
+        value, waits = await top.read_after_soft_reset("SEQ_STATE", delay)
+        seen.append(("SEQ_STATE", delay, value, waits))
+        top.hold = None
+    for name in ("STATUS", "ID"):
+        value, waits = await top.read_after_soft_reset(name, 0)
+        seen.append((name, 0, value, waits))
+        top.hold = None
+    dut._log.info(f"reads after the soft reset (register, delay, value, wait states): {seen}")
+    for name, delay, value, waits in seen:
+        if name == "SEQ_STATE":
+            assert (value, waits) == (0, DP_WAITS_AFTER_SRST - delay), (name, delay, hex(value), waits)
+        else:
+            assert waits == 0, (name, waits)
+    assert seen[-1][2] == ID_VALUE
 
 
 @cocotb.test()

@@ -63,6 +63,21 @@ def test_top_seq_timeout_retry():
     run_top_seq("qpsk:provisioned:150e6", "timeout_retry_to_lock", 12000)
 
 
+@pytest.mark.parametrize("modulation, words", [("qpsk", 20_000), ("16qam", 26_000)])
+def test_top_seq_reset_values(modulation, words):
+    """Acquisition from the register reset values, with firmware writing only the format, the CD and ENABLE."""
+    run_top_seq(f"{modulation}:provisioned:150e6", "acquisition_from_reset", words, DSC_FIRMWARE="targets")
+
+
+@pytest.mark.parametrize("sequencer, words", [("off", 4000), ("on", 9000)])
+def test_top_seq_qam_dd_commit(sequencer, words):
+    run_top_seq("16qam:provisioned:150e6", "qam_dd_commit_in_cma", words, DSC_SEQUENCER=sequencer)
+
+
+def test_top_seq_soft_reset_wait_states():
+    run_top_seq("qpsk:provisioned:150e6", "soft_reset_wait_states", 3000)
+
+
 def test_top_seq_soft_reset():
     """The soft reset in CLOCK and TRACK, then the first access after each reset, in one simulation."""
     cases = ["soft_reset_in_states", "soft_reset_first_access"]
