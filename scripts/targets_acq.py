@@ -9,7 +9,11 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "dv"))
 
-from dsc_model import channel  # noqa: E402
+import numpy as np  # noqa: E402
+
+from dsc_model import channel, fixed  # noqa: E402
+from dsc_model import cpr as cpr_unit  # noqa: E402
+from dsc_model import foe as foe_unit  # noqa: E402
 from dsc_model.acq import LEVEL_16QAM, AcqModel, acq_constant  # noqa: E402
 from dsc_model.chain import reset_values  # noqa: E402
 from dsc_model.seq import CTRL_CD_PROV, CTRL_ENABLE, STATE_NAMES  # noqa: E402
@@ -55,7 +59,33 @@ def firmware_set(N, modulation, path, cd, lock_slips=None, foe_smooth=None, chan
     return regs
 
 
-def run_case(size, modulation, path, seed, words=None, lock_slips=None, foe_smooth=None, seq_cd=None, changes=None):
+def traced(record):
+    """Log every change of the NCO frequency and every slip track check that leaves the inner band."""
+    foe_step, follow = foe_unit.FoeModel.step, cpr_unit.Polarization.follow
+    ticks = {"n": 0}
+
+    def step(self, *args, **kwargs):
+        before = self.freq
+        result = foe_step(self, *args, **kwargs)
+        ticks["n"] += 1
+        if self.freq != before:
+            record["freq"].append((ticks["n"], int(before), int(self.freq)))
+        return result
+
+    def check(self, phi, shift):
+        distance = fixed.wrap(phi - (self.track >> 8), cpr_unit.PHI_W) if self.words >= 2 else np.zeros(1)
+        slip = follow(self, phi, shift)
+        worst = int(np.abs(distance).max())
+        if slip or worst > 256:
+            record["track"].append((ticks["n"], id(self) % 997, worst, slip))
+        return slip
+
+    foe_unit.FoeModel.step = step
+    cpr_unit.Polarization.follow = check
+
+
+def run_case(size, modulation, path, seed, words=None, lock_slips=None, foe_smooth=None, seq_cd=None, changes=None,
+             trace=None):
     P, N = SIZES[size]
     cd = reference_cd(P)
     provisioned = cd if seq_cd is None else seq_cd
@@ -63,10 +93,15 @@ def run_case(size, modulation, path, seed, words=None, lock_slips=None, foe_smoo
     config = channel.reference_channel(modulation, esn0_db=ESN0_DB[modulation], cd_ps_nm=cd)
     clock = channel.AdcClock(config, limit, P, seed=seed, step_div=acq_constant("DSC_CLK_STEP_DIV"),
                   step_latency=acq_constant("DSC_CLK_STEP_LATENCY"))
+    record = {"freq": [], "track": []}
+    if trace:
+        traced(record)
     started = time.time()
     regs = firmware_set(N, modulation, path, provisioned, lock_slips, foe_smooth, changes)
     result = AcqModel(P, N, regs).run(clock, limit)
     cycles = None if result.lock_word is None else result.lock_word + 1 + TICK_DEPTH
+    if trace:
+        Path(trace).write_text(json.dumps({"states": result.states, "events": result.events, **record}) + "\n")
     return {
         "size": size,
         "modulation": modulation,
@@ -103,6 +138,7 @@ def main():
     parser.add_argument("--set", action="append", default=[], metavar="NAME=VALUE",
                         help="a committed field in place of its reset value, for diagnosis")
     parser.add_argument("--seeds", type=int, nargs="+", help="several seeds in one run")
+    parser.add_argument("--trace", help="file for the NCO frequency changes and slip track excursions of one case")
     parser.add_argument("--out", default="build/targets_acq.json")
     args = parser.parse_args()
     cases = args.case or ["qpsk:provisioned", "16qam:provisioned", "qpsk:sweep", "16qam:sweep"]
@@ -118,7 +154,7 @@ def main():
     for seed, case in itertools.product(seeds, cases):
         modulation, path = case.split(":")
         row = run_case(args.size, modulation, path, seed, args.words, args.lock_slips, args.foe_smooth,
-                       args.seq_cd, changes)
+                       args.seq_cd, changes, args.trace)
         row["pass"] = row["lock_cycles"] is not None and row["lock_cycles"] <= row["target_cycles"]
         failed += not row["pass"]
         rows.append(row)
