@@ -235,13 +235,12 @@ With ``EQ_CTRL.QAM_DD`` set, an RDE word whose phase word is valid takes the
 it keeps the radius error and ``MU_CMA``. Its effective mode is RDE either
 way.
 
-The sequencer starts 16QAM in CMA and commits RDE once the CMA has converged,
-so the switch takes effect at a block boundary like every field.
-For 16QAM, firmware sets ``QAM_DD`` with the rest of the 16QAM fields, so
-that commit is the switch from CMA to decision-directed adaptation. The grid
-decisions are only right on an opened constellation whose phase the carrier
-recovery follows, so a mode 3 commit with ``QAM_DD`` must wait for the CMA
-to converge.
+The sequencer starts 16QAM in CMA and commits RDE with ``QAM_DD`` once the
+CMA has converged, so the switch takes effect at a block boundary like every
+field (``sequencer.rst``). The grid decisions are only right on an opened
+constellation whose phase the carrier recovery follows, so firmware that runs
+the equalizer by hand, with the sequencer disabled, must also wait for the
+CMA to converge before it commits mode 3 with ``QAM_DD``.
 The result of these rules and of the forcing after a re-seed (below) is the
 word's effective mode. It is fixed at the tick that captures the word's phase,
 nine ticks before its update, and selects the error and the step shift.

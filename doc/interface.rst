@@ -267,15 +267,20 @@ listed in ``architecture.rst``.
 APB3 slave
 ----------
 
-The register file is a 32-bit APB3 slave with a 12-bit byte address. Every
+The register file is a 32-bit APB3 slave with a 12-bit byte address. A
 transfer completes in its first access cycle (no wait states), with
-``s_apb_pready`` high. While ``rst`` is asserted ``s_apb_pready`` is low and no
-transfer completes; a transfer whose access phase is in progress when ``rst``
-is released completes normally in the following cycle.
+``s_apb_pready`` high, apart from the access to a *dp* register just after
+the soft reset (see Wait states after the soft reset). While ``rst`` is
+asserted ``s_apb_pready`` is low and no transfer completes; a transfer whose
+access phase is in progress when ``rst`` is released completes normally in the
+following cycle.
 
 The address is decoded and the read data is taken in the setup cycle (PSEL
 high, PENABLE low) and presented in the access cycle, so a read returns the
-register as it was in the setup cycle. A read held through the hardware reset
+register as it was in the setup cycle. A transfer with wait states is decoded
+and its read data taken again in each wait state, and the last of them
+decides, so the read returns the register as it was in the cycle before the
+one that completes the transfer. A read held through the hardware reset
 returns the value that the register takes at the reset. ``s_apb_paddr`` and
 ``s_apb_pwrite`` must stay stable from the setup cycle to the end of the access
 phase, as APB3 requires. A write takes effect at the end of its access cycle.
@@ -373,11 +378,58 @@ the write that clears ``SRST`` is dropped, and the first word presented after
 that cycle is word 0.
 
 The soft reset takes effect on the datapath in the cycle after the write that
-sets or clears it. An access in the first cycle after either reset ends
-completes normally. A register marked *dp* reads its reset value until the
-datapath produces a new one. The exception is ``FOE_FREQ``, which reads
-``FOE_NCO.FREQ`` of the committed set during a reset and after it until the
-NCO frequency changes.
+sets or clears it, and it reaches the units through the two register levels of
+the tick tree (``dsc_tick``). A register marked *dp* reads its reset value
+until the datapath produces a new one. The exception is ``FOE_FREQ``, which
+reads ``FOE_NCO.FREQ`` of the committed set during a reset and after it until
+the NCO frequency changes. An access in the first cycle after either reset ends
+completes normally, with the wait states below for a *dp* register after the
+soft reset.
+
+Wait states after the soft reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Let cycle ``c`` be the access cycle of the write that clears ``SRST``. The
+register of ``SRST`` is clear from cycle ``c + 1``, the root level of the tick
+tree leaves the reset in cycle ``c + 2`` and the unit level in cycle ``c + 3``.
+In cycles ``c + 1`` and ``c + 2`` a unit can still hold values from before the
+reset, because after a short soft reset its reset has not yet reached it.
+Cycle ``c + 3`` is the first in which every unit is out of reset and every
+status register holds its reset value. A status register changes at the
+earliest at the end of cycle ``c + 4``, at a unit tick from word 0.
+
+An access to a register marked *dp* whose setup cycle is ``c + 1`` or ``c + 2``
+is held with ``s_apb_pready`` low until its address is decoded and its read
+data taken in cycle ``c + 3``, and it completes in cycle ``c + 4``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setup cycle of the *dp* access
+     - Wait states
+     - Read data taken in
+     - Completes in
+   * - ``c + 1`` (back to back with the write that clears ``SRST``)
+     - 2
+     - ``c + 3``
+     - ``c + 4``
+   * - ``c + 2``
+     - 1
+     - ``c + 3``
+     - ``c + 4``
+   * - ``c + 3`` or later
+     - 0
+     - setup cycle
+     - access cycle
+
+The clear on read of a counter and the advance of the ``MON_TAP`` pointer
+act in cycle ``c + 3`` only, and a write to a *dp* register takes effect at the
+end of cycle ``c + 4``. Whether the transfer completes with PSLVERR is decided
+as for any transfer. An access to an address that is not a *dp* register
+completes without wait states in every cycle. A read of a *dp* register
+therefore never returns a value from before the soft reset. The hardware
+reset needs no wait states, because ``rst`` holds every register, the APB
+slave included, until the datapath values are at reset.
 
 Configuration and commits
 -------------------------
@@ -442,8 +494,8 @@ Sequencer-owned fields
 ~~~~~~~~~~~~~~~~~~~~~~
 
 While the acquisition sequencer is enabled it owns a few fields (the CD value,
-δ, the NCO preload and frequency, the adaptation mode and the LLR scale, listed
-in ``sequencer.rst``). The register file keeps a committed copy of the owned
+δ, the NCO preload and frequency, the adaptation mode with ``QAM_DD`` and the
+LLR scale, listed in ``sequencer.rst``). The register file keeps a committed copy of the owned
 fields beside the committed set. Each unit sees its committed word with the
 owned bits taken from that copy and the other bits from the committed set.
 
@@ -524,6 +576,10 @@ Requests that meet
        ``SRST_APPLIED`` is set; every unit loads it on release
    * - ``COMMIT`` in the first cycle after the soft reset is released
      - accepted as usual; latched at word 10 − lead of the datapath's new count
+   * - *dp* access in the first two cycles after the write that clears
+       ``SRST``
+     - held with wait states and completed in the fourth cycle after that
+       write, with the values after the reset
    * - any access during the hardware reset
      - not accepted (``s_apb_pready`` low)
    * - event and ``IRQ_STATUS`` clear in the same cycle
@@ -545,7 +601,8 @@ Register map
 Addresses are byte offsets. Access: RW read-write, RO read-only, WO
 write-only, W1C write 1 to clear. Registers marked *sh* are shadow registers
 that take effect through a commit. Registers marked *dp* are backed by the
-datapath and complete with PSLVERR during the soft reset. A signed field
+datapath, complete with PSLVERR during the soft reset and are held with wait
+states just after it (see Resets). A signed field
 narrower than its register reads back as written, without sign extension.
 
 .. list-table::
@@ -559,8 +616,8 @@ narrower than its register reads back as written, without sign extension.
    * - 0x000
      - ``ID``
      - RO
-     - 0x4453_4301
-     - block identifier
+     - 0x4453_4302
+     - [7:0] ``VERSION`` 0x02, [31:8] ``BLOCK`` 0x445343 (``DSC``)
    * - 0x004
      - ``CONFIG``
      - RO
@@ -857,7 +914,8 @@ Equalizer configuration
      - RW sh
      - 0x1
      - [1:0] ``MODE``: 0 hold, 1 CMA, 2 DD, 3 RDE; [2] ``QAM_DD``, RDE words
-       with a valid phase word take 16QAM grid decisions
+       with a valid phase word take 16QAM grid decisions; [2:0] owned by the
+       enabled sequencer
    * - 0x1A4
      - ``EQ_STEP``
      - RW sh

@@ -55,9 +55,10 @@ Owned fields
      - 0 in ``COARSE``, δ from the step tick that leaves ``COARSE``
    * - 2
      - ``EQ_CTRL``
-     - [1:0]
-     - 0 (hold) up to ``CLOCK``, 1 (CMA) in ``CMA``, from ``DD`` on 2 (DD)
-       when ``DEMAP_CTRL.FORMAT`` is 0 and 3 (RDE) when it is 1
+     - [2:0]
+     - ``MODE`` 0 (hold) up to ``CLOCK``, 1 (CMA) in ``CMA``, from ``DD`` on 2
+       (DD) when ``DEMAP_CTRL.FORMAT`` is 0 and 3 (RDE) when it is 1;
+       ``QAM_DD`` 1 from ``DD`` on when ``FORMAT`` is 1, 0 otherwise
    * - 3
      - ``FOE_CTRL``
      - [1] ``PRELOAD``
@@ -75,8 +76,18 @@ Owned fields
 with ``nco(δ) = clamp(δ·2^(21 − log2 N), −2^19, 2^19 − 1)``, which turns the
 offset in FFT bins into the NCO frequency in 2^−20 turn per symbol.
 
+The 16QAM grid decisions of the equalizer (``QAM_DD``) are switched on with
+mode 3, at the step tick that enters ``DD``, so they start once the CMA has
+opened the constellation and the carrier recovery follows its phase. Both
+bits take ``FORMAT`` as it is at that step tick and keep it through
+``CARRIER`` and ``TRACK``. In every other state, and in QPSK, the owned
+``QAM_DD`` is 0.
+
 In ``IDLE`` the sequencer owns no word. In every other state it owns words 0
-to 4, and word 5 as stated. Because the sequencer leaves ``IDLE`` only at the
+to 4, and word 5 as stated. In ``IDLE`` the firmware's committed ``EQ_CTRL``
+applies whole, which is how firmware runs the equalizer modes, ``QAM_DD``
+included, by hand. A firmware commit of ``EQ_CTRL`` while the sequencer owns
+word 2 is deferred like that of every owned bit. Because the sequencer leaves ``IDLE`` only at the
 step tick after the commit that enables it, ``dsc_ctrl`` closes the gap. While
 ``SEQ_CTRL.ENABLE`` is set in the committed set and the sequencer owns no word,
 the register file treats word 5 as owned with the value 0, in the commit that
@@ -306,9 +317,9 @@ Acquisition settings
 
 The sequencer leaves every field that it does not own to firmware, and some
 of those fields decide whether the lock criterion can be met. With 16QAM at
-the full size, firmware commits ``EQ_CTRL.QAM_DD`` and ``FOE_CTRL`` = 0x4903
-(``AVG`` 9) together with the 16QAM fields of ``adapt.rst`` and ``demap.rst``.
-QPSK and the reduced size keep the reset ``FOE_CTRL``.
+the full size, firmware commits ``FOE_CTRL`` = 0x4903 (``AVG`` 9) together
+with the 16QAM fields of ``adapt.rst`` and ``demap.rst``. QPSK and the
+reduced size keep the reset ``FOE_CTRL``.
 
 The reset window of 64 words gives the fourth-power estimator 1,024
 differences. With 16QAM each estimate then scatters by about ±200 MHz
@@ -408,7 +419,10 @@ The soft reset holds the sequencer in ``IDLE`` with its counters cleared, and
 clears the tracker and the committed copy of the owned words in
 ``dsc_ctrl``. No commit is in flight at the release, every unit loads the
 firmware's committed set as epoch 0, and the sequencer starts again from
-``IDLE`` at word 0. This holds whatever state the reset meets.
+``IDLE`` at word 0. This holds whatever state the reset meets. A read of a
+status word right after the release is held with wait states until the
+sequencer is out of reset (see Resets in ``interface.rst``), so it returns the
+reset value and never a state from before the reset.
 
 Registers
 ---------
@@ -597,6 +611,7 @@ Assertions
 every state other than ``IDLE`` and ``TRACK`` is left within ``T`` step ticks
 of its entry, that the state and the owned values change only at step ticks,
 that the scale is owned and zero outside ``TRACK`` while enabled, that the
+owned ``QAM_DD`` is set exactly with mode 3, that the
 sequencer owns nothing in ``IDLE``, that the strobes last one tick and that
 the events are single pulses after a step tick.
 

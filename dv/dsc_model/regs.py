@@ -2,7 +2,7 @@
 
 from dataclasses import dataclass
 
-ID_VALUE = 0x4453_4301
+ID_VALUE = 0x4453_4302
 CD_SCALE_2048 = 17_622_703
 
 EVT_COMMIT_DONE = 0

@@ -13,7 +13,7 @@
 `define DSC_ADDR_IRQ_STATUS   12'h020
 `define DSC_ADDR_IRQ_ENABLE   12'h024
 
-`define DSC_ID_VALUE          32'h4453_4301
+`define DSC_ID_VALUE          32'h4453_4302
 
 // windows
 `define DSC_CFG_BASE          12'h100
@@ -139,6 +139,8 @@
 `define DSC_CD_SCALE_2048      32'd17622703
 
 // control register fields
+`define DSC_ID_VERSION         7:0
+`define DSC_ID_BLOCK           31:8
 `define DSC_CONFIG_P           15:0
 `define DSC_CONFIG_LOG2N       19:16
 `define DSC_CTRL_SRST          0
@@ -319,7 +321,7 @@
 `define DSC_OWN_DEMAP_SCALE    5
 `define DSC_OWN_CD_VALUE_BITS    32'h0003_FFFF
 `define DSC_OWN_CD_DELTA_BITS    32'h0000_0FFF
-`define DSC_OWN_EQ_CTRL_BITS     32'h0000_0003
+`define DSC_OWN_EQ_CTRL_BITS     32'h0000_0007
 `define DSC_OWN_FOE_CTRL_BITS    32'h0000_0002
 `define DSC_OWN_FOE_NCO_BITS     32'h000F_FFFF
 `define DSC_OWN_DEMAP_SCALE_BITS 32'h0FFF_0FFF

@@ -99,7 +99,7 @@
 #define DSC_EQ_TAP_RIM            UINT32_C(0x314)
 
 /* reset values; CONFIG and CD_SCALE depend on the built P and N */
-#define DSC_ID_RESET              UINT32_C(0x44534301)
+#define DSC_ID_RESET              UINT32_C(0x44534302)
 #define DSC_CONFIG_RESET(p, n_log2) \
   ((((uint32_t)(n_log2) & UINT32_C(0xF)) << 16) | ((uint32_t)(p) & UINT32_C(0xFFFF)))
 #define DSC_CTRL_RESET            UINT32_C(0)
@@ -179,6 +179,13 @@
 #define DSC_EQ_TAP_RIM_RESET      UINT32_C(0)
 
 /* fields: a field is (value & MASK) >> SHIFT, with MASK in place */
+#define DSC_ID_VERSION_SHIFT             0
+#define DSC_ID_VERSION_MASK              UINT32_C(0x000000FF)
+#define DSC_ID_BLOCK_SHIFT               8
+#define DSC_ID_BLOCK_MASK                UINT32_C(0xFFFFFF00)
+#define DSC_ID_BLOCK_DSC                 UINT32_C(0x445343)
+#define DSC_ID_VERSION_VALUE             UINT32_C(0x02)
+
 #define DSC_CONFIG_P_SHIFT               0
 #define DSC_CONFIG_P_MASK                UINT32_C(0x0000FFFF)
 #define DSC_CONFIG_LOG2N_SHIFT           16
