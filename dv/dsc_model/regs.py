@@ -165,7 +165,7 @@ def register_table(p, n):
 OWNED = (
     ("CD_VALUE", 0x3_FFFF),
     ("CD_DELTA", 0xFFF),
-    ("EQ_CTRL", 0x3),
+    ("EQ_CTRL", 0x7),
     ("FOE_CTRL", 0x2),
     ("FOE_NCO", 0xF_FFFF),
     ("DEMAP_SCALE", 0x0FFF_0FFF),

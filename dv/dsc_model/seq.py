@@ -10,6 +10,10 @@ from dataclasses import dataclass, field
 IDLE, COARSE, CD_SET, SWEEP, CLOCK, CMA, DD, CARRIER, TRACK = range(9)
 STATE_NAMES = ("IDLE", "COARSE", "CD_SET", "SWEEP", "CLOCK", "CMA", "DD", "CARRIER", "TRACK")
 
+MODE_CMA = 1
+MODE_DD = 2
+MODE_RDE = 3
+
 CTRL_ENABLE = 1 << 0
 CTRL_CD_PROV = 1 << 1
 CTRL_FALLBACK = 1 << 2
@@ -165,10 +169,12 @@ class SeqModel:
         delta = 0 if coarse else self.delta
         nco = 0 if coarse else nco_of(self.delta, self.N)
         scale = self.scale if self.state == TRACK else 0
+        # grid decisions from the entry into DD on, in 16QAM only
+        qam_dd = int(self.eq_mode == MODE_RDE)
         values = [
             self.cd & 0x3_FFFF,
             delta & 0xFFF,
-            self.eq_mode,
+            self.eq_mode | qam_dd << 2,
             preload,
             nco & 0xF_FFFF,
             ((scale >> 12) & 0xFFF) << 16 | (scale & 0xFFF),
@@ -202,9 +208,9 @@ class SeqModel:
         if state in (COARSE, CD_SET, SWEEP, CLOCK):
             self.eq_mode = 0
         elif state == CMA:
-            self.eq_mode = 1
+            self.eq_mode = MODE_CMA
         elif state == DD:
-            self.eq_mode = 3 if self.cfg["demap_ctrl"] & 1 else 2
+            self.eq_mode = MODE_RDE if self.cfg["demap_ctrl"] & 1 else MODE_DD
         if state == TRACK:
             self.scale = self.newest_scale
         else:

@@ -394,7 +394,7 @@ async def firmware_commits_during_acquisition(dut):
         if h.state == seqm.TRACK and h.model.settled:
             break
     assert h.state == seqm.TRACK, h.states
-    assert h.model.out.own_value[seqm.OWN_EQ] == 3, "RDE from DD on in 16QAM"
+    assert h.model.out.own_value[seqm.OWN_EQ] == seqm.MODE_RDE | 1 << 2, "RDE and grid decisions from DD on in 16QAM"
     assert h.tracker.firmware_latches > 0
     assert max(settle_waits) > 10, settle_waits
 

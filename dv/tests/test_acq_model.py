@@ -6,7 +6,8 @@ from dsc_model import channel as ch
 from dsc_model.acq import AcqModel
 from dsc_model.chain import reset_values
 from dsc_model.eqchain import ChainModel
-from dsc_model.seq import CTRL_CD_PROV, CTRL_ENABLE, TRACK
+from dsc_model.regs import overlay
+from dsc_model.seq import CARRIER, CMA, CTRL_CD_PROV, CTRL_ENABLE, DD, IDLE, TRACK, SeqInputs, SeqModel
 
 P, N = 16, 256
 CD = 5_300.0
@@ -91,3 +92,38 @@ def test_long_transform_matches_numpy(monkeypatch):
     assert np.max(np.abs(long_words.codes - plain_words.codes)) < 1e-9
     for w in range(400):
         assert np.array_equal(long_words.word(w), plain_words.word(w)), w
+
+
+def owned_eq_ctrl(demap_ctrl, firmware_eq_ctrl):
+    """States and the EQ_CTRL that the units see, tick by tick, through acquisition and a disable."""
+    seq = SeqModel(P, N)
+    committed = reset_values(N)
+    committed["EQ_CTRL"] = firmware_eq_ctrl
+    cfg = dict(ctrl=CTRL_ENABLE | CTRL_CD_PROV, cd=1000, dwell=0x0002_0002, lock=0x0001_6000,
+               lol=0x0002_8000, demap_ctrl=demap_ctrl)
+    seen = []
+    for tick in range(400):
+        if tick == 300:
+            cfg["ctrl"] = 0
+        inputs = SeqInputs(tone=5, timing_lock=1, mon=(0x100, 0x100, 0, 0x40_0040))
+        out = seq.tick(cfg, inputs)
+        view = overlay(committed, out.own_words, out.own_value)
+        seen.append((seq.state, view["EQ_CTRL"]))
+    return seen
+
+
+def test_sequencer_owns_grid_decisions_in_16qam():
+    """QAM_DD is the sequencer's from DD on in 16QAM, clear in QPSK and in earlier states, firmware's in IDLE."""
+    for demap_ctrl, firmware in ((1, 0x1), (1, 0x5), (0, 0x5), (0, 0x1)):
+        seen = owned_eq_ctrl(demap_ctrl, firmware)
+        states = {state for state, _ in seen}
+        assert {CMA, DD, CARRIER, TRACK, IDLE} <= states, states
+        for state, eq_ctrl in seen:
+            if state == IDLE:
+                assert eq_ctrl == firmware
+            elif state in (DD, CARRIER, TRACK):
+                assert eq_ctrl == (0x7 if demap_ctrl else 0x2), (state, eq_ctrl)
+            elif state == CMA:
+                assert eq_ctrl == 0x1
+            else:
+                assert eq_ctrl == 0x0
