@@ -5,12 +5,14 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
+from dsc_model.regs import ID_VALUE
 from dsc_tb.apb import ApbMaster
 
 P = int(os.environ.get("DSC_P", "16"))
 N = int(os.environ.get("DSC_N", "256"))
 SEED = int(os.environ.get("DSC_SEED", "1"))
 
+ADDR_ID = 0x000
 ADDR_COMMIT = 0x00C
 ADDR_STATUS = 0x010
 ADDR_COMMIT_BLOCK = 0x014
@@ -125,6 +127,19 @@ class Bench:
                 return state
             await self.send(5)
         raise AssertionError(f"SEQ_STATE not in {states} within {limit} words, last {state:#x}")
+
+
+@cocotb.test()
+async def id_register(dut):
+    """ID reads the register model's value, and a write to it is refused and changes nothing."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.send(20)
+    assert await bench.read(ADDR_ID) == ID_VALUE
+    for value in (0, 0xFFFF_FFFF, ID_VALUE ^ 0xFF):
+        _, error = await bench.apb.write(ADDR_ID, value)
+        assert error, f"write of {value:#x} to ID completed without PSLVERR"
+        assert await bench.read(ADDR_ID) == ID_VALUE
 
 
 @cocotb.test()

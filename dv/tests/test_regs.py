@@ -85,6 +85,13 @@ def test_c_header_matches_table():
             assert int(reset, 0) == reg.reset, f"DSC_{reg.name}_RESET in dsc_regs.h"
 
 
+def test_id_value_in_rtl_include():
+    text = (Path(__file__).resolve().parents[2] / "rtl" / "include" / "dsc_regs.vh").read_text()
+    value = re.search(r"`define\s+DSC_ID_VALUE\s+32'h([0-9A-Fa-f_]+)", text)
+    assert value is not None, "DSC_ID_VALUE not found in dsc_regs.vh"
+    assert int(value.group(1).replace("_", ""), 16) == regs.ID_VALUE == 0x4453_4302
+
+
 def _params_vh(p, n):
     """Evaluate the localparams of dsc_params.vh at one size."""
     text = (Path(__file__).resolve().parents[2] / "rtl" / "include" / "dsc_params.vh").read_text()
