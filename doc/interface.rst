@@ -396,7 +396,9 @@ In cycles ``c + 1`` and ``c + 2`` a unit can still hold values from before the
 reset, because after a short soft reset its reset has not yet reached it.
 Cycle ``c + 3`` is the first in which every unit is out of reset and every
 status register holds its reset value. A status register changes at the
-earliest at the end of cycle ``c + 4``, at a unit tick from word 0.
+earliest at the end of cycle ``c + 3``, at the unit tick of word 0 presented
+in cycle ``c + 1``, so a read whose data is taken in cycle ``c + 3`` sees the
+reset values.
 
 An access to a register marked *dp* whose setup cycle is ``c + 1`` or ``c + 2``
 is held with ``s_apb_pready`` low until its address is decoded and its read

@@ -314,7 +314,8 @@ module dsc_ctrl #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // apb decode, sampled in every cycle of a transfer before it completes
-  wire                  apb_access = s_apb_psel & s_apb_penable & ~rst;
+  reg                   dp_wait_reg;
+  wire                  apb_access = s_apb_psel & s_apb_penable & ~rst & ~dp_wait_reg;
   wire                  apb_sample = s_apb_psel & ~apb_access;
 
   wire [           3:0] addr_window = s_apb_paddr[11:8];
@@ -419,10 +420,6 @@ module dsc_ctrl #(
     end
   end
 
-  // counters that clear on read and the snapshot pointer act in the setup cycle of the read
-  assign stat_read_valid = apb_sample & ~rst & ~s_apb_pwrite & in_stat & ~read_refused;
-  assign stat_read_index = addr_index;
-
   reg        dec_error_reg;
   reg        dec_datapath_reg;
   reg        dec_ctrl_reg;
@@ -477,7 +474,7 @@ module dsc_ctrl #(
   wire write_direct = apb_write & dec_direct_reg;
   wire commit_accept = apb_write & dec_commit_reg & commit_go;
 
-  assign s_apb_pready  = ~rst;
+  assign s_apb_pready  = ~rst & ~dp_wait_reg;
   assign s_apb_pslverr = apb_access & access_error;
   assign s_apb_prdata  = read_data_reg;
 
@@ -493,6 +490,38 @@ module dsc_ctrl #(
   end
 
   assign srst = ctrl_srst_reg;
+
+  // dp wait states after the soft reset
+  localparam RELEASE_W = 2;
+  localparam [RELEASE_W-1:0] RELEASE_CYCLES = 2'd2;
+
+  reg  [RELEASE_W-1:0] release_count_reg;
+  wire                 srst_clear = ctrl_srst_reg & ~srst_next;
+  wire                 release_stale = release_count_reg != {RELEASE_W{1'b0}};
+  wire                 dp_wait_next = apb_sample & ~rst & addr_datapath & addr_mapped & release_stale;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      release_count_reg <= {RELEASE_W{1'b0}};
+    end else if (srst_clear) begin
+      release_count_reg <= RELEASE_CYCLES;
+    end else if (release_stale) begin
+      release_count_reg <= release_count_reg - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      dp_wait_reg <= 1'b0;
+    end else begin
+      dp_wait_reg <= dp_wait_next;
+    end
+  end
+
+  // counters that clear on read and the snapshot pointer act in the last sample of the read
+  assign stat_read_valid = apb_sample & ~rst & ~s_apb_pwrite & in_stat & ~read_refused &
+      ~dp_wait_next;
+  assign stat_read_index = addr_index;
 
   // the tracker clears on the write that sets SRST, ahead of root_rst, so the next read sees it
   wire tracker_clear = root_rst | srst_next;

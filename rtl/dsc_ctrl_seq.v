@@ -420,12 +420,15 @@ module dsc_ctrl_seq #(
 
   wire active = state_reg != ST_IDLE;
 
+  // grid decisions come with the 16QAM mode of DD and stay with it
+  wire own_qam_dd = own_mode_reg == MODE_RDE;
+
   assign own_words = {own_scale_word_reg, {(`DSC_NUM_OWN - 1) {active}}};
   assign own_value = {
     {4'd0, own_scale_reg[23:12], 4'd0, own_scale_reg[11:0]},
     {{(32 - NCO_W) {1'b0}}, own_nco_reg},
     {30'd0, own_preload_reg, 1'b0},
-    {30'd0, own_mode_reg},
+    {29'd0, own_qam_dd, own_mode_reg},
     {{(32 - DELTA_W) {1'b0}}, own_delta_reg},
     {{(32 - CD_W) {1'b0}}, own_cd_reg}
   };

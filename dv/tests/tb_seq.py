@@ -255,3 +255,57 @@ async def reset_in_each_state(dut):
         dut.rst.value = 0
         assert bench.state == IDLE and value_of(dut.own_words) == 0, target
         assert value_of(dut.timing_hold) == 0
+
+
+@cocotb.test()
+async def qam_dd_owned(dut):
+    """16QAM: QAM_DD is owned with mode 3 from DD on, kept through a FORMAT change in TRACK, and 0 after a loss of lock."""
+    bench = SeqBench(dut, gaps=SEED % 2 == 0)
+    await bench.start(dict(ctrl=ENABLE | CD_PROV | SCALE_AUTO, cd=321, demap_ctrl=1))
+    seen = {}
+
+    def record():
+        seen.setdefault(bench.state, set()).add(bench.owned()[2])
+        return False
+
+    await bench.until(lambda: bench.state == COARSE, 40)
+    await bench.strobe(tone_valid=1, tone_delta=3)
+    dut.timing_lock.value = 1
+    for _ in range(400):
+        record()
+        if bench.state == CARRIER:
+            break
+        await bench.cycle()
+    assert bench.state == CARRIER, bench.states
+    assert value_of(dut.own_words) & 0x4, "EQ_CTRL not owned in CARRIER"
+    for _ in range(3):
+        if bench.state == TRACK:
+            break
+        await bench.strobe(mon_valid=1, mon_evm_x=0x1000, mon_evm_y=0x1000, mon_slips=0, mon_scale=0x10010)
+        for _ in range(12):
+            record()
+            await bench.cycle()
+    await bench.until(lambda: bench.state == TRACK, 40)
+    record()
+    expected = {COARSE: {0}, CD_SET: {0}, CLOCK: {0}, CMA: {1}, DD: {7}, CARRIER: {7}, TRACK: {7}}
+    assert seen == expected, {k: sorted(v) for k, v in seen.items()}
+
+    # FORMAT back to QPSK in TRACK: the owned mode stays until DD is entered again
+    bench.set_cfg(dict(ctrl=ENABLE | CD_PROV | SCALE_AUTO, cd=321, demap_ctrl=0))
+    for _ in range(40):
+        await bench.cycle()
+    assert bench.state == TRACK and bench.owned()[2] == 7, hex(bench.owned()[2])
+
+    # loss of lock by the clock: back to COARSE with the grid decisions off
+    dut.timing_lock.value = 0
+    await bench.until(lambda: bench.state == COARSE, 40)
+    assert bench.owned()[2] == 0 and value_of(dut.own_words) == 0x3F
+    await bench.strobe(tone_valid=1, tone_delta=3)
+    dut.timing_lock.value = 1
+    await bench.until(lambda: bench.state == DD, 400)
+    assert bench.owned()[2] == 2, f"QPSK DD must leave QAM_DD clear, EQ_CTRL 0x{bench.owned()[2]:x}"
+
+    # disabled: nothing owned, firmware's EQ_CTRL applies whole
+    bench.set_cfg(dict(ctrl=0, cd=321, demap_ctrl=1))
+    await bench.until(lambda: bench.state == IDLE, 40)
+    assert value_of(dut.own_words) == 0

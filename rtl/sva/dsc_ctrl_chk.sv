@@ -42,6 +42,7 @@ module dsc_ctrl_chk #(
     input [    `DSC_NUM_EVT-1:0] irq_status_reg,
     input [    `DSC_NUM_EVT-1:0] irq_enable_reg,
     input [    `DSC_NUM_CFG-1:0] cfg_mapped,
+    input [   `DSC_NUM_STAT-1:0] stat_mapped_bits,
     input [ 32*`DSC_NUM_CFG-1:0] shadow_words,
     input                        latch_take,
     input                        commit_accept,
@@ -147,9 +148,52 @@ module dsc_ctrl_chk #(
   wire go = s_apb_pwdata[`DSC_COMMIT_GO];
   wire tap_busy = stat_words[32*`DSC_STAT_EQ_STATUS+`DSC_EQ_STATUS_TAP_BUSY];
 
+  // cycles since the access cycle of the write that clears SRST, saturating
+  localparam [2:0] SINCE_FAR = 3'd7;
+  reg  [2:0] since_clear_reg;
+  wire       srst_cleared = write_done & (s_apb_paddr == `DSC_ADDR_CTRL) &
+      ~s_apb_pwdata[`DSC_CTRL_SRST] & ctrl_srst_reg;
+  wire       dp_stat_mapped = stat_mapped_bits[s_apb_paddr[7:2]] & ~addr_misaligned;
+  wire       addr_dp_mapped = addr_hop | ((window == 4'h2) && dp_stat_mapped) |
+      ((window == 4'h3) && s_apb_paddr[7:2] <= 6'd5 && !addr_misaligned);
+  wire       wait_state = s_apb_psel & s_apb_penable & ~s_apb_pready & ~rst;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      since_clear_reg <= SINCE_FAR;
+    end else if (srst_cleared) begin
+      since_clear_reg <= 3'd1;
+    end else if (since_clear_reg != SINCE_FAR) begin
+      since_clear_reg <= since_clear_reg + 3'd1;
+    end
+  end
+
   // apb slave
-  a_pready_follows_rst :
-  assert property (disable iff (1'b0) s_apb_pready == !rst);
+  a_pready_low_in_rst :
+  assert property (disable iff (1'b0) rst |-> !s_apb_pready);
+
+  a_pready_outside_access :
+  assert property (!(s_apb_psel && s_apb_penable) |-> s_apb_pready);
+
+  a_wait_only_after_srst :
+  assert property (wait_state |-> addr_dp_mapped && (since_clear_reg == 3'd2 ||
+      since_clear_reg == 3'd3));
+
+  // a dp access sampled before every unit has left the soft reset never completes
+  a_dp_not_stale :
+  assert property (access && addr_dp_mapped |-> since_clear_reg != 3'd2 && since_clear_reg != 3'd3);
+
+  a_dp_two_waits :
+  assert property (s_apb_psel && !s_apb_penable && addr_dp_mapped && since_clear_reg == 3'd1 |=>
+      !s_apb_pready ##1 !s_apb_pready ##1 s_apb_pready);
+
+  a_dp_one_wait :
+  assert property (s_apb_psel && !s_apb_penable && addr_dp_mapped && since_clear_reg == 3'd2 |=>
+      !s_apb_pready ##1 s_apb_pready);
+
+  a_id_value :
+  assert property (access && !s_apb_pwrite && s_apb_paddr == `DSC_ADDR_ID |->
+      !s_apb_pslverr && s_apb_prdata == `DSC_ID_VALUE);
 
   a_pslverr_in_access :
   assert property (disable iff (1'b0) s_apb_pslverr |-> access);
@@ -317,8 +361,8 @@ module dsc_ctrl_chk #(
   // read side effects
   a_read_strobe_setup :
   assert property (disable iff (1'b0) stat_read_valid |->
-      s_apb_psel && !s_apb_penable && !s_apb_pwrite && !rst && window == 4'h2 &&
-      stat_read_index == s_apb_paddr[7:2]);
+      s_apb_psel && (!s_apb_penable || !s_apb_pready) && !s_apb_pwrite && !rst &&
+      window == 4'h2 && stat_read_index == s_apb_paddr[7:2]);
 
   a_read_strobe_completes :
   assert property (stat_read_valid |=> access && !s_apb_pslverr);

@@ -17,6 +17,8 @@ module dsc_ctrl_seq_chk #(
     input [               15:0] age_reg,
     input [               15:0] timeout_blocks,
     input                       enter,
+    input [                3:0] state_next,
+    input                       format_16qam,
     input [                3:0] pos_reg,
     input [   `DSC_NUM_OWN-1:0] own_words,
     input [32*`DSC_NUM_OWN-1:0] own_value,
@@ -97,6 +99,25 @@ module dsc_ctrl_seq_chk #(
   a_scale_gate :
   assert property (timed |-> own_words[`DSC_OWN_DEMAP_SCALE] &&
       own_value[32*`DSC_OWN_DEMAP_SCALE+:32] == 32'd0);
+
+  // 16QAM grid decisions
+  localparam integer EQ_BASE = 32 * `DSC_OWN_EQ_CTRL;
+  wire [1:0] own_mode = own_value[EQ_BASE+:2];
+  wire own_qam_dd = own_value[EQ_BASE+`DSC_EQ_CTRL_QAM_DD];
+
+  a_qam_dd_with_rde :
+  assert property (own_qam_dd == (own_mode == 2'd3));
+
+  a_qam_dd_states :
+  assert property (own_words[`DSC_OWN_EQ_CTRL] && own_qam_dd |->
+      state_reg == 4'd6 || state_reg == 4'd7 || state_reg == ST_TRACK);
+
+  a_qam_dd_at_dd_entry :
+  assert property (step && enter && state_next == 4'd6 |=> own_qam_dd == $past(format_16qam));
+
+  a_qam_dd_kept :
+  assert property (step && !enter && (state_reg == 4'd6 || state_reg == 4'd7 ||
+      state_reg == ST_TRACK) |=> $stable(own_qam_dd));
 
   a_reset_idle :
   assert property (disable iff (!reset_seen) rst |=> state_reg == ST_IDLE && own_words == 0);
