@@ -97,6 +97,9 @@ class RegBench:
         self.clashes = {}
         self.stat_random = False
         self._setup = None
+        self._srst_cleared = None
+        self._complete_at = None
+        self.waits = 0
         self._tick_word = None
         self._tick_now = None
         self._done_pipe = [(0, 0, 0, 0)] * 2
@@ -288,11 +291,24 @@ class RegBench:
             model.stat["EQ_TAP_RRE"] = tap & 0xFF_FFFF
             model.stat["EQ_TAP_RIM"] = tap >> 24
         if psel and not bits(dut.s_apb_penable):
-            self._setup = (bits(dut.s_apb_paddr), model.read_view(bits(dut.s_apb_paddr)))
+            addr = bits(dut.s_apb_paddr)
+            self._setup = (addr, model.read_view(addr))
+            # interface.rst: a dp access set up in the two cycles after the write that clears SRST
+            # waits until it has been sampled in the third and completes in the fourth
+            reg = model.by_addr.get(addr)
+            since = None if self._srst_cleared is None else cycle - self._srst_cleared
+            self._complete_at = self._srst_cleared + 4 if reg and reg.datapath and since in (1, 2) else None
         if psel and bits(dut.s_apb_penable):
             if not bits(dut.s_apb_pready):
-                self.error("wait state outside reset")
+                if self._complete_at is None or cycle >= self._complete_at:
+                    self.error("wait state outside reset and the release of the soft reset")
+                else:
+                    self.waits += 1
+                    self._setup = (bits(dut.s_apb_paddr), model.read_view(bits(dut.s_apb_paddr)))
             else:
+                if self._complete_at is not None and cycle != self._complete_at:
+                    self.error(f"dp access after the soft reset completed in cycle {cycle}, not {self._complete_at}")
+                self._complete_at = None
                 addr = bits(dut.s_apb_paddr)
                 data = bits(dut.s_apb_pwdata) if bits(dut.s_apb_pwrite) else None
                 access = (addr, data)
@@ -324,6 +340,8 @@ class RegBench:
         if access is not None:
             addr, data = access
             err = bits(dut.s_apb_pslverr)
+            if srst_before and addr == ADDR["CTRL"] and data is not None and not data & 1 and not err:
+                self._srst_cleared = cycle
             if data is None:
                 rdata = bits(dut.s_apb_prdata)
                 # a read returns the register as it was in its setup cycle
@@ -863,6 +881,76 @@ async def soft_reset_access_rules(dut):
     assert await bench.read("COMMIT_BLOCK") == (block, False)
     bench.check()
     check_buses(bench)
+
+
+@cocotb.test()
+async def soft_reset_wait_states(dut):
+    """dp accesses set up one, two and three cycles after the write that clears SRST take 2, 1 and 0 wait states."""
+    bench = await make_bench(dut, 27)
+    await bench.run_words(25)
+    await bench.settle()
+    clk = bench.dut.clk
+    strobes = []
+
+    async def count_strobes():
+        while True:
+            await RisingEdge(clk)
+            await ReadOnly()
+            if bits(bench.ctrl.stat_read_valid):
+                strobes.append((now_cycle(), bits(bench.ctrl.stat_read_index)))
+
+    counter = cocotb.start_soon(count_strobes())
+    cases = [
+        ("SEQ_STATE", None, 1, 2),
+        ("SEQ_TIMEOUT_COUNT", None, 1, 2),
+        ("MON_SLIP_COUNT", None, 2, 1),
+        ("HOP_COUNT", None, 2, 1),
+        ("EQ_TAP_ADDR", 0x2A, 1, 2),
+        ("SEQ_STATE", None, 3, 0),
+        ("STATUS", None, 1, 0),
+        ("IRQ_ENABLE", 0x5, 1, 0),
+        ("ID", None, 2, 0),
+    ]
+    for name, data, setup, waits in cases:
+        assert (await bench.write("CTRL", 1)).error is False
+        await bench.cycles(bench.rng.randrange(2, 6))
+        assert (await bench.write("CTRL", 0)).error is False
+        for _ in range(setup - 1):
+            await RisingEdge(clk)
+        before_waits, before_strobes = bench.apb.wait_cycles, len(strobes)
+        data_read, error = await bench.apb.transfer(ADDR[name], data, aligned=setup > 1)
+        seen = bench.apb.wait_cycles - before_waits
+        assert seen == waits, f"{name} set up in cycle c + {setup}: {seen} wait states, expected {waits}"
+        assert not error, f"{name} refused after the soft reset"
+        reg = bench.model.by_addr[ADDR[name]]
+        if data is None and reg.datapath and MODE == "top" and name not in regs.EXTERNAL:
+            assert data_read == reg.reset, f"{name} 0x{data_read:x} after the soft reset, reset 0x{reg.reset:x}"
+        if data is None and 0x200 <= ADDR[name] < 0x300:
+            assert len(strobes) - before_strobes == 1, f"{name}: read strobes {strobes[before_strobes:]}"
+        if data is not None:
+            assert await bench.read(name) == (data, False), f"{name} write after the soft reset lost"
+        await bench.run_words(12)
+        await bench.settle()
+    counter.cancel()
+    assert bench.waits == sum(w for *_, w in cases), bench.waits
+    bench.check()
+
+
+@cocotb.test()
+async def id_register(dut):
+    """ID reads the model's value with its block and version fields, in and out of the soft reset, and refuses writes."""
+    bench = await make_bench(dut, 28)
+    assert regs.ID_VALUE >> 8 == 0x445343 and regs.ID_VALUE & 0xFF == 0x02
+    assert await bench.read("ID") == (regs.ID_VALUE, False)
+    for value in (0, 0xFFFF_FFFF, regs.ID_VALUE ^ 0xFF, bench.rng.getrandbits(32)):
+        assert (await bench.write("ID", value)).error, f"write of 0x{value:x} to ID accepted"
+        assert await bench.read("ID") == (regs.ID_VALUE, False)
+    assert (await bench.write("CTRL", 1)).error is False
+    assert (await bench.write("ID", 0)).error
+    assert await bench.read("ID") == (regs.ID_VALUE, False)
+    assert (await bench.write("CTRL", 0)).error is False
+    assert await bench.read("ID") == (regs.ID_VALUE, False)
+    bench.check()
 
 
 @cocotb.test()

@@ -208,6 +208,8 @@ TESTS = [
     "soft_reset_commit_in_flight",
     "resets_in_mid_traffic",
     "read_held_across_reset",
+    "soft_reset_wait_states",
+    "id_register",
 ]
 TOP_TESTS = TESTS + ["tap_snapshot_reset", "datapath_after_commits"]
 FULL_TESTS = ["reset_values", "commit_positions", "commit_pending_and_refused", "frontend_commit_word"]
