@@ -346,8 +346,9 @@ when these tests were written (see the acquisition targets). The jump tests
 keep ``SEQ_LOCK`` at its reset value, so a window with a slip is bad.
 
 A soft reset in a test holds the stream, writes ``CTRL.SRST`` to 1 and to 0,
-and reads ``SEQ_STATE`` in the cycle after the write that clears it, which
-must return 0. Words are counted from 0 again after the reset, so each
+and reads ``SEQ_STATE`` back to back with the write that clears it. The read
+must return 0 after the two wait states that ``interface.rst`` gives for a
+*dp* register in that cycle. Words are counted from 0 again after the reset, so each
 stretch between resets is compared with its own run of ``AcqModel`` from the
 committed set.
 
@@ -401,6 +402,32 @@ committed set.
        ``CD_SET`` and ``CLOCK``, carrier lock after it, ``SEQ_TIMEOUT_COUNT``
        1, the fallback flag clear, ``IRQ_STATUS`` bit 6 with ``irq`` high,
        and every LLR word zero up to the lock
+   * - ``test_top_seq_reset_values[qpsk]``, ``[16qam]``
+     - CD provisioned at 150 MHz, words back to back on the channel record
+       of ``make targets-acq`` (20,000 and 26,000 words); firmware commits
+       only ``SEQ_CTRL.ENABLE`` and ``CD_PROV``, ``SEQ_CD`` and, for 16QAM,
+       ``DEMAP_CTRL.FORMAT`` with the 16QAM levels; every other field, the
+       equalizer start taps included, is at its reset value; carrier lock
+       must be declared and the LLR words before it must be zero
+   * - ``test_top_seq_qam_dd_commit[off]``
+     - 16QAM with the sequencer disabled, ``CD_VALUE`` provisioned and the
+       reset ``EQ_CTRL`` (CMA), 4,000 words; with the stream held at word
+       1,500 firmware commits ``EQ_CTRL`` = 0x7 (RDE with ``QAM_DD``) long
+       before the CMA has converged; the set latched must carry 0x7, and the
+       sequencer stays in ``IDLE``
+   * - ``test_top_seq_qam_dd_commit[on]``
+     - 16QAM, provisioned, 9,000 words; 200 words after ``SEQ_STATE`` reads
+       ``CMA`` firmware commits ``EQ_CTRL`` = 0x7 with the stream held; the
+       commit is latched before ``DD``, the set it brings keeps the owned
+       ``EQ_CTRL`` of 1 (CMA, ``QAM_DD`` clear), the sequencer sets 0x7 at
+       ``DD``, carrier lock is declared, and the shadow reads back 0x7
+   * - ``test_top_seq_soft_reset_wait_states``
+     - QPSK, provisioned; three soft resets in ``CLOCK`` followed by a read
+       of ``SEQ_STATE`` whose setup is one, two and three cycles after the
+       write that clears ``SRST``, which must read 0 after 2, 1 and 0 wait
+       states; then reads of ``STATUS`` and ``ID`` back to back with that
+       write, which must complete without wait states, ``ID`` reading
+       0x4453_4302
    * - ``test_top_seq_soft_reset``
      - QPSK, provisioned, up to 14,000 words; ``SEQ_STATE`` read every 50
        words until it reads ``CLOCK``, a soft reset there, then read every
