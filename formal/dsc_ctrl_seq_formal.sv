@@ -100,6 +100,11 @@ module dsc_ctrl_seq_formal #(
   wire [3:0] state = stat_seq[3:0];
   wire timed = (state != 4'd0) && (state != 4'd8);
 
+  localparam EQ_BASE = 32 * `DSC_OWN_EQ_CTRL;
+  wire [1:0] own_mode = own_value[EQ_BASE+:2];
+  wire own_qam_dd = own_value[EQ_BASE+`DSC_EQ_CTRL_QAM_DD];
+  wire decided = (state == 4'd6) || (state == 4'd7) || (state == 4'd8);
+
   // environment: reset first, then at most MAX_GAP cycles without a tick
   reg init_reg = 1'b1;
   reg [7:0] gap_reg = 8'd0;
@@ -143,6 +148,8 @@ module dsc_ctrl_seq_formal #(
       a_cycles_bound : assert (!timed || cycles <= CYCLE_BOUND);
       a_scale_gate : assert (!timed || (own_words[5] && own_value[191:160] == 32'd0));
       a_idle_owns_nothing : assert (state != 4'd0 || own_words == 0);
+      a_qam_dd_with_rde : assert (own_qam_dd == (own_mode == 2'd3));
+      a_qam_dd_states : assert (!(own_words[`DSC_OWN_EQ_CTRL] && own_qam_dd) || decided);
     end
     if (!init_reg && !rst) begin
       c_timeout : cover (evt_seq_timeout);

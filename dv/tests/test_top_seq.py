@@ -79,9 +79,7 @@ def test_top_seq_soft_reset():
     )
     assert all(case in outcomes for case in cases), f"not every case ran: {crash}"
     assert outcomes[cases[0]] is None, outcomes[cases[0]]
-    if outcomes[cases[1]] is not None:
-        pytest.xfail(f"known issue: SEQ_STATE read in the first cycle after the soft reset returns the state from "
-                     f"before the reset instead of 0 ({outcomes[cases[1]]})")
+    assert outcomes[cases[1]] is None, outcomes[cases[1]]
 
 
 def test_top_seq_firmware_commit():
