@@ -6,7 +6,7 @@ under build/mutants/, never to the shipped sources, and the test named in its
 row must fail on it.
 
   mutants.py draw --unit NAME --kind control|datapath --count K --seed S
-                  --test NODEID FILE...
+                  --test NODEID [--changed-since REV] FILE...
   mutants.py run [--jobs J] [--scope unit|top|all] [ID...]
 
 A mutant whose test is in a test_top_*.py file needs a build of dsc_top of
@@ -101,10 +101,26 @@ def candidates(files):
     return found
 
 
+def changed_lines(files, revision):
+    """Lines of the files added or changed since a git revision, as name:number."""
+    found = set()
+    for name in files:
+        diff = subprocess.run(
+            ["git", "diff", "-U0", revision, "--", name], cwd=ROOT, capture_output=True, text=True, check=True
+        ).stdout
+        for start, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+            for number in range(int(start), int(start) + int(count or 1)):
+                found.add(f"{name}:{number}")
+    return found
+
+
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     pool = [c for c in candidates(args.files) if tuple(c.split(":")) not in taken]
+    if args.changed_since:
+        changed = changed_lines(args.files, args.changed_since)
+        pool = [c for c in pool if c in changed]
     source = seeded_stream(args.seed)
     picked = subprocess.run(
         ["shuf", "-n", str(args.count), f"--random-source={source}"],
@@ -233,6 +249,7 @@ def main():
     drawing.add_argument("--count", type=int, required=True)
     drawing.add_argument("--seed", required=True)
     drawing.add_argument("--test", required=True)
+    drawing.add_argument("--changed-since", help="draw only from lines added or changed since this git revision")
     drawing.add_argument("files", nargs="+")
     running = sub.add_parser("run")
     running.add_argument("--jobs", type=int, default=2)
