@@ -93,6 +93,41 @@ module dsc_cd_deframer_chk #(
   first_marks_block :
   assert property (@(posedge clk) disable iff (unchecked) (tick && m_valid) |-> (m_first == (words % 10 == 0)));
 
+  // tagged sample: one block sample per reset, drawn at random, leaves once at output sample
+  // 10*P*b + t - OVL/2 if it is kept and never if it is discarded
+  localparam TAG_BLOCKS = 4;
+  localparam KEEP_SAMPLES = OVL / 2;
+  integer           tag;
+  integer           tag_words;
+  logic   [2*W-1:0] tag_value;
+  integer           tag_lane;
+  logic             tag_in_word;
+  logic             tag_kept;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      tag       <= $urandom_range(TAG_BLOCKS * N - 1, 0);
+      tag_words <= 0;
+    end else if (tick) begin
+      if (s_valid && rows == tag / ROW) tag_value <= s_data[(tag%ROW)*2*W+:2*W];
+      if (m_valid && tag_in_word) tag_words <= tag_words + 1;
+    end
+  end
+
+  always_comb begin
+    tag_kept    = tag % N >= KEEP_SAMPLES && tag % N < KEEP_SAMPLES + HOP;
+    tag_lane    = (tag / N) * HOP + tag % N - KEEP_SAMPLES - words * P;
+    tag_in_word = tag_kept && tag_lane >= 0 && tag_lane < P;
+  end
+
+  tagged_sample_in_word :
+  assert property (@(posedge clk) disable iff (unchecked)
+      (tick && m_valid && tag_in_word) |-> (m_data[tag_lane*2*W+:2*W] == tag_value));
+
+  tagged_sample_once :
+  assert property (@(posedge clk) disable iff (unchecked)
+      (tick && m_valid && words == 10 * (tag / N) + 10) |-> (tag_words == (tag_kept ? 1 : 0)));
+
   valid_stays_high :
   assert property (@(posedge clk) disable iff (unchecked) (tick && running) |-> m_valid);
 

@@ -88,6 +88,45 @@ module dsc_cd_framer_chk #(
   assert property (@(posedge clk) disable iff (unchecked)
       (tick && m_valid) |-> (first_sample < 0 || words - first_sample / P <= KEEP));
 
+  // tagged sample: one input sample per reset, drawn at random, must leave once in every block that
+  // holds it, at its own lane, and row 0 of the first block after it closes the count
+  localparam TAG_WORDS = 40;
+  integer           tag;
+  integer           tag_rows;
+  logic   [2*W-1:0] tag_value;
+  integer           tag_offset;
+  logic             tag_in_row;
+
+  function automatic integer blocks_holding(input integer sample);
+    integer count = 0;
+    for (int b = 0; HOP * b - OVL <= sample; b++) if (sample < HOP * b - OVL + N) count++;
+    return count;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      tag      <= $urandom_range(TAG_WORDS * P - 1, 0);
+      tag_rows <= 0;
+    end else if (tick) begin
+      if (s_valid && words == tag / P) tag_value <= s_data[(tag%P)*2*W+:2*W];
+      if (m_valid && tag_in_row) tag_rows <= tag_rows + 1;
+    end
+  end
+
+  always_comb begin
+    tag_offset = tag - first_sample;
+    tag_in_row = tag_offset >= 0 && tag_offset < ROW;
+  end
+
+  tagged_sample_in_row :
+  assert property (@(posedge clk) disable iff (unchecked)
+      (tick && m_valid && tag_in_row) |-> (m_data[tag_offset*2*W+:2*W] == tag_value));
+
+  tagged_sample_once_per_block :
+  assert property (@(posedge clk) disable iff (unchecked)
+      (tick && m_valid && rows % 8 == 0 && first_sample > tag && first_sample <= tag + HOP) |->
+      (tag_rows == blocks_holding(tag)));
+
   valid_stays_high :
   assert property (@(posedge clk) disable iff (unchecked) (tick && started) |-> s_valid);
 
