@@ -626,7 +626,10 @@ path up to ``TRACK``, the lock count that a bad window clears,
 a timed-out sweep, the clear on read, the sweep handshake with an
 acknowledgement held back until the candidate is in force, a loss of lock in
 ``TRACK``, and a reset in each acquisition state. These checks use the
-bench's own expectations. ``dv/tests/test_seq_model.py`` compares every output
+bench's own expectations, and so does the 16QAM path, in which the owned
+``EQ_CTRL`` is 0 up to ``CLOCK``, 1 in ``CMA`` and 7 (RDE with ``QAM_DD``)
+in ``DD``, ``CARRIER`` and ``TRACK``, stays 7 when ``FORMAT`` changes in
+``TRACK``, and returns to 0 after a loss of lock. ``dv/tests/test_seq_model.py`` compares every output
 of ``dsc_ctrl_seq`` with the reference model ``dv/dsc_model/seq.py`` in every
 cycle.
 
@@ -641,8 +644,10 @@ cycle and that at most two cycles without a tick pass between ticks. The
 every state other than ``IDLE`` and ``TRACK`` is left, or entered again by a
 timeout, within 10·``TIMEOUT_MAX`` ticks and within 3·(10·``TIMEOUT_MAX`` +
 1) cycles of its entry, that a reset returns the sequencer to ``IDLE``
-owning no word, that the state code is defined and that the owned scale is
-owned and zero outside ``TRACK`` and ``IDLE``. The ``cover`` task reaches a
+owning no word, that the state code is defined, that the owned scale is
+owned and zero outside ``TRACK`` and ``IDLE``, and that the owned
+``QAM_DD`` is set exactly with mode 3 and only in ``DD``, ``CARRIER`` and
+``TRACK``. The ``cover`` task reaches a
 timeout and the ``CLOCK`` state within 40 cycles, which shows that the
 assumptions leave those paths open. The target fails unless both tasks pass.
 The same properties are concurrent assertions of the bound checker.

@@ -29,10 +29,12 @@ the model.
      - Check
    * - PRDATA, PSLVERR
      - equal to the model for every completed transfer, a read taking the
-       register as it was in the setup cycle
+       register as it was in the setup cycle, or in its last wait state
    * - PREADY
-     - low in every cycle with ``rst`` high, high in every access cycle
-       otherwise
+     - low in every cycle with ``rst`` high; in an access cycle low only
+       for a *dp* access set up in the first two cycles after the write
+       that clears ``SRST``, which must complete exactly in the fourth cycle
+       after that write, and high otherwise
    * - ``irq``
      - high exactly when a bit is set in both ``IRQ_STATUS`` and
        ``IRQ_ENABLE``
@@ -156,6 +158,22 @@ Tests
        accepted, every *dp* register read and written without error from the
        first transfer after release (read with its reset value on
        ``dsc_top``, and ``FOE_FREQ`` with the committed ``FOE_NCO.FREQ``), and the commit in that burst latched at word 10 − lead
+   * - ``soft_reset_wait_states``
+     - the soft reset set and cleared nine times, each followed by one
+       access with its setup one, two or three cycles after the write that
+       clears ``SRST``: reads of ``SEQ_STATE``, ``SEQ_TIMEOUT_COUNT``,
+       ``MON_SLIP_COUNT`` and ``HOP_COUNT``, a write of ``EQ_TAP_ADDR``, and
+       ``STATUS``, ``IRQ_ENABLE`` and ``ID`` as registers that are not *dp*
+     - two wait states for a *dp* access set up in the first cycle, one in
+       the second and none in the third or for any other register, the
+       reset value read on ``dsc_top``, one read strobe per status read, the
+       write kept; the scoreboard also flags any wait state outside this
+       window in every other test
+   * - ``id_register``
+     - reads of ``ID``, writes of four values, and the same during the soft
+       reset
+     - ``ID`` reads the model's value (``BLOCK`` 0x445343, ``VERSION`` 0x02)
+       every time and every write completes with PSLVERR
    * - ``soft_reset_commit_in_flight``
      - ``SRST`` set while a commit is between the front end and the last
        unit, then ``COMMIT`` in the first transfer after release, three times
@@ -190,6 +208,17 @@ Tests
      - the FE output matches the chain model with the commit at block b and
        differs from it with the commit at block b − 1 or b + 1, so the front
        end changes exactly at word 10b
+
+Assertions
+----------
+
+Besides the scoreboard, the bound checker ``rtl/sva/dsc_ctrl_chk.sv`` runs in
+every simulation of ``dsc_ctrl``. For the soft reset it checks that PREADY is
+low only during ``rst`` and in the wait states after the release, that no
+*dp* access completes with its read data taken in the first two cycles after
+the write that clears ``SRST``, and that an access set up in the first or the
+second of those cycles has exactly two or one wait states. It also checks
+that every read of ``ID`` returns ``DSC_ID_VALUE`` without an error.
 
 Running
 -------
