@@ -63,7 +63,7 @@ test-slow:
 	$(PYTHON) -m pytest -n $(JOBS) -q --durations=20 -m slow dv/tests
 
 # every proof must pass; sby exits nonzero on a failed or undecided proof
-FORMAL_PROOFS := dsc_ctrl_seq
+FORMAL_PROOFS := dsc_ctrl_seq dsc_cd_framing
 
 formal:
 	@mkdir -p $(BUILD)/formal

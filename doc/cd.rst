@@ -571,10 +571,12 @@ Bound checkers in ``rtl/sva`` compile into every simulation:
 - ``dsc_cd_framer_chk``: a row leaves exactly on the first word at which it is
   complete and the row before it has left, rows leave in order, and every
   row holds the samples S(b, j) to S(b, j) + ROW − 1 of a shadow copy of the
-  input (zero before word 0); ``s_valid`` stays high once set.
+  input (zero before word 0); a tagged input sample leaves once in every
+  block that holds it; ``s_valid`` stays high once set.
 - ``dsc_cd_deframer_chk``: rows arrive in order, word 0 is loaded three ticks
   after the first row, every word holds the block samples of the rule above
-  taken from a shadow copy of the rows, ``m_first`` marks word 10b, and
+  taken from a shadow copy of the rows, a tagged block sample leaves once if
+  it is kept and never if it is discarded, ``m_first`` marks word 10b, and
   ``m_valid`` stays high once set.
 - ``dsc_cd_coef_chk``: every request is answered from a ready set of its own
   epoch, that set stays ready with the same epoch through the two ticks that

@@ -66,6 +66,12 @@ Test sets
        every width and decimation of the equalizer, its adaptation, the
        frequency and carrier recovery and the demapper
 
+``make formal`` runs two SymbiYosys proofs, each unbounded (PDR) and each
+with a cover task: the progress of the acquisition sequencer
+(``sequencer.rst``) and the framing of the CD compensation, which neither
+loses nor duplicates a sample (``verification_fe_cd.rst``). An undecided or
+failed task fails the target.
+
 ``make test`` runs every test not marked slow. ``make test-slow`` runs the
 full-size tests, which take 10 to 20 minutes each because of the Verilator
 build. Both print the 20 longest tests. The tests of ``dsc_top`` (every test

@@ -135,6 +135,67 @@ runs carry ``pytest.mark.slow`` and are left out of the default target.
      - 16/256: 3 to 20 min for the build, depending on the load, and 4 to
        6 s per test simulated. 160/2048: 8 to 19 min built
 
+Framing proof
+-------------
+
+``make formal`` proves with SymbiYosys that the framer and the deframer,
+connected directly as in ``test_framer.py``, neither lose nor duplicate a
+sample. The harness ``formal/dsc_cd_framing_formal.sv`` drives every input
+freely: ``rst`` in any cycle (asserted in the first), any pattern of ticks
+and gaps, ``s_valid`` low on ticks before word 0, and any data and epoch on
+every word. It keeps a reference delay line of the last ceil(N/P) + 1 input
+words, unwritten words reading as zero, and counts in samples relative to
+the row and word on the outputs, so its own state is bounded. It asserts
+on every tick that:
+
+- a row leaves on the first word at which it is complete and only after a
+  word, rows leave in order, and row j is taken when the input has run
+  (E_j + 1)·P + OVL − j·ROW samples past its first sample;
+- every row holds exactly the samples S(b, j) to S(b, j) + ROW − 1 of the
+  delay line;
+- output word w is on the port on the tick of input word w + 5 and on no
+  earlier tick, ``first`` marks every tenth word, and every word holds
+  exactly input samples 10·P·b + t − OVL/2, so each input sample leaves
+  once, in order, at its own position;
+- block 0 carries epoch 0 on its rows and words, and a block chosen freely
+  by the solver carries the epoch of the word with its first sample.
+
+The data width is one bit per component (W = 1), because the framing does not
+depend on the values. The ``prove`` tasks use the PDR engine, so the proofs
+are unbounded, at P = 8, N = 128 (the smallest size the parameters allow,
+since P/8 sets the carrier recovery groups in ``dsc_params.vh``, with
+N/P = 16) and at P = 10, N = 128 (N/P = 12.8, the schedule of 20/256 at half
+the size). The ``cover`` task reaches a word with data and a word of the
+chosen block with a nonzero epoch. The target fails unless every task
+passes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Result
+     - CPU time
+   * - ``prove_8_128``
+     - proved, unbounded (PDR)
+     - 46 s
+   * - ``prove_10_128``
+     - proved, unbounded (PDR)
+     - 49 s
+   * - ``cover_10_128``
+     - both cover points reached, at steps 9 and 17
+     - 15 s
+
+CPU times are from one run on the shared development machine under a load
+of about 50 on 8 cores, where the wall-clock times were three to four times
+longer.
+
+The bound checkers state the same properties for simulation as concurrent
+assertions. ``dsc_cd_framer_chk`` and ``dsc_cd_deframer_chk`` compare every
+row and word with a shadow copy of the input, and each also follows one
+tagged sample, drawn at random at every reset, which must leave once in
+every block that holds it at its own lane (framer), or once at output sample
+10·P·b + t − OVL/2 if it is kept and never if it is discarded (deframer).
+
 Results
 -------
 

@@ -6,7 +6,7 @@ cover_10_128 cover
 [options]
 prove: mode prove
 cover: mode cover
-cover: depth 60
+cover: depth 40
 
 [engines]
 prove: abc pdr

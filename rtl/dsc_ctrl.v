@@ -495,10 +495,10 @@ module dsc_ctrl #(
   localparam RELEASE_W = 2;
   localparam [RELEASE_W-1:0] RELEASE_CYCLES = 2'd2;
 
-  reg  [RELEASE_W-1:0] release_count_reg;
-  wire                 srst_clear = ctrl_srst_reg & ~srst_next;
-  wire                 release_stale = release_count_reg != {RELEASE_W{1'b0}};
-  wire                 dp_wait_next = apb_sample & ~rst & addr_datapath & addr_mapped & release_stale;
+  reg [RELEASE_W-1:0] release_count_reg;
+  wire srst_clear = ctrl_srst_reg & ~srst_next;
+  wire release_stale = release_count_reg != {RELEASE_W{1'b0}};
+  wire dp_wait_next = apb_sample & ~rst & addr_datapath & addr_mapped & release_stale;
 
   always @(posedge clk) begin
     if (rst) begin

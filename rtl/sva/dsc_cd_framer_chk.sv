@@ -125,7 +125,9 @@ module dsc_cd_framer_chk #(
   tagged_sample_once_per_block :
   assert property (@(posedge clk) disable iff (unchecked)
       (tick && m_valid && rows % 8 == 0 && first_sample > tag && first_sample <= tag + HOP) |->
-      (tag_rows == blocks_holding(tag)));
+      (tag_rows == blocks_holding(
+      tag
+  )));
 
   valid_stays_high :
   assert property (@(posedge clk) disable iff (unchecked) (tick && started) |-> s_valid);

@@ -150,13 +150,13 @@ module dsc_ctrl_chk #(
 
   // cycles since the access cycle of the write that clears SRST, saturating
   localparam [2:0] SINCE_FAR = 3'd7;
-  reg  [2:0] since_clear_reg;
+  reg [2:0] since_clear_reg;
   wire       srst_cleared = write_done & (s_apb_paddr == `DSC_ADDR_CTRL) &
       ~s_apb_pwdata[`DSC_CTRL_SRST] & ctrl_srst_reg;
-  wire       dp_stat_mapped = stat_mapped_bits[s_apb_paddr[7:2]] & ~addr_misaligned;
+  wire dp_stat_mapped = stat_mapped_bits[s_apb_paddr[7:2]] & ~addr_misaligned;
   wire       addr_dp_mapped = addr_hop | ((window == 4'h2) && dp_stat_mapped) |
       ((window == 4'h3) && s_apb_paddr[7:2] <= 6'd5 && !addr_misaligned);
-  wire       wait_state = s_apb_psel & s_apb_penable & ~s_apb_pready & ~rst;
+  wire wait_state = s_apb_psel & s_apb_penable & ~s_apb_pready & ~rst;
 
   always @(posedge clk) begin
     if (rst) begin

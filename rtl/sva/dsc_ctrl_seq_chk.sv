@@ -117,7 +117,9 @@ module dsc_ctrl_seq_chk #(
 
   a_qam_dd_kept :
   assert property (step && !enter && (state_reg == 4'd6 || state_reg == 4'd7 ||
-      state_reg == ST_TRACK) |=> $stable(own_qam_dd));
+      state_reg == ST_TRACK) |=> $stable(
+      own_qam_dd
+  ));
 
   a_reset_idle :
   assert property (disable iff (!reset_seen) rst |=> state_reg == ST_IDLE && own_words == 0);
