@@ -177,17 +177,21 @@ passes.
      - CPU time
    * - ``prove_8_128``
      - proved, unbounded (PDR)
-     - 46 s
+     - 148 s
    * - ``prove_10_128``
      - proved, unbounded (PDR)
-     - 49 s
+     - 84 s
    * - ``cover_10_128``
      - both cover points reached, at steps 9 and 17
-     - 15 s
+     - 25 s
 
-CPU times are from one run on the shared development machine under a load
-of about 50 on 8 cores, where the wall-clock times were three to four times
-longer.
+The CPU times are from one run of ``make formal`` on the shared development
+machine under a load of about 50 on 8 cores, where SymbiYosys ran the three
+tasks side by side and they took 50 s to 261 s of wall-clock time. The PDR
+run time varies from run to run, and two earlier runs of the same proofs
+took 46 s and 49 s. The whole target, with the sequencer proof (175 s), took
+436 s of CPU time by the task logs and 15 minutes of wall-clock time in that
+run.
 
 The bound checkers state the same properties for simulation as concurrent
 assertions. ``dsc_cd_framer_chk`` and ``dsc_cd_deframer_chk`` compare every
