@@ -179,28 +179,25 @@ module dsc_fft_row_stage #(
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
         localparam COSINE_LSB = lane * 2 * COEF_W + COEF_W;
         localparam SINE_LSB = lane * 2 * COEF_W;
-        localparam signed [COEF_W:0] COSINE = {COEFFICIENTS[COSINE_LSB+COEF_W-1], COEFFICIENTS[COSINE_LSB+:COEF_W]};
-        localparam signed [COEF_W:0] SINE = {COEFFICIENTS[SINE_LSB+COEF_W-1], COEFFICIENTS[SINE_LSB+:COEF_W]};
-        localparam signed [COEF_W:0] COEF_IM = INVERSE ? SINE : -SINE;
-        localparam signed [COEF_W:0] COEF_SUM = COSINE + COEF_IM;
-        localparam signed [COEF_W:0] COEF_DIFF = COEF_IM - COSINE;
-
-        wire signed [BF_W-1:0] b_re = bf_reg[2*lane*BF_W+:BF_W];
-        wire signed [BF_W-1:0] b_im = bf_reg[(2*lane+1)*BF_W+:BF_W];
-        wire signed [  BF_W:0] b_sum = {b_re[BF_W-1], b_re} + {b_im[BF_W-1], b_im};
+        localparam [COEF_W-1:0] COSINE = COEFFICIENTS[COSINE_LSB+:COEF_W];
+        localparam [COEF_W-1:0] SINE = COEFFICIENTS[SINE_LSB+:COEF_W];
 
         dsc_cmul #(
-            .A_W  (BF_W),
-            .B_W  (COEF_W),
-            .OUT_W(OUT_W),
-            .SHIFT(FFT_TWIDDLE_FRAC + SHIFT),
-            .ROUND(`DSC_ROUND_HALF_AWAY),
-            .LIMIT(`DSC_LIMIT_FULL)
+            .A_W      (BF_W),
+            .B_W      (COEF_W),
+            .OUT_W    (OUT_W),
+            .SHIFT    (FFT_TWIDDLE_FRAC + SHIFT),
+            .ROUND    (`DSC_ROUND_HALF_AWAY),
+            .LIMIT    (`DSC_LIMIT_FULL),
+            .FORM     (`DSC_CMUL_FOUR),
+            .CONJUGATE(INVERSE == 0),
+            .B_CONST  (1),
+            .B_VALUE  ({SINE, COSINE})
         ) u_cmul (
             .clk      (clk),
             .tick     (tick & stage_valid[0]),
-            .s_a      ({b_sum, b_im, b_re}),
-            .s_b      ({COEF_SUM, COEF_DIFF, COSINE[COEF_W-1:0]}),
+            .s_a      (bf_reg[2*lane*BF_W+:2*BF_W]),
+            .s_b      ({2 * COEF_W{1'b0}}),
             .m_product(out_next[2*lane*OUT_W+:2*OUT_W])
         );
       end

@@ -100,28 +100,22 @@ module dsc_fft_twiddle #(
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire signed [  IN_W-1:0] in_re = data_reg[2*lane*IN_W+:IN_W];
-      wire signed [  IN_W-1:0] in_im = data_reg[(2*lane+1)*IN_W+:IN_W];
-      wire signed [COEF_W-1:0] cosine = coef_reg[lane*2*COEF_W+COEF_W+:COEF_W];
-      wire signed [COEF_W-1:0] sine = coef_reg[lane*2*COEF_W+:COEF_W];
-      wire signed [    IN_W:0] in_sum = {in_re[IN_W-1], in_re} + {in_im[IN_W-1], in_im};
-      wire signed [  COEF_W:0] coef_im = INVERSE ? {sine[COEF_W-1], sine} : -{sine[COEF_W-1], sine};
-      wire signed [  COEF_W:0] coef_sum = {cosine[COEF_W-1], cosine} + coef_im;
-      wire signed [  COEF_W:0] coef_diff = coef_im - {cosine[COEF_W-1], cosine};
-      wire        [2*OUT_W-1:0] product;
+      wire [2*OUT_W-1:0] product;
 
       dsc_cmul #(
-          .A_W  (IN_W),
-          .B_W  (COEF_W),
-          .OUT_W(OUT_W),
-          .SHIFT(FRAC),
-          .ROUND(`DSC_ROUND_HALF_AWAY),
-          .LIMIT(`DSC_LIMIT_FULL)
+          .A_W      (IN_W),
+          .B_W      (COEF_W),
+          .OUT_W    (OUT_W),
+          .SHIFT    (FRAC),
+          .ROUND    (`DSC_ROUND_HALF_AWAY),
+          .LIMIT    (`DSC_LIMIT_FULL),
+          .FORM     (`DSC_CMUL_FOUR),
+          .CONJUGATE(INVERSE == 0)
       ) u_cmul (
           .clk      (clk),
           .tick     (tick & valid_a),
-          .s_a      ({in_sum, in_im, in_re}),
-          .s_b      ({coef_sum, coef_diff, cosine}),
+          .s_a      (data_reg[2*lane*IN_W+:2*IN_W]),
+          .s_b      ({coef_reg[lane*2*COEF_W+:COEF_W], coef_reg[lane*2*COEF_W+COEF_W+:COEF_W]}),
           .m_product(product)
       );
 

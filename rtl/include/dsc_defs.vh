@@ -15,6 +15,10 @@
 `define DSC_EQ_W 10
 `endif
 
+// front-end skew taps, 1.0 = 2^(DSC_SKEW_COEF_W - 2)
+`define DSC_SKEW_TAPS 5
+`define DSC_SKEW_COEF_W 9
+
 // equalizer taps on the tap bus, 1.0 = 2^10
 `ifndef DSC_TAP_W
 `define DSC_TAP_W 12
@@ -47,6 +51,8 @@
 `define DSC_LIMIT_WRAP 0
 `define DSC_LIMIT_FULL 1
 `define DSC_LIMIT_SYMMETRIC 2
+`define DSC_CMUL_THREE 0
+`define DSC_CMUL_FOUR 1
 
 // register file
 `define DSC_APB_AW 12
