@@ -6,7 +6,7 @@ the fixed-point model and its penalty measured against a floating-point chain.
 The front end and the CD compensation together hold 0.10 dB of the 0.5 dB
 implementation budget (0.03 dB for the front end and 0.07 dB for the CD
 compensation), which leaves 0.40 dB for the MIMO equalizer, the NCO, carrier
-recovery and the decimations. The shipped widths use 0.009 dB of that share.
+recovery and the decimations. The shipped widths use 0.013 dB of that share.
 
 Method
 ------
@@ -52,7 +52,7 @@ wider than the symbol rate. The penalty is that of an independent noise at the
 
 The own penalty of one width is measured with every other width four bits
 wider than shipped, from the error power above that configuration's floor
-(67.6 dB). The total penalty is measured with every other width at its shipped
+(65.6 dB). The total penalty is measured with every other width at its shipped
 value.
 
 Shipped widths
@@ -74,16 +74,16 @@ At full size (P = 160, N = 2048), measured by
      - 0.0020
    * - DC-removed sample ``y``
      - 11
-     - 53.0
+     - 52.9
      - 0.0009
    * - skew output ``z``
      - 11
      - 53.0
      - 0.0009
    * - skew taps
-     - 12
-     - 60.1
-     - 0.0002
+     - 9
+     - 45.1
+     - 0.0053
    * - IQ coefficients a, b, c
      - 16
      - above 80
@@ -94,19 +94,19 @@ At full size (P = 160, N = 2048), measured by
      - 0.0000
    * - forward internal
      - 14
-     - 51.4
-     - 0.0012
+     - 51.3
+     - 0.0013
    * - forward output
      - 14
-     - 64.3
+     - 64.2
      - 0.0001
    * - twiddle table
      - 12
-     - 64.4
+     - 64.8
      - 0.0001
    * - H_CD coefficient
      - 12
-     - 68.0
+     - 68.2
      - 0.0000
    * - H_CD phase terms
      - 16
@@ -118,11 +118,11 @@ At full size (P = 160, N = 2048), measured by
      - 0.0001
    * - H multiply output, inverse input
      - 14
-     - 54.4
+     - 54.3
      - 0.0006
    * - inverse output (``DSC_CD_W``)
      - 10
-     - 49.4
+     - 49.5
      - 0.0020
 
 .. list-table::
@@ -133,22 +133,26 @@ At full size (P = 160, N = 2048), measured by
      - Penalty (dB)
      - Share (dB)
    * - front end
-     - 46.5
-     - 0.0039
+     - 42.8
+     - 0.0090
      - 0.03
    * - CD compensation
      - 46.2
-     - 0.0041
+     - 0.0042
      - 0.07
    * - both, measured together
-     - 42.9
-     - 0.0090
+     - 41.2
+     - 0.0131
      - 0.10
 
-The same command with ``--cd 25000`` gives 42.9 dB and 0.0089 dB at the
+The same command with ``--cd 25000`` gives 41.2 dB and 0.0131 dB at the
 reference channel's 25,000 ps/nm, whose spread of 451 samples is slightly
-more than the overlap. ``--seed 2`` gives 42.7 dB and 0.0092 dB. At the
-reduced size (P = 16, N = 256) the same figures are 43.3 dB and 0.0081 dB.
+more than the overlap. ``--seed 2`` gives 41.3 dB and 0.0127 dB. At the
+reduced size (P = 16, N = 256) the same figures are 41.6 dB and 0.0121 dB.
+The skew taps of 9 bits take most of the front end's part. With the earlier
+7 taps of 12 bits the same runs gave 42.9, 42.7 and 43.3 dB (0.0090, 0.0092
+and 0.0081 dB). The interpolation error of the skew filter is not in these
+figures (Skew filter, below).
 
 Sweeps
 ------
@@ -179,9 +183,9 @@ the shipped value. ``--size full`` gives figures that differ by less than
      - 9: 0.0139, 10: 0.0035, 11: 0.0009, 12: 0.0002, 13: 0.0001
      - 0.0096
    * - skew taps
-     - 12
-     - 8: 0.0264, 9: 0.0056, 10: 0.0013, 11: 0.0001, 12: 0.0002, 14: 0.0000
-     - 0.0077
+     - 9
+     - 7: 0.1463, 8: 0.0214, 9: 0.0053, 10: 0.0011, 11: 0.0003, 12: 0.0000
+     - 0.0335
    * - IQ coefficients a, b, c
      - 16
      - 10: 0.0001, 12: 0.0000, 14: 0.0000, 16: 0.0000, 18: 0.0000
@@ -225,17 +229,24 @@ the shipped value. ``--size full`` gives figures that differ by less than
 
 The twiddle width of 11 bits measures worse than 10 because the W_8 constant
 rounds poorly at that width (91/128 against 0.7071). With an exact W_8
-constant the total at 11 bits is 43.2 dB instead of 40.8 dB. A skew tap width
-of 11 bits measures slightly better than 12, and both are far below the
-share.
+constant the total at 11 bits is 43.2 dB instead of 40.8 dB.
+
+The skew tap row was measured again with the 5-tap filter of 9-bit taps
+(``--width skew_tap_w``), on a floor of 65.6 dB. The other rows were measured
+with the earlier 7 taps of 12 bits, whose own penalty was 0.0002 dB, so each
+of their totals in the last column is about 0.004 dB below what the 9-bit
+taps now give.
 
 Findings
 --------
 
-Every shipped width fits its share by a factor of ten. The two bus widths
-``DSC_FE_W`` and ``DSC_CD_W`` and the forward internal width carry most of the
-error, at about 0.002 dB each. Judged against the share alone, every width
-could lose one bit (the last column of the sweep table).
+Every shipped width fits its share by a factor of five. The skew taps
+(0.005 dB), the two bus widths ``DSC_FE_W`` and ``DSC_CD_W`` and the forward
+internal width carry most of the error, at about 0.002 dB each for the last
+three. Judged against the share alone, every width but
+the skew taps could lose one bit (the last column of the sweep table). The
+skew taps at 8 bits exceed the front end's share over the delay codes (Skew
+filter).
 
 These widths are wasteful by the measurement, because narrower values cost no
 measurable penalty:
@@ -250,8 +261,8 @@ measurable penalty:
 - The H_CD phase terms use 16 bits, but 14 bits cost 0.0003 dB.
 - The forward output uses 14 bits, but 13 bits cost 0.0005 dB.
 
-Taken together with skew taps of 11 bits, these trims give 41.6 dB and
-0.0119 dB at full size against 42.9 dB and 0.0090 dB shipped, measured by
+Taken together, these trims give 40.3 dB and 0.0160 dB at full size against
+41.2 dB and 0.0131 dB shipped, measured by
 ``python3 scripts/width_study.py --table trimmed --size full``. No shipped width
 is short.
 
@@ -297,6 +308,181 @@ The AGC reset target puts the FE RMS at 128, the best of these levels, where
 the ADC full scale maps onto the FE full scale. At 3 dB above it about 1% of
 the FE components saturate, so the target must not be raised above the reset
 value.
+
+Skew filter
+-----------
+
+The tables above compare the fixed-point front end with the same filter in
+double precision, so they count the rounding of the skew FIR but not its
+interpolation error. The tap count and design of the skew FIR are measured
+against an exact delay instead. Every lane is set to one delay code, and the
+reference delays each lane by exactly d/32 sample in the frequency domain
+(``floatchain.deskew``), with the rest of the front end in double precision
+as above. The error is taken at the FE output within ±18 GHz, first and last
+block excluded, and it counts every word of the front end, so its penalty is
+held against the whole 0.03 dB share of the front end. Each configuration is
+run at all 64 codes, and the table gives the worst. The signal and the front
+end settings are those of the Method section at the reduced size (2,000
+words), measured by
+``python3 scripts/width_study.py --table skew --size reduced``. At code 0 the
+filter is the unit impulse, and every configuration with 11-bit samples gives
+47.10 dB (0.0034 dB), the front end without interpolation.
+
+Windowed sinc is the earlier table, sinc(t)·cos²(π·t/(n + 1)) for n taps
+with unit sum. Least squares is the fit of ``frontend.rst`` over
+|f| ≤ 0.275 cycle per sample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Taps
+     - Count
+     - Tap bits
+     - Worst code
+     - SNR at the worst code (dB)
+     - Penalty at the worst code (dB)
+     - Mean penalty over the codes (dB)
+     - Fits 0.03 dB
+   * - windowed sinc (earlier table)
+     - 7
+     - 12
+     - −23
+     - 37.97
+     - 0.0275
+     - 0.0136
+     - yes
+   * - windowed sinc
+     - 5
+     - 12
+     - −22
+     - 30.27
+     - 0.1594
+     - 0.0701
+     - no
+   * - windowed sinc
+     - 4
+     - 12
+     - 20
+     - 19.45
+     - 1.6198
+     - 0.4175
+     - no
+   * - least squares
+     - 7
+     - 12
+     - 15
+     - 46.02
+     - 0.0043
+     - 0.0040
+     - yes
+   * - least squares
+     - 5
+     - 12
+     - 15
+     - 41.12
+     - 0.0133
+     - 0.0086
+     - yes
+   * - least squares
+     - 4
+     - 12
+     - 20
+     - 31.93
+     - 0.1096
+     - 0.0418
+     - no
+   * - least squares
+     - 5
+     - 8
+     - 16
+     - 34.30
+     - 0.0637
+     - 0.0256
+     - no
+   * - least squares (shipped)
+     - 5
+     - 9
+     - −18
+     - 38.65
+     - 0.0235
+     - 0.0127
+     - yes
+   * - least squares
+     - 5
+     - 10
+     - −19
+     - 40.41
+     - 0.0157
+     - 0.0097
+     - yes
+   * - least squares
+     - 5
+     - 11
+     - −18
+     - 40.97
+     - 0.0138
+     - 0.0087
+     - yes
+   * - least squares
+     - 5
+     - 13
+     - −17
+     - 41.09
+     - 0.0134
+     - 0.0086
+     - yes
+
+The windowed sinc loses taps on one side of the delay as the delay grows,
+and its 7 taps held the share only narrowly. The least-squares fit with 5 taps
+does better than the windowed sinc with 7, and 4 taps cost more than three
+times the share with either design, because an even tap count is centred half
+a sample off and one sign of the delay runs past the end of the filter. Below
+9 bits the tap rounding dominates. The shipped filter has 5 taps of 9 bits
+(7 fractional bits) on 11-bit samples, 0.0235 dB of the 0.03 dB share at its
+worst code (−18, a delay of −0.56 sample), against 0.0275 dB for the earlier
+7 taps of 12 bits.
+
+The samples were narrowed as well, with the DC-removed sample ``y`` (the
+filter input) and the filter output ``z`` at 10 bits, one fraction bit less:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Samples
+     - Tap bits
+     - Worst code
+     - SNR at the worst code (dB)
+     - Penalty at the worst code (dB)
+   * - y 10 bits
+     - 12
+     - −15
+     - 40.37
+     - 0.0159
+   * - z 10 bits
+     - 12
+     - −15
+     - 40.52
+     - 0.0153
+   * - y and z 10 bits
+     - 12
+     - 15
+     - 39.85
+     - 0.0179
+   * - y 10 bits
+     - 10
+     - 19
+     - 39.78
+     - 0.0181
+   * - y and z 10 bits
+     - 10
+     - 19
+     - 39.31
+     - 0.0202
+
+These hold the share with 10-bit taps, but a 10-bit ``y`` changes the DC
+removal to half an ADC LSB and a 10-bit ``z`` changes the IQ correction input
+and the units of the ``FE_STAT_*`` registers, so both stay at 11 bits. An
+11 by 9-bit product is about the size of a 10 by 10-bit one.
 
 Carrier path
 ------------

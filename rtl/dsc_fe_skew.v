@@ -3,26 +3,33 @@
 module dsc_fe_skew #(
     parameter P = 160
 ) (
-    input                 clk,
-    input                 rst,
-    input                 tick,
-    input      [P*11-1:0] s_y,
-    input                 s_valid,
-    input                 hold_valid,
-    input      [    83:0] taps,
-    output reg [P*11-1:0] m_z
+    input                                          clk,
+    input                                          rst,
+    input                                          tick,
+    input      [                         P*11-1:0] s_y,
+    input                                          s_valid,
+    input                                          hold_valid,
+    input      [`DSC_SKEW_TAPS*`DSC_SKEW_COEF_W-1:0] taps,
+    output reg [                         P*11-1:0] m_z
 );
 
   localparam Y_W = 11;
-  localparam NUM_TAPS = 7;
-  localparam HALF = 3;
-  localparam COEF_W = 12;
+  localparam NUM_TAPS = `DSC_SKEW_TAPS;
+  localparam HALF = NUM_TAPS / 2;
+  localparam COEF_W = `DSC_SKEW_COEF_W;
+  localparam COEF_FRAC = COEF_W - 2;
   localparam PROD_W = Y_W + COEF_W;
   localparam SUM1_W = PROD_W + 1;
   localparam SUM2_W = PROD_W + 2;
   localparam SUM3_W = PROD_W + 3;
   localparam Z_W = 11;
   localparam EXT = P + 2 * HALF;
+
+  // the products and the rounding constant are summed in pairs over three
+  // stages, which holds up to seven taps
+  localparam PAIRS1 = (NUM_TAPS + 2) / 2;
+  localparam PAIRS2 = 2;
+  localparam signed [PROD_W-1:0] ROUND_HALF = 1 <<< (COEF_FRAC - 1);
 
   integer                i;
   integer                k;
@@ -49,7 +56,7 @@ module dsc_fe_skew #(
   wire       [         HALF*Y_W-1:0] head = s_valid ? s_y[0+:HALF*Y_W] : {HALF * Y_W{1'b0}};
   wire       [          EXT*Y_W-1:0] window = {head, hold_reg, tail};
 
-  // products, tap k multiplies sample n - k
+  // products, tap k multiplies sample n - (k - HALF)
   reg        [P*NUM_TAPS*PROD_W-1:0] prod_next;
   reg        [P*NUM_TAPS*PROD_W-1:0] prod_reg;
   reg signed [              Y_W-1:0] sample;
@@ -72,48 +79,59 @@ module dsc_fe_skew #(
     if (tick) prod_reg <= prod_next;
   end
 
-  // adder tree, rounding constant in the spare slot
-  reg  [P*4*SUM1_W-1:0] sum1_next;
-  reg  [P*4*SUM1_W-1:0] sum1_reg;
-  reg  [P*2*SUM2_W-1:0] sum2_next;
-  reg  [P*2*SUM2_W-1:0] sum2_reg;
-  reg  [   P*Z_W-1:0] z_next;
-  reg  signed [  PROD_W-1:0] left;
-  reg  signed [  PROD_W-1:0] right;
-  reg  signed [  SUM1_W-1:0] left1;
-  reg  signed [  SUM1_W-1:0] right1;
-  reg  signed [  SUM2_W-1:0] left2;
-  reg  signed [  SUM2_W-1:0] right2;
-  reg  signed [  SUM3_W-1:0] total;
+  // addend m of the first level: product, rounding constant or nothing
+  function signed [PROD_W-1:0] addend;
+    input [NUM_TAPS*PROD_W-1:0] products;
+    input integer m;
+    begin
+      if (m < NUM_TAPS) addend = products[m*PROD_W+:PROD_W];
+      else if (m == NUM_TAPS) addend = ROUND_HALF;
+      else addend = {PROD_W{1'b0}};
+    end
+  endfunction
+
+  // adder tree
+  reg        [P*PAIRS1*SUM1_W-1:0] sum1_next;
+  reg        [P*PAIRS1*SUM1_W-1:0] sum1_reg;
+  reg        [P*PAIRS2*SUM2_W-1:0] sum2_next;
+  reg        [P*PAIRS2*SUM2_W-1:0] sum2_reg;
+  reg        [         P*Z_W-1:0] z_next;
+  reg signed [          PROD_W-1:0] left;
+  reg signed [          PROD_W-1:0] right;
+  reg signed [          SUM1_W-1:0] left1;
+  reg signed [          SUM1_W-1:0] right1;
+  reg signed [          SUM2_W-1:0] left2;
+  reg signed [          SUM2_W-1:0] right2;
+  reg signed [          SUM3_W-1:0] total;
 
   always @* begin
     for (i = 0; i < P; i = i + 1) begin
-      for (k = 0; k < 4; k = k + 1) begin
-        left = prod_reg[(i*NUM_TAPS+2*k)*PROD_W+:PROD_W];
-        right = (k == 3) ? 23'sd512 : prod_reg[(i*NUM_TAPS+2*k+1)*PROD_W+:PROD_W];
-        sum1_next[(i*4+k)*SUM1_W+:SUM1_W] = {left[PROD_W-1], left} + {right[PROD_W-1], right};
+      for (k = 0; k < PAIRS1; k = k + 1) begin
+        left = addend(prod_reg[i*NUM_TAPS*PROD_W+:NUM_TAPS*PROD_W], 2 * k);
+        right = addend(prod_reg[i*NUM_TAPS*PROD_W+:NUM_TAPS*PROD_W], 2 * k + 1);
+        sum1_next[(i*PAIRS1+k)*SUM1_W+:SUM1_W] = {left[PROD_W-1], left} + {right[PROD_W-1], right};
       end
     end
   end
 
   always @* begin
     for (i = 0; i < P; i = i + 1) begin
-      for (k = 0; k < 2; k = k + 1) begin
-        left1 = sum1_reg[(i*4+2*k)*SUM1_W+:SUM1_W];
-        right1 = sum1_reg[(i*4+2*k+1)*SUM1_W+:SUM1_W];
-        sum2_next[(i*2+k)*SUM2_W+:SUM2_W] = {left1[SUM1_W-1], left1} + {right1[SUM1_W-1], right1};
+      for (k = 0; k < PAIRS2; k = k + 1) begin
+        left1 = sum1_reg[(i*PAIRS1+2*k)*SUM1_W+:SUM1_W];
+        right1 = (2 * k + 1 < PAIRS1) ? sum1_reg[(i*PAIRS1+2*k+1)*SUM1_W+:SUM1_W] : {SUM1_W{1'b0}};
+        sum2_next[(i*PAIRS2+k)*SUM2_W+:SUM2_W] = {left1[SUM1_W-1], left1} + {right1[SUM1_W-1], right1};
       end
     end
   end
 
-  // sum, drop 10 fractional bits and saturate to 11 bits
+  // sum, drop the fractional bits of the taps and saturate to 11 bits
   always @* begin
     for (i = 0; i < P; i = i + 1) begin
-      left2  = sum2_reg[(i*2)*SUM2_W+:SUM2_W];
-      right2 = sum2_reg[(i*2+1)*SUM2_W+:SUM2_W];
+      left2  = sum2_reg[(i*PAIRS2)*SUM2_W+:SUM2_W];
+      right2 = sum2_reg[(i*PAIRS2+1)*SUM2_W+:SUM2_W];
       total  = {left2[SUM2_W-1], left2} + {right2[SUM2_W-1], right2};
-      if (total[SUM3_W-1:10+Z_W-1] == {(SUM3_W - 10 - Z_W + 1) {total[SUM3_W-1]}})
-        z_next[i*Z_W+:Z_W] = total[10+:Z_W];
+      if (total[SUM3_W-1:COEF_FRAC+Z_W-1] == {(SUM3_W - COEF_FRAC - Z_W + 1) {total[SUM3_W-1]}})
+        z_next[i*Z_W+:Z_W] = total[COEF_FRAC+:Z_W];
       else z_next[i*Z_W+:Z_W] = {total[SUM3_W-1], {(Z_W - 1) {~total[SUM3_W-1]}}};
     end
   end

@@ -42,7 +42,7 @@ module dsc_frontend #(
   localparam LANE_BITS = P * ADC_W;
   localparam Y_W = 11;
   localparam IQ_W = 12;
-  localparam TAPS_W = 84;
+  localparam TAPS_W = `DSC_SKEW_TAPS * `DSC_SKEW_COEF_W;
 
   // stage numbers, stage k holds a word k - 1 ticks after it entered
   localparam ST_DC = 1;

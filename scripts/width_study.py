@@ -16,7 +16,7 @@ SWEEPS = {
     "fe_w": (8, 9, 10, 11, 12),
     "dc_w": (9, 10, 11, 12, 13),
     "skew_w": (9, 10, 11, 12, 13),
-    "skew_tap_w": (8, 9, 10, 11, 12, 14),
+    "skew_tap_w": (7, 8, 9, 10, 11, 12),
     "iq_coef_w": (10, 12, 14, 16, 18),
     "gain_w": (10, 12, 14, 16, 18),
     "fft_int_w": (12, 13, 14, 15, 16),
@@ -88,7 +88,7 @@ def budget(setup):
 
 
 # widths whose own penalty one or more bits narrower stays at or below 0.001 dB
-TRIMMED = {"skew_tap_w": 11, "iq_coef_w": 12, "gain_w": 12, "fft_out_w": 13, "coef_w": 10, "phase_w": 14, "psi_w": 10}
+TRIMMED = {"iq_coef_w": 12, "gain_w": 12, "fft_out_w": 13, "coef_w": 10, "phase_w": 14, "psi_w": 10}
 
 
 def trimmed(setup):
@@ -105,6 +105,64 @@ def loading(size, seed, cd):
     for rms in (32.0, 45.0, 64.0, 90.0, 128.0, 181.0, 256.0):
         full, band = wd.StudyCase(size, seed, fe_rms=rms, cd=cd).measure(wd.SHIPPED)
         print(f"{rms:6.0f} {full:9.2f} {band:9.2f} {wd.penalty_db(band):8.4f}")
+
+
+# skew filter configurations: label, tap count, unrounded taps, width changes
+SKEW_DESIGNS = {
+    "windowed sinc": wd.windowed_sinc_gains,
+    "least squares": lambda d, count: wd.fe_unit.skew_gains(d, count),
+}
+SKEW_CONFIGS = [
+    ("windowed sinc", 7, {"skew_tap_w": 12}),
+    ("windowed sinc", 5, {"skew_tap_w": 12}),
+    ("windowed sinc", 4, {"skew_tap_w": 12}),
+    ("least squares", 7, {"skew_tap_w": 12}),
+    ("least squares", 5, {"skew_tap_w": 12}),
+    ("least squares", 4, {"skew_tap_w": 12}),
+    ("least squares", 5, {"skew_tap_w": 8}),
+    ("least squares", 5, {"skew_tap_w": 9}),
+    ("least squares", 5, {"skew_tap_w": 10}),
+    ("least squares", 5, {"skew_tap_w": 11}),
+    ("least squares", 5, {"skew_tap_w": 13}),
+    ("least squares", 5, {"skew_tap_w": 12, "dc_w": 10}),
+    ("least squares", 5, {"skew_tap_w": 12, "skew_w": 10}),
+    ("least squares", 5, {"skew_tap_w": 12, "dc_w": 10, "skew_w": 10}),
+    ("least squares", 5, {"skew_tap_w": 10, "dc_w": 10}),
+    ("least squares", 5, {"skew_tap_w": 10, "dc_w": 10, "skew_w": 10}),
+]
+
+
+SKEW_CASES = {}
+
+
+def skew_point(job):
+    size, seed, index, code = job
+    design, count, changes = SKEW_CONFIGS[index]
+    if (size, seed) not in SKEW_CASES:
+        SKEW_CASES[(size, seed)] = wd.StudyCase(size, seed)
+    case = SKEW_CASES[(size, seed)]
+    function = SKEW_DESIGNS[design]
+    return job, wd.skew_error(case, code, wd.SHIPPED.varied(**changes), lambda d: function(d, count))
+
+
+def skew(size, seed, jobs):
+    work = [(size, seed, i, code) for i in range(len(SKEW_CONFIGS)) for code in wd.SKEW_CODES]
+    with multiprocessing.Pool(jobs) as pool:
+        results = {(job[2], job[3]): snr for job, snr in pool.map(skew_point, work, chunksize=8)}
+    case = wd.StudyCase(size, seed)
+    share = wd.SHARE_DB["front end"]
+    print(f"front end against an exact delay, P = {case.P}, {case.adc.shape[0]} words, every lane at one code,"
+          f" codes {wd.SKEW_CODES[0]} to {wd.SKEW_CODES[-1]}, operating point {wd.SNR_OP_DB} dB, share {share} dB")
+    print(f"{'taps':14s} {'count':>5s} {'widths':42s} {'code 0 SNR':>10s} {'worst SNR':>9s} {'at code':>7s}"
+          f" {'worst pen':>9s} {'mean pen':>8s} {'fits':>4s}")
+    for index, (design, count, changes) in enumerate(SKEW_CONFIGS):
+        snrs = {code: results[(index, code)] for code in wd.SKEW_CODES}
+        worst = min(snrs, key=snrs.get)
+        worst_pen = wd.penalty_db(snrs[worst])
+        mean_pen = float(np.mean([wd.penalty_db(v) for v in snrs.values()]))
+        label = ", ".join(f"{k} = {v}" for k, v in changes.items())
+        print(f"{design:14s} {count:5d} {label:42s} {snrs[0]:10.2f} {snrs[worst]:9.2f} {worst:7d}"
+              f" {worst_pen:9.4f} {mean_pen:8.4f} {'yes' if worst_pen <= share else 'no':>4s}")
 
 
 CARRIER_SWEEPS = {
@@ -405,7 +463,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument(
         "--table",
-        choices=("sweep", "budget", "loading", "trimmed", "carrier", "mimo", "loop", "foe", "acquisition"),
+        choices=("sweep", "budget", "loading", "trimmed", "skew", "carrier", "mimo", "loop", "foe", "acquisition"),
         default="sweep",
     )
     parser.add_argument("--esn0", type=float, default=16.0, help="Es/N0 of the acquisition table")
@@ -430,6 +488,9 @@ def main():
         return
     if args.table == "loading":
         loading(args.size, args.seed, args.cd)
+        return
+    if args.table == "skew":
+        skew(args.size if args.size in wd.SIZES else "reduced", args.seed, args.jobs)
         return
     setup = wd.StudyCase(args.size, args.seed, cd=args.cd)
     if args.table == "budget":

@@ -7,20 +7,38 @@ import numpy as np
 from . import fixed
 
 LANES = ("XI", "XQ", "YI", "YQ")
-SKEW_TAPS = 7
-SKEW_HALF = 3
+SKEW_TAPS = 5
+SKEW_HALF = 2
+SKEW_COEF_W = 9
+SKEW_FRAC = SKEW_COEF_W - 2
+# fit band of the skew taps in cycles per sample, 0.55 of the Nyquist frequency
+SKEW_BAND = 0.275
 DC_DELAY = 8
 AGC_DELAY = 10
 STAT_WRITE_DELAY = 17
 STAT_POINTS = 16
 
 
+def skew_offsets(count=SKEW_TAPS):
+    """Tap positions k of a `count`-tap skew FIR; tap k multiplies sample n - k."""
+    return np.arange(count) - count // 2
+
+
+def skew_gains(d, count=SKEW_TAPS, band=SKEW_BAND):
+    """Least-squares fit over |f| <= band of the taps to a delay of d/32 sample.
+
+    The normal equations are R h = p with R[j, k] = sinc(2·band·(j − k)) and
+    p[k] = sinc(2·band·(k − d/32)).
+    """
+    k = skew_offsets(count)
+    matrix = np.sinc(2.0 * band * (k[:, None] - k[None, :]))
+    target = np.sinc(2.0 * band * (k - d / 32.0))
+    return np.linalg.solve(matrix, target)
+
+
 def skew_taps(d):
-    """Taps h_k(d), k = -3..3, 10 fractional bits, for delay code d in 1/32 sample."""
-    tau = d / 32.0
-    t = np.arange(-SKEW_HALF, SKEW_HALF + 1) - tau
-    g = np.where(np.abs(t) < 4, np.sinc(t) * np.cos(np.pi * t / 8) ** 2, 0.0)
-    v = 1024.0 * g / g.sum()
+    """Taps h_k(d), k = -2..2, 7 fractional bits, for delay code d in 1/32 sample."""
+    v = float(1 << SKEW_FRAC) * skew_gains(d)
     return (np.sign(v) * np.floor(np.abs(v) + 0.5)).astype(np.int64)
 
 
@@ -85,7 +103,7 @@ class FrontEnd:
         return y
 
     def skewed(self, y, fields):
-        """z of every lane (W, 4, P), the 7-tap FIR with taps from each output word."""
+        """z of every lane (W, 4, P), the skew FIR with taps from each output word."""
         W, _, P = y.shape
         flat = y.transpose(1, 0, 2).reshape(4, W * P)
         padded = np.concatenate(
@@ -100,7 +118,7 @@ class FrontEnd:
                 start = SKEW_HALF - k
                 seg = padded[lane, start : start + W * P].reshape(W, P)
                 acc += taps[:, j : j + 1] * seg
-            z[:, lane, :] = fixed.sat((acc + 512) >> 10, 11)
+            z[:, lane, :] = fixed.sat((acc + (1 << (SKEW_FRAC - 1))) >> SKEW_FRAC, 11)
         return z
 
     def iq_corrected(self, z, fields):

@@ -24,7 +24,6 @@ from . import foe as foe_unit
 from . import frontend as fe_unit
 from . import mimo as mimo_unit
 
-SKEW_HALF = fe_unit.SKEW_HALF
 DC_DELAY = fe_unit.DC_DELAY
 
 
@@ -33,7 +32,7 @@ class Widths:
     fe_w: int = 10            # FE bus, DSC_FE_W
     dc_w: int = 11            # DC-removed sample y
     skew_w: int = 11          # skew FIR output z, IQ input
-    skew_tap_w: int = 12      # skew taps, 2 integer bits
+    skew_tap_w: int = 9       # skew taps, 2 integer bits
     iq_coef_w: int = 16       # a, b, c, 2 integer bits
     gain_w: int = 16          # manual gain, 4 integer bits
     fft_int_w: int = None     # forward internal, IN_W + 4 when None
@@ -86,16 +85,25 @@ class FeSettings:
     iq_en: bool = True
 
 
-def skew_gains(d):
-    tau = d / 32.0
-    t = np.arange(-SKEW_HALF, SKEW_HALF + 1) - tau
-    g = np.where(np.abs(t) < 4, np.sinc(t) * np.cos(np.pi * t / 8) ** 2, 0.0)
+def skew_gains(d, count=fe_unit.SKEW_TAPS):
+    return fe_unit.skew_gains(d, count)
+
+
+def windowed_sinc_gains(d, count):
+    """The earlier skew taps: sinc(t)·cos²(π·t/(count + 1)) with t = k − d/32, |t| < (count + 1)/2, unit sum."""
+    t = fe_unit.skew_offsets(count) - d / 32.0
+    edge = (count + 1) / 2.0
+    g = np.where(np.abs(t) < edge, np.sinc(t) * np.cos(np.pi * t / (2.0 * edge)) ** 2, 0.0)
     return g / g.sum()
 
 
-def skew_taps(d, tap_w):
-    v = (1 << (tap_w - 2)) * skew_gains(d)
+def quantize_taps(gains, tap_w):
+    v = (1 << (tap_w - 2)) * np.asarray(gains)
     return (np.sign(v) * np.floor(np.abs(v) + 0.5)).astype(np.int64)
+
+
+def skew_taps(d, tap_w):
+    return quantize_taps(skew_gains(d), tap_w)
 
 
 def quantize_coef(value, width, integer_bits):
@@ -129,17 +137,21 @@ def _lanes_flat(v):
 
 
 def _fir(flat, taps):
-    padded = np.concatenate([np.zeros((SKEW_HALF,), flat.dtype), flat, np.zeros((SKEW_HALF,), flat.dtype)])
+    half = len(taps) // 2
+    padded = np.concatenate([np.zeros((half + 1,), flat.dtype), flat, np.zeros((half + 1,), flat.dtype)])
     total = len(flat)
     acc = np.zeros(total, dtype=flat.dtype)
-    for j, k in enumerate(range(-SKEW_HALF, SKEW_HALF + 1)):
-        start = SKEW_HALF - k
+    for j, k in enumerate(fe_unit.skew_offsets(len(taps))):
+        start = half + 1 - k
         acc = acc + taps[j] * padded[start : start + total]
     return acc
 
 
-def frontend_fixed(x, settings, w=SHIPPED):
-    """FE samples (2, W·P) complex in FE LSB of width fe_w, and D as applied."""
+def frontend_fixed(x, settings, w=SHIPPED, gains=skew_gains):
+    """FE samples (2, W·P) complex in FE LSB of width fe_w, and D as applied.
+
+    gains(d) gives the unrounded skew taps of delay code d.
+    """
     x = np.asarray(x, dtype=np.int64)
     W, _, P = x.shape
     dc_frac = w.dc_w - 9
@@ -157,7 +169,7 @@ def frontend_fixed(x, settings, w=SHIPPED):
     yl = _lanes_flat(y)
     for lane in range(4):
         d = settings.delays[lane] if settings.skew_en else 0
-        acc = _fir(yl[lane], skew_taps(d, w.skew_tap_w))
+        acc = _fir(yl[lane], quantize_taps(gains(d), w.skew_tap_w))
         z[lane] = sat(round_up(acc, tap_frac + dc_frac - skew_frac), w.skew_w)
 
     iq, gain = fe_registers(settings, w)
@@ -175,15 +187,21 @@ def frontend_fixed(x, settings, w=SHIPPED):
     return out, applied
 
 
-def frontend_float(x, settings, applied):
-    """The same front end in double precision, in FE LSB of the shipped bus (half ADC LSB)."""
+def frontend_float(x, settings, applied, gains=skew_gains, ideal=False):
+    """The same front end in double precision, in FE LSB of the shipped bus (half ADC LSB).
+
+    With ideal set, each lane is delayed by exactly d/32 sample in the frequency
+    domain (periodically over the record) in place of the skew FIR.
+    """
     x = np.asarray(x, dtype=float)
     W, _, P = x.shape
     dc = applied / 2.0**21 if settings.dc_en else np.zeros_like(applied, dtype=float)
     y = _lanes_flat(x - dc[:, :, None])
-    z = np.array(
-        [_fir(y[lane], skew_gains(settings.delays[lane] if settings.skew_en else 0)) for lane in range(4)]
-    )
+    codes = [settings.delays[lane] if settings.skew_en else 0 for lane in range(4)]
+    if ideal:
+        z = floatchain.deskew(y, [-d / 32.0 for d in codes])
+    else:
+        z = np.array([_fir(y[lane], gains(codes[lane])) for lane in range(4)])
     out = np.zeros((2, W * P), dtype=complex)
     for pol in range(2):
         a, b, c = settings.iq[pol] if settings.iq_en else (1.0, 1.0, 0.0)
@@ -423,6 +441,24 @@ def unit_errors(case, w=SHIPPED):
         unit = "front end" if name in FRONT_END else "CD compensation"
         units[unit] += own_error(case, name, getattr(w, name) if name != "fft_int_w" else w.forward_internal, floor_band)
     return units, floor_band
+
+
+def skew_error(case, code, w=SHIPPED, gains=skew_gains):
+    """In-band SNR (dB) of the FE output with every lane at one delay code, against an exact delay.
+
+    The first and last block are left out, because the exact delay wraps
+    around the record.
+    """
+    settings = replace(case.settings, delays=(code,) * 4)
+    fe, applied = frontend_fixed(case.adc, settings, w, gains)
+    reference = frontend_float(case.adc, settings, applied, ideal=True)
+    skip = 10 * case.P
+    measured = fe / 2.0 ** (w.fe_w - 10)
+    _, band = error_snr(measured[:, skip:-skip], reference[:, skip:-skip])
+    return band
+
+
+SKEW_CODES = tuple(range(-32, 32))
 
 
 # carrier path

@@ -93,6 +93,17 @@ def test_short_width_exceeds_share(case, name, value):
     assert wd.penalty_db(band) > sum(wd.SHARE_DB.values())
 
 
+@pytest.mark.parametrize("code", [-32, -18, -12, 15, 20, 31])
+def test_skew_filter_within_front_end_share(case, code):
+    band = wd.skew_error(case, code)
+    assert wd.penalty_db(band) <= wd.SHARE_DB["front end"], f"code {code}: {band:.2f} dB"
+
+
+def test_four_skew_taps_exceed_front_end_share(case):
+    band = wd.skew_error(case, 20, wd.SHIPPED, lambda d: wd.fe_unit.skew_gains(d, 4))
+    assert wd.penalty_db(band) > wd.SHARE_DB["front end"], f"{band:.2f} dB"
+
+
 # carrier path
 
 
