@@ -92,7 +92,12 @@ has not completed a run, and ``make synth`` fails until every unit of
 ``dsc_foe_rotate``, ``dsc_tone``, ``dsc_timing``, ``dsc_cd_est`` and
 ``dsc_ctrl`` were run again after their multiplies moved into ``dsc_cmul``
 and after the sweep refinement, and ``dsc_adapt``, ``dsc_adapt_err`` and
-``dsc_cpr_bps`` after the grid error and the phase-search changes.
+``dsc_cpr_bps`` after the grid error and the phase-search changes. The rows of
+``dsc_fft``, ``dsc_ifft`` and ``dsc_fft_row_stage`` were run again
+(``make synth-dsc_fft``, ``make synth-dsc_ifft`` and
+``make synth-dsc_fft_row_stage``) after the twiddles returned to four products,
+and ``dsc_fe_skew`` (``make synth-dsc_fe_skew``) after the skew filter went to
+five taps of 9 bits. The other rows were not run again.
 
 .. list-table::
    :header-rows: 1
@@ -165,15 +170,15 @@ and after the sweep refinement, and ``dsc_adapt``, ``dsc_adapt_err`` and
      - 0.2
    * - ``dsc_fe_skew``
      - 8 of 160 samples of one lane
-     - 810.3
+     - 881.5
      - 0
-     - 60282
-     - 6442
-     - 15
+     - 33359
+     - 3653
+     - 18
      - 80
-     - 515374
-     - 79
-     - 0.5
+     - 292251
+     - 73
+     - 0.3
    * - ``dsc_fe_iq``
      - 8 of 160 samples of one polarization
      - 891.4
@@ -231,37 +236,37 @@ and after the sweep refinement, and ``dsc_adapt``, ``dsc_adapt_err`` and
      - 0.8
    * - ``dsc_fft``
      - 64-point transform (8 of 256 lanes)
-     - 756.8
+     - 1006.4
      - 0
-     - 133302
-     - 14268
-     - 14
+     - 105969
+     - 11587
+     - 17
      - 64
-     - 913166
-     - 277
-     - 0.8
+     - 741589
+     - 586
+     - 0.6
    * - ``dsc_ifft``
      - 64-point transform (8 of 256 lanes)
-     - 819.3
+     - 951.1
      - 0
-     - 150102
-     - 16099
-     - 14
+     - 118960
+     - 13062
+     - 17
      - 64
-     - 1030325
-     - 265
-     - 0.9
+     - 835943
+     - 665
+     - 0.7
    * - ``dsc_fft_row_stage``
      - one radix-4 stage of 32 lanes, part of dsc_fft
-     - 1009.4
+     - 1191.6
      - 0
-     - 181163
-     - 18347
-     - 9
+     - 83984
+     - 9201
+     - 16
      - 0
      - 0
-     - 452
-     - 1.3
+     - 344
+     - 0.5
    * - ``dsc_cd_coef``
      - reduced size (N = 256)
      - 1103.3
@@ -516,7 +521,7 @@ and after the sweep refinement, and ``dsc_adapt``, ``dsc_adapt_err`` and
      - 169
      - 0.9
 
-The units above add up to 6.18 mm² at full size.
+The units above add up to 5.59 mm² at full size.
 
 ``dsc_cpr_bps`` missed by 201 ps on 1,586 endpoints while one register of
 the 16QAM level fed the slicing of every trial, 1,025 loads without buffers
@@ -544,12 +549,49 @@ register and one register per unit, and the word is registered twice
 (43,251 cells, 7,288 µm²). An ADC word now reaches the front end two cycles
 after the port, and its LLR word leaves three cycles after it.
 
-The transforms grew when their twiddle multiplies moved into ``dsc_cmul``:
-the three-product form with its pre-adders takes more area than the four
-products it replaced, 14,268 against 11,793 µm² for a 64-point forward slice,
-16,099 against 13,151 µm² for the inverse and 18,347 against 11,033 µm² for
-one row stage, about 0.35 mm² at full size. The four-product form should
-return for the transforms.
+The twiddle multiplies of the transforms use the four-product form of
+``dsc_cmul``, and a row stage passes its constant coefficients to
+``dsc_cmul`` as parameters. The three-product form with its pre-adders had
+made the transforms larger, and in a row stage the kept hierarchy of
+synthesis did not fold the constants that reached ``dsc_cmul`` through its
+ports, so every row product was built as a general multiplier. The results
+are bit for bit the same in every form. Per slice:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - three products (um2)
+     - four products (um2)
+     - saved (um2)
+     - saved at full size (mm2)
+     - worst slack, four products (ps)
+   * - ``dsc_fft``
+     - 14,268
+     - 11,587
+     - 2,681
+     - 0.17
+     - 1006.4
+   * - ``dsc_ifft``
+     - 16,099
+     - 13,062
+     - 3,037
+     - 0.19
+     - 951.1
+   * - ``dsc_fft_row_stage``
+     - 18,347
+     - 9,201
+     - 9,146
+     - part of the rows above
+     - 1191.6
+
+Before the multiplies moved into ``dsc_cmul``, with the four products written
+out in each transform, the same slices took 11,793, 13,151 and 11,033 um2.
+
+The skew correction has 5 taps of 9 bits on every sample (earlier 7 taps of
+12 bits, chosen in the width study's Skew filter section). Its 8-sample slice
+went from 6,442 to 3,653 um2, 0.52 to 0.29 mm² at full size, and the worst
+path from 810.3 to 881.5 ps of slack.
 
 The worst path of ``dsc_fe_dc`` (219 ps) is the enable ``dc_en`` gated onto
 160 samples through one NAND2 with a 1.8 ns slew, which buffering in
@@ -558,13 +600,13 @@ placement removes.
 Area
 ----
 
-The 160 MIMO filters take 1.39 of the 6.18 mm² measured, and the two-stage
+The 160 MIMO filters take 1.39 of the 5.59 mm² measured, and the two-stage
 phase search takes 1.07 mm² (20 slices of 8 symbols, 53,532 µm² each), about
 ten times the Viterbi-Viterbi estimators. With 12-bit taps
 they took 1.58 mm², 80% of it in their 30 complex multiplies each (263 µm² per
 ``dsc_cmul`` of 10 by 12 bits), and the filters now use the upper 10 bits. The
-inverse and forward transforms follow (1.03 and 0.91 mm², scaled from a
-64-point slice), then the skew correction (0.52 mm²), the H_CD multiply
+inverse and forward transforms follow (0.84 and 0.74 mm², scaled from a
+64-point slice), then the skew correction (0.29 mm²), the H_CD multiply
 (0.25 mm²), the demapper (0.14 mm²), the IQ correction and the rotations of
 frequency and carrier recovery (0.12 mm² each) and the Viterbi-Viterbi
 estimators (0.11 mm²).
@@ -573,9 +615,11 @@ The multipliers hold most of the area, and the adder mapping decides their
 size. The complex multiplies of the MIMO filters, the tap gradients, the
 H_CD multiply, the twiddles of both transforms, the tone matrices, the
 rotations of frequency and carrier recovery and the rotation to the coarse
-winner of the phase search use ``dsc_cmul``, which takes
-three real products from operands pre-added by the caller and, where asked,
-rounds and limits the result. The pre-added sample and tap words of the
+winner of the phase search use ``dsc_cmul``. Its three-product form takes
+operands pre-added by the caller, and its four-product form, used for the
+twiddles of the transforms, takes the plain operands or a constant
+coefficient given as a parameter. Either form, where asked, rounds and limits
+the result. The pre-added sample and tap words of the
 MIMO equalizer are formed once and shared by every filter that reads them.
 
 These structures are out of proportion to what they do:
@@ -585,9 +629,9 @@ These structures are out of proportion to what they do:
   across 512 lanes.
 - The IQ correction and the gain use 16-bit coefficients where the width
   study measures 12 bits at below 0.0001 dB, over 2 × 160 samples each.
-- The skew correction is a general 7-tap filter with table coefficients on
-  every sample of all four lanes (4,480 multipliers at full size), the
-  largest multiplier count of the front end.
+- The skew correction is a general 5-tap filter with table coefficients on
+  every sample of all four lanes (3,200 multipliers of 11 by 9 bits at full
+  size), still the largest multiplier count of the front end.
 - The two-stage phase search computes 16 coarse and 8 fine trial distances
   per symbol for both polarizations in every word, 1.07 mm² at full size,
   while 16QAM is only one of the two formats.

@@ -364,8 +364,8 @@ polarization.
        −25 dB (the imbalance alone gives about −19 dB). After it, and three
        DC time constants of 256 words, below −30 dB: ADC quantization
        −43.5 dB, DC estimate wander −39 dB, Gram-Schmidt statistics over
-       16,384 samples −42 dB and the 7-tap skew FIR below −50 dB at these
-       codes sum to −36.7 dB, and 6 dB is margin.
+       16,384 samples −42 dB and the 5-tap skew FIR about −44 dB at these
+       codes sum to −35.6 dB, and 5.6 dB is margin.
 
 Results
 -------

@@ -441,6 +441,10 @@ a sample off and one sign of the delay runs past the end of the filter. Below
 (7 fractional bits) on 11-bit samples, 0.0235 dB of the 0.03 dB share at its
 worst code (−18, a delay of −0.56 sample), against 0.0275 dB for the earlier
 7 taps of 12 bits.
+At full size (``--size full``, 300 words) every row is within 0.002 dB of
+these, and the shipped filter gives 0.0242 dB at code −17 against 0.0280 dB
+for the earlier 7 taps. The front end's part of the budget above (0.0090 dB)
+is contained in these figures, because they count the whole front end.
 
 The samples were narrowed as well, with the DC-removed sample ``y`` (the
 filter input) and the filter output ``z`` at 10 bits, one fraction bit less:

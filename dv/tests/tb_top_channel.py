@@ -21,8 +21,8 @@ STAT_DONE = 1 << 1
 
 # front-end bounds, in-band error after the best real gain: ADC quantization
 # -43.5 dB, DC estimate at a time constant of 256 words -39 dB, Gram-Schmidt
-# statistics over 16,384 samples -42 dB, 7-tap skew FIR below -50 dB at the
-# codes used; 6 dB of margin on the sum of -36.7 dB
+# statistics over 16,384 samples -42 dB, 5-tap skew FIR about -44 dB at the
+# codes used; 5.6 dB of margin on the sum of -35.6 dB
 FE_AFTER_DB = -30.0
 FE_BEFORE_DB = -25.0
 
