@@ -103,6 +103,7 @@ width-study:
 	$(PYTHON) scripts/width_study.py --table budget --size full
 	$(PYTHON) scripts/width_study.py --table trimmed --size full
 	$(PYTHON) scripts/width_study.py --table loading --size full
+	$(PYTHON) scripts/width_study.py --table skew --size reduced
 	$(PYTHON) scripts/width_study.py --table carrier --modulation 16qam --size full
 	$(PYTHON) scripts/width_study.py --table carrier --modulation qpsk --size full
 	$(PYTHON) scripts/width_study.py --table mimo --modulation 16qam --size full
