@@ -1,23 +1,23 @@
 `include "dsc_defs.vh"
 
 module dsc_cmul #(
-    parameter A_W       = 10,
-    parameter B_W       = 12,
-    parameter OUT_W     = 0,
-    parameter SHIFT     = 1,
-    parameter ROUND     = `DSC_ROUND_HALF_UP,
-    parameter LIMIT     = `DSC_LIMIT_WRAP,
-    parameter FORM      = `DSC_CMUL_THREE,
-    parameter CONJUGATE = 0,
-    parameter B_CONST   = 0,
-    parameter [2*B_W-1:0] B_VALUE = {2 * B_W{1'b0}}
+    parameter             A_W       = 10,
+    parameter             B_W       = 12,
+    parameter             OUT_W     = 0,
+    parameter             SHIFT     = 1,
+    parameter             ROUND     = `DSC_ROUND_HALF_UP,
+    parameter             LIMIT     = `DSC_LIMIT_WRAP,
+    parameter             FORM      = `DSC_CMUL_THREE,
+    parameter             CONJUGATE = 0,
+    parameter             B_CONST   = 0,
+    parameter [2*B_W-1:0] B_VALUE   = {2 * B_W{1'b0}}
 ) (
-    input                                                clk,
-    input                                                tick,
-    input  [(FORM == `DSC_CMUL_FOUR ? 2 * A_W : 3 * A_W + 1)-1:0] s_a,
+    input clk,
+    input tick,
+    input [(FORM == `DSC_CMUL_FOUR ? 2 * A_W : 3 * A_W + 1)-1:0] s_a,
     // s_b goes unread when B_CONST is set
     /* verilator lint_off UNUSEDSIGNAL */
-    input  [(FORM == `DSC_CMUL_FOUR ? 2 * B_W : 3 * B_W + 2)-1:0] s_b,
+    input [(FORM == `DSC_CMUL_FOUR ? 2 * B_W : 3 * B_W + 2)-1:0] s_b,
     /* verilator lint_on UNUSEDSIGNAL */
     output [(OUT_W != 0 ? 2 * OUT_W : (FORM == `DSC_CMUL_FOUR ? 4 * (A_W + B_W) : 3 * (A_W + B_W + 1)))-1:0] m_product
 );
@@ -27,8 +27,8 @@ module dsc_cmul #(
   localparam SUM_W = PROD_W + 2;
   localparam HIGH_W = SUM_W - SHIFT;
 
-  wire signed [A_W-1:0] a_re = s_a[0+:A_W];
-  wire signed [A_W-1:0] a_im = s_a[A_W+:A_W];
+  wire signed [  A_W-1:0] a_re = s_a[0+:A_W];
+  wire signed [  A_W-1:0] a_im = s_a[A_W+:A_W];
 
   // the sums go unread when OUT_W = 0
   /* verilator lint_off UNUSEDSIGNAL */
@@ -119,12 +119,13 @@ module dsc_cmul #(
         input signed [SUM_W-1:0] value;
         // the fraction bits only decide the rounding
         /* verilator lint_off UNUSEDSIGNAL */
-        reg signed [SUM_W-1:0] biased;
+        reg signed [ SUM_W-1:0] biased;
         /* verilator lint_on UNUSEDSIGNAL */
         reg signed [HIGH_W-1:0] high;
         begin
           // half away from zero takes one off a negative value before the floor
-          if (ROUND == `DSC_ROUND_HALF_AWAY) biased = value + HALF - {{(SUM_W - 1) {1'b0}}, value[SUM_W-1]};
+          if (ROUND == `DSC_ROUND_HALF_AWAY)
+            biased = value + HALF - {{(SUM_W - 1) {1'b0}}, value[SUM_W-1]};
           else biased = value + HALF;
           high = biased[SUM_W-1:SHIFT];
           if (LIMIT != `DSC_LIMIT_WRAP && high > OUT_MAX) round_limit = OUT_MAX[OUT_W-1:0];

@@ -3,14 +3,14 @@
 module dsc_fe_skew #(
     parameter P = 160
 ) (
-    input                                          clk,
-    input                                          rst,
-    input                                          tick,
-    input      [                         P*11-1:0] s_y,
-    input                                          s_valid,
-    input                                          hold_valid,
+    input                                            clk,
+    input                                            rst,
+    input                                            tick,
+    input      [                           P*11-1:0] s_y,
+    input                                            s_valid,
+    input                                            hold_valid,
     input      [`DSC_SKEW_TAPS*`DSC_SKEW_COEF_W-1:0] taps,
-    output reg [                         P*11-1:0] m_z
+    output reg [                           P*11-1:0] m_z
 );
 
   localparam Y_W = 11;
@@ -95,14 +95,14 @@ module dsc_fe_skew #(
   reg        [P*PAIRS1*SUM1_W-1:0] sum1_reg;
   reg        [P*PAIRS2*SUM2_W-1:0] sum2_next;
   reg        [P*PAIRS2*SUM2_W-1:0] sum2_reg;
-  reg        [         P*Z_W-1:0] z_next;
-  reg signed [          PROD_W-1:0] left;
-  reg signed [          PROD_W-1:0] right;
-  reg signed [          SUM1_W-1:0] left1;
-  reg signed [          SUM1_W-1:0] right1;
-  reg signed [          SUM2_W-1:0] left2;
-  reg signed [          SUM2_W-1:0] right2;
-  reg signed [          SUM3_W-1:0] total;
+  reg        [          P*Z_W-1:0] z_next;
+  reg signed [         PROD_W-1:0] left;
+  reg signed [         PROD_W-1:0] right;
+  reg signed [         SUM1_W-1:0] left1;
+  reg signed [         SUM1_W-1:0] right1;
+  reg signed [         SUM2_W-1:0] left2;
+  reg signed [         SUM2_W-1:0] right2;
+  reg signed [         SUM3_W-1:0] total;
 
   always @* begin
     for (i = 0; i < P; i = i + 1) begin

@@ -10,17 +10,17 @@ module dsc_fft_row_stage #(
     parameter OUT_W   = 14,
     parameter SIDE_W  = 1
 ) (
-    input                          clk,
-    input                          rst,
-    input                          tick,
-    input                          s_valid,
-    input      [              2:0] s_seq,
-    input      [       SIDE_W-1:0] s_side,
-    input      [ 2*LANES*IN_W-1:0] s_data,
-    output                         m_valid,
-    output     [              2:0] m_seq,
-    output     [       SIDE_W-1:0] m_side,
-    output     [2*LANES*OUT_W-1:0] m_data
+    input                      clk,
+    input                      rst,
+    input                      tick,
+    input                      s_valid,
+    input  [              2:0] s_seq,
+    input  [       SIDE_W-1:0] s_side,
+    input  [ 2*LANES*IN_W-1:0] s_data,
+    output                     m_valid,
+    output [              2:0] m_seq,
+    output [       SIDE_W-1:0] m_side,
+    output [2*LANES*OUT_W-1:0] m_data
 );
 
   `include "dsc_fft_twiddle.vh"

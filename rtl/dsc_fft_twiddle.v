@@ -7,17 +7,17 @@ module dsc_fft_twiddle #(
     parameter INVERSE = 0,
     parameter SIDE_W  = 1
 ) (
-    input                          clk,
-    input                          rst,
-    input                          tick,
-    input                          s_valid,
-    input      [              2:0] s_seq,
-    input      [       SIDE_W-1:0] s_side,
-    input      [ 2*(N/8)*IN_W-1:0] s_data,
-    output                         m_valid,
-    output     [              2:0] m_seq,
-    output     [       SIDE_W-1:0] m_side,
-    output     [2*(N/8)*OUT_W-1:0] m_data
+    input                      clk,
+    input                      rst,
+    input                      tick,
+    input                      s_valid,
+    input  [              2:0] s_seq,
+    input  [       SIDE_W-1:0] s_side,
+    input  [ 2*(N/8)*IN_W-1:0] s_data,
+    output                     m_valid,
+    output [              2:0] m_seq,
+    output [       SIDE_W-1:0] m_side,
+    output [2*(N/8)*OUT_W-1:0] m_data
 );
 
   `include "dsc_fft_twiddle.vh"
@@ -48,7 +48,7 @@ module dsc_fft_twiddle #(
   localparam [8*LANES*2*COEF_W-1:0] COEFFICIENTS = lane_coefficients(STEP);
 
   // the row of an element at emission position j is k1 = bitrev(j)
-  wire [       2:0] row = {s_seq[0], s_seq[1], s_seq[2]};
+  wire [2:0] row = {s_seq[0], s_seq[1], s_seq[2]};
 
   // sideband
   wire [2:0] stage_valid;
