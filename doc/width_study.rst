@@ -330,7 +330,7 @@ filter is the unit impulse, and every configuration with 11-bit samples gives
 
 Windowed sinc is the earlier table, sinc(t)·cos²(π·t/(n + 1)) for n taps
 with unit sum. Least squares is the fit of ``frontend.rst`` over
-|f| ≤ 0.275 cycle per sample.
+``|f| ≤ 0.275`` cycle per sample.
 
 .. list-table::
    :header-rows: 1
