@@ -44,7 +44,9 @@ statistics windows and gains.
        and the chain of units
 
 The skew tap table that the model computes from the formula of
-``frontend.rst`` equals ``rtl/include/dsc_skew_table.vh`` entry for entry.
+``frontend.rst`` equals ``rtl/include/dsc_skew_table.vh`` entry for entry,
+which ``dv/tests/test_skew_table.py`` checks together with the response bound
+of ``frontend.rst``.
 Evaluated alone, the transform model stays within the bounds of ``fft.rst``
 against ``numpy.fft`` and the coefficient model within the stated
 quantization of the formula.
