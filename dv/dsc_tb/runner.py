@@ -23,6 +23,10 @@ ROOT = Path(__file__).resolve().parents[2]
 RTL = Path(os.environ.get("DSC_RTL_ROOT", ROOT / "rtl")).resolve()
 BUILD = Path(os.environ.get("DSC_BUILD_ROOT", ROOT / "build")).resolve()
 BUILD_FAILED = "build_failed.txt"
+# Line, branch and cover-point counts of every run go to one folder, which make
+# test clears and make coverage merges. Mutant runs switch it off.
+COVERAGE = os.environ.get("DSC_COVERAGE", "1") != "0"
+COVERAGE_DIR = BUILD / "coverage"
 # one compiler cache for every build of this checkout, mutant copies included, so
 # the Verilator runtime and unchanged model files are compiled once
 CCACHE = shutil.which("ccache")
@@ -134,9 +138,14 @@ def run(
     args += list(build_args)
     parameters = parameters or {}
     defines = defines or {}
+    full_top = toplevel == "dsc_top" and parameters.get("P", 0) >= 160
     # inlining the repeated MIMO and transform instances triples the full-size C++ model
-    if parameters.get("P", 0) >= 160:
+    if full_top:
         args.append("-fno-inline")
+    # the coverage figure is taken at the reduced size, so the full-size dsc_top is built without it
+    coverage = COVERAGE and not full_top
+    if coverage:
+        args += ["--coverage-line", "--coverage-user"]
     build_dir = shared_build_dir(toplevel, sources, parameters, defines, args + [f"OPT_FAST={OPT_FAST}"])
     build_dir.mkdir(parents=True, exist_ok=True)
     test_dir.mkdir(parents=True, exist_ok=True)
@@ -161,6 +170,8 @@ def run(
                 record.write(f"{toplevel} {build_dir}: {error}\n")
             raise BuildError(f"verilator build of {toplevel} in {build_dir} failed: {error}") from None
     plusargs = ["+verilator+rand+reset+2"] if random_init else []
+    if coverage:
+        plusargs.append(f"+verilator+coverage+file+{coverage_file(build_name, test_module, testcase, seed)}")
     env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(ROOT / "dv" / "tests")])}
     env.update(extra_env or {})
     results = runner.test(
@@ -177,6 +188,21 @@ def run(
     assert tests > 0, f"{test_module}: no test ran"
     assert failed == 0, f"{test_module}: {failed} of {tests} failed"
     return results
+
+
+def coverage_file(build_name, test_module, testcase, seed):
+    """Name the coverage data file of one run and record that the run was started.
+
+    The record (.run) lets make coverage fail on a run whose data file is missing.
+    """
+    cases = testcase if isinstance(testcase, str) or testcase is None else ",".join(testcase)
+    key = repr((build_name, test_module, cases, seed))
+    name = build_name.replace("/", "_") + "_" + hashlib.sha256(key.encode()).hexdigest()[:8]
+    COVERAGE_DIR.mkdir(parents=True, exist_ok=True)
+    data = COVERAGE_DIR / f"{name}.dat"
+    data.unlink(missing_ok=True)
+    (COVERAGE_DIR / f"{name}.run").write_text(f"{test_module} {cases} seed {seed}\n")
+    return data
 
 
 def read_outcomes(results):

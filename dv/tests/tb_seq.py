@@ -15,6 +15,7 @@ LEAD = -(-(N - 10 * P) // P)
 STEP_POS = 10 - LEAD
 
 IDLE, COARSE, CD_SET, SWEEP, CLOCK, CMA, DD, CARRIER, TRACK = range(9)
+STATE_NAMES = ("IDLE", "COARSE", "CD_SET", "SWEEP", "CLOCK", "CMA", "DD", "CARRIER", "TRACK")
 ENABLE, CD_PROV, FALLBACK, SCALE_AUTO = 1, 2, 4, 8
 STAT_TIMEOUT_COUNT = 49
 
@@ -239,6 +240,10 @@ async def loss_of_lock(dut):
     assert bench.events["evt_loss_of_lock"] == 1 and bench.strobes["lol"] == 1
     assert bench.owned()[5] == 0 and value_of(dut.own_words) == 0x3F
 
+    # the acquisition that follows locks again
+    await acquire_to_track(bench, scale=0x654321)
+    assert bench.owned()[5] == 0x0654_0321 and bench.events["evt_loss_of_lock"] == 1
+
 
 @cocotb.test()
 async def reset_in_each_state(dut):
@@ -255,3 +260,88 @@ async def reset_in_each_state(dut):
         dut.rst.value = 0
         assert bench.state == IDLE and value_of(dut.own_words) == 0, target
         assert value_of(dut.timing_hold) == 0
+
+
+def timeout_cfg(target):
+    """Fields that leave every state before `target` at once and time `target` out after two step ticks."""
+    fields = dict(timeout_a=0x0064_00C8, timeout_b=0x0578_3E80, timeout_c=0x0640_0C80, timeout_d=0x320)
+    name, shift = {COARSE: ("timeout_a", 0), CD_SET: ("timeout_a", 16), SWEEP: ("timeout_b", 0),
+                   CLOCK: ("timeout_b", 16), CMA: ("timeout_c", 0), DD: ("timeout_c", 16),
+                   CARRIER: ("timeout_d", 0)}[target]
+    fields[name] = fields[name] & ~(0xFFFF << shift) | 2 << shift
+    # the dwell of the timed-out state is longer than its timeout
+    fields["dwell"] = {CMA: 0x0001_0010, DD: 0x0010_0001}.get(target, 0x0001_0001)
+    fields["ctrl"] = ENABLE if target == SWEEP else ENABLE | CD_PROV
+    fields["cd"] = 300
+    return fields
+
+
+@cocotb.test()
+async def timeout_in_every_state(dut):
+    """Every timed state held on its exit condition times out to COARSE within its two step ticks."""
+    bench = SeqBench(dut, gaps=SEED % 2 == 0)
+    await bench.start(timeout_cfg(COARSE))
+    for target in (COARSE, CD_SET, SWEEP, CLOCK, CMA, DD, CARRIER):
+        bench.set_cfg(timeout_cfg(target))
+        dut.own_in_force.value = 1
+        dut.timing_lock.value = int(target != CLOCK)
+        dut.rst.value = 1
+        await bench.cycle()
+        dut.rst.value = 0
+        await bench.until(lambda: bench.state == COARSE, 40)
+        count = bench.events["evt_seq_timeout"]
+        aborts = bench.strobes["sweep_abort"]
+        if target != COARSE:
+            await bench.strobe(tone_valid=1, tone_delta=1)
+            await bench.until(lambda: bench.state == target, 400)
+            if target == CD_SET:
+                # CD_SET leaves at the first step tick that finds the owned CD in force
+                dut.own_in_force.value = 0
+        entered = bench.words
+        await bench.until(lambda: bench.events["evt_seq_timeout"] > count, 400)
+        assert bench.events["evt_seq_timeout"] == count + 1, target
+        # entered at a step tick and left two step ticks later, ten words each
+        assert 19 <= bench.words - entered <= 21, (STATE_NAMES[target], bench.words - entered)
+        assert bench.state == COARSE, (STATE_NAMES[target], STATE_NAMES[bench.state])
+        if target != COARSE:
+            assert bench.states[-2][0] == target, (STATE_NAMES[target], bench.states[-3:])
+        assert bench.strobes["sweep_abort"] == aborts + (target == SWEEP), STATE_NAMES[target]
+        await bench.cycle()
+
+
+@cocotb.test()
+async def provisioned_cd_falls_back_to_sweep(dut):
+    """A provisioned CD on which the clock never locks, as with the wrong sign: CLOCK times out, the
+    fallback sweeps, and the swept CD locks through to TRACK with the fallback flag kept."""
+    bench = SeqBench(dut, gaps=SEED % 2 == 0)
+    wrong, right = (-4200) & 0x3FFFF, 4200
+    await bench.start(dict(ctrl=ENABLE | CD_PROV | FALLBACK, cd=wrong, timeout_b=0x0003_0100))
+    await bench.until(lambda: bench.state == COARSE, 40)
+    await bench.strobe(tone_valid=1, tone_delta=3)
+    await bench.until(lambda: bench.state == CLOCK, 60)
+    assert bench.owned()[0] == wrong
+    await bench.until(lambda: bench.state == COARSE, 60)
+    assert bench.events["evt_seq_timeout"] == 1
+    assert value_of(dut.stat_seq) & 0x10, "fallback flag not set"
+
+    await bench.strobe(tone_valid=1, tone_delta=3)
+    await bench.until(lambda: bench.state == SWEEP, 60)
+    await bench.until(lambda: bench.strobes["sweep_start"] == 1, 40)
+    await bench.strobe(cand_valid=1, cand_cd=(-1000) & 0x3FFFF)
+    await bench.until(lambda: bench.strobes["cand_applied"] == 1, 60)
+    await bench.strobe(sweep_done=1, sweep_cd=right)
+    await bench.until(lambda: bench.state == CLOCK, 40)
+    assert bench.owned()[0] == right
+    dut.timing_lock.value = 1
+    await bench.until(lambda: bench.state == CARRIER, 400)
+    for _ in range(3):
+        if bench.state == TRACK:
+            break
+        await bench.strobe(mon_valid=1, mon_evm_x=0x1000, mon_evm_y=0x1000, mon_slips=0, mon_scale=0)
+        for _ in range(12):
+            await bench.cycle()
+    await bench.until(lambda: bench.state == TRACK, 40)
+    status = value_of(dut.stat_seq)
+    assert status & 0x10, f"SEQ_STATE 0x{status & 0xFFFF_FFFF:x}: fallback flag lost"
+    assert bench.owned()[0] == right
+    assert bench.events["evt_seq_timeout"] == 1 and bench.strobes["sweep_abort"] == 0

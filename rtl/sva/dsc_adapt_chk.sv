@@ -12,7 +12,12 @@ module dsc_adapt_chk (
     input tap_busy,
     input [2*`DSC_NUM_TAPS*`DSC_TAP_W-1:0] m_tap,
     input [32*3-1:0] stat_eq,
-    input evt_eq_reinit
+    input evt_eq_reinit,
+    input reseed,
+    input check,
+    input [1:0] upd_mode,
+    input [26:0] metric,
+    input [15:0] upd_threshold
 );
 
   // properties start after the first reset, because state before it is random
@@ -64,6 +69,26 @@ module dsc_adapt_chk (
   busy_mirrored_in_status :
   assert property (@(posedge clk) disable iff (rst || !reset_seen) stat_eq[3] == tap_busy);
 
+  // test plan cover points
+  localparam [1:0] MODE_HOLD = 2'd0;
+  localparam [1:0] MODE_CMA = 2'd1;
+
+  reg reseeded_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) reseeded_reg <= 1'b0;
+    else if (reseed) reseeded_reg <= 1'b1;
+  end
+
+  // both outputs on one polarization: the determinant check re-seeds in cma
+  c_cma_singular_reseed :
+  cover property (@(posedge clk) disable iff (rst || !reset_seen) reseed && upd_mode == MODE_CMA);
+
+  // a later check after the re-seed finds the determinant above the threshold
+  c_reseed_recovered :
+  cover property (@(posedge clk) disable iff (rst || !reset_seen)
+      reseeded_reg && tick && check && upd_mode != MODE_HOLD && metric >= {11'd0, upd_threshold});
+
 endmodule
 
 bind dsc_adapt dsc_adapt_chk u_dsc_adapt_chk (
@@ -75,7 +100,12 @@ bind dsc_adapt dsc_adapt_chk u_dsc_adapt_chk (
     .tap_busy     (tap_busy),
     .m_tap        (m_tap),
     .stat_eq      (stat_eq),
-    .evt_eq_reinit(evt_eq_reinit)
+    .evt_eq_reinit(evt_eq_reinit),
+    .reseed       (reseed),
+    .check        (check),
+    .upd_mode     (upd_mode),
+    .metric       (metric),
+    .upd_threshold(upd_threshold)
 );
 
 `endif

@@ -57,7 +57,9 @@ module dsc_ctrl_chk #(
     input                        own_differs_reg,
     input                        firmware_take,
     input                        stat_read_valid,
-    input [                 5:0] stat_read_index
+    input [                 5:0] stat_read_index,
+    input                        srst_next,
+    input                        write_cfg
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -363,6 +365,47 @@ module dsc_ctrl_chk #(
       assert property (!cfg_mapped[word] |-> cfg_committed[32*word+:32] == 32'd0);
     end
   endgenerate
+
+  // test plan cover points
+
+  // root words arrived within the last 16 cycles; kept through a reset
+  reg [4:0] quiet_reg;
+
+  always @(posedge clk) begin
+    if (root_tick) quiet_reg <= 5'd0;
+    else if (!quiet_reg[4]) quiet_reg <= quiet_reg + 5'd1;
+  end
+
+  wire traffic = !quiet_reg[4];
+  wire apb_setup = s_apb_psel && !s_apb_penable;
+
+  c_hard_reset_in_traffic :
+  cover property (disable iff (!reset_seen) rst && !rst_last_reg && traffic);
+
+  c_access_after_hard_reset :
+  cover property (rst_last_reg && apb_setup);
+
+  c_soft_reset_in_traffic :
+  cover property (ctrl_srst_reg && !ctrl_srst_last_reg && traffic);
+
+  c_access_after_soft_reset :
+  cover property (!ctrl_srst_reg && ctrl_srst_last_reg && apb_setup);
+
+  // the write that sets SRST while a commit waits or is in flight
+  c_commit_meets_soft_reset :
+  cover property (srst_next && !ctrl_srst_reg && (pending_reg || busy_reg));
+
+  c_shadow_write_meets_commit :
+  cover property (write_cfg && (pending_reg || busy_reg));
+
+  c_shadow_write_at_latch :
+  cover property (write_cfg && latch_take);
+
+  c_loss_of_lock_interrupt :
+  cover property (irq && irq_status_reg[`DSC_EVT_LOSS_OF_LOCK] && irq_enable_reg[`DSC_EVT_LOSS_OF_LOCK]);
+
+  c_timeout_interrupt :
+  cover property (irq && irq_status_reg[`DSC_EVT_SEQ_TIMEOUT] && irq_enable_reg[`DSC_EVT_SEQ_TIMEOUT]);
 
 endmodule
 

@@ -26,7 +26,14 @@ module dsc_ctrl_seq_chk #(
     input                       lol,
     input                       timing_hold,
     input                       evt_seq_timeout,
-    input                       evt_loss_of_lock
+    input                       evt_loss_of_lock,
+    input                       timeout,
+    input                       cd_prov,
+    input                       fallback_enable,
+    input                       fallback_reg,
+    input [                3:0] state_next,
+    input                       abort_now,
+    input                       started_reg
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -34,6 +41,13 @@ module dsc_ctrl_seq_chk #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam [3:0] ST_IDLE = 4'd0;
+  localparam [3:0] ST_COARSE = 4'd1;
+  localparam [3:0] ST_CD_SET = 4'd2;
+  localparam [3:0] ST_SWEEP = 4'd3;
+  localparam [3:0] ST_CLOCK = 4'd4;
+  localparam [3:0] ST_CMA = 4'd5;
+  localparam [3:0] ST_DD = 4'd6;
+  localparam [3:0] ST_CARRIER = 4'd7;
   localparam [3:0] ST_TRACK = 4'd8;
   localparam integer TICK_BOUND = 10 * TIMEOUT_MAX;
 
@@ -122,6 +136,60 @@ module dsc_ctrl_seq_chk #(
 
   a_loss_pulse :
   assert property (evt_loss_of_lock |-> $past(step) && $past(state_reg) == ST_TRACK);
+
+  // test plan cover points
+
+  // progress flags, cleared by reset, because a repetition operator is not used
+  reg fallback_taken_reg;
+  reg fallback_swept_reg;
+  reg lock_lost_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fallback_taken_reg <= 1'b0;
+      fallback_swept_reg <= 1'b0;
+      lock_lost_reg <= 1'b0;
+    end else begin
+      if (step && timeout && cd_prov && fallback_enable && state_reg != ST_SWEEP) fallback_taken_reg <= 1'b1;
+      if (step && fallback_taken_reg && state_reg == ST_SWEEP && state_next == ST_CLOCK) fallback_swept_reg <= 1'b1;
+      if (evt_loss_of_lock) lock_lost_reg <= 1'b1;
+    end
+  end
+
+  c_timeout_coarse :
+  cover property (step && timeout && state_reg == ST_COARSE);
+
+  c_timeout_cd_set :
+  cover property (step && timeout && state_reg == ST_CD_SET);
+
+  c_timeout_sweep :
+  cover property (step && timeout && state_reg == ST_SWEEP);
+
+  c_timeout_clock :
+  cover property (step && timeout && state_reg == ST_CLOCK);
+
+  c_timeout_cma :
+  cover property (step && timeout && state_reg == ST_CMA);
+
+  c_timeout_dd :
+  cover property (step && timeout && state_reg == ST_DD);
+
+  c_timeout_carrier :
+  cover property (step && timeout && state_reg == ST_CARRIER);
+
+  // a provisioned CD that never locks times out, the fallback sweeps and the sweep locks
+  c_fallback_sweep_to_track :
+  cover property (step && fallback_swept_reg && fallback_reg && state_reg == ST_CARRIER && state_next == ST_TRACK);
+
+  // a sweep that the estimator has started, left by a timeout
+  c_sweep_aborted :
+  cover property (abort_now && started_reg && timeout);
+
+  c_loss_of_lock :
+  cover property (evt_loss_of_lock);
+
+  c_reacquired_after_loss :
+  cover property (step && lock_lost_reg && state_reg == ST_CARRIER && state_next == ST_TRACK);
 
 endmodule
 

@@ -12,7 +12,8 @@ module dsc_demap_chk #(
     input m_llr_valid,
     input [1:0] m_llr_mode,
     input [P*4*5-1:0] m_llr_data,
-    input m_demap_valid
+    input m_demap_valid,
+    input m_demap_first
 );
 
   // properties start after the first reset, because state before it is random
@@ -64,6 +65,39 @@ module dsc_demap_chk #(
   no_valid_in_reset :
   assert property (@(posedge clk) disable iff (!reset_seen) rst |=> !m_llr_valid && !m_demap_valid);
 
+  // mode tag of the previous llr word, and a tick gap since the first word of the block
+  logic mode_seen_reg;
+  logic [1:0] mode_last_reg;
+  logic gap_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      mode_seen_reg <= 1'b0;
+      gap_reg <= 1'b0;
+    end else begin
+      if (m_llr_valid) begin
+        mode_seen_reg <= 1'b1;
+        mode_last_reg <= m_llr_mode;
+      end
+      if (m_llr_valid && m_demap_first) gap_reg <= 1'b0;
+      else if (!tick) gap_reg <= 1'b1;
+    end
+  end
+
+  wire mode_change = m_llr_valid && mode_seen_reg && m_llr_mode != mode_last_reg;
+
+  mode_changes_on_first_word :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) mode_change |-> m_demap_first);
+
+  // test plan cover points: format switches through a commit, with tick gaps in the block before
+  c_mode_qpsk_to_16qam :
+  cover property (@(posedge clk) disable iff (rst || !reset_seen)
+      mode_change && m_llr_mode == `DSC_MODE_16QAM && gap_reg);
+
+  c_mode_16qam_to_qpsk :
+  cover property (@(posedge clk) disable iff (rst || !reset_seen)
+      mode_change && m_llr_mode == `DSC_MODE_QPSK && gap_reg);
+
 endmodule
 
 bind dsc_demap dsc_demap_chk #(
@@ -75,7 +109,8 @@ bind dsc_demap dsc_demap_chk #(
     .m_llr_valid  (m_llr_valid),
     .m_llr_mode   (m_llr_mode),
     .m_llr_data   (m_llr_data),
-    .m_demap_valid(m_demap_valid)
+    .m_demap_valid(m_demap_valid),
+    .m_demap_first(m_demap_first)
 );
 
 `endif

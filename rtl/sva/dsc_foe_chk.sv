@@ -22,6 +22,19 @@ module dsc_foe_chk (
   assert property (@(posedge clk) disable iff (rst || !reset_seen)
       stat_foe[30:20] == '0 && stat_foe[63:52] == '0);
 
+  // test plan cover points: an estimate within 4,096 (2^-20 turn per symbol, about
+  // 125 MHz) of the capture range edge of +-3 GHz, which is +-98,304
+  localparam signed [19:0] EDGE = 20'sd94208;
+
+  wire estimate_seen = stat_foe[31];
+  wire signed [19:0] estimate = stat_foe[19:0];
+
+  c_offset_edge_positive :
+  cover property (@(posedge clk) disable iff (rst || !reset_seen) estimate_seen && estimate >= EDGE);
+
+  c_offset_edge_negative :
+  cover property (@(posedge clk) disable iff (rst || !reset_seen) estimate_seen && estimate <= -EDGE);
+
 endmodule
 
 bind dsc_foe dsc_pipe_chk #(
