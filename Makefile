@@ -10,7 +10,7 @@ size_n = $(word 2,$(subst _, ,$(1)))
 
 TOP_SOURCES = $(shell $(PYTHON) scripts/filelist.py dsc_top)
 
-.PHONY: all lint lint-verilator lint-slang elab test test-slow formal width-study targets-16qam targets-slips targets-acq chain-loss mutants synth synth-units clean
+.PHONY: all lint lint-verilator lint-slang elab test test-slow coverage formal width-study targets-16qam targets-slips targets-acq chain-loss mutants synth synth-units clean
 
 all: lint elab test
 
@@ -56,11 +56,17 @@ elab:
 	  DSC_P=$$p DSC_N=$$n TMPDIR=/tmp yosys -q -l $(BUILD)/elab/elab_$$size.log -c syn/elab.tcl; \
 	done
 
+# every run of make test writes its coverage data under build/coverage, which starts empty
 test:
+	rm -rf $(BUILD)/coverage
 	$(PYTHON) -m pytest -n $(JOBS) -q --durations=20 dv/tests
 
 test-slow:
 	$(PYTHON) -m pytest -n $(JOBS) -q --durations=20 -m slow dv/tests
+
+# merges the data of the last make test; fails below 90 % or on a cover point not hit
+coverage:
+	$(PYTHON) scripts/coverage_report.py --data $(BUILD)/coverage --out $(BUILD)/coverage_report
 
 # every proof must pass; sby exits nonzero on a failed or undecided proof
 FORMAL_PROOFS := dsc_ctrl_seq

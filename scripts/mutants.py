@@ -168,6 +168,8 @@ def run_one(row):
     env = dict(os.environ)
     env["DSC_RTL_ROOT"] = str(rtl_copy)
     env["DSC_BUILD_ROOT"] = str(work / "build")
+    # a mutant run measures no coverage, so the builds of mutants share the compiler cache
+    env["DSC_COVERAGE"] = "0"
     try:
         result = subprocess.run(
             [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",

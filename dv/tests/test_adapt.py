@@ -1,6 +1,7 @@
 import pytest
 
 from dsc_tb.runner import run
+from dsc_tb.seeds import seeds
 
 # PH_DELAY of dsc_params.vh at each built size, and the module default
 TOP_DELAY = {16: 39, 160: 37}
@@ -20,7 +21,7 @@ def run_adapt(P, seed=1, ph_delay=None, testcase=None):
     )
 
 
-@pytest.mark.parametrize("seed", [1, 2])
+@pytest.mark.parametrize("seed", seeds())
 def test_adapt_16(seed):
     run_adapt(16, seed)
 

@@ -1,6 +1,7 @@
 import pytest
 
 from dsc_tb.runner import run
+from dsc_tb.seeds import seeds
 
 CASES = [
     "sweep_matches_model",
@@ -24,6 +25,6 @@ def run_cd_est(seed, testcase):
     )
 
 
-@pytest.mark.parametrize("seed", [1, 2])
+@pytest.mark.parametrize("seed", seeds())
 def test_cd_est(seed):
     run_cd_est(seed, CASES)

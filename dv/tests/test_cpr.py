@@ -1,6 +1,7 @@
 import pytest
 
 from dsc_tb.runner import run
+from dsc_tb.seeds import seeds
 
 CASES = [
     "random_words",
@@ -30,7 +31,7 @@ def run_cpr(P, seed=1):
     )
 
 
-@pytest.mark.parametrize("seed", [1, 2])
+@pytest.mark.parametrize("seed", seeds())
 def test_cpr_16(seed):
     run_cpr(16, seed)
 

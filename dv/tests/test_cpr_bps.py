@@ -1,6 +1,7 @@
 import pytest
 
 from dsc_tb.runner import run
+from dsc_tb.seeds import seeds
 
 CASES = [
     "bps_window_edges",
@@ -22,7 +23,7 @@ def run_bps(P, seed=1):
     )
 
 
-@pytest.mark.parametrize("seed", [1, 2])
+@pytest.mark.parametrize("seed", seeds())
 def test_cpr_bps_16(seed):
     run_bps(16, seed)
 

@@ -1,6 +1,7 @@
 import pytest
 
 from dsc_tb.runner import run
+from dsc_tb.seeds import seeds
 
 
 def run_demap(P, seed=1):
@@ -14,7 +15,7 @@ def run_demap(P, seed=1):
     )
 
 
-@pytest.mark.parametrize("seed", [1, 2])
+@pytest.mark.parametrize("seed", seeds())
 def test_demap_16(seed):
     run_demap(16, seed)
 

@@ -1,6 +1,7 @@
 import pytest
 
 from dsc_tb.runner import run
+from dsc_tb.seeds import seeds
 
 PASSING = [
     "nco_rotation",
@@ -25,7 +26,7 @@ def run_foe(P, seed=1, testcase=None, build_name=None):
     )
 
 
-@pytest.mark.parametrize("seed", [1, 2])
+@pytest.mark.parametrize("seed", seeds())
 def test_foe_16(seed):
     run_foe(16, seed, testcase=PASSING)
 

@@ -1,6 +1,7 @@
 import pytest
 
 from dsc_tb.runner import run
+from dsc_tb.seeds import seeds
 
 
 def run_mimo(P, testcase=None, seed=1):
@@ -15,7 +16,7 @@ def run_mimo(P, testcase=None, seed=1):
     )
 
 
-@pytest.mark.parametrize("seed", [1, 2])
+@pytest.mark.parametrize("seed", seeds())
 def test_mimo_16(seed):
     run_mimo(16, seed=seed)
 

@@ -1,6 +1,7 @@
 import pytest
 
 from dsc_tb.runner import run
+from dsc_tb.seeds import seeds
 
 
 def run_mon(p, seed, testcase=None):
@@ -15,7 +16,7 @@ def run_mon(p, seed, testcase=None):
     )
 
 
-@pytest.mark.parametrize("seed", [1, 2])
+@pytest.mark.parametrize("seed", seeds())
 def test_mon_16(seed):
     run_mon(16, seed)
 

@@ -1,6 +1,7 @@
 import pytest
 
 from dsc_tb.runner import run
+from dsc_tb.seeds import seeds
 
 
 def run_seq(p, n, seed):
@@ -14,7 +15,7 @@ def run_seq(p, n, seed):
     )
 
 
-@pytest.mark.parametrize("seed", [1, 2])
+@pytest.mark.parametrize("seed", seeds())
 def test_seq_16(seed):
     run_seq(16, 256, seed)
 

@@ -1,12 +1,15 @@
 import numpy as np
 import pytest
 
+from dsc_tb.seeds import seeds
+
 from dsc_model import channel as ch
 from dsc_model import tone as tone_model
 from dsc_model.chain import Schedule, Sizes
 from dsc_model.frontend import FrontEnd
 from dsc_model.regs import shadow_reset
 from dsc_tb.runner import run
+from dsc_tb.seeds import seeds
 
 CASES = [
     "random_spectra_and_loads",
@@ -29,7 +32,7 @@ def run_tone(p, n, seed, testcase=CASES):
     )
 
 
-@pytest.mark.parametrize("seed", [1, 2])
+@pytest.mark.parametrize("seed", seeds())
 def test_tone_16(seed):
     run_tone(16, 256, seed)
 
