@@ -18,6 +18,8 @@ NUM_CFG = 64
 P = int(os.environ.get("DSC_P", "16"))
 N = int(os.environ.get("DSC_N", "256"))
 MODE = os.environ.get("DSC_REGS_MODE", "top")
+# seed 1 keeps each case's own stream; every further seed moves all of them
+SEED_OFFSET = 1000 * (int(os.environ.get("DSC_SEED", "1")) - 1)
 # chain latency in words to the last built unit (CHAIN_LATENCY of architecture.rst)
 CHAIN_LATENCY_TABLE = {(160, 2048): 122, (16, 256): 117, (20, 256): 118}
 CHAIN_LATENCY = CHAIN_LATENCY_TABLE[(P, N)]
@@ -439,7 +441,7 @@ class RegBench:
 
 
 async def make_bench(dut, seed=1):
-    bench = RegBench(dut, seed)
+    bench = RegBench(dut, seed + SEED_OFFSET)
     await bench.start()
     return bench
 

@@ -7,6 +7,7 @@ import pytest
 
 from dsc_model import regs
 from dsc_tb.runner import run
+from dsc_tb.seeds import seeds
 
 
 def _model(p=16, n=256, chain_latency=None):
@@ -209,7 +210,7 @@ CTRL_KNOWN = {}
 TOP_KNOWN = {}
 
 
-def _run(build, mode, p, n, testcase=None):
+def _run(build, mode, p, n, testcase=None, seed=1):
     toplevel = "dsc_ctrl" if mode == "ctrl" else "dsc_top"
     lock_path = Path(__file__).resolve().parents[2] / "build" / f"{build}.lock"
     lock_path.parent.mkdir(exist_ok=True)
@@ -223,9 +224,9 @@ def _run(build, mode, p, n, testcase=None):
             test_module="tb_regs",
             build_name=build,
             parameters={"P": p, "N": n},
-            extra_env={"DSC_P": str(p), "DSC_N": str(n), "DSC_REGS_MODE": mode},
+            extra_env={"DSC_P": str(p), "DSC_N": str(n), "DSC_REGS_MODE": mode, "DSC_SEED": str(seed)},
             testcase=testcase,
-            seed=1,
+            seed=seed,
         )
     return time.monotonic() - start
 
@@ -236,8 +237,10 @@ def _run(build, mode, p, n, testcase=None):
 CTRL_TESTS = TESTS + ["owned_fields"]
 
 
-def test_regs_ctrl():
-    _run("regs_ctrl_16", "ctrl", 16, 256, [t for t in CTRL_TESTS if t not in CTRL_KNOWN])
+@pytest.mark.parametrize("seed", seeds())
+def test_regs_ctrl(seed):
+    name = "regs_ctrl_16" if seed == 1 else f"regs_ctrl_16_seed{seed}"
+    _run(name, "ctrl", 16, 256, [t for t in CTRL_TESTS if t not in CTRL_KNOWN], seed)
 
 
 if CTRL_KNOWN:
@@ -249,8 +252,10 @@ if CTRL_KNOWN:
         _run("regs_ctrl_16", "ctrl", 16, 256, testcase)
 
 
-def test_regs_top():
-    _run("regs_top_16", "top", 16, 256, [t for t in TOP_TESTS if t not in TOP_KNOWN])
+@pytest.mark.parametrize("seed", seeds(test=(1,), slow=(2, 3)))
+def test_regs_top(seed):
+    name = "regs_top_16" if seed == 1 else f"regs_top_16_seed{seed}"
+    _run(name, "top", 16, 256, [t for t in TOP_TESTS if t not in TOP_KNOWN], seed)
 
 
 if TOP_KNOWN:

@@ -1,6 +1,7 @@
 import pytest
 
 from dsc_tb.topcase import check_top_case
+from dsc_tb.seeds import seeds
 
 CASES = [
     "qam16_reference_channel",
@@ -13,7 +14,7 @@ CASES = [
 FULL_CASES = ["qam16_reference_channel", "qam16_grid_decisions"]
 
 
-@pytest.mark.parametrize("seed", [1, 2])
+@pytest.mark.parametrize("seed", seeds(test=(1, 2), slow=(3,)))
 @pytest.mark.parametrize("testcase", CASES)
 def test_top_16qam(testcase, seed, capfd):
     check_top_case("tb_top_16qam", "qam16", 16, 256, seed, testcase, capfd)

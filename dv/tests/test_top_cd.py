@@ -1,6 +1,7 @@
 import pytest
 
 from dsc_tb.runner import run
+from dsc_tb.seeds import seeds
 
 
 def run_top(P, N, testcase=None, seed=1):
@@ -15,7 +16,7 @@ def run_top(P, N, testcase=None, seed=1):
     )
 
 
-@pytest.mark.parametrize("seed", [1, 2])
+@pytest.mark.parametrize("seed", seeds(test=(1, 2), slow=(3,)))
 @pytest.mark.parametrize(
     "testcase",
     [

@@ -1,6 +1,7 @@
 import pytest
 
 from dsc_tb.topcase import check_top_case
+from dsc_tb.seeds import seeds
 
 CASES = [
     "qpsk_reference_channel",
@@ -14,7 +15,7 @@ CASES = [
 FULL_CASES = ["qpsk_reference_channel"]
 
 
-@pytest.mark.parametrize("seed", [1, 2])
+@pytest.mark.parametrize("seed", seeds(test=(1, 2), slow=(3,)))
 @pytest.mark.parametrize("testcase", CASES)
 def test_top_llr(testcase, seed, capfd):
     check_top_case("tb_top_llr", "llr", 16, 256, seed, testcase, capfd)

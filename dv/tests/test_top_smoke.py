@@ -1,9 +1,10 @@
 import pytest
 
 from dsc_tb.runner import run
+from dsc_tb.seeds import seeds
 
 
-@pytest.mark.parametrize("seed", [1, 2])
+@pytest.mark.parametrize("seed", seeds(test=(1, 2), slow=(3,)))
 def test_top_smoke_reduced(seed):
     run(
         toplevel="dsc_top",
