@@ -118,11 +118,21 @@ def main():
         if result.returncode != 0 or not target.exists():
             raise SystemExit(f"coverage: verilator_coverage {option} failed: {result.stderr.strip()}")
 
+    # runs that hit each cover point, named by their record
+    hit_by = defaultdict(list)
     for path in data:
         try:
-            parse_points(path)
+            run_points = parse_points(path)
         except (ValueError, UnicodeDecodeError) as error:
             problems.append(str(error))
+            continue
+        record = path.with_suffix(".run")
+        label = record.read_text().strip() if record.exists() else path.stem
+        for fields, count in run_points:
+            if fields["t"] == "user" and count > 0:
+                key = (Path(fields["f"]).name, fields.get("o", ""))
+                if label not in hit_by[key]:
+                    hit_by[key].append(label)
     points = parse_points(merged)
     lines = parse_info(info)
     excluded = read_exclusions(args.exclusions)
@@ -178,15 +188,16 @@ def main():
 
     # every cover point written in a checker must be hit
     print()
-    print(f"{'cover point':34} {'checker':26} {'hits':>8}")
+    print(f"{'cover point':30} {'checker':24} {'hits':>7} {'runs':>5}  first run that hit it")
     for checker in sorted((RTL / "sva").glob("*.sv")):
         for name in COVER.findall(checker.read_text()):
             key = (checker.name, name)
             if key not in covers:
                 problems.append(f"{checker.name}: {name} was in no build")
-                print(f"{name:34} {checker.name:26} {'absent':>8}")
+                print(f"{name:30} {checker.name:24} {'absent':>7}")
                 continue
-            print(f"{name:34} {checker.name:26} {covers[key]:>8}")
+            runs = hit_by.get(key, [])
+            print(f"{name:30} {checker.name:24} {covers[key]:>7} {len(runs):>5}  {runs[0] if runs else '-'}")
             if covers[key] == 0:
                 problems.append(f"{checker.name}: {name} never hit")
 

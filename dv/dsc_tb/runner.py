@@ -201,7 +201,8 @@ def coverage_file(build_name, test_module, testcase, seed):
     COVERAGE_DIR.mkdir(parents=True, exist_ok=True)
     data = COVERAGE_DIR / f"{name}.dat"
     data.unlink(missing_ok=True)
-    (COVERAGE_DIR / f"{name}.run").write_text(f"{test_module} {cases} seed {seed}\n")
+    test = os.environ.get("PYTEST_CURRENT_TEST", "").split(" ")[0]
+    (COVERAGE_DIR / f"{name}.run").write_text((test or f"{test_module} {cases} seed {seed}") + "\n")
     return data
 
 
