@@ -22,27 +22,34 @@ and at 160/2048 in ``make test-slow``.
      - high
      - The convention is stated once in ``cd.rst``. The receiver multiplies by
        exp(−jπDLλ²f²/c), and the channel generator and both models follow.
-     - ``test_top_channel.py`` (``cd_sign``): provisioned +D cancels a fibre
+     - ``test_top_channel.py::test_cd_sign``: provisioned +D cancels a fibre
        of +D and −D doubles it
-     - passes at 16/256 and 160/2048
+     - passes at 16/256 (``make test``) and 160/2048 (``make test-slow``)
    * - At 25,000 ps/nm and 3 GHz offset the clock tone leaves a fixed bin
        range and the CD response shifts by about 38 samples, so clock lock
        and the sweep fail before the FOE runs.
      - high
      - A coarse offset δ re-centres H_CD at f − δ (``CD_DELTA``), shifts the
        tone bins and preloads the NCO.
-     - coefficient test with δ ≠ 0 (``test_coef.py``); acquisition at ±3 GHz
-       needs the tone unit and the coarse estimator
-     - coefficient test passes; acquisition not built
+     - coefficient test with δ ≠ 0 (``test_coef.py``); acquisition from reset
+       at +3 GHz (``test_top_seq_acquisition[qpsk:provisioned:3e9-1]``, and
+       −3 GHz in ``make test-slow``); ``frequency_offset_edge`` of
+       ``test_top_llr``; cover points ``c_offset_edge_positive`` and
+       ``c_offset_edge_negative``
+     - passes; the coarse offset is not shown to be within one bin at the
+       full size (known issue, ``test_top_tone_full`` expected failures)
    * - History (overlap, transform delay lines, FIR history, previous symbols)
        fed stale or unknown values into loop state after reset.
      - high
      - History counts as zero until refilled after reset, and all loop state
        is reset.
-     - ``test_top_cd.py`` and ``tb_regs`` (``resets_in_mid_traffic``) from
-       random initial state with each reset in mid-traffic, exact against the
-       model; gate-level run from X
-     - passes for the front end and CD; gate-level run not done
+     - ``test_top_cd.py``, ``tb_regs`` (``resets_in_mid_traffic``) and the
+       reset cases of ``test_top_llr`` and ``test_top_16qam`` from random
+       initial state with each reset in mid-traffic, exact against the
+       model; cover points ``c_hard_reset_in_traffic`` and
+       ``c_soft_reset_in_traffic``; gate-level run from X
+     - passes; the gate-level run is not built (known issue, ``make pnr`` is
+       not written)
    * - A soft reset with a commit in flight left the tracker waiting for a
        block that no longer existed and units split between two
        configurations.
@@ -51,7 +58,8 @@ and at 160/2048 in ``make test-slow``.
        committed set, and every unit loads the committed set as epoch 0 on
        release.
      - ``tb_regs`` (``soft_reset_commit_in_flight``): soft reset during a
-       commit, then a commit in the first cycle after release
+       commit, then a commit in the first cycle after release; cover point
+       ``c_commit_meets_soft_reset``
      - passes
    * - Units loaded from live shadow registers up to several blocks after the
        commit, so a later shadow write leaked into downstream units, and a
@@ -62,7 +70,9 @@ and at 160/2048 in ``make test-slow``.
        from its own registers, and firmware values of owned bits are
        deferred until the sequencer gives them up.
      - ``tb_regs`` (``shadow_write_after_commit``) under traffic;
-       ``tb_regs`` (``owned_fields``) on ``dsc_ctrl``
+       ``tb_regs`` (``owned_fields``) on ``dsc_ctrl``;
+       ``test_top_seq_firmware_commit``; cover points
+       ``c_shadow_write_meets_commit`` and ``c_shadow_write_at_latch``
      - passes
    * - Tap preload, snapshot, counter and commit accesses were accepted while
        their logic was held in soft reset.
@@ -92,30 +102,34 @@ and at 160/2048 in ``make test-slow``.
      - medium
      - P symbols per word, P/2 per polarization, order fixed in
        ``interface.rst``.
-     - symbol order against the model at the LLR port
-     - not built
+     - every LLR word of ``test_top_llr`` and ``test_top_16qam``, symbol
+       order included, against the model
+     - passes
    * - Rows of two blocks complete in the same word, so rows cannot leave as
        soon as complete; at the reduced size a row is exactly two words.
      - medium
      - One row per tick in order, each cut from a window of the last few
        words, which holds every row that waits. The framer is tested at a
        size where N/P is not an integer.
-     - ``test_framer.py`` at 16/256, 20/256 and 160/2048 with valid gaps;
-       formal proof at a small size
-     - test passes; formal proof not built
+     - ``test_framer.py`` at 16/256 and 20/256 (``make test``) and 160/2048
+       (``make test-slow``) with valid gaps; formal proof at a small size
+     - test passes; the formal proof is not built (known issue)
    * - The reduced size is several hundred thousand cells, which the flow
        cannot route whole on this machine.
      - high
      - ``make pnr`` lays out each unit at the reduced size; ``make synth``
        runs the full size unit by unit.
      - ``make synth``, ``make pnr``
-     - not built
+     - ``make synth`` runs unit by unit (``syn/units.tsv``); ``make pnr`` is
+       not built (known issue)
    * - With fine BPS phases centred per group, the fine stage costs more than
        the MIMO datapath.
      - medium
      - The fine stage is bounded to the group and one neighbour each side.
-     - area of carrier recovery in ``make synth``, penalty in the width study
-     - not built
+     - area of the phase search in ``make synth`` (``doc/synthesis.rst``),
+       penalty of the carrier recovery and of the trial entries in ``make
+       width-study``
+     - measured: 1.07 mm² scaled to full size, 0.12 dB of a 0.15 dB share
    * - A bounded proof of sequencer progress is impossible with timeouts of
        hundreds of blocks and unbounded ADC gaps.
      - medium
@@ -127,16 +141,22 @@ and at 160/2048 in ``make test-slow``.
        140,000).
      - low
      - Corrected in the plan.
-     - acquisition with the sweep at full size
-     - not built
+     - sweep time at full size on the model (``scripts/sweep_time.py --size
+       full``, ``scripts/targets_acq.py --size full``); the full-size RTL
+       sweep (``test_top_sweep_full``)
+     - model: 49,470 cycles against a budget of 160,000; the full-size RTL
+       sweep has not run (known issue)
    * - LLR valid and the clock-step command held high between ticks would
        deliver one word or step several times across an ADC gap.
      - high
      - ``m_llr_valid`` and ``m_clk_step_valid`` are asserted for one cycle per
        word, from free-clock registers qualified by the tick; event pulses
        into the register file are treated the same way.
-     - one-cycle valid and event checks under valid gaps
-     - rule in ``interface.rst``; outputs not built
+     - one-cycle valid checks of ``rtl/sva/dsc_demap_chk.sv`` and
+       ``rtl/sva/dsc_timing_chk.sv`` and the event checks of
+       ``rtl/sva/dsc_ctrl_chk.sv`` in every top-level test; every clock step
+       of ``test_top_seq`` under random gaps against the model
+     - passes
    * - With the commit decided at the framer, a front end of more than lead
        stages has already processed word 10b with the old fields, which only
        the full size shows.

@@ -1,5 +1,5 @@
 Verification
-=====
+============
 The block is verified against one transaction-level reference model,
 ``dv/dsc_model``, a bit-accurate NumPy model that works on whole words and
 knows nothing of cycles or gaps. The model, the floating-point chain and the
@@ -10,7 +10,7 @@ Every simulation runs on Verilator through cocotb, from random initial state
 (``--x-initial unique`` and ``+verilator+rand+reset+2``), with the bound
 checkers of ``rtl/sva`` compiled in (``--assert``). ``dv/dsc_tb/runner.py``
 builds each distinct configuration once and shares it among the tests that use
-it. Tests run on fixed seeds.
+it. Tests run on fixed seeds (see Seeds below).
 
 The runner compiles the model's hot code with ``-O1`` where Verilator's
 makefile uses ``-Os`` (``OPT_FAST``). On the ``dsc_top`` model at 16/256 one
@@ -73,6 +73,104 @@ with "top" in its file or test name) share one build per size, so
 ``dv/tests/conftest.py`` runs the first of them before every other test and
 the rest after all the unit tests. One worker then compiles ``dsc_top`` while
 the others run the unit tests.
+
+Seeds
+-----
+
+A random test takes its seed from ``DSC_SEED`` and derives every stream of
+stimulus, gaps and channel noise from it, so a run is repeated exactly by its
+seed. ``dv/dsc_tb/seeds.py`` holds the seeds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - ``make test``
+     - ``make test-slow``
+   * - unit benches: ``test_adapt``, ``test_cd_est``, ``test_coef``,
+       ``test_cpr``, ``test_cpr_bps``, ``test_demap``, ``test_fft``,
+       ``test_foe``, ``test_framer``, ``test_mimo``, ``test_mon``,
+       ``test_seq``, ``test_timing``, ``test_tone``, ``test_regs_ctrl``
+     - 1, 2, 3
+     - 4, 5, 6
+   * - top level: ``test_top_llr``, ``test_top_16qam``, ``test_top_cd``,
+       ``test_top_smoke``
+     - 1, 2
+     - 3
+   * - top level: ``test_regs_top``
+     - 1
+     - 2, 3
+   * - top level: ``test_top_seq`` (provisioned QPSK cases, loss of lock,
+       timeouts, soft reset, firmware commit)
+     - 1
+     - 2, and the sweep cases
+   * - top level: ``test_top_acq``, ``test_top_channel``, ``test_top_wiring``,
+       ``test_acq_smoke``
+     - the seed named in the case
+     - the full-size cases
+
+The top-level seeds beyond the second stay in ``make test-slow`` because each
+top-level case at 16/256 costs one to several minutes of simulation, and
+``make test`` has to stay within the CI budget. ``tb_regs`` keeps a stream
+per case, and a seed other than 1 moves every stream by 1,000 times the seed
+less one. A seed on which a test fails stays in the list as an expected
+failure with its reason and is listed among the known issues of the README.
+
+Coverage
+--------
+
+Every Verilator build of ``make test`` carries line, branch and user
+coverage (``--coverage-line --coverage-user``), apart from the full-size
+``dsc_top``, whose figure is not used. Each simulation writes its counts to a
+file of its own under ``build/coverage``, named from its build folder and a
+hash of its test module, cases and seed, and records the pytest test that
+started it in a ``.run`` file next to it. ``make test`` empties
+``build/coverage`` first. ``make coverage`` runs
+``scripts/coverage_report.py``, which merges the files with
+``verilator_coverage`` (``--write`` and ``--write-info``) and prints the lines
+and branches of every design file of ``rtl/`` and their totals, and then every
+cover point of the checkers with its hits and the first test that hit it. It
+fails when:
+
+- a run left a ``.run`` record without its data file;
+- a data file or a line of the merged lcov file does not parse;
+- no data file exists, or no point of ``rtl/`` was merged;
+- a design file of ``rtl/`` has no data from any run and no exclusion;
+- the lines or the branches of ``rtl/`` are below 90 % in total;
+- a ``cover property`` of ``rtl/sva`` was in no build or was never hit.
+
+A line is a line of a design file that ``verilator_coverage`` lists in its
+lcov output (``DA``), hit when its count is not zero. A branch is a branch
+point of the merged data: each arm of an ``if``, ``case`` or ``?:`` counts
+once. Code that no build elaborates (a generate branch of a parameter value
+that no test uses) has no points and does not count. The checkers under
+``rtl/sva`` and the harness under ``dv/tests/hdl`` are not design files and
+are not counted. Mutant runs set ``DSC_COVERAGE=0``, because a coverage
+build embeds the path of every source file, which differs for every mutant
+copy, and ccache could not share its objects between mutants.
+
+``dv/coverage_exclusions.tsv`` lists the lines and files left out of the
+figure, each with its reason, and the table below repeats them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File and lines
+     - Reason
+   * - none
+     - 
+
+COVERAGE_RESULTS
+
+Cover points
+------------
+
+Every corner case of the test plan is a named ``cover property`` in a bound
+checker, and ``make coverage`` fails while one of them has no hit in
+``make test``. A cover point is counted in every build that contains its
+checker, unit benches included.
+
+COVER_TABLE
 
 Mutants
 -------

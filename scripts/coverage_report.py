@@ -128,6 +128,7 @@ def main():
             continue
         record = path.with_suffix(".run")
         label = record.read_text().strip() if record.exists() else path.stem
+        label = label if len(label) <= 64 else label[:61] + "..."
         for fields, count in run_points:
             if fields["t"] == "user" and count > 0:
                 key = (Path(fields["f"]).name, fields.get("o", ""))
