@@ -170,7 +170,100 @@ checker, and ``make coverage`` fails while one of them has no hit in
 ``make test``. A cover point is counted in every build that contains its
 checker, unit benches included.
 
-COVER_TABLE
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 32 22
+
+   * - Cover point
+     - Checker
+     - Corner case
+     - Test that hits it
+   * - ``c_cma_singular_reseed``
+     - ``dsc_adapt_chk.sv``
+     - both outputs on one polarization, re-seeded by the determinant check
+       in CMA
+     - ``test_top_llr`` (``cma_singular_reseed``)
+   * - ``c_reseed_recovered``
+     - ``dsc_adapt_chk.sv``
+     - a later determinant check after the re-seed finds the metric at or
+       above the threshold, so both outputs are recovered
+     - ``test_top_llr`` (``cma_singular_reseed``)
+   * - ``c_slip_inside_word``
+     - ``dsc_cpr_slip_chk.sv``
+     - a quarter-turn slip whose step lies between two groups of one word
+     - ``test_cpr`` (``slips_on_boundaries``)
+   * - ``c_slip_between_words``
+     - ``dsc_cpr_slip_chk.sv``
+     - a slip whose step lies between two words (every group far)
+     - ``test_cpr`` (``slips_on_boundaries``)
+   * - ``c_slip_not_counted_twice``
+     - ``dsc_cpr_slip_chk.sv``
+     - a word still outside the band after a slip, not counted again
+     - ``test_cpr`` (``slips_on_boundaries``)
+   * - ``c_offset_edge_positive``, ``c_offset_edge_negative``
+     - ``dsc_foe_chk.sv``
+     - a frequency estimate within 4,096 of +98,304 or −98,304 (±3 GHz)
+     - ``test_top_llr`` (``frequency_offset_edge``)
+   * - ``c_timeout_coarse``, ``c_timeout_cd_set``, ``c_timeout_sweep``,
+       ``c_timeout_clock``, ``c_timeout_cma``, ``c_timeout_dd``,
+       ``c_timeout_carrier``
+     - ``dsc_ctrl_seq_chk.sv``
+     - every timed state of the sequencer left by its timeout
+     - ``test_seq`` (``timeout_in_every_state``); at the top level CLOCK and
+       SWEEP in ``test_top_seq_timeouts``, CMA in
+       ``test_top_seq_timeout_retry``
+   * - ``c_fallback_sweep_to_track``
+     - ``dsc_ctrl_seq_chk.sv``
+     - a provisioned CD on which the clock never locks (as with the wrong
+       sign) times out, the fallback sweeps, and the swept CD reaches
+       ``TRACK``
+     - ``test_seq`` (``provisioned_cd_falls_back_to_sweep``)
+   * - ``c_sweep_aborted``
+     - ``dsc_ctrl_seq_chk.sv``
+     - a started sweep left by a timeout, with ``sweep_abort``
+     - ``test_seq`` (``timeout_and_fallback``), ``test_top_seq_timeouts``
+   * - ``c_loss_of_lock``, ``c_reacquired_after_loss``
+     - ``dsc_ctrl_seq_chk.sv``
+     - loss of lock in ``TRACK`` and the next entry into ``TRACK``
+     - ``test_seq`` (``loss_of_lock``), ``test_top_seq_loss_of_lock``
+   * - ``c_loss_of_lock_interrupt``, ``c_timeout_interrupt``
+     - ``dsc_ctrl_chk.sv``
+     - ``irq`` raised by an enabled ``LOSS_OF_LOCK`` or ``SEQ_TIMEOUT``
+     - ``test_top_seq_loss_of_lock``, ``test_top_seq_timeouts``
+   * - ``c_hard_reset_in_traffic``, ``c_soft_reset_in_traffic``
+     - ``dsc_ctrl_chk.sv``
+     - ``rst`` or ``CTRL.SRST`` raised within 16 cycles of a root word
+     - ``test_regs_ctrl`` (``resets_in_mid_traffic``), ``test_top_llr``
+       (``hard_reset_in_traffic``, ``soft_reset_in_traffic``)
+   * - ``c_access_after_hard_reset``, ``c_access_after_soft_reset``
+     - ``dsc_ctrl_chk.sv``
+     - the setup cycle of an APB access in the first cycle after ``rst`` or
+       ``CTRL.SRST`` falls
+     - ``test_regs_ctrl`` (``resets_in_mid_traffic``,
+       ``soft_reset_access_rules``)
+   * - ``c_commit_meets_soft_reset``
+     - ``dsc_ctrl_chk.sv``
+     - the write that sets ``CTRL.SRST`` while a commit is pending or in
+       flight
+     - ``test_regs_ctrl`` (``soft_reset_commit_in_flight``)
+   * - ``c_shadow_write_meets_commit``, ``c_shadow_write_at_latch``
+     - ``dsc_ctrl_chk.sv``
+     - a shadow write while a commit is pending or in flight, and one in
+       the cycle that latches it
+     - ``test_regs_ctrl`` (``shadow_write_after_commit``)
+   * - ``c_mode_qpsk_to_16qam``, ``c_mode_16qam_to_qpsk``
+     - ``dsc_demap_chk.sv``
+     - the mode tag changes through a format commit, with a tick gap in the
+       block before; ``mode_changes_on_first_word`` asserts that the tag
+       changes only on the first word of a block
+     - ``test_top_16qam`` (``qpsk_16qam_round_trip``)
+
+The top-level case of a CD provisioned with the wrong sign is split in two.
+``test_top_channel.py::test_cd_sign`` shows that the wrong sign doubles the
+dispersion, and the sequencer bench shows the timeout and the fallback sweep
+to ``TRACK`` on a clock that never locks. No top-level run goes from a
+wrong-sign CD through the sweep to carrier lock, because a sweep at 16/256
+takes about 41,000 words.
 
 Mutants
 -------

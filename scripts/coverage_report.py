@@ -15,8 +15,24 @@ POINT = re.compile(r"^C '(.*)' (\d+)$")
 COVER = re.compile(r"^\s*(c_\w+)\s*:\s*\n?\s*cover\s+property", re.M)
 
 
+def function_lines(name, function):
+    """Line numbers of `function` in rtl file `name`, from its header to its endfunction."""
+    lines = (ROOT / name).read_text().splitlines()
+    header = re.compile(rf"^\s*function\b[^;]*\b{function}\s*;")
+    for start, line in enumerate(lines):
+        if header.match(line):
+            for end in range(start, len(lines)):
+                if lines[end].strip().startswith("endfunction"):
+                    return set(range(start + 1, end + 2))
+    raise SystemExit(f"exclusions: function {function} not found in {name}")
+
+
 def read_exclusions(path):
-    """Map each excluded file to its set of excluded lines, or to None where the whole file is left out."""
+    """Map each excluded file to its set of excluded lines, or to None where the whole file is left out.
+
+    The lines are `*` (the whole file), `function NAME,NAME` (the lines of those
+    functions) or line ranges such as `28-36,40`.
+    """
     excluded = {}
     for raw in path.read_text().splitlines():
         if not raw.strip() or raw.startswith("#"):
@@ -26,12 +42,16 @@ def read_exclusions(path):
             raise SystemExit(f"{path.name}: exclusion of {name} has no reason")
         if lines == "*":
             excluded[name] = None
+            continue
+        chosen = set()
+        if lines.startswith("function "):
+            for function in lines[len("function "):].split(","):
+                chosen |= function_lines(name, function.strip())
         else:
-            chosen = set()
             for part in lines.split(","):
                 low, _, high = part.partition("-")
                 chosen.update(range(int(low), int(high or low) + 1))
-            excluded[name] = (excluded.get(name) or set()) | chosen
+        excluded[name] = (excluded.get(name) or set()) | chosen
     return excluded
 
 
@@ -150,7 +170,10 @@ def main():
                 continue
             table[design][1] += 1
             table[design][0] += count > 0
+    # a branch arm is one source location of a branch point, taken when any
+    # parameterization of its module took it
     covers = defaultdict(int)
+    arms = defaultdict(int)
     for fields, count in points:
         design = design_file(fields["f"])
         if fields["t"] == "user":
@@ -160,6 +183,8 @@ def main():
             continue
         if design in excluded and (excluded[design] is None or int(fields["l"]) in excluded[design]):
             continue
+        arms[(design, int(fields["l"]), fields.get("n", ""), fields.get("o", ""))] += count
+    for (design, _, _, _), count in arms.items():
         table[design][3] += 1
         table[design][2] += count > 0
 
