@@ -160,6 +160,30 @@ figure, each with its reason, and the table below repeats them.
    * - none
      - 
 
+Coverage costs simulation time. Three unit tests were each run three times
+with and three times without coverage from a built model, and the CPU time
+of each run (pytest, cocotb and the simulation) was recorded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - With coverage
+     - Without
+   * - ``test_seq_16[1]``
+     - 2.2, 2.4 and 5.0 s
+     - 2.1, 2.1 and 2.3 s
+   * - ``test_demap_16[1]``
+     - 3.3, 3.4 and 4.0 s
+     - 3.1, 3.7 and 4.0 s
+   * - ``test_cpr_16[1]``
+     - 14.6, 16.0 and 17.2 s
+     - 12.9, 13.5 and 16.2 s
+
+The mean of ``test_cpr_16[1]``, the longest, rises by 12 %. The runs shared
+a heavily loaded machine, so the figures are rough, and the cost of coverage
+for the ``dsc_top`` build and its runs was not measured.
+
 COVERAGE_RESULTS
 
 Cover points
@@ -265,6 +289,14 @@ to ``TRACK`` on a clock that never locks. No top-level run goes from a
 wrong-sign CD through the sweep to carrier lock, because a sweep at 16/256
 takes about 41,000 words.
 
+Continuous integration
+----------------------
+
+``.ci/run`` runs ``make lint``, ``make elab``, ``make test``, ``make
+coverage``, ``make formal`` and ``make mutants`` in that order, every step
+even after a failure, and fails if any step failed. ``make coverage`` reads
+the data of the ``make test`` of the same run, so the tests run once.
+
 Mutants
 -------
 
@@ -289,19 +321,3 @@ way, M09 took 69 s in all, build included. ``scripts/mutants.py run
 The 30 mutants of the block are allocated across the units in
 ``dv/mutants/allocation.tsv``, half in control logic. A unit's share is drawn
 when its own tests first pass.
-
-Planned checks
---------------
-
-The following checks are not yet made at the top level.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Check
-     - Where
-   * - ``m_clk_step_valid`` asserted for exactly one cycle per step across
-       ADC gaps
-     - top level, once clock recovery is wired in
-   * - QPSK BER over AWGN against theory within its confidence interval
-     - top level and model

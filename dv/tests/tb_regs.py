@@ -703,6 +703,8 @@ async def interrupt(dut):
 
     # other events
     if MODE == "ctrl":
+        # every event enabled, so each one raises irq until its W1C
+        await bench.write("IRQ_ENABLE", regs.EVENT_MASK)
         for bit in (1, 2, 3, regs.EVT_SEQ_TIMEOUT, regs.EVT_LOSS_OF_LOCK):
             for delay in range(4):
                 await RisingEdge(dut.clk)
