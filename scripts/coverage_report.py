@@ -152,8 +152,8 @@ def main():
         for fields, count in run_points:
             if fields["t"] == "user" and count > 0:
                 key = (Path(fields["f"]).name, fields.get("o", ""))
-                if label not in hit_by[key]:
-                    hit_by[key].append(label)
+                if (path, label) not in hit_by[key]:
+                    hit_by[key].append((path, label))
     points = parse_points(merged)
     lines = parse_info(info)
     excluded = read_exclusions(args.exclusions)
@@ -223,7 +223,7 @@ def main():
                 print(f"{name:30} {checker.name:24} {'absent':>7}")
                 continue
             runs = hit_by.get(key, [])
-            print(f"{name:30} {checker.name:24} {covers[key]:>7} {len(runs):>5}  {runs[0] if runs else '-'}")
+            print(f"{name:30} {checker.name:24} {covers[key]:>7} {len(runs):>5}  {runs[0][1] if runs else '-'}")
             if covers[key] == 0:
                 problems.append(f"{checker.name}: {name} never hit")
 
