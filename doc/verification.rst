@@ -201,86 +201,97 @@ checker, unit benches included.
    * - Cover point
      - Checker
      - Corner case
-     - Test that hits it
+     - Runs of ``make test`` that hit it
    * - ``c_cma_singular_reseed``
      - ``dsc_adapt_chk.sv``
      - both outputs on one polarization, re-seeded by the determinant check
        in CMA
-     - ``test_top_llr`` (``cma_singular_reseed``)
+     - ``test_adapt_16`` (seeds 1 to 3), ``test_adapt_16_default_delay``
    * - ``c_reseed_recovered``
      - ``dsc_adapt_chk.sv``
      - a later determinant check after the re-seed finds the metric at or
        above the threshold, so both outputs are recovered
-     - ``test_top_llr`` (``cma_singular_reseed``)
+     - ``test_adapt_16`` (seeds 1 to 3), ``test_adapt_16_default_delay``
    * - ``c_slip_inside_word``
      - ``dsc_cpr_slip_chk.sv``
      - a quarter-turn slip whose step lies between two groups of one word
-     - ``test_cpr`` (``slips_on_boundaries``)
+     - ``test_cpr_16``, ``test_cpr_bps_16`` and
+       ``test_cpr_quarter_turn_counted_once``
    * - ``c_slip_between_words``
      - ``dsc_cpr_slip_chk.sv``
      - a slip whose step lies between two words (every group far)
-     - ``test_cpr`` (``slips_on_boundaries``)
+     - ``test_cpr_16``, ``test_cpr_bps_16``
    * - ``c_slip_not_counted_twice``
      - ``dsc_cpr_slip_chk.sv``
      - a word still outside the band after a slip, not counted again
-     - ``test_cpr`` (``slips_on_boundaries``)
+     - ``test_cpr_16``, ``test_cpr_bps_16`` and
+       ``test_cpr_quarter_turn_counted_once``
    * - ``c_offset_edge_positive``, ``c_offset_edge_negative``
      - ``dsc_foe_chk.sv``
      - a frequency estimate within 4,096 of +98,304 or −98,304 (±3 GHz)
-     - ``test_top_llr`` (``frequency_offset_edge``)
+     - ``test_foe_16`` (seeds 1 to 3)
    * - ``c_timeout_coarse``, ``c_timeout_cd_set``, ``c_timeout_sweep``,
        ``c_timeout_clock``, ``c_timeout_cma``, ``c_timeout_dd``,
        ``c_timeout_carrier``
      - ``dsc_ctrl_seq_chk.sv``
      - every timed state of the sequencer left by its timeout
-     - ``test_seq`` (``timeout_in_every_state``); at the top level CLOCK and
-       SWEEP in ``test_top_seq_timeouts``, CMA in
-       ``test_top_seq_timeout_retry``
+     - ``test_seq_16`` (seeds 1 to 3, ``timeout_in_every_state``),
+       ``test_seq_160``, ``test_seq_model_16``
    * - ``c_fallback_sweep_to_track``
      - ``dsc_ctrl_seq_chk.sv``
      - a provisioned CD on which the clock never locks (as with the wrong
        sign) times out, the fallback sweeps, and the swept CD reaches
        ``TRACK``
-     - ``test_seq`` (``provisioned_cd_falls_back_to_sweep``)
+     - ``test_seq_16`` (``provisioned_cd_falls_back_to_sweep``),
+       ``test_seq_160``, ``test_seq_model_16``
    * - ``c_sweep_aborted``
      - ``dsc_ctrl_seq_chk.sv``
      - a started sweep left by a timeout, with ``sweep_abort``
-     - ``test_seq`` (``timeout_and_fallback``), ``test_top_seq_timeouts``
+     - ``test_seq_16``, ``test_seq_160``, ``test_seq_model_16``
    * - ``c_loss_of_lock``, ``c_reacquired_after_loss``
      - ``dsc_ctrl_seq_chk.sv``
      - loss of lock in ``TRACK`` and the next entry into ``TRACK``
-     - ``test_seq`` (``loss_of_lock``), ``test_top_seq_loss_of_lock``
+     - ``test_seq_16`` (``loss_of_lock``), ``test_seq_160``
    * - ``c_loss_of_lock_interrupt``, ``c_timeout_interrupt``
      - ``dsc_ctrl_chk.sv``
      - ``irq`` raised by an enabled ``LOSS_OF_LOCK`` or ``SEQ_TIMEOUT``
-     - ``test_top_seq_loss_of_lock``, ``test_top_seq_timeouts``
+     - ``test_regs_ctrl`` (``interrupt``)
    * - ``c_hard_reset_in_traffic``, ``c_soft_reset_in_traffic``
      - ``dsc_ctrl_chk.sv``
      - ``rst`` or ``CTRL.SRST`` raised within 16 cycles of a root word
-     - ``test_regs_ctrl`` (``resets_in_mid_traffic``), ``test_top_llr``
-       (``hard_reset_in_traffic``, ``soft_reset_in_traffic``)
+     - ``test_regs_ctrl`` (seeds 1 to 3)
    * - ``c_access_after_hard_reset``, ``c_access_after_soft_reset``
      - ``dsc_ctrl_chk.sv``
      - the setup cycle of an APB access in the first cycle after ``rst`` or
        ``CTRL.SRST`` falls
-     - ``test_regs_ctrl`` (``resets_in_mid_traffic``,
-       ``soft_reset_access_rules``)
+     - ``test_regs_ctrl`` (seeds 1 to 3)
    * - ``c_commit_meets_soft_reset``
      - ``dsc_ctrl_chk.sv``
      - the write that sets ``CTRL.SRST`` while a commit is pending or in
        flight
-     - ``test_regs_ctrl`` (``soft_reset_commit_in_flight``)
-   * - ``c_shadow_write_meets_commit``, ``c_shadow_write_at_latch``
+     - ``test_regs_ctrl`` (seeds 1 to 3)
+   * - ``c_shadow_write_meets_commit``
      - ``dsc_ctrl_chk.sv``
-     - a shadow write while a commit is pending or in flight, and one in
-       the cycle that latches it
-     - ``test_regs_ctrl`` (``shadow_write_after_commit``)
+     - a shadow write while a commit is pending or in flight
+     - ``test_regs_ctrl`` (seeds 1 to 3)
+   * - ``c_shadow_write_at_latch``
+     - ``dsc_ctrl_chk.sv``
+     - a shadow write in the cycle that latches a commit
+     - ``test_regs_ctrl[2]`` only, once
    * - ``c_mode_qpsk_to_16qam``, ``c_mode_16qam_to_qpsk``
      - ``dsc_demap_chk.sv``
      - the mode tag changes through a format commit, with a tick gap in the
        block before; ``mode_changes_on_first_word`` asserts that the tag
        changes only on the first word of a block
-     - ``test_top_16qam`` (``qpsk_16qam_round_trip``)
+     - ``test_demap_16`` (seeds 1 to 3)
+
+Every corner case is also run at the top level, where the LLR words are
+compared with the model: ``cma_singular_reseed``, ``frequency_offset_edge``,
+``slip_differential``, ``hard_reset_in_traffic`` and
+``soft_reset_in_traffic`` of ``test_top_llr``, ``qpsk_16qam_round_trip`` of
+``test_top_16qam``, and the loss of lock, timeout, soft reset and firmware
+commit cases of ``test_top_seq``. The table names only the runs whose
+coverage data showed the hit.
 
 The top-level case of a CD provisioned with the wrong sign is split in two.
 ``test_top_channel.py::test_cd_sign`` shows that the wrong sign doubles the
