@@ -90,7 +90,8 @@ seed. ``dv/dsc_tb/seeds.py`` holds the seeds.
    * - unit benches: ``test_adapt``, ``test_cd_est``, ``test_coef``,
        ``test_cpr``, ``test_cpr_bps``, ``test_demap``, ``test_fft``,
        ``test_foe``, ``test_framer``, ``test_mimo``, ``test_mon``,
-       ``test_seq``, ``test_timing``, ``test_tone``, ``test_regs_ctrl``
+       ``test_seq``, ``test_seq_model``, ``test_mon_model``, ``test_timing``,
+       ``test_tone``, ``test_regs_ctrl``
      - 1, 2, 3
      - 4, 5, 6
    * - top level: ``test_top_llr``, ``test_top_16qam``, ``test_top_cd``,
@@ -115,6 +116,11 @@ top-level case at 16/256 costs one to several minutes of simulation, and
 per case, and a seed other than 1 moves every stream by 1,000 times the seed
 less one. A seed on which a test fails stays in the list as an expected
 failure with its reason and is listed among the known issues of the README.
+``back_to_back_slips`` of ``tb_cpr`` fails on seed 3 and runs apart as
+``test_cpr_16_known[3-back_to_back_slips]``: the stimulus of that seed makes
+the second staircase slip X and Y on the same word, so the bench sees one
+pair of slip events on consecutive ticks where it asks for two, while every
+output equals the model.
 
 Coverage
 --------

@@ -1,6 +1,7 @@
 import pytest
 
 from dsc_tb.runner import run
+from dsc_tb.seeds import seeds
 
 MATCHING = ["snr_and_evm_at_three_levels", "dgd_and_pdl_of_known_taps", "snapshot_while_taps_update",
             "counters_fields_and_resets"]
@@ -18,7 +19,7 @@ def run_mon_model(p, seed, testcase=MATCHING):
     )
 
 
-@pytest.mark.parametrize("seed", [1, 2])
+@pytest.mark.parametrize("seed", seeds())
 def test_mon_model_16(seed):
     run_mon_model(16, seed)
 

@@ -1,6 +1,7 @@
 import pytest
 
 from dsc_tb.runner import run
+from dsc_tb.seeds import seeds
 
 MATCHING = ["timeout_in_each_state", "reset_in_each_state", "firmware_commits_during_acquisition", "random_traffic",
             "fallback_from_each_state", "reset_in_idle"]
@@ -18,7 +19,7 @@ def run_seq_model(p, n, seed, testcase=MATCHING):
     )
 
 
-@pytest.mark.parametrize("seed", [1, 2])
+@pytest.mark.parametrize("seed", seeds())
 def test_seq_model_16(seed):
     run_seq_model(16, 256, seed)
 
