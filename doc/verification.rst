@@ -163,8 +163,25 @@ figure, each with its reason, and the table below repeats them.
 
    * - File and lines
      - Reason
-   * - none
-     - 
+   * - ``rtl/dsc_fft.v`` (``stage_kind``, ``stage_width``),
+       ``rtl/dsc_fft_row.v`` (``stage_radix``, ``stage_group``, ``bin_of``,
+       ``bin_order``), ``rtl/dsc_fft_row_stage.v``
+       (``stage_coefficients``), ``rtl/dsc_fft_twiddle.v``
+       (``lane_coefficients``), ``rtl/dsc_cd_framer.v`` (``row_start``,
+       ``row_done``, ``row_emit``, ``window_depth``, ``row_base``,
+       ``emit_phases``), ``rtl/dsc_ctrl.v`` (``cfg_mask``, ``cfg_reset``,
+       ``own_bits``, ``own_word``), ``rtl/include/dsc_cpr_bps_table.vh``
+       (``dsc_cpr_bps_fine``)
+     - constant functions that only parameters and generate loops call, so
+       they run during elaboration and never in simulation, although
+       Verilator gives their lines points
+   * - ``rtl/dsc_cpr_atan_table.v``, lines 28 to 36
+     - generated table entries 16 to 23 and the default, which no CORDIC
+       addresses because every instance runs at most 16 iterations
+   * - ``rtl/dsc_ifft.v``
+     - a wrapper that only instantiates ``dsc_fft`` with ``INVERSE`` set, so
+       it has no statement to count; the inverse transform is counted in
+       the files of ``dsc_fft``
 
 Coverage costs simulation time. Three unit tests were each run three times
 with and three times without coverage from a built model, and the CPU time
