@@ -1,5 +1,5 @@
 Verification
-=====
+============
 The block is verified against one transaction-level reference model,
 ``dv/dsc_model``, a bit-accurate NumPy model that works on whole words and
 knows nothing of cycles or gaps. The model, the floating-point chain and the
@@ -10,7 +10,7 @@ Every simulation runs on Verilator through cocotb, from random initial state
 (``--x-initial unique`` and ``+verilator+rand+reset+2``), with the bound
 checkers of ``rtl/sva`` compiled in (``--assert``). ``dv/dsc_tb/runner.py``
 builds each distinct configuration once and shares it among the tests that use
-it. Tests run on fixed seeds.
+it. Tests run on fixed seeds (see Seeds below).
 
 The runner compiles the model's hot code with ``-O1`` where Verilator's
 makefile uses ``-Os`` (``OPT_FAST``). On the ``dsc_top`` model at 16/256 one
@@ -80,6 +80,263 @@ with "top" in its file or test name) share one build per size, so
 the rest after all the unit tests. One worker then compiles ``dsc_top`` while
 the others run the unit tests.
 
+Seeds
+-----
+
+A random test takes its seed from ``DSC_SEED`` and derives every stream of
+stimulus, gaps and channel noise from it, so a run is repeated exactly by its
+seed. ``dv/dsc_tb/seeds.py`` holds the seeds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - ``make test``
+     - ``make test-slow``
+   * - unit benches: ``test_adapt``, ``test_cd_est``, ``test_coef``,
+       ``test_cpr``, ``test_cpr_bps``, ``test_demap``, ``test_fft``,
+       ``test_foe``, ``test_framer``, ``test_mimo``, ``test_mon``,
+       ``test_seq``, ``test_seq_model``, ``test_mon_model``, ``test_timing``,
+       ``test_tone``, ``test_regs_ctrl``
+     - 1, 2, 3
+     - 4, 5, 6
+   * - top level: ``test_top_llr``, ``test_top_16qam``, ``test_top_cd``,
+       ``test_top_smoke``
+     - 1, 2
+     - 3
+   * - top level: ``test_regs_top``
+     - 1
+     - 2, 3
+   * - top level: ``test_top_seq`` (provisioned QPSK cases, loss of lock,
+       timeouts, soft reset, firmware commit)
+     - 1
+     - 2, and the sweep cases
+   * - top level: ``test_top_acq``, ``test_top_channel``, ``test_top_wiring``,
+       ``test_acq_smoke``
+     - the seed named in the case
+     - the full-size cases
+
+The top-level seeds beyond the second stay in ``make test-slow`` because each
+top-level case at 16/256 costs one to several minutes of simulation, and
+``make test`` has to stay within the CI budget. ``tb_regs`` keeps a stream
+per case, and a seed other than 1 moves every stream by 1,000 times the seed
+less one. A seed on which a test fails stays in the list as an expected
+failure with its reason and is listed among the known issues of the README.
+``back_to_back_slips`` of ``tb_cpr`` fails on seed 3 and runs apart as
+``test_cpr_16_known[3-back_to_back_slips]``: the stimulus of that seed makes
+the second staircase slip X and Y on the same word, so the bench sees one
+pair of slip events on consecutive ticks where it asks for two, while every
+output equals the model.
+
+Coverage
+--------
+
+Every Verilator build of ``make test`` carries line, branch and user
+coverage (``--coverage-line --coverage-user``), apart from the full-size
+``dsc_top``, whose figure is not used. Each simulation writes its counts to a
+file of its own under ``build/coverage``, named from its build folder and a
+hash of its test module, cases and seed, and records the pytest test that
+started it in a ``.run`` file next to it. ``make test`` empties
+``build/coverage`` first. ``make coverage`` runs
+``scripts/coverage_report.py``, which merges the files with
+``verilator_coverage`` (``--write`` and ``--write-info``) and prints the lines
+and branches of every design file of ``rtl/`` and their totals, and then every
+cover point of the checkers with its hits and the first test that hit it. It
+fails when:
+
+- a run left a ``.run`` record without its data file;
+- a data file or a line of the merged lcov file does not parse;
+- no data file exists, or no point of ``rtl/`` was merged;
+- a design file of ``rtl/`` has no data from any run and no exclusion;
+- the lines or the branches of ``rtl/`` are below 90 % in total;
+- a ``cover property`` of ``rtl/sva`` was in no build or was never hit.
+
+A line is a line of a design file that ``verilator_coverage`` lists in its
+lcov output (``DA``), hit when its count is not zero. A branch is a branch
+point of the merged data: each arm of an ``if``, ``case`` or ``?:`` counts
+once. Code that no build elaborates (a generate branch of a parameter value
+that no test uses) has no points and does not count. The checkers under
+``rtl/sva`` and the harness under ``dv/tests/hdl`` are not design files and
+are not counted. Mutant runs set ``DSC_COVERAGE=0``, because a coverage
+build embeds the path of every source file, which differs for every mutant
+copy, and ccache could not share its objects between mutants.
+
+``dv/coverage_exclusions.tsv`` lists the lines and files left out of the
+figure, each with its reason, and the table below repeats them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File and lines
+     - Reason
+   * - ``rtl/dsc_fft.v`` (``stage_kind``, ``stage_width``),
+       ``rtl/dsc_fft_row.v`` (``stage_radix``, ``stage_group``, ``bin_of``,
+       ``bin_order``), ``rtl/dsc_fft_row_stage.v``
+       (``stage_coefficients``), ``rtl/dsc_fft_twiddle.v``
+       (``lane_coefficients``), ``rtl/dsc_cd_framer.v`` (``row_start``,
+       ``row_done``, ``row_emit``, ``window_depth``, ``row_base``,
+       ``emit_phases``), ``rtl/dsc_ctrl.v`` (``cfg_mask``, ``cfg_reset``,
+       ``own_bits``, ``own_word``), ``rtl/include/dsc_cpr_bps_table.vh``
+       (``dsc_cpr_bps_fine``)
+     - constant functions that only parameters and generate loops call, so
+       they run during elaboration and never in simulation, although
+       Verilator gives their lines points
+   * - ``rtl/dsc_cpr_atan_table.v``, lines 28 to 36
+     - generated table entries 16 to 23 and the default, which no CORDIC
+       addresses because every instance runs at most 16 iterations
+   * - ``rtl/dsc_ifft.v``
+     - a wrapper that only instantiates ``dsc_fft`` with ``INVERSE`` set, so
+       it has no statement to count; the inverse transform is counted in
+       the files of ``dsc_fft``
+
+Coverage costs simulation time. Three unit tests were each run three times
+with and three times without coverage from a built model, and the CPU time
+of each run (pytest, cocotb and the simulation) was recorded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - With coverage
+     - Without
+   * - ``test_seq_16[1]``
+     - 2.2, 2.4 and 5.0 s
+     - 2.1, 2.1 and 2.3 s
+   * - ``test_demap_16[1]``
+     - 3.3, 3.4 and 4.0 s
+     - 3.1, 3.7 and 4.0 s
+   * - ``test_cpr_16[1]``
+     - 14.6, 16.0 and 17.2 s
+     - 12.9, 13.5 and 16.2 s
+
+The mean of ``test_cpr_16[1]``, the longest, rises by 12 %. The runs shared
+a heavily loaded machine, so the figures are rough, and the cost of coverage
+for the ``dsc_top`` build and its runs was not measured.
+
+COVERAGE_RESULTS
+
+Cover points
+------------
+
+Every corner case of the test plan is a named ``cover property`` in a bound
+checker, and ``make coverage`` fails while one of them has no hit in
+``make test``. A cover point is counted in every build that contains its
+checker, unit benches included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 32 22
+
+   * - Cover point
+     - Checker
+     - Corner case
+     - Runs of ``make test`` that hit it
+   * - ``c_cma_singular_reseed``
+     - ``dsc_adapt_chk.sv``
+     - both outputs on one polarization, re-seeded by the determinant check
+       in CMA
+     - ``test_adapt_16`` (seeds 1 to 3), ``test_adapt_16_default_delay``
+   * - ``c_reseed_recovered``
+     - ``dsc_adapt_chk.sv``
+     - a later determinant check after the re-seed finds the metric at or
+       above the threshold, so both outputs are recovered
+     - ``test_adapt_16`` (seeds 1 to 3), ``test_adapt_16_default_delay``
+   * - ``c_slip_inside_word``
+     - ``dsc_cpr_slip_chk.sv``
+     - a quarter-turn slip whose step lies between two groups of one word
+     - ``test_cpr_16``, ``test_cpr_bps_16`` and
+       ``test_cpr_quarter_turn_counted_once``
+   * - ``c_slip_between_words``
+     - ``dsc_cpr_slip_chk.sv``
+     - a slip whose step lies between two words (every group far)
+     - ``test_cpr_16``, ``test_cpr_bps_16``
+   * - ``c_slip_not_counted_twice``
+     - ``dsc_cpr_slip_chk.sv``
+     - a word still outside the band after a slip, not counted again
+     - ``test_cpr_16``, ``test_cpr_bps_16`` and
+       ``test_cpr_quarter_turn_counted_once``
+   * - ``c_offset_edge_positive``, ``c_offset_edge_negative``
+     - ``dsc_foe_chk.sv``
+     - a frequency estimate within 4,096 of +98,304 or −98,304 (±3 GHz)
+     - ``test_foe_16`` (seeds 1 to 3)
+   * - ``c_timeout_coarse``, ``c_timeout_cd_set``, ``c_timeout_sweep``,
+       ``c_timeout_clock``, ``c_timeout_cma``, ``c_timeout_dd``,
+       ``c_timeout_carrier``
+     - ``dsc_ctrl_seq_chk.sv``
+     - every timed state of the sequencer left by its timeout
+     - ``test_seq_16`` (seeds 1 to 3, ``timeout_in_every_state``),
+       ``test_seq_160``, ``test_seq_model_16``
+   * - ``c_fallback_sweep_to_track``
+     - ``dsc_ctrl_seq_chk.sv``
+     - a provisioned CD on which the clock never locks (as with the wrong
+       sign) times out, the fallback sweeps, and the swept CD reaches
+       ``TRACK``
+     - ``test_seq_16`` (``provisioned_cd_falls_back_to_sweep``),
+       ``test_seq_160``, ``test_seq_model_16``
+   * - ``c_sweep_aborted``
+     - ``dsc_ctrl_seq_chk.sv``
+     - a started sweep left by a timeout, with ``sweep_abort``
+     - ``test_seq_16``, ``test_seq_160``, ``test_seq_model_16``
+   * - ``c_loss_of_lock``, ``c_reacquired_after_loss``
+     - ``dsc_ctrl_seq_chk.sv``
+     - loss of lock in ``TRACK`` and the next entry into ``TRACK``
+     - ``test_seq_16`` (``loss_of_lock``), ``test_seq_160``
+   * - ``c_loss_of_lock_interrupt``, ``c_timeout_interrupt``
+     - ``dsc_ctrl_chk.sv``
+     - ``irq`` raised by an enabled ``LOSS_OF_LOCK`` or ``SEQ_TIMEOUT``
+     - ``test_regs_ctrl`` (``interrupt``)
+   * - ``c_hard_reset_in_traffic``, ``c_soft_reset_in_traffic``
+     - ``dsc_ctrl_chk.sv``
+     - ``rst`` or ``CTRL.SRST`` raised within 16 cycles of a root word
+     - ``test_regs_ctrl`` (seeds 1 to 3)
+   * - ``c_access_after_hard_reset``, ``c_access_after_soft_reset``
+     - ``dsc_ctrl_chk.sv``
+     - the setup cycle of an APB access in the first cycle after ``rst`` or
+       ``CTRL.SRST`` falls
+     - ``test_regs_ctrl`` (seeds 1 to 3)
+   * - ``c_commit_meets_soft_reset``
+     - ``dsc_ctrl_chk.sv``
+     - the write that sets ``CTRL.SRST`` while a commit is pending or in
+       flight
+     - ``test_regs_ctrl`` (seeds 1 to 3)
+   * - ``c_shadow_write_meets_commit``
+     - ``dsc_ctrl_chk.sv``
+     - a shadow write while a commit is pending or in flight
+     - ``test_regs_ctrl`` (seeds 1 to 3)
+   * - ``c_shadow_write_at_latch``
+     - ``dsc_ctrl_chk.sv``
+     - a shadow write in the cycle that latches a commit
+     - ``test_regs_ctrl[2]`` only, once
+   * - ``c_mode_qpsk_to_16qam``, ``c_mode_16qam_to_qpsk``
+     - ``dsc_demap_chk.sv``
+     - the mode tag changes through a format commit, with a tick gap in the
+       block before; ``mode_changes_on_first_word`` asserts that the tag
+       changes only on the first word of a block
+     - ``test_demap_16`` (seeds 1 to 3)
+
+Every corner case is also run at the top level, where the LLR words are
+compared with the model: ``cma_singular_reseed``, ``frequency_offset_edge``,
+``slip_differential``, ``hard_reset_in_traffic`` and
+``soft_reset_in_traffic`` of ``test_top_llr``, ``qpsk_16qam_round_trip`` of
+``test_top_16qam``, and the loss of lock, timeout, soft reset and firmware
+commit cases of ``test_top_seq``. The table names only the runs whose
+coverage data showed the hit.
+
+The top-level case of a CD provisioned with the wrong sign is split in two.
+``test_top_channel.py::test_cd_sign`` shows that the wrong sign doubles the
+dispersion, and the sequencer bench shows the timeout and the fallback sweep
+to ``TRACK`` on a clock that never locks. No top-level run goes from a
+wrong-sign CD through the sweep to carrier lock, because a sweep at 16/256
+takes about 41,000 words.
+
+Continuous integration
+----------------------
+
+``.ci/run`` runs ``make lint``, ``make elab``, ``make test``, ``make
+coverage``, ``make formal`` and ``make mutants`` in that order, every step
+even after a failure, and fails if any step failed. ``make coverage`` reads
+the data of the ``make test`` of the same run, so the tests run once.
+
 Mutants
 -------
 
@@ -104,19 +361,3 @@ way, M09 took 69 s in all, build included. ``scripts/mutants.py run
 The 30 mutants of the block are allocated across the units in
 ``dv/mutants/allocation.tsv``, half in control logic. A unit's share is drawn
 when its own tests first pass.
-
-Planned checks
---------------
-
-The following checks are not yet made at the top level.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Check
-     - Where
-   * - ``m_clk_step_valid`` asserted for exactly one cycle per step across
-       ADC gaps
-     - top level, once clock recovery is wired in
-   * - QPSK BER over AWGN against theory within its confidence interval
-     - top level and model
