@@ -10,7 +10,7 @@ size_n = $(word 2,$(subst _, ,$(1)))
 
 TOP_SOURCES = $(shell $(PYTHON) scripts/filelist.py dsc_top)
 
-.PHONY: all lint lint-verilator lint-slang elab test test-slow formal width-study targets-16qam targets-slips targets-acq chain-loss mutants synth synth-units clean
+.PHONY: all lint lint-verilator lint-slang elab test test-slow formal width-study targets-16qam targets-slips targets-acq chain-loss mutants synth synth-units pnr pnr-units clean
 
 all: lint elab test
 
@@ -152,6 +152,47 @@ synth-%:
 	DSC_UNIT=$$top DSC_LIBS="$$libs" DSC_REPORT=$$work/timing.txt \
 	  DSC_NETLIST=$$work/results/asap7/$$top/base/1_2_yosys.v \
 	  sta -no_init -exit syn/sta.tcl > $$work/paths.txt 2>&1 || { tail -20 $$work/paths.txt; exit 1; }
+
+# layout per unit at the reduced size, at most PNR_JOBS flow runs at once
+PNR_JOBS ?= 2
+PNR_CORES ?= 2
+# virtual memory per layout run in KiB
+PNR_MEMORY_KB ?= 10000000
+UNITS ?= $(shell awk -F'\t' '!/^\#/ && NF {print $$1}' syn/pnr_units.tsv)
+
+# every unit is run even after a failure, so the table lists what is missing
+pnr:
+	@status=0; \
+	$(MAKE) -k -j$(PNR_JOBS) pnr-units || status=1; \
+	$(PYTHON) scripts/pnr_report.py syn/pnr_units.tsv $(BUILD)/pnr --units $(UNITS) || status=1; \
+	exit $$status
+
+pnr-units: $(addprefix pnr-,$(UNITS))
+
+pnr-%:
+	@set -eo pipefail; \
+	row=$$(awk -F'\t' -v unit=$* '$$1 == unit' syn/pnr_units.tsv); \
+	test -n "$$row" || { echo "unit $* is not in syn/pnr_units.tsv"; exit 1; }; \
+	top=$$(cut -f2 <<< "$$row"); \
+	list=$$(cut -f3 <<< "$$row"); \
+	params=$$(cut -f4 <<< "$$row" | sed 's/^-$$//' | tr ',=' '  '); \
+	files=$$($(PYTHON) scripts/filelist.py $$list | sed 's|^|$(CURDIR)/|' | tr '\n' ' '); \
+	work=$(CURDIR)/$(BUILD)/pnr/$*; \
+	rm -rf $$work; \
+	mkdir -p $$work; \
+	echo "pnr $* ($$top $$params) started $$(date -u +%H:%M)"; \
+	export TMPDIR=/tmp DESIGN_NAME=$$top; \
+	ulimit -v $(PNR_MEMORY_KB); \
+	flow="$(FLOW) WORK_HOME=$$work DSC_UNIT=$$top NUM_CORES=$(PNR_CORES)"; \
+	/usr/bin/time -v -o $$work/usage.txt nice -n 10 $$flow DSC_FILES="$$files" DSC_PARAMS="$$params" \
+	  finish > $$work/flow.log 2>&1 || { tail -20 $$work/flow.log; echo "pnr $* failed"; exit 1; }; \
+	wc_libs=$$($$flow print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'); \
+	bc_libs=$$($$flow print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p'); \
+	DSC_WC_LIBS="$$wc_libs" DSC_BC_LIBS="$$bc_libs" DSC_REPORT=$$work/signoff.txt \
+	  DSC_RESULTS=$$work/results/asap7/$$top/base \
+	  nice -n 10 openroad -no_init -threads $(PNR_CORES) -exit syn/pnr_sta.tcl > $$work/paths.txt 2>&1 || \
+	  { tail -20 $$work/paths.txt; exit 1; }; \
+	echo "pnr $* finished $$(date -u +%H:%M)"
 
 clean:
 	rm -rf $(BUILD)
