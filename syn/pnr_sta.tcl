@@ -29,12 +29,13 @@ foreach net [[ord::get_db_block] getNets] {
 }
 
 set report [open $::env(DSC_REPORT) w]
-puts $report "unit [get_name [current_design]]"
+puts $report "unit [[ord::get_db_block] getName]"
 foreach corner {WC BC} {
   foreach {check min_max} {setup max hold min} {
-    set slack [sta::worst_slack_corner [sta::find_corner $corner] $min_max]
+    set scene [sta::find_scene $corner]
+    set slack [sta::worst_slack_scene $scene $min_max]
     puts $report "${corner}_${check}_worst_slack_ps [sta::format_time $slack 1]"
-    set tns [sta::total_negative_slack_corner_cmd [sta::find_corner $corner] $min_max]
+    set tns [sta::total_negative_slack_scene_cmd $scene $min_max]
     puts $report "${corner}_${check}_total_negative_slack_ps [sta::format_time $tns 1]"
   }
 }
@@ -42,6 +43,6 @@ puts $report "unrouted_nets $unrouted"
 close $report
 
 foreach corner {WC BC} {
-  report_checks -corner $corner -path_delay max -group_path_count 5 -digits 1
-  report_checks -corner $corner -path_delay min -group_path_count 5 -digits 1
+  report_checks -scenes $corner -path_delay max -group_path_count 5 -digits 1
+  report_checks -scenes $corner -path_delay min -group_path_count 5 -digits 1
 }
