@@ -10,7 +10,7 @@ size_n = $(word 2,$(subst _, ,$(1)))
 
 TOP_SOURCES = $(shell $(PYTHON) scripts/filelist.py dsc_top)
 
-.PHONY: all lint lint-verilator lint-slang elab test test-slow formal width-study targets-16qam targets-slips targets-acq chain-loss mutants synth synth-units pnr pnr-units clean
+.PHONY: all lint lint-verilator lint-slang elab test test-slow formal width-study targets-16qam targets-slips targets-acq chain-loss mutants synth synth-units pnr pnr-units gate gate-synth gate-reset gate-llr clean
 
 all: lint elab test
 
@@ -193,6 +193,39 @@ pnr-%:
 	  nice -n 10 openroad -no_init -threads $(PNR_CORES) -exit syn/pnr_sta.tcl > $$work/paths.txt 2>&1 || \
 	  { tail -20 $$work/paths.txt; exit 1; }; \
 	echo "pnr $* finished $$(date -u +%H:%M)"
+
+# gate level at the reduced size, outside CI; GATE_TOP=dsc_ctrl checks one unit
+GATE_TOP ?= dsc_top
+GATE_PARAMS ?= P=16,N=256
+GATE_OUTPUTS ?= m_llr_valid,m_llr_mode,m_clk_step_valid,m_clk_step_dir,s_apb_pready,s_apb_pslverr,irq
+GATE_MEMORY_KB ?= 12000000
+GATE_WORK := $(CURDIR)/$(BUILD)/gate/$(GATE_TOP)
+GATE_NETLIST := $(GATE_WORK)/results/asap7/$(GATE_TOP)/base/1_2_yosys.v
+CELL_MODELS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+
+gate: gate-reset gate-llr
+
+gate-synth:
+	@set -eo pipefail; \
+	files=$$($(PYTHON) scripts/filelist.py $(GATE_TOP) | sed 's|^|$(CURDIR)/|' | tr '\n' ' '); \
+	rm -rf $(GATE_WORK); \
+	mkdir -p $(GATE_WORK); \
+	echo "synth $(GATE_TOP) $(GATE_PARAMS) started $$(date -u +%H:%M)"; \
+	export TMPDIR=/tmp DESIGN_NAME=$(GATE_TOP); \
+	ulimit -v $(GATE_MEMORY_KB); \
+	/usr/bin/time -v -o $(GATE_WORK)/usage.txt nice -n 10 \
+	  $(FLOW) WORK_HOME=$(GATE_WORK) DSC_UNIT=$(GATE_TOP) DSC_FILES="$$files" \
+	  DSC_PARAMS="$$(tr ',=' '  ' <<< '$(GATE_PARAMS)')" \
+	  synth > $(GATE_WORK)/flow.log 2>&1 || { tail -20 $(GATE_WORK)/flow.log; exit 1; }; \
+	grep -E "Elapsed|Maximum resident" $(GATE_WORK)/usage.txt
+
+gate-reset:
+	$(PYTHON) scripts/gate_sim.py reset --top $(GATE_TOP) --outputs $(GATE_OUTPUTS) \
+	  --netlist $(GATE_NETLIST) --cells $(CELL_MODELS) --build $(GATE_WORK)/reset
+
+gate-llr:
+	$(PYTHON) scripts/gate_sim.py llr --top $(GATE_TOP) \
+	  --netlist $(GATE_NETLIST) --cells $(CELL_MODELS) --build $(GATE_WORK)/llr
 
 clean:
 	rm -rf $(BUILD)

@@ -103,15 +103,18 @@ def run(
     random_init=True,
     assertions=True,
     build_args=(),
+    sources=None,
 ):
     """Build `toplevel` and run `test_module` on it in build/<build_name>.
+
+    `sources` replaces the file list, as for a netlist and its cell models.
 
     Tests that ask for the same sources, parameters and options share one
     build under build/sim/, taken under a file lock so parallel workers wait
     for it instead of compiling it twice.
     """
     test_dir = BUILD / build_name
-    sources = read_filelist(filelist)
+    sources = read_filelist(filelist) if sources is None else [str(s) for s in sources]
     if assertions:
         sources = with_checkers(sources)
     else:

@@ -1,0 +1,140 @@
+Layout and gate level
+=====================
+
+``make pnr`` lays out the units of the reduced size (P = 16, N = 256) with
+the stock OpenROAD flow on ASAP7, from the config and SDC that ``make synth``
+uses (``syn/config.mk``, ``syn/constraint.sdc``). The reduced size is several
+million cells, far past the 40,000 cells that one layout run can take on the
+machine, so it is never laid out whole. Each unit is laid out on its own, and
+a unit still past 40,000 cells is laid out as the structure it repeats.
+``syn/pnr_units.tsv`` lists every run with its top module, file list,
+parameters, scope and the number of copies the reduced size holds.
+``make pnr UNITS="dsc_ctrl_seq dsc_tick"`` runs a subset.
+
+Flow
+----
+
+Each run goes through the flow's ``finish`` target in ``build/pnr/<unit>``:
+synthesis as in ``make synth``, floorplan at 50 % utilization, placement at
+a density of 0.60, clock tree, global and detailed routing, fill and the
+final extraction. Setup and hold are repaired by the flow at both corners.
+After the flow, ``syn/pnr_sta.tcl`` reads the final database, its SDC and
+the extracted parasitics into OpenSTA with the slow (``WC``, SS libraries,
+0.63 V, 100 °C) and fast (``BC``, FF libraries, 0.77 V, 25 °C) corners, and
+writes the worst setup and hold slack at each corner and the count of
+signal nets that have no wire. ``scripts/pnr_report.py`` collects these with
+the cell count and area of the final report and the router's DRC and
+antenna counts into ``build/pnr/summary.rst``.
+
+At most ``PNR_JOBS`` runs (2) go at once, each with ``PNR_CORES`` threads
+(2) and under ``nice``. Each run is limited to ``PNR_MEMORY_KB`` of virtual
+memory (about 10 GB), so a run that outgrows the machine fails instead of
+swapping it.
+
+``make pnr`` fails if a run fails or leaves a report missing or unreadable,
+or if any unit has a negative setup or hold slack at either corner, a DRC
+or antenna violation after detailed routing, or an unrouted net.
+
+Constraints
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - clock ``clk``
+     - 2,500 ps (400 MHz), propagated after the clock tree
+   * - input delay, maximum / minimum
+     - 500 ps / 0 ps on every input but ``clk``
+   * - output delay, maximum / minimum
+     - 500 ps / 0 ps on every output
+   * - reference of the port delays
+     - clock pin of one register of the unit
+   * - corners
+     - ``WC`` and ``BC``, setup and hold at both
+   * - exceptions
+     - none
+
+Every port of a unit faces a register of a neighbouring unit that is
+clocked from the same tree. The port delays are therefore given from the
+clock pin of one of the unit's own registers (``-reference_pin``), so they
+include the insertion delay of the propagated clock. Given from the ideal
+edge, a 0 ps minimum input delay made every input register miss hold by the
+insertion delay (123 ps in ``dsc_ctrl_seq``), and the flow stopped at its
+buffer limit after 836 hold buffers. Before the clock tree the reference pin
+has no latency, so ``make synth`` is unchanged. A unit without registers
+(``dsc_foe_sin``, ``dsc_adapt_sincos``) has a virtual clock, and its ports
+are timed from the ideal edge, which leaves 1,500 ps from input to output.
+
+The SDC sets no false path. The reset ports are timed like every other
+input, because the flow buffers them in placement.
+
+Slices
+------
+
+A unit of the reduced size that is under 40,000 cells is laid out whole, at
+the parameters it has inside ``dsc_top`` at 16/256. The others are laid
+out as the part they repeat:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Laid out as
+     - Left out of the layout
+   * - ``dsc_frontend``
+     - ``dsc_fe_dc``, ``dsc_fe_stat``, ``dsc_fe_agc``, ``dsc_fe_window``
+       whole; ``dsc_fe_skew`` as 4 of the 16 samples of one lane,
+       ``dsc_fe_iq`` and ``dsc_fe_gain`` as 8 of the 16 samples of one
+       polarization
+     - register fields and lane wiring of ``dsc_frontend``
+   * - ``dsc_cd``
+     - ``dsc_cd_framer``, ``dsc_cd_deframer`` and ``dsc_cd_coef`` whole;
+       ``dsc_fft`` and ``dsc_ifft`` as 16-point transforms (2 of 32 lanes);
+       ``dsc_cd_hmul`` as 8 of 32 lanes
+     - the two radix stages that a 256-point transform has beyond a
+       16-point one, and the control of ``dsc_cd``
+   * - ``dsc_mimo``
+     - ``dsc_mimo_fir`` with 4 of its 15 taps
+     - the final sum over four partial sums (a 4-tap filter has one), the
+       shared pre-added windows
+   * - ``dsc_adapt``
+     - ``dsc_adapt_err``, ``dsc_adapt_sing``, ``dsc_adapt_sincos`` whole;
+       ``dsc_adapt_grad`` as one of 60 tap gradients
+     - windows, tap bank and tap update of ``dsc_adapt``
+   * - ``dsc_foe``
+     - ``dsc_foe_est`` and ``dsc_foe_angle`` whole; ``dsc_foe_rotate`` and
+       ``dsc_foe_sin`` as one position
+     - NCO of ``dsc_foe``
+   * - ``dsc_cpr``
+     - ``dsc_cpr_gain``, ``dsc_cpr_unwrap``, ``dsc_cpr_slip`` whole;
+       ``dsc_cpr_vv`` as 4 of 8 symbols of one polarization; the phase
+       search as one coarse trial (``dsc_cpr_bps_trial``), one coarse minimum
+       (``dsc_cpr_bps_min``) and one fine rotation (``dsc_cpr_bps_rot``)
+     - the window sums, fine trials and line registers of
+       ``dsc_cpr_bps`` (one symbol of it does not build, and 8 symbols are
+       about 500,000 cells)
+   * - ``dsc_demap``
+     - ``dsc_demap_sym`` as one of 16 symbols
+     - symbol wiring
+   * - ``dsc_tick``, ``dsc_ctrl``, ``dsc_ctrl_seq``, ``dsc_timing``,
+       ``dsc_cd_est``, ``dsc_monitor``, ``dsc_tone``
+     - whole
+     -
+
+The paths inside a slice are those of every copy. A register that drives
+every copy (a broadcast tap, level or phase) drives one copy in the slice,
+so its buffering at the full fan-out is not laid out. Paths between units,
+and between a slice and the logic of its parent, meet the 500 ps port budget
+on each side instead of a routed wire.
+
+Results
+-------
+
+RESULTS
+
+Gate level
+----------
+
+GATE
