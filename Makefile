@@ -10,7 +10,7 @@ size_n = $(word 2,$(subst _, ,$(1)))
 
 TOP_SOURCES = $(shell $(PYTHON) scripts/filelist.py dsc_top)
 
-.PHONY: all lint lint-verilator lint-slang elab test test-slow formal width-study targets-16qam targets-slips targets-acq chain-loss mutants synth synth-units pnr pnr-units gate gate-synth gate-reset gate-llr clean
+.PHONY: all lint lint-verilator lint-slang elab test test-slow formal width-study targets-16qam targets-slips targets-acq chain-loss mutants synth synth-units pnr pnr-units gate gate-synth gate-reset gate-llr gate-bench clean
 
 all: lint elab test
 
@@ -198,6 +198,9 @@ pnr-%:
 GATE_TOP ?= dsc_top
 GATE_PARAMS ?= P=16,N=256
 GATE_OUTPUTS ?= m_llr_valid,m_llr_mode,m_clk_step_valid,m_clk_step_dir,s_apb_pready,s_apb_pslverr,irq
+GATE_HIGH ?=
+GATE_BENCH ?=
+GATE_ENV ?= DSC_P=16 DSC_N=256 DSC_SEED=1
 GATE_MEMORY_KB ?= 12000000
 GATE_WORK := $(CURDIR)/$(BUILD)/gate/$(GATE_TOP)
 GATE_NETLIST := $(GATE_WORK)/results/asap7/$(GATE_TOP)/base/1_2_yosys.v
@@ -220,12 +223,17 @@ gate-synth:
 	grep -E "Elapsed|Maximum resident" $(GATE_WORK)/usage.txt
 
 gate-reset:
-	$(PYTHON) scripts/gate_sim.py reset --top $(GATE_TOP) --outputs $(GATE_OUTPUTS) \
+	$(PYTHON) scripts/gate_sim.py reset --top $(GATE_TOP) --outputs $(GATE_OUTPUTS) --high "$(GATE_HIGH)" \
 	  --netlist $(GATE_NETLIST) --cells $(CELL_MODELS) --build $(GATE_WORK)/reset
 
 gate-llr:
 	$(PYTHON) scripts/gate_sim.py llr --top $(GATE_TOP) \
 	  --netlist $(GATE_NETLIST) --cells $(CELL_MODELS) --build $(GATE_WORK)/llr
+
+# a unit's own bench on its netlist, for example GATE_TOP=dsc_demap GATE_BENCH=tb_demap
+gate-bench:
+	$(PYTHON) scripts/gate_sim.py bench --top $(GATE_TOP) --bench $(GATE_BENCH) \
+	  --env $(GATE_ENV) --netlist $(GATE_NETLIST) --cells $(CELL_MODELS) --build $(GATE_WORK)/bench
 
 clean:
 	rm -rf $(BUILD)

@@ -3,6 +3,7 @@
 
 reset: Icarus from unknown state, every listed control output known after reset.
 llr: Verilator, one QPSK LLR case of tb_top_llr on dsc_top word-exact against the model.
+bench: Verilator, a unit's own cocotb bench on the unit's netlist.
 """
 
 import argparse
@@ -52,6 +53,9 @@ def run_reset(args):
     runner = get_runner("icarus")
     files = sources(args.netlist, args.cells)
     inputs = top_inputs(args.netlist, args.top)
+    unknown = [name for name in args.high.split(",") if name and name not in inputs]
+    if unknown:
+        raise SystemExit(f"not inputs of {args.top}: {' '.join(unknown)}")
     start = time.monotonic()
     runner.build(
         sources=files,
@@ -70,6 +74,7 @@ def run_reset(args):
             "PYTHONPATH": f"{ROOT / 'dv'}:{ROOT / 'dv' / 'tests'}",
             "DSC_QUIET_INPUTS": ",".join(inputs),
             "DSC_CONTROL_OUTPUTS": args.outputs,
+            "DSC_HIGH_INPUTS": args.high,
         },
     )
     done = time.monotonic()
@@ -113,11 +118,38 @@ def run_llr(args):
     return 0
 
 
+def run_bench(args):
+    from dsc_tb import runner
+
+    if not args.bench:
+        raise SystemExit("no bench given")
+    runner.BUILD = args.build.resolve()
+    env = dict(item.split("=", 1) for item in args.env)
+    start = time.monotonic()
+    runner.run(
+        args.top,
+        args.top,
+        args.bench,
+        f"{args.bench}_gate",
+        sources=sources(args.netlist, args.cells),
+        assertions=False,
+        extra_env=env,
+        build_args=["-Wno-lint", "-Wno-style"],
+    )
+    print(f"verilator build and run {time.monotonic() - start:.0f} s, "
+          f"peak memory {child_usage():.1f} GB")
+    print(f"{args.bench} passed on the {args.top} netlist")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("mode", choices=("reset", "llr"))
+    parser.add_argument("mode", choices=("reset", "llr", "bench"))
+    parser.add_argument("--bench", help="cocotb module for the bench mode")
+    parser.add_argument("--env", nargs="*", default=[], help="NAME=VALUE for the bench")
     parser.add_argument("--top", default="dsc_top")
     parser.add_argument("--outputs", default="", help="control outputs, comma separated")
+    parser.add_argument("--high", default="", help="inputs raised after reset, comma separated")
     parser.add_argument("--netlist", type=Path, required=True)
     parser.add_argument("--cells", type=Path, required=True)
     parser.add_argument("--build", type=Path, required=True)
@@ -125,7 +157,8 @@ def main():
     args.build.mkdir(parents=True, exist_ok=True)
     if args.mode == "reset" and not args.outputs:
         raise SystemExit("no control outputs given")
-    return run_reset(args) if args.mode == "reset" else run_llr(args)
+    modes = {"reset": run_reset, "llr": run_llr, "bench": run_bench}
+    return modes[args.mode](args)
 
 
 if __name__ == "__main__":

@@ -8,6 +8,8 @@ RESET_CYCLES = int(os.environ.get("DSC_RESET_CYCLES", "16"))
 CHECK_CYCLES = int(os.environ.get("DSC_CHECK_CYCLES", "64"))
 CONTROL_OUTPUTS = [name for name in os.environ["DSC_CONTROL_OUTPUTS"].split(",") if name]
 QUIET_INPUTS = [name for name in os.environ["DSC_QUIET_INPUTS"].split(",") if name]
+# inputs raised once the reset ends, such as a unit's tick, so that words move
+HIGH_INPUTS = [name for name in os.environ.get("DSC_HIGH_INPUTS", "").split(",") if name]
 
 
 @cocotb.test()
@@ -22,6 +24,8 @@ async def control_known_after_reset(dut):
     for _ in range(RESET_CYCLES):
         await FallingEdge(dut.clk)
     dut.rst.value = 0
+    for name in HIGH_INPUTS:
+        getattr(dut, name).value = 1
 
     unknown = {}
     for cycle in range(CHECK_CYCLES):
@@ -32,5 +36,5 @@ async def control_known_after_reset(dut):
                 unknown[name] = (cycle, str(value))
     report = ", ".join(f"{name} = {text} in cycle {cycle}" for name, (cycle, text) in unknown.items())
     assert not unknown, f"unknown after reset: {report}"
-    dut._log.info("%d control outputs known in each of %d cycles after a %d-cycle reset",
-                  len(CONTROL_OUTPUTS), CHECK_CYCLES, RESET_CYCLES)
+    dut._log.info("%d control outputs known in each of %d cycles after a %d-cycle reset, %s raised",
+                  len(CONTROL_OUTPUTS), CHECK_CYCLES, RESET_CYCLES, ", ".join(HIGH_INPUTS) or "no input")
