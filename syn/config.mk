@@ -21,10 +21,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.60
 
-# The constant tables (skew taps, twiddles, sines) are collected by yosys as
-# ROMs and mapped to logic. The limit is raised above the largest of them
-# because the check otherwise refuses them as if they were RAM.
-export SYNTH_MEMORY_MAX_BITS = 65536
+# The constant tables (skew taps, twiddles, sines) and the register delay
+# lines (the 76,800-bit input window of dsc_adapt in dsc_top at 16/256) are
+# collected by yosys as memories and mapped to logic and flip-flops. The limit
+# is raised above the largest of them because the check otherwise refuses them
+# as if they were RAM.
+export SYNTH_MEMORY_MAX_BITS = 131072
 
 # Area is the figure of merit of this block, so cells are mapped for area.
 # The slack after synthesis is then on the safe side of the speed mapping.
