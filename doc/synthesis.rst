@@ -28,9 +28,12 @@ adder map). On one ``dsc_cmul`` (14 by 12 bits) this halves the area against
 simple gates, 345 against 763 µm², for a worst slack of 836 against 1,147 ps.
 
 The constant tables of the design (skew taps, twiddles, sines) are collected
-by Yosys as ROMs and mapped to logic. The flow refuses any memory over
-``SYNTH_MEMORY_MAX_BITS``, which is meant for RAM, so the limit is raised to
-65,536 bits in the config. The design contains no RAM.
+by Yosys as ROMs and mapped to logic, and its register delay lines are
+collected as memories and mapped to flip-flops. The flow refuses any memory
+over ``SYNTH_MEMORY_MAX_BITS``, which is meant for RAM, so the limit is raised
+to 131,072 bits in the config. The largest such array is the input window of
+``dsc_adapt`` in ``dsc_top`` at 16/256 (76,800 bits). The design contains no
+RAM.
 
 Constraints
 -----------
