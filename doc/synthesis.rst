@@ -31,8 +31,8 @@ The constant tables of the design (skew taps, twiddles, sines) are collected
 by Yosys as ROMs and mapped to logic, and its register delay lines are
 collected as memories and mapped to flip-flops. The flow refuses any memory
 over ``SYNTH_MEMORY_MAX_BITS``, which is meant for RAM, so the limit is raised
-to 131,072 bits in the config. The largest such array is the input window of
-``dsc_adapt`` in ``dsc_top`` at 16/256 (76,800 bits). The design contains no
+to 131,072 bits in the config. The largest such array is a register array of
+``dsc_adapt`` in ``dsc_top`` at 16/256 (two rows of 38,400 bits). The design contains no
 RAM.
 
 Constraints

@@ -22,7 +22,7 @@ export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.60
 
 # The constant tables (skew taps, twiddles, sines) and the register delay
-# lines (the 76,800-bit input window of dsc_adapt in dsc_top at 16/256) are
+# lines (a register array of 76,800 bits in dsc_adapt in dsc_top at 16/256) are
 # collected by yosys as memories and mapped to logic and flip-flops. The limit
 # is raised above the largest of them because the check otherwise refuses them
 # as if they were RAM.
