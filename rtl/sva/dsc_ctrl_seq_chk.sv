@@ -33,7 +33,6 @@ module dsc_ctrl_seq_chk #(
     input                       cd_prov,
     input                       fallback_enable,
     input                       fallback_reg,
-    input [                3:0] state_next,
     input                       abort_now,
     input                       started_reg
 );
