@@ -220,8 +220,11 @@ def test_chain_qpsk_ber_matches_theory(point, record_property):
     )
     print(summary)
     record_property("ber", summary)
-    assert trials >= MIN_BITS, summary
-    assert errors < trials / 10, f"the chain did not converge: {summary}"
+    # a known miss expects only the comparison with theory to fail
+    if trials < MIN_BITS:
+        pytest.fail(f"fewer than {MIN_BITS} bits counted: {summary}")
+    if errors >= trials / 10:
+        pytest.fail(f"the chain did not converge: {summary}")
     assert low <= theory <= high, summary
 
 
