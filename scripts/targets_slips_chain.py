@@ -164,14 +164,14 @@ def main():
     began = time.time()
     jobs = []
     points = {}
-    for k, modulation in enumerate(args.format):
+    for modulation in args.format:
         esn0_db = args.esn0 if args.esn0 is not None else threshold_db(modulation, args.size) + 1.0
         points[modulation] = esn0_db
         counted = math.ceil(args.symbols / 2 / syms / args.segments)
         margin = 2 * MAX_LAG // syms + 2
         words = SETTLED_WORDS[modulation] + counted + margin + eqchain.Timing(P, N).llr_tick + 1
         for s in range(args.segments):
-            jobs.append((modulation, args.size, args.window, esn0_db, words, 1000 * args.seed + 100 * k + s))
+            jobs.append((modulation, args.size, args.window, esn0_db, words, 1000 * args.seed + s))
 
     rows = {modulation: [] for modulation in args.format}
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
