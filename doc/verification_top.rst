@@ -615,7 +615,7 @@ polarization at 50 krad/s, 150 MHz offset, 100 kHz on each laser, 8-bit
 ADC) through ``ChainModel`` at the full size, in QPSK at 8.07 dB (1 dB above
 the Es/N0 at which Q(√(Es/N0)) is 1.2·10⁻²) and in 16QAM at 15.08 dB (1 dB
 above the floating-point threshold of ``make targets-16qam`` at full
-size). Each format runs four records from reset with seeds of their own,
+size). Each format runs four records from reset, with seeds 1000 to 1003,
 and every record counts 15,625 words (2,500,000 symbols over both
 polarizations) from word 6,000 on, after the equalizer and the carrier
 recovery have locked. The decisions of the LLR signs are aligned with the
