@@ -676,7 +676,12 @@ word from four of 80 positions.
 
 QPSK meets the limit of one slip per 10⁷ symbols. 16QAM misses it with two
 slips, each seen by the slip track as well, while the carrier path alone
-(``make targets-slips``) counted none in 10⁷ symbols at 14.79 dB. The two
+(``make targets-slips``) counted none in 10⁷ symbols at 14.79 dB. Runs of
+the two records again, outside the target, placed the slips in Y at LLR
+word 16,137 of seed 1001 and in X at word 13,548 of seed 1002, with no
+re-seed of the equalizer and ``FOE_FREQ`` at the provisioned 4,915
+throughout, so they are slips of the phase search on the equalizer output.
+Their cause has not been found. The two
 formats ran as ``scripts/targets_slips_chain.py --format qpsk --jobs 4`` and
 ``--format 16qam --jobs 4``, four records in parallel each, niced on a
 loaded machine, so the run times are wall-clock times well above the
