@@ -414,7 +414,11 @@ expected cost is a lower tolerance to a residual frequency offset, because
 the fourth power turns by 4·2π·f·T per symbol over 116 symbols. At 20 MHz
 it still counted no slip. At 50 MHz (``--offset 50e6``) it counted 36 slips
 in 10^7 symbols (458 ``CPR_SLIP``), above the limit, and the 7-group window
-counted 5,878, so the longer window was the better one there too.
+counted 5,878, so the longer window was the better one there too. The
+count does not grow steadily with the offset. Over 2·10^6 symbols
+(``--symbols 2e6``, the same noise and data) the 29-group window counted 0
+slips at 30 MHz and 31 at 40 MHz, and the 7-group window 6 and 2. The cause
+of that has not been found.
 
 Through the chain model at 16/256 (``vv_window.py``, the set-up of
 ``test_ber_chain.py``, 504,736 bits per point) the 29-group window gave
