@@ -615,7 +615,7 @@ polarization at 50 krad/s, 150 MHz offset, 100 kHz on each laser, 8-bit
 ADC) through ``ChainModel`` at the full size, in QPSK at 8.07 dB (1 dB above
 the Es/N0 at which Q(√(Es/N0)) is 1.2·10⁻²) and in 16QAM at 15.08 dB (1 dB
 above the floating-point threshold of ``make targets-16qam`` at full
-size). Each format runs four records from reset with seeds of their own,
+size). Each format runs four records from reset, with seeds 1000 to 1003,
 and every record counts 15,625 words (2,500,000 symbols over both
 polarizations) from word 6,000 on, after the equalizer and the carrier
 recovery have locked. The decisions of the LLR signs are aligned with the
@@ -676,7 +676,12 @@ word from four of 80 positions.
 
 QPSK meets the limit of one slip per 10⁷ symbols. 16QAM misses it with two
 slips, each seen by the slip track as well, while the carrier path alone
-(``make targets-slips``) counted none in 10⁷ symbols at 14.79 dB. The two
+(``make targets-slips``) counted none in 10⁷ symbols at 14.79 dB. Runs of
+the two records again, outside the target, placed the slips in Y at LLR
+word 16,137 of seed 1001 and in X at word 13,548 of seed 1002, with no
+re-seed of the equalizer and ``FOE_FREQ`` at the provisioned 4,915
+throughout, so they are slips of the phase search on the equalizer output.
+Their cause has not been found. The two
 formats ran as ``scripts/targets_slips_chain.py --format qpsk --jobs 4`` and
 ``--format 16qam --jobs 4``, four records in parallel each, niced on a
 loaded machine, so the run times are wall-clock times well above the
