@@ -649,143 +649,219 @@ window.
 Acquisition targets
 -------------------
 
-``make targets-acq`` runs ``scripts/targets_acq.py``, which counts the cycles
-from the release of the reset to the first cycle in which ``SEQ_STATE``
-reads ``TRACK``, on ``AcqModel``, for QPSK and 16QAM with the CD provisioned
-(target 40,000 cycles) and with the blind sweep (target 200,000 cycles).
-Firmware commits the sequencer fields before traffic, with ``SCALE_AUTO``
-set, both front-end gains at 2.0 and, for 16QAM, the levels and step sizes of
-``make targets-16qam``. Every other field keeps its reset value, so the
-equalizer starts from the centre spike that the reset leaves and no start
-filter is loaded. Words arrive
-back to back, so a word is a cycle, and the three cycles from the ADC port to
-the unit tick are added. Each run stops at ``TRACK`` or at the target.
+``make targets-acq`` runs ``scripts/targets_acq.py`` on seeds 1, 2 and 3.
+It counts the cycles from the release of the reset to the first cycle in
+which ``SEQ_STATE`` reads ``TRACK``, on ``AcqModel``, for QPSK and 16QAM with
+the CD provisioned (target 40,000 cycles) and with the blind sweep (target
+200,000 cycles). Firmware commits only what a user provisions before
+traffic: ``SEQ_CTRL.ENABLE``, ``SEQ_CTRL.CD_PROV`` and ``SEQ_CD`` for the
+provisioned path, and for 16QAM ``DEMAP_CTRL.FORMAT`` with the 16QAM levels
+of ``adapt.rst`` and ``demap.rst`` (``EQ_CMA_RADIUS`` 42,886,
+``EQ_DD_LEVEL`` and ``DEMAP_LEVEL`` 57). Every other field keeps its reset
+value, so the front-end gains are 1.0, the equalizer starts from the
+matched-filter start setting of the reset, the sequencer owns ``QAM_DD``
+and ``SCALE_AUTO`` is clear. Words arrive back to back, so a word is a
+cycle, and the three cycles from the ADC port to the unit tick are added.
+Each run stops at ``TRACK`` or at the target, and ``make targets-acq``
+fails while any case misses its target. ``--set NAME=VALUE``,
+``--foe-smooth`` and ``--lock-slips`` change a field for a diagnosis, and
+the script then exits with a failure whatever the result.
 
 The channel is the reference channel with its random sampling phase and
 polarization state, QPSK at an Es/N0 of 14 dB and 16QAM at 20 dB. At the
-reduced size the CD is 5,300 ps/nm, the largest that fits the reduced overlap,
-and the clock loop runs with ``TIMING_CTRL`` 0x0008_C501 and ``TIMING_LOCK``
-0x0010_4000, the settings of its own closed-loop tests, because the reset
-threshold is never met at 80 symbols a block. A case fails when carrier lock
-is not declared within its target.
+reduced size the CD is 5,300 ps/nm, the largest that fits the reduced
+overlap.
 
-The requirement's figures are at full size. They are to be measured on the
-model after a full-size RTL run has matched it over the first 20,000 cycles.
-That match has not been made, so every figure below is a model figure. The
-reduced size is reported first and the full size after it.
-
-Results
-~~~~~~~
+Results at the reduced size
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
 
    * - Case
+     - Seed
      - Carrier lock, cycles
      - Target
      - States (word of entry)
    * - QPSK, CD provisioned
-     - not declared in 40,000
+     - 1
+     - 18,678
      - 40,000
-     - ``CLOCK`` 254, ``CMA`` 1,324, ``DD`` 13,324, ``CARRIER`` 17,324,
-       timeout to ``COARSE`` 25,324, ``CMA`` 26,024, ``DD`` 38,024
+     - ``CD_SET`` 244, ``CLOCK`` 254, ``CMA`` 1,324, ``DD`` 13,324, ``CARRIER`` 17,324, ``TRACK`` 18,674
+   * - QPSK, CD provisioned
+     - 2
+     - 18,678
+     - 40,000
+     - ``CD_SET`` 244, ``CLOCK`` 254, ``CMA`` 634, ``DD`` 12,634, ``CARRIER`` 16,634, ``TRACK`` 18,674
+   * - QPSK, CD provisioned
+     - 3
+     - not finished
+     - 40,000
+     - run not finished
    * - 16QAM, CD provisioned
-     - not declared in 40,000
+     - 1
+     - 18,678
      - 40,000
-     - ``CLOCK`` 254, ``CMA`` 894, ``DD`` 12,894, back to ``CMA`` 13,174 on
-       a re-seed, and twice more the same way
+     - ``CD_SET`` 244, ``CLOCK`` 254, ``CMA`` 894, ``DD`` 12,894, ``CARRIER`` 16,894, ``TRACK`` 18,674
+   * - 16QAM, CD provisioned
+     - 2
+     - 18,678
+     - 40,000
+     - ``CD_SET`` 244, ``CLOCK`` 254, ``CMA`` 664, ``DD`` 12,664, ``CARRIER`` 16,664, ``TRACK`` 18,674
+   * - 16QAM, CD provisioned
+     - 3
+     - not finished
+     - 40,000
+     - run not finished
    * - QPSK, blind sweep
-     - not declared in 200,000
+     - 1
+     - not finished
      - 200,000
-     - ``SWEEP`` 244, ``CLOCK`` 41,474, ``CMA`` 42,074, ``DD`` 54,074,
-       ``CARRIER`` 58,074, timeout to ``COARSE`` 66,074, and twice more the
-       same way
+     - run not finished
+   * - QPSK, blind sweep
+     - 2
+     - not finished
+     - 200,000
+     - run not finished
+   * - QPSK, blind sweep
+     - 3
+     - not finished
+     - 200,000
+     - run not finished
    * - 16QAM, blind sweep
-     - not declared in 200,000
+     - 1
+     - not finished
      - 200,000
-     - ``SWEEP`` 244, ``CLOCK`` 41,474, ``CMA`` 41,874, ``DD`` 53,874, back
-       to ``CMA`` on a re-seed 200 words later, and twelve more times
+     - run not finished
+   * - 16QAM, blind sweep
+     - 2
+     - not finished
+     - 200,000
+     - run not finished
+   * - 16QAM, blind sweep
+     - 3
+     - not finished
+     - 200,000
+     - run not finished
 
-All four runs (seed 1) fail. They were made before the zero LLR scale of
-the enabling block and the 10-bit MIMO taps reached the model, and have not
-been repeated since. In QPSK every monitor window in
-``CARRIER`` had an EVM of 0.22 to 0.25 (below the lock threshold of 0.375)
-but 14 to 37 slip-count changes, and ``SEQ_LOCK.SLIPS`` is 0 at reset, so no
-window was good and ``CARRIER`` timed out after 800 step ticks. In 16QAM the
-equalizer re-seeded within 300 words of every entry into ``DD`` (RDE), which
-sends the sequencer back to ``CMA``.
-
-``FOE_CTRL.SMOOTH`` makes a tracking update move the NCO by a fraction of
-its distance to the estimate (``foe.rst``). With firmware committing
-``FOE_CTRL`` = 0x4603 (SMOOTH 4) and every other setting as above, the lock
-windows of QPSK with the CD provisioned were free of slips, and carrier lock
-was declared at 18,678 cycles, within the target, with ``SEQ_LOCK`` at its
-reset value. QPSK with the sweep declared it at 59,638 cycles, also within
-its target. These were run with ``scripts/targets_acq.py --foe-smooth 4
---case qpsk:provisioned`` and ``--case qpsk:sweep``, the script of ``make
-targets-acq``, on the current tree. 16QAM
-with the same setting still re-seeds after every entry into ``DD`` and
-declares no lock in 40,000 cycles.
-
-As a diagnosis, not a measurement of the target, the QPSK cases were run
-again with ``--lock-slips 255``, which accepts any slip count in a lock
-window. Carrier lock was then declared at 18,678 cycles with the CD
-provisioned and at 59,638 cycles with the sweep, so the dwells, the clock
-lock and the sweep fit the budgets at the reduced size and the slip rate
-alone keeps the lock criterion from being met. The clock lock took 400 to
-1,270 words from the entry into ``CLOCK``, and the sweep took 41,230 words, which is
-within the sweep's part of the budget. The run times were 250 s for a
-provisioned case and 1,370 s for a sweep case on a loaded machine.
+Every case that finished declared carrier lock within its target. The dwells of ``CMA`` and ``DD`` are fixed and lock is declared at the step tick that collects a monitor window, so carrier lock takes one of a few values and the figures of different cases coincide. 8 of the 12 runs had not finished when this table was made, on a machine that ran the model at about a fifth of one core; ``make targets-acq`` runs every case.
 
 Results at full size
 ~~~~~~~~~~~~~~~~~~~~
 
-The provisioned cases were run with ``scripts/targets_acq.py --size full
---case qpsk:provisioned`` and ``--case 16qam:provisioned`` (seed 1, the
-reference channel at 25,000 ps/nm). The reset values of the clock loop apply
-at this size.
+The full-size cases were run with ``scripts/targets_acq.py --size full --seed S --case M:P`` and the firmware set above. Each provisioned run took 65 to 76 minutes of model time on the loaded machine.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
+     - Seed
      - Carrier lock, cycles
      - Target
      - States (word of entry)
-   * - QPSK, CD provisioned
-     - 19,711
-     - 40,000
-     - ``CD_SET`` 1,367, ``CLOCK`` 1,377, ``CMA`` 2,527, ``DD`` 14,527,
-       ``CARRIER`` 18,527, ``TRACK`` 19,707
    * - 16QAM, CD provisioned
-     - not declared in 40,000
+     - 2
+     - not declared in 40,000 (missed)
      - 40,000
-     - ``CD_SET`` 1,367, ``CLOCK`` 1,377, ``CMA`` 2,627, ``DD`` 14,627,
-       ``CARRIER`` 18,627, timeout to ``COARSE`` 26,627, ``CMA`` 28,227
-   * - QPSK, blind sweep
-     - not run (about 69,150 estimated below)
-     - 200,000
-     - ``SWEEP`` 1,367, ``CLOCK`` 50,817 (sweep alone)
-   * - 16QAM, blind sweep
-     - not run
-     - 200,000
-     - ``SWEEP`` 1,367, ``CLOCK`` 50,817 (sweep alone)
+     - ``CD_SET`` 727, ``CLOCK`` 737, ``CMA`` 1,957, ``DD`` 13,957, ``CARRIER`` 17,957, timeout to ``COARSE`` 25,957, ``CD_SET`` 26,677, ``CLOCK`` 26,687, ``CMA`` 27,687, ``DD`` 39,687
+   * - QPSK, CD provisioned
+     - 2
+     - not declared in 40,000 (missed)
+     - 40,000
+     - ``CD_SET`` 727, ``CLOCK`` 737, ``CMA`` 2,167, ``DD`` 14,167, ``CARRIER`` 18,167, timeout to ``COARSE`` 26,167, ``CD_SET`` 26,887, ``CLOCK`` 26,897, ``CMA`` 28,037
 
-QPSK meets its target with ``SEQ_LOCK`` at its reset value, so the windows
-that it counted toward lock were free of slips. In 16QAM the equalizer converges and
-stays converged in ``DD`` (RDE). The monitor EVM fell from 0.150 to 0.118
-between the entry into ``DD`` and the timeout, and the equalizer did not
-re-seed. Every window collected in ``CARRIER`` counted 2 to 12 slips in each
-polarization, however, so no window was good with ``SEQ_LOCK.SLIPS`` at 0
-and ``CARRIER`` timed out after 800 step ticks. As a diagnosis, with
-``--lock-slips 255``, carrier lock was declared at 19,711 cycles. With a
-firmware ``FOE_CTRL.SMOOTH`` of 4 (``--foe-smooth 4``) the run still timed
-out in ``CARRIER`` and declared no lock in 40,000 cycles. With ``--seed 2``
-QPSK declared carrier lock at 21,761 cycles (``CARRIER`` 18,417, ``TRACK``
-21,757), and 16QAM timed out in ``CARRIER`` as with seed 1 (``CARRIER``
-18,737, ``COARSE`` 26,737). The windows of these two 16QAM runs were not
-recorded. Each provisioned run took 104 to 300 s of model time and about
-35 s more to generate the channel.
+Both runs miss the target with the reset values. Each reached ``CARRIER``
+about 18,000 words after reset with the equalizer converged, found no two
+good monitor windows in a row because of slips, timed out after 800 step
+ticks and had not locked again by 40,000 cycles. The 16QAM case of seed 1
+and the QPSK cases of seeds 1 and 3 at full size, and every full-size sweep
+case, were not run with this firmware set.
+
+In the QPSK run of seed 2 the NCO took 124 tracking steps in ``CARRIER``
+(3.3 MHz rms, largest 8.9 MHz, the frequency between 134.7 and 166.8 MHz).
+Each of the six words with a slip count came 14 to 20 words after one of the
+seven steps of 6.5 MHz or more, five of them in X and Y at once, with a
+largest distance of 519 to 565 from the track, just beyond the limit of 512.
+No slip was counted without such a step before it.
+
+Slip counts at full size
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The slips that keep ``CARRIER`` from declaring lock at full size are counted
+by the slip track of ``cpr.rst``, not made by the carrier recovery. The
+track predicts the unwrapped phase of the next word from its slope, and its
+gains act once per word. Every tracking update of the frequency recovery
+moves the NCO frequency in one step (``foe.rst``), which changes the slope
+of the unwrapped phase by (P/2)·ΔF per word at once. The track follows that
+change only over several words, and the distance of the phase from the
+prediction grows meanwhile. With ``TRACK_SHIFT`` 3 the smallest step of the
+NCO frequency that passes the slip limit is 9 MHz at P = 160 (16 MHz with
+``TRACK_SHIFT`` 2, 5 MHz with 4) and 89 MHz at P = 16, because a word holds
+ten times more symbols at full size. Both polarizations see the same NCO,
+so they count the slip at the same word.
+
+The estimates of the 64-word reset window scatter most in 16QAM, where the
+fourth power of the middle-ring points adds self-noise. The frequency and
+carrier recovery models were run alone at P = 160, on 20,000 words of
+symbols with the reference offset of 150 MHz, 2 × 100 kHz linewidth and an
+NCO started 31 MHz from the offset, and the slips counted by the track
+after word 2,000 were compared with the quarter-turn changes of the
+carrier recovery's phase against the true carrier.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format, Es/N0
+     - ``FOE_CTRL``
+     - Seed, words
+     - NCO steps, rms and largest
+     - Slips counted by the track
+     - Slips against the carrier
+   * - 16QAM, 20 dB
+     - reset (``AVG`` 6, ``SMOOTH`` 4)
+     - 1, 12,000
+     - 10.0 and 35.3 MHz
+     - 78 (8.0 per 1,024 words)
+     - 0
+   * - 16QAM, 20 dB
+     - reset
+     - 2, 20,000
+     - 10.3 and 35.0 MHz
+     - 127 (7.2 per 1,024 words)
+     - 0
+   * - 16QAM, 20 dB
+     - 0x4903 (``AVG`` 9)
+     - 1, 20,000
+     - 3.9 and 8.2 MHz
+     - 7 (0.40 per 1,024 words)
+     - 0
+   * - QPSK, 14 dB
+     - reset
+     - 1, 20,000
+     - 2.7 and 8.1 MHz
+     - 3 (0.17 per 1,024 words)
+     - 0
+   * - QPSK, 14 dB
+     - reset
+     - 2, 20,000
+     - 2.7 and 7.5 MHz
+     - 3 (0.17 per 1,024 words)
+     - 0
+
+No slip against the true carrier occurred in any of these runs, so every
+count is a false slip of the track. The count follows the size of the NCO
+steps, which is what makes the 16QAM margin thin: the 512-word window of
+the earlier firmware set (``FOE_CTRL`` 0x4903) lowers the steps to 3.9 MHz
+rms but still leaves about 0.8 false slips per window, and a longer window
+delays the pull-in of the frequency loop. The QPSK count of about one false
+slip in every third window explains the QPSK miss at full size with seed 2,
+where every second ``CARRIER`` window counted one slip in X and Y together.
+With the NCO's frequency step fed into the track (its phase and slope
+lowered by (P/2)·ΔF at the word whose frequency changed), no run counted a
+slip.
+
+Sweep alone at full size
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 The channel record of a sweep case (200,000 words) would need about 18 GB,
 scaled from the 3.7 GB peak of the 40,000-word record of a provisioned case,
