@@ -60,9 +60,9 @@ Every port of a unit faces a register of a neighbouring unit that is
 clocked from the same tree. The port delays are therefore given from the
 clock pin of one of the unit's own registers (``-reference_pin``), so they
 include the insertion delay of the propagated clock. Given from the ideal
-edge, a 0 ps minimum input delay made every input register miss hold by the
-insertion delay (123 ps in ``dsc_ctrl_seq``), and the flow stopped at its
-buffer limit after 836 hold buffers. Before the clock tree the reference pin
+edge, a 0 ps minimum input delay made the input registers miss hold by up to
+the insertion delay (264 endpoints and up to 123 ps in ``dsc_ctrl_seq``), and
+the flow stopped at its buffer limit after 836 hold buffers. Before the clock tree the reference pin
 has no latency, so ``make synth`` is unchanged. A unit without registers
 (``dsc_foe_sin``, ``dsc_adapt_sincos``) has a virtual clock, and its ports
 are timed from the ideal edge, which leaves 1,500 ps from input to output.
@@ -113,8 +113,8 @@ out as the part they repeat:
        search as one coarse trial (``dsc_cpr_bps_trial``), one coarse minimum
        (``dsc_cpr_bps_min``) and one fine rotation (``dsc_cpr_bps_rot``)
      - the window sums, fine trials and line registers of
-       ``dsc_cpr_bps`` (one symbol of it does not build, and 8 symbols are
-       about 500,000 cells)
+       ``dsc_cpr_bps``, which builds only in groups of four symbols, and
+       eight symbols took 509,147 cells in ``make synth``
    * - ``dsc_demap``
      - ``dsc_demap_sym`` as one of 16 symbols
      - symbol wiring
@@ -122,6 +122,10 @@ out as the part they repeat:
        ``dsc_cd_est``, ``dsc_monitor``, ``dsc_tone``
      - whole
      -
+
+``dsc_cd_coef`` (70,854 cells in ``make synth`` at 16/256) and ``dsc_tone``
+are past 40,000 cells and are still listed whole, because neither repeats a
+part that stands for the unit. Their runs may exceed the memory limit.
 
 The paths inside a slice are those of every copy. A register that drives
 every copy (a broadcast tap, level or phase) drives one copy in the slice,
@@ -137,4 +141,24 @@ RESULTS
 Gate level
 ----------
 
-GATE
+``make gate-synth`` synthesizes ``dsc_top`` at 16/256 with the flow's own
+synthesis step (``build/gate/dsc_top``), from the same config as the layout,
+with the hierarchy kept above the platform's keep size. The netlist is
+``results/asap7/dsc_top/base/1_2_yosys.v``. It is simulated with the
+platform's cell models, the RVT files of ``verilog/stdcell`` and
+``empty.v``. ``GATE_TOP`` and ``GATE_PARAMS`` synthesize one unit instead,
+at its parameters inside ``dsc_top`` at 16/256.
+
+``make gate-reset`` runs the netlist in Icarus from unknown state. Every input
+but the clock is held at 0, the reset is held for 16 cycles, and in each of
+the 64 cycles after it every output of ``GATE_OUTPUTS`` must be 0 or 1
+(for ``dsc_top``: ``m_llr_valid``, ``m_llr_mode``, ``m_clk_step_valid``,
+``m_clk_step_dir``, ``s_apb_pready``, ``s_apb_pslverr`` and ``irq``).
+``GATE_HIGH`` names inputs raised when the reset ends, such as a unit's tick.
+``make gate-llr`` runs the ``qpsk_reference_channel`` case of ``tb_top_llr``
+(QPSK under the reference channel with random ADC gaps, seed 1) on the
+netlist in Verilator through the usual runner, without the bound checkers,
+which bind to RTL modules. ``make gate-bench`` runs a unit's own bench on its
+netlist the same way.
+
+GATERESULTS

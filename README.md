@@ -128,6 +128,7 @@ and Python 3.11 with the packages in `dv/requirements.txt`.
 | `doc/verification.rst` | test plan and its parts |
 | `doc/width_study.rst` | width study of every unit of the chain |
 | `doc/synthesis.rst` | synthesis method, results and area |
+| `doc/layout.rst` | layout of the units at 16/256 and the gate-level runs |
 | `doc/design_review.rst` | review findings and their tests |
 | `sw/include/dsc_regs.h` | register header for software |
 
