@@ -93,6 +93,10 @@ has not completed a run, and ``make synth`` fails until every unit of
 ``dsc_ctrl`` were run again after their multiplies moved into ``dsc_cmul``
 and after the sweep refinement, and ``dsc_adapt``, ``dsc_adapt_err`` and
 ``dsc_cpr_bps`` after the grid error and the phase-search changes.
+``dsc_cpr_vv`` was run again after its window sums became differences of
+running sums with a selectable length. It had 798.5 ps of slack and
+57,420 µm² with the fixed seven-group window, and its worst path is still
+the symbol input into the first square.
 
 .. list-table::
    :header-rows: 1
@@ -385,14 +389,14 @@ and after the sweep refinement, and ``dsc_adapt``, ``dsc_adapt_err`` and
      - 0.2
    * - ``dsc_cpr_vv``
      - full
-     - 798.5
+     - 803.1
      - 0
-     - 541197
-     - 57420
+     - 547261
+     - 58408
      - 15
      - 2
-     - 114840
-     - 2112
+     - 116817
+     - 2782
      - 4.3
    * - ``dsc_cpr_unwrap``
      - full
@@ -560,14 +564,14 @@ Area
 
 The 160 MIMO filters take 1.39 of the 6.18 mm² measured, and the two-stage
 phase search takes 1.07 mm² (20 slices of 8 symbols, 53,532 µm² each), about
-ten times the Viterbi-Viterbi estimators. With 12-bit taps
+nine times the Viterbi-Viterbi estimators. With 12-bit taps
 they took 1.58 mm², 80% of it in their 30 complex multiplies each (263 µm² per
 ``dsc_cmul`` of 10 by 12 bits), and the filters now use the upper 10 bits. The
 inverse and forward transforms follow (1.03 and 0.91 mm², scaled from a
 64-point slice), then the skew correction (0.52 mm²), the H_CD multiply
 (0.25 mm²), the demapper (0.14 mm²), the IQ correction and the rotations of
 frequency and carrier recovery (0.12 mm² each) and the Viterbi-Viterbi
-estimators (0.11 mm²).
+estimators (0.12 mm²).
 
 The multipliers hold most of the area, and the adder mapping decides their
 size. The complex multiplies of the MIMO filters, the tap gradients, the
