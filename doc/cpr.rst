@@ -586,10 +586,11 @@ Assertions
 ``rtl/sva/dsc_cpr_chk.sv`` checks that outputs change only on ticks, that the
 sideband follows the input ``2·D + 28`` ticks later, that ``evt_cpr_slip`` is
 a single pulse after a tick that increments a slip count, and that reset
-clears ``m_cpr_valid``. ``rtl/sva/dsc_cpr_vv_chk.sv`` checks that the running sums change only
-with a valid word and that reset clears them and the written flags of the
-line, which fill from the newest word. ``rtl/sva/dsc_cpr_bps_chk.sv`` checks that every BPS
-estimate is a multiple of 8 and changes only on ticks.
+clears ``m_cpr_valid``. ``rtl/sva/dsc_cpr_vv_chk.sv`` checks that the
+running sums change only with a valid word and that reset clears them and
+the written flags of the line, which fill from the newest word.
+``rtl/sva/dsc_cpr_bps_chk.sv`` checks that every BPS estimate is a multiple
+of 8 and changes only on ticks.
 ``rtl/sva/dsc_cpr_gain_chk.sv`` checks that a QPSK word passes unscaled, that
 the gain changes only at the update of a 16QAM word and that reset sets it
 to 1.0. ``rtl/sva/dsc_cpr_slip_chk.sv`` checks that a slip count never advances by
