@@ -629,7 +629,9 @@ the sideband through the decode of the rounding constant and one unbuffered
 gate into the final sums of all 60 gradients. The constant is now decoded
 one stage earlier and registered once per filter, four copies of 25 bits
 under a keep attribute, so each copy drives the sums of 15 gradients from a
-register. The words of the unit are unchanged.
+register. The words of the unit are unchanged. The ``dsc_adapt`` row above
+was measured before this change and before the start taps, and the unit has
+not been synthesized again since.
 
 Area
 ----
