@@ -715,19 +715,19 @@ Results at the reduced size
      - run not finished
    * - QPSK, blind sweep
      - 1
-     - not finished
+     - 59,638
      - 200,000
-     - run not finished
+     - ``SWEEP`` 244, ``CLOCK`` 41,494, ``CMA`` 42,074, ``DD`` 54,074, ``CARRIER`` 58,074, ``TRACK`` 59,634
    * - QPSK, blind sweep
      - 2
-     - not finished
+     - 59,638
      - 200,000
-     - run not finished
+     - ``SWEEP`` 244, ``CLOCK`` 41,494, ``CMA`` 42,564, ``DD`` 54,564, ``CARRIER`` 58,564, ``TRACK`` 59,634
    * - QPSK, blind sweep
      - 3
-     - not finished
+     - 59,638
      - 200,000
-     - run not finished
+     - ``SWEEP`` 244, ``CLOCK`` 41,494, ``CMA`` 41,934, ``DD`` 53,934, ``CARRIER`` 57,934, ``TRACK`` 59,634
    * - 16QAM, blind sweep
      - 1
      - not finished
@@ -744,7 +744,7 @@ Results at the reduced size
      - 200,000
      - run not finished
 
-Every case that finished declared carrier lock within its target. The dwells of ``CMA`` and ``DD`` are fixed and lock is declared at the step tick that collects a monitor window, so carrier lock takes one of a few values and the figures of different cases coincide. 8 of the 12 runs had not finished when this table was made, on a machine that ran the model at about a fifth of one core; ``make targets-acq`` runs every case.
+Every case that finished declared carrier lock within its target. The dwells of ``CMA`` and ``DD`` are fixed and lock is declared at the step tick that collects a monitor window, so carrier lock takes one of a few values and the figures of different cases coincide. 5 of the 12 runs had not finished when this table was made, on a machine that ran the model at about a fifth of one core; ``make targets-acq`` runs every case.
 
 Results at full size
 ~~~~~~~~~~~~~~~~~~~~
@@ -847,6 +847,24 @@ carrier recovery's phase against the true carrier.
      - 2.7 and 7.5 MHz
      - 3 (0.17 per 1,024 words)
      - 0
+   * - QPSK, 14 dB
+     - reset
+     - 3, 20,000
+     - 2.4 and 6.6 MHz
+     - 3 (0.17 per 1,024 words)
+     - 0
+   * - 16QAM, 20 dB, ``TRACK_SHIFT`` 2
+     - reset
+     - 1, 20,000
+     - 10.7 and 34.9 MHz
+     - 95 (5.4 per 1,024 words)
+     - 0
+   * - 16QAM, 20 dB, ``TRACK_SHIFT`` 2
+     - 0x4903
+     - 1, 20,000
+     - 3.9 and 8.2 MHz
+     - 1 (0.06 per 1,024 words)
+     - 0
 
 No slip against the true carrier occurred in any of these runs, so every
 count is a false slip of the track. The count follows the size of the NCO
@@ -856,9 +874,15 @@ rms but still leaves about 0.8 false slips per window, and a longer window
 delays the pull-in of the frequency loop. The QPSK count of about one false
 slip in every third window explains the QPSK miss at full size with seed 2,
 where every second ``CARRIER`` window counted one slip in X and Y together.
-With the NCO's frequency step fed into the track (its phase and slope
-lowered by (P/2)·ΔF at the word whose frequency changed), no run counted a
-slip.
+``TRACK_SHIFT`` 2 raises the step that passes the limit to 16 MHz, which
+removes most of the counts with the 512-word window but not those of the
+reset window. With the NCO's frequency step fed into the track (its phase
+and slope lowered by (P/2)·ΔF at the word whose frequency changed), no run
+in the table counted a slip, with either window and with the distance
+taken for every group or for the last group of the word only. The runs
+use the bit-accurate frequency and carrier recovery models of ``dv/dsc_model``
+with ``TRACK_SHIFT`` 3 unless the table says otherwise. The feed-forward
+is not part of ``cpr.rst``, and the models count slips as specified there.
 
 Sweep alone at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~
