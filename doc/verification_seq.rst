@@ -695,9 +695,9 @@ Results at the reduced size
      - ``CD_SET`` 244, ``CLOCK`` 254, ``CMA`` 634, ``DD`` 12,634, ``CARRIER`` 16,634, ``TRACK`` 18,674
    * - QPSK, CD provisioned
      - 3
-     - not finished
+     - 18,678
      - 40,000
-     - run not finished
+     - ``CD_SET`` 244, ``CLOCK`` 254, ``CMA`` 774, ``DD`` 12,774, ``CARRIER`` 16,774, ``TRACK`` 18,674
    * - 16QAM, CD provisioned
      - 1
      - 18,678
@@ -744,7 +744,7 @@ Results at the reduced size
      - 200,000
      - run not finished
 
-Every case that finished declared carrier lock within its target. The dwells of ``CMA`` and ``DD`` are fixed and lock is declared at the step tick that collects a monitor window, so carrier lock takes one of a few values and the figures of different cases coincide. 5 of the 12 runs had not finished when this table was made, on a machine that ran the model at about a fifth of one core; ``make targets-acq`` runs every case.
+Every case that finished declared carrier lock within its target. The dwells of ``CMA`` and ``DD`` are fixed and lock is declared at the step tick that collects a monitor window, so carrier lock takes one of a few values and the figures of different cases coincide. 4 of the 12 runs had not finished when this table was made, on a machine that ran the model at about a fifth of one core; ``make targets-acq`` runs every case.
 
 Results at full size
 ~~~~~~~~~~~~~~~~~~~~
@@ -760,6 +760,11 @@ The full-size cases were run with ``scripts/targets_acq.py --size full --seed S 
      - Target
      - States (word of entry)
    * - 16QAM, CD provisioned
+     - 1
+     - not declared in 40,000 (missed)
+     - 40,000
+     - ``CD_SET`` 727, ``CLOCK`` 737, ``CMA`` 1,897, ``DD`` 13,897, ``CARRIER`` 17,897, timeout to ``COARSE`` 25,897, ``CD_SET`` 26,617, ``CLOCK`` 26,627, ``CMA`` 27,797, ``DD`` 39,797
+   * - 16QAM, CD provisioned
      - 2
      - not declared in 40,000 (missed)
      - 40,000
@@ -770,12 +775,12 @@ The full-size cases were run with ``scripts/targets_acq.py --size full --seed S 
      - 40,000
      - ``CD_SET`` 727, ``CLOCK`` 737, ``CMA`` 2,167, ``DD`` 14,167, ``CARRIER`` 18,167, timeout to ``COARSE`` 26,167, ``CD_SET`` 26,887, ``CLOCK`` 26,897, ``CMA`` 28,037
 
-Both runs miss the target with the reset values. Each reached ``CARRIER``
-about 18,000 words after reset with the equalizer converged, found no two
-good monitor windows in a row because of slips, timed out after 800 step
-ticks and had not locked again by 40,000 cycles. The 16QAM case of seed 1
-and the QPSK cases of seeds 1 and 3 at full size, and every full-size sweep
-case, were not run with this firmware set.
+Every run misses the target with the reset values. Each reached ``CARRIER``
+about 18,000 words after reset, found no two good monitor windows in a row
+because of slips, timed out after 800 step ticks and had not locked again
+by 40,000 cycles. The QPSK cases of seeds 1 and 3 and the 16QAM case of
+seed 3 at full size, and every full-size sweep case, were not run with this
+firmware set.
 
 In the QPSK run of seed 2 the NCO took 124 tracking steps in ``CARRIER``
 (3.3 MHz rms, largest 8.9 MHz, the frequency between 134.7 and 166.8 MHz).
@@ -783,6 +788,16 @@ Each of the six words with a slip count came 14 to 20 words after one of the
 seven steps of 6.5 MHz or more, five of them in X and Y at once, with a
 largest distance of 519 to 565 from the track, just beyond the limit of 512.
 No slip was counted without such a step before it.
+
+The 16QAM run of seed 1 behaves differently. In ``DD`` the NCO stayed
+between 129.5 and 257.9 MHz (steps of 15.0 MHz rms), but in ``CARRIER`` its
+steps grew to 68.0 MHz rms (largest 233.0 MHz) and the frequency moved
+between −271.7 and 827.7 MHz, so the frequency loop had lost the offset.
+188 words counted slips, half of them within 40 words of a step of 6.5 MHz
+or more. With the earlier firmware set (front-end gains 2.0, ``EQ_STEP``
+0x0404 and ``FOE_CTRL`` 0x4903) this case locked at 19,711 cycles. At the
+reset gain of 1.0 the adaptation steps are a quarter of those (``adapt.rst``),
+and the cause of the lost offset has not been isolated.
 
 Slip counts at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~
