@@ -710,9 +710,9 @@ Results at the reduced size
      - ``CD_SET`` 244, ``CLOCK`` 254, ``CMA`` 664, ``DD`` 12,664, ``CARRIER`` 16,664, ``TRACK`` 18,674
    * - 16QAM, CD provisioned
      - 3
-     - not finished
+     - not declared in 40,000 (missed)
      - 40,000
-     - run not finished
+     - ``CD_SET`` 244, ``CLOCK`` 254, ``CMA`` 484, ``DD`` 12,484, ``CARRIER`` 16,484, ``COARSE`` 24,484, ``CD_SET`` 24,564, ``CLOCK`` 24,624, ``CMA`` 25,164, ``DD`` 37,164
    * - QPSK, blind sweep
      - 1
      - 59,638
@@ -730,21 +730,21 @@ Results at the reduced size
      - ``SWEEP`` 244, ``CLOCK`` 41,494, ``CMA`` 41,934, ``DD`` 53,934, ``CARRIER`` 57,934, ``TRACK`` 59,634
    * - 16QAM, blind sweep
      - 1
-     - not finished
+     - 64,758
      - 200,000
-     - run not finished
+     - ``SWEEP`` 244, ``CLOCK`` 41,494, ``CMA`` 41,874, ``DD`` 53,874, ``CARRIER`` 57,874, ``TRACK`` 64,754
    * - 16QAM, blind sweep
      - 2
-     - not finished
+     - 59,638
      - 200,000
-     - run not finished
+     - ``SWEEP`` 244, ``CLOCK`` 41,494, ``CMA`` 42,534, ``DD`` 54,534, ``CARRIER`` 58,534, ``TRACK`` 59,634
    * - 16QAM, blind sweep
      - 3
-     - not finished
+     - 63,738
      - 200,000
-     - run not finished
+     - ``SWEEP`` 244, ``CLOCK`` 41,384, ``CMA`` 41,624, ``DD`` 53,624, ``CARRIER`` 57,624, ``TRACK`` 63,734
 
-Every case that finished declared carrier lock within its target. The dwells of ``CMA`` and ``DD`` are fixed and lock is declared at the step tick that collects a monitor window, so carrier lock takes one of a few values and the figures of different cases coincide. 4 of the 12 runs had not finished when this table was made, on a machine that ran the model at about a fifth of one core; ``make targets-acq`` runs every case.
+11 of the 12 runs declared carrier lock within their target. 16QAM with the CD provisioned and seed 3 missed it: ``CARRIER`` timed out after 800 step ticks without carrier lock, and the retry had not locked by 40,000 cycles, so ``make targets-acq`` fails. The dwells of ``CMA`` and ``DD`` are fixed and lock is declared at the step tick that collects a monitor window, so carrier lock takes one of a few values and the figures of different cases coincide.
 
 Results at full size
 ~~~~~~~~~~~~~~~~~~~~
