@@ -118,7 +118,7 @@ async def qam16_reference_channel(dut):
         top = await qam16_run(dut, SEED, gaps_for("random", SEED), words=10 * 50, rde_block=25)
         assert top.compared >= 370, top.compared
     else:
-        top = await qam16_run(dut, SEED, gaps_for("random", SEED), words=10 * 60, rde_block=30)
+        top = await qam16_run(dut, SEED, gaps_for("random", SEED), words=10 * 62, rde_block=30)
         assert top.compared >= 480, top.compared
 
 
@@ -130,14 +130,14 @@ async def qam16_grid_decisions(dut):
         top = await qam16_run(dut, SEED + 20, gaps_for("random", SEED + 20), words=10 * 50, rde_block=25, track=track)
         assert top.compared >= 370, top.compared
     else:
-        top = await qam16_run(dut, SEED + 20, gaps_for("random", SEED + 20), words=10 * 60, rde_block=30, track=track)
+        top = await qam16_run(dut, SEED + 20, gaps_for("random", SEED + 20), words=10 * 62, rde_block=30, track=track)
         assert top.compared >= 480, top.compared
 
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def qam16_burst_gaps(dut):
     """The same under burst gaps, with RDE committed early, while the CMA is far from converged."""
-    top = await qam16_run(dut, SEED + 10, gaps_for("burst", SEED + 10), words=10 * 50, rde_block=14)
+    top = await qam16_run(dut, SEED + 10, gaps_for("burst", SEED + 10), words=10 * 52, rde_block=14)
     assert top.compared >= 380, top.compared
 
 
@@ -211,7 +211,7 @@ async def qam16_resets_in_traffic(dut):
     """
     rng = np.random.default_rng(SEED + 40)
     config = ch.reference_channel("16qam", esn0_db=ESN0_DB, cd_ps_nm=TEST_CD)
-    out = channel_words(config, 10 * 62, int(rng.integers(1 << 30)))
+    out = channel_words(config, 10 * 65, int(rng.integers(1 << 30)))
     top = TopLlr(dut, gaps_for("random", SEED + 40))
     await top.start()
     top.add_words(out.adc)

@@ -5,6 +5,7 @@ import numpy as np
 from cocotb.simtime import get_sim_time
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
+from dsc_model import adapt as adapt_unit
 from dsc_model import channel as ch
 from dsc_model import demap as demap_unit
 from dsc_model import eqchain, fixed
@@ -388,7 +389,7 @@ async def qpsk_reference_channel(dut):
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def cma_to_dd_burst_gaps(dut):
     """The CMA to DD commit under burst gaps, then a format commit that changes the mode tag at its block."""
-    top, _ = await qpsk_run(dut, SEED + 10, gaps_for("burst", SEED + 10), words=10 * 50, dd_block=20, format_block=35)
+    top, _ = await qpsk_run(dut, SEED + 10, gaps_for("burst", SEED + 10), words=10 * 52, dd_block=20, format_block=37)
     assert top.compared >= 300, top.compared
 
 
@@ -539,14 +540,20 @@ async def cma_singular_reseed(dut):
     await top.start()
     top.add_words(out.adc)
     await top.provision(aligned_provision())
-    one = 1 << 22
-    await top.tap_command("WRITE", 2 * 15 + 7, one)
-    await top.hold_at(1)
-    await top.tap_command("WRITE", 3 * 15 + 7, 0)
-    await top.hold_at(2)
+    # YX takes the start taps of XX and YY is cleared, so both outputs follow X
+    start = adapt_unit.start_taps()[0][0]
+    word = 0
+    for tap in range(15):
+        await top.tap_command("WRITE", 2 * 15 + tap, int(start[tap]))
+        word += 1
+        await top.hold_at(word)
+        await top.tap_command("WRITE", 3 * 15 + tap, 0)
+        word += 1
+        await top.hold_at(word)
     await top.tap_command("SNAP")
-    await top.hold_at(3)
-    for addr, want in ((0 * 15 + 7, one), (2 * 15 + 7, one), (3 * 15 + 7, 0)):
+    await top.hold_at(word + 1)
+    centre = int(start[7])
+    for addr, want in ((0 * 15 + 7, centre), (2 * 15 + 7, centre), (3 * 15 + 7, 0)):
         await top.write("EQ_TAP_ADDR", addr)
         got = await top.read("EQ_TAP_RRE")
         assert got == want, f"snapshot of tap {addr} reads 0x{got:06x}, expected 0x{want:06x}"
