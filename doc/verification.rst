@@ -207,7 +207,67 @@ The mean of ``test_cpr_16[1]``, the longest, rises by 12 %. The runs shared
 a heavily loaded machine, so the figures are rough, and the cost of coverage
 for the ``dsc_top`` build and its runs was not measured.
 
-COVERAGE_RESULTS
+Results
+~~~~~~~
+
+``make coverage`` after the ``make test`` of this revision merged 129 runs
+(the runs of ``make test`` and of the cases added to it while it ran) and
+passed, with every cover point hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design files of ``rtl/``
+     - Lines
+     - Branches
+   * - all 69 files
+     - 4,050 of 4,066 (99.6 %)
+     - 1,394 of 1,400 (99.6 %)
+   * - ``rtl/include/dsc_skew_table.vh``
+     - 56 of 68 (82.4 %)
+     - none
+   * - ``rtl/include/dsc_cpr_bps_table.vh``
+     - 19 of 20 (95.0 %)
+     - none
+   * - ``rtl/dsc_cpr_gain.v``
+     - 40 of 41 (97.6 %)
+     - 8 of 8
+   * - ``rtl/dsc_adapt_sincos.v``
+     - 82 of 83 (98.8 %)
+     - none
+   * - ``rtl/dsc_foe_sin.v``
+     - 265 of 266 (99.6 %)
+     - 4 of 4
+   * - ``rtl/dsc_adapt_grad.v``
+     - 45 of 45
+     - 5 of 6 (83.3 %)
+   * - ``rtl/dsc_fft_round.v``
+     - 13 of 13
+     - 5 of 6 (83.3 %)
+   * - ``rtl/dsc_foe_est.v``
+     - 65 of 65
+     - 19 of 20 (95.0 %)
+   * - ``rtl/dsc_ctrl_seq.v``
+     - 233 of 233
+     - 94 of 96 (97.9 %)
+   * - ``rtl/dsc_timing.v``
+     - 139 of 139
+     - 73 of 74 (98.6 %)
+
+Every other design file is at 100 % of its lines and branches. The lines
+and branches not reached are these:
+
+- twelve entries of the skew tap table, whose skew codes no test programs;
+- the clamp of the 16QAM gain accumulator at zero (``dsc_cpr_gain.v``);
+- the default arms of full case statements in ``dsc_adapt_sincos.v``,
+  ``dsc_foe_sin.v`` and ``dsc_cpr_bps_table.vh``, which no index reaches;
+- the timeout floor of 1 for a ``SEQ_TIMEOUT_*`` field of 0 and the
+  saturation of ``SEQ_LOCK_WORDS`` in ``dsc_ctrl_seq.v``, and the saturation
+  of the good-window count in ``dsc_timing.v``;
+- arms of conditions on parameters or loop constants (``SUBTRACT`` in
+  ``dsc_fft_round.v``, the group and term bounds of ``dsc_adapt_grad.v`` and
+  ``dsc_foe_est.v``), which are constant within a build.
+
 
 Cover points
 ------------
