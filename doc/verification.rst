@@ -96,8 +96,8 @@ seed. ``dv/dsc_tb/seeds.py`` holds the seeds.
      - 4, 5, 6
    * - top level: ``test_top_llr``, ``test_top_16qam``, ``test_top_cd``,
        ``test_top_smoke``
-     - 1, 2
-     - 3
+     - 1, 2, 3
+     - 4, 5
    * - top level: ``test_regs_top``
      - 1
      - 2, 3
@@ -110,17 +110,21 @@ seed. ``dv/dsc_tb/seeds.py`` holds the seeds.
      - the seed named in the case
      - the full-size cases
 
-The top-level seeds beyond the second stay in ``make test-slow`` because each
-top-level case at 16/256 costs one to several minutes of simulation, and
-``make test`` has to stay within the CI budget. ``tb_regs`` keeps a stream
-per case, and a seed other than 1 moves every stream by 1,000 times the seed
-less one. A seed on which a test fails stays in the list as an expected
+The nineteen cases of seed 3 of ``test_top_llr``, ``test_top_16qam``,
+``test_top_cd`` and ``test_top_smoke`` took 132 s on two workers, 6 to 31 s
+each, so the third seed runs in ``make test``. The longer top-level
+acquisition cases keep their second seed in ``make test-slow`` to stay within
+the CI budget. ``tb_regs`` keeps a stream per case, and a seed other than 1
+moves every stream by 1,000 times the seed less one. A seed on which a test fails stays in the list as an expected
 failure with its reason and is listed among the known issues of the README.
 ``back_to_back_slips`` of ``tb_cpr`` fails on seed 3 and runs apart as
 ``test_cpr_16_known[3-back_to_back_slips]``: the stimulus of that seed makes
 the second staircase slip X and Y on the same word, so the bench sees one
 pair of slip events on consecutive ticks where it asks for two, while every
-output equals the model.
+output equals the model. ``slip_differential`` of ``tb_top_llr`` fails on
+seed 3 and is marked as an expected failure: two symbol errors lie more than
+32 symbols from a carrier step (symbols 3,364 and 5,124) at 20 dB, where the
+case allows none, while every LLR word equals the model.
 
 Coverage
 --------

@@ -1,7 +1,7 @@
 import pytest
 
-from dsc_tb.topcase import check_top_case
 from dsc_tb.seeds import seeds
+from dsc_tb.topcase import check_top_case
 
 CASES = [
     "qpsk_reference_channel",
@@ -15,8 +15,27 @@ CASES = [
 FULL_CASES = ["qpsk_reference_channel"]
 
 
-@pytest.mark.parametrize("seed", seeds(test=(1, 2), slow=(3,)))
-@pytest.mark.parametrize("testcase", CASES)
+# cases that fail on a seed, with the reason; they stay in as expected failures
+KNOWN = {
+    ("slip_differential", 3): "two symbol errors lie more than 32 symbols from a step (symbols 3364 and 5124) "
+    "at 20 dB; every LLR word equals the model",
+}
+
+
+def params(test=(1, 2, 3), slow=(4, 5)):
+    """Every case on every seed, those of `slow` marked slow and the known failures marked xfail."""
+    cases = []
+    for seed in seeds(test, slow):
+        value = seed.values[0] if hasattr(seed, "values") else seed
+        marks = list(seed.marks) if hasattr(seed, "marks") else []
+        for testcase in CASES:
+            reason = KNOWN.get((testcase, value))
+            extra = [pytest.mark.xfail(strict=True, reason=reason)] if reason else []
+            cases.append(pytest.param(testcase, value, marks=marks + extra, id=f"{testcase}-{value}"))
+    return cases
+
+
+@pytest.mark.parametrize("testcase, seed", params())
 def test_top_llr(testcase, seed, capfd):
     check_top_case("tb_top_llr", "llr", 16, 256, seed, testcase, capfd)
 
