@@ -105,8 +105,8 @@ seed. ``dv/dsc_tb/seeds.py`` holds the seeds.
        timeouts, soft reset, firmware commit)
      - 1
      - 2, and the sweep cases
-   * - top level: ``test_top_acq``, ``test_top_channel``, ``test_top_wiring``,
-       ``test_acq_smoke``
+   * - acquisition and smoke benches: ``test_top_acq``, ``test_top_channel``,
+       ``test_top_wiring``, ``test_acq_smoke``, ``test_cpr_smoke``
      - the seed named in the case
      - the full-size cases
 
@@ -115,16 +115,17 @@ The nineteen cases of seed 3 of ``test_top_llr``, ``test_top_16qam``,
 each, so the third seed runs in ``make test``. The longer top-level
 acquisition cases keep their second seed in ``make test-slow`` to stay within
 the CI budget. ``tb_regs`` keeps a stream per case, and a seed other than 1
-moves every stream by 1,000 times the seed less one. A seed on which a test fails stays in the list as an expected
-failure with its reason and is listed among the known issues of the README.
-``back_to_back_slips`` of ``tb_cpr`` fails on seed 3 and runs apart as
-``test_cpr_16_known[3-back_to_back_slips]``: the stimulus of that seed makes
-the second staircase slip X and Y on the same word, so the bench sees one
-pair of slip events on consecutive ticks where it asks for two, while every
-output equals the model. ``slip_differential`` of ``tb_top_llr`` fails on
-seed 3 and is marked as an expected failure: two symbol errors lie more than
-32 symbols from a carrier step (symbols 3,364 and 5,124) at 20 dB, where the
-case allows none, while every LLR word equals the model.
+moves every stream by 1,000 times the seed less one. A seed on which a test
+fails stays in the list as an expected failure with its reason and is listed
+among the known issues of the README. ``back_to_back_slips`` of ``tb_cpr``
+fails on seed 3 and runs apart as ``test_cpr_16_known[3-back_to_back_slips]``:
+the stimulus of that seed makes the second staircase slip X and Y on the same
+word, so the bench sees one pair of slip events on consecutive ticks where it
+asks for two, while every output equals the model. ``slip_differential`` of
+``tb_top_llr`` fails on seed 3 and is marked as an expected failure: two
+symbol errors lie more than 32 symbols from a carrier step (symbols 3,364 and
+5,124) at 20 dB, where the case allows none, while every LLR word equals the
+model.
 
 Coverage
 --------
