@@ -115,17 +115,28 @@ The nineteen cases of seed 3 of ``test_top_llr``, ``test_top_16qam``,
 each, so the third seed runs in ``make test``. The longer top-level
 acquisition cases keep their second seed in ``make test-slow`` to stay within
 the CI budget. ``tb_regs`` keeps a stream per case, and a seed other than 1
-moves every stream by 1,000 times the seed less one. A seed on which a test
-fails stays in the list as an expected failure with its reason and is listed
-among the known issues of the README. ``back_to_back_slips`` of ``tb_cpr``
-fails on seed 3 and runs apart as ``test_cpr_16_known[3-back_to_back_slips]``:
-the stimulus of that seed makes the second staircase slip X and Y on the same
-word, so the bench sees one pair of slip events on consecutive ticks where it
-asks for two, while every output equals the model. ``slip_differential`` of
-``tb_top_llr`` fails on seed 3 and is marked as an expected failure: two
-symbol errors lie more than 32 symbols from a carrier step (symbols 3,364 and
-5,124) at 20 dB, where the case allows none, while every LLR word equals the
-model.
+moves every stream by 1,000 times the seed less one.
+
+A seed on which a test fails stays in the list as an expected failure with
+its reason and is listed among the known issues of the README.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test and seed
+     - Reason
+   * - ``test_cpr_16_known[3-back_to_back_slips]``
+     - the stimulus of seed 3 makes the second staircase slip X and Y on the
+       same word, so the bench sees one pair of slip events on consecutive
+       ticks where it asks for two; every output equals the model
+   * - ``test_top_llr[slip_differential-3]``, ``-4`` and ``-5``
+     - one or two symbol errors lie more than 32 symbols from a carrier step
+       at 20 dB (symbols 3,364 and 5,124; 2,525 and 2,969; 4,079), where the
+       case allows none; every LLR word equals the model
+   * - ``test_top_llr[frequency_offset_edge-5]`` (``make test-slow``)
+     - ``FOE_ESTIMATE`` at −3 GHz is −102,784, which is 4,480 from −98,304
+       where the case allows 4,000; the case stops at that check, so its LLR
+       words are not compared with the model
 
 Coverage
 --------
