@@ -6,17 +6,17 @@
 module dsc_cpr_slip_chk #(
     parameter NG = 20
 ) (
-    input        clk,
-    input        rst,
-    input        tick,
-    input        s_valid,
-    input [ 1:0] state_reg,
-    input        m_slip,
-    input [15:0] m_count,
+    input          clk,
+    input          rst,
+    input          tick,
+    input          s_valid,
+    input [   1:0] state_reg,
+    input          m_slip,
+    input [  15:0] m_count,
     input [NG-1:0] group_far,
-    input        enter,
-    input        outside_reg,
-    input        slip
+    input          enter,
+    input          outside_reg,
+    input          slip
 );
 
   /* verilator lint_off PROCASSINIT */
@@ -53,12 +53,12 @@ endmodule
 bind dsc_cpr_slip dsc_cpr_slip_chk #(
     .NG(NG)
 ) u_dsc_cpr_slip_chk (
-    .clk      (clk),
-    .rst      (rst),
-    .tick     (tick),
-    .s_valid  (s_valid),
-    .state_reg(state_reg),
-    .m_slip   (m_slip),
+    .clk        (clk),
+    .rst        (rst),
+    .tick       (tick),
+    .s_valid    (s_valid),
+    .state_reg  (state_reg),
+    .m_slip     (m_slip),
     .m_count    (m_count),
     .group_far  (group_far),
     .enter      (enter),

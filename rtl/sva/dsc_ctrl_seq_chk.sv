@@ -150,8 +150,10 @@ module dsc_ctrl_seq_chk #(
       fallback_swept_reg <= 1'b0;
       lock_lost_reg <= 1'b0;
     end else begin
-      if (step && timeout && cd_prov && fallback_enable && state_reg != ST_SWEEP) fallback_taken_reg <= 1'b1;
-      if (step && fallback_taken_reg && state_reg == ST_SWEEP && state_next == ST_CLOCK) fallback_swept_reg <= 1'b1;
+      if (step && timeout && cd_prov && fallback_enable && state_reg != ST_SWEEP)
+        fallback_taken_reg <= 1'b1;
+      if (step && fallback_taken_reg && state_reg == ST_SWEEP && state_next == ST_CLOCK)
+        fallback_swept_reg <= 1'b1;
       if (evt_loss_of_lock) lock_lost_reg <= 1'b1;
     end
   end
