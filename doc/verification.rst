@@ -305,12 +305,14 @@ checker, unit benches included.
      - ``dsc_adapt_chk.sv``
      - both outputs on one polarization, re-seeded by the determinant check
        in CMA
-     - ``test_adapt_16`` (seeds 1 to 3), ``test_adapt_16_default_delay``
+     - ``test_adapt_16`` (seeds 1 to 3), ``test_adapt_16_default_delay``,
+       ``test_top_llr[cma_singular_reseed-*]``
    * - ``c_reseed_recovered``
      - ``dsc_adapt_chk.sv``
      - a later determinant check after the re-seed finds the metric at or
        above the threshold, so both outputs are recovered
-     - ``test_adapt_16`` (seeds 1 to 3), ``test_adapt_16_default_delay``
+     - ``test_adapt_16`` (seeds 1 to 3), ``test_adapt_16_default_delay``,
+       ``test_top_llr[cma_singular_reseed-*]``
    * - ``c_slip_inside_word``
      - ``dsc_cpr_slip_chk.sv``
      - a quarter-turn slip whose step lies between two groups of one word
@@ -328,14 +330,19 @@ checker, unit benches included.
    * - ``c_offset_edge_positive``, ``c_offset_edge_negative``
      - ``dsc_foe_chk.sv``
      - a frequency estimate within 4,096 of +98,304 or −98,304 (±3 GHz)
-     - ``test_foe_16`` (seeds 1 to 3)
+     - ``test_foe_16`` (seeds 1 to 3); the points also fire in top-level
+       runs whose channel offset is 150 MHz, so the corner case itself is
+       shown by ``frequency_offset_edge`` of ``test_top_llr``, which checks
+       ``FOE_ESTIMATE`` within 4,000 of ±98,304 with the channel at ±3 GHz
    * - ``c_timeout_coarse``, ``c_timeout_cd_set``, ``c_timeout_sweep``,
        ``c_timeout_clock``, ``c_timeout_cma``, ``c_timeout_dd``,
        ``c_timeout_carrier``
      - ``dsc_ctrl_seq_chk.sv``
      - every timed state of the sequencer left by its timeout
      - ``test_seq_16`` (seeds 1 to 3, ``timeout_in_every_state``),
-       ``test_seq_160``, ``test_seq_model_16``
+       ``test_seq_160``, ``test_seq_model_16``; at the top level CLOCK and
+       SWEEP in ``test_top_seq_timeouts``, CMA in
+       ``test_top_seq_timeout_retry``
    * - ``c_fallback_sweep_to_track``
      - ``dsc_ctrl_seq_chk.sv``
      - a provisioned CD on which the clock never locks (as with the wrong
@@ -346,19 +353,24 @@ checker, unit benches included.
    * - ``c_sweep_aborted``
      - ``dsc_ctrl_seq_chk.sv``
      - a started sweep left by a timeout, with ``sweep_abort``
-     - ``test_seq_16``, ``test_seq_160``, ``test_seq_model_16``
+     - ``test_seq_16``, ``test_seq_160``, ``test_seq_model_16``,
+       ``test_top_seq_timeouts``
    * - ``c_loss_of_lock``, ``c_reacquired_after_loss``
      - ``dsc_ctrl_seq_chk.sv``
      - loss of lock in ``TRACK`` and the next entry into ``TRACK``
-     - ``test_seq_16`` (``loss_of_lock``), ``test_seq_160``
+     - ``test_seq_16`` (``loss_of_lock``), ``test_seq_160``,
+       ``test_top_seq_loss_of_lock``, ``test_top_seq_loss_of_lock_jump``
    * - ``c_loss_of_lock_interrupt``, ``c_timeout_interrupt``
      - ``dsc_ctrl_chk.sv``
      - ``irq`` raised by an enabled ``LOSS_OF_LOCK`` or ``SEQ_TIMEOUT``
-     - ``test_regs_ctrl`` (``interrupt``)
+     - ``test_regs_ctrl`` (``interrupt``), ``test_top_seq_loss_of_lock``,
+       ``test_top_seq_loss_of_lock_jump``, ``test_top_seq_timeouts``,
+       ``test_top_seq_timeout_retry``
    * - ``c_hard_reset_in_traffic``, ``c_soft_reset_in_traffic``
      - ``dsc_ctrl_chk.sv``
      - ``rst`` or ``CTRL.SRST`` raised within 16 cycles of a root word
-     - ``test_regs_ctrl`` (seeds 1 to 3)
+     - ``test_regs_ctrl`` (seeds 1 to 3), the reset cases of
+       ``test_top_llr``, ``test_top_16qam`` and ``test_top_cd``
    * - ``c_access_after_hard_reset``, ``c_access_after_soft_reset``
      - ``dsc_ctrl_chk.sv``
      - the setup cycle of an APB access in the first cycle after ``rst`` or
@@ -382,15 +394,14 @@ checker, unit benches included.
      - the mode tag changes through a format commit, with a tick gap in the
        block before; ``mode_changes_on_first_word`` asserts that the tag
        changes only on the first word of a block
-     - ``test_demap_16`` (seeds 1 to 3)
+     - ``test_demap_16`` (seeds 1 to 3), ``qpsk_16qam_round_trip`` and
+       ``round_trip_differential`` of ``test_top_16qam``
 
-Every corner case is also run at the top level, where the LLR words are
-compared with the model: ``cma_singular_reseed``, ``frequency_offset_edge``,
-``slip_differential``, ``hard_reset_in_traffic`` and
-``soft_reset_in_traffic`` of ``test_top_llr``, ``qpsk_16qam_round_trip`` of
-``test_top_16qam``, and the loss of lock, timeout, soft reset and firmware
-commit cases of ``test_top_seq``. The table names only the runs whose
-coverage data showed the hit.
+The top-level runs named in the table compare every LLR word with the model
+as well. ``slip_differential`` of ``test_top_llr`` places quarter-turn
+carrier steps on a group and a word boundary; the Viterbi-Viterbi estimator
+does not see a quarter turn, so the slip points are hit by the staircases of
+the carrier recovery bench, not by that case.
 
 The top-level case of a CD provisioned with the wrong sign is split in two.
 ``test_top_channel.py::test_cd_sign`` shows that the wrong sign doubles the
