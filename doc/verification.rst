@@ -141,11 +141,11 @@ its reason and is listed among the known issues of the README.
 Coverage
 --------
 
-Every Verilator build of ``make test`` carries line, branch and user
-coverage (``--coverage-line --coverage-user``), apart from the full-size
-``dsc_top``, whose figure is not used. Each simulation writes its counts to a
-file of its own under ``build/coverage``, named from its build folder and a
-hash of its test module, cases and seed, and records the pytest test that
+Every Verilator build of ``make test`` carries line, branch and user coverage
+(``--coverage-line --coverage-user``), apart from the full-size ``dsc_top``,
+whose figure is not used. Each simulation writes its counts to a file of its
+own under ``build/coverage``, named from its build folder and a hash of its
+test module, cases, seed and environment, and records the pytest test that
 started it in a ``.run`` file next to it. ``make test`` empties
 ``build/coverage`` first. ``make coverage`` runs
 ``scripts/coverage_report.py``, which merges the files with

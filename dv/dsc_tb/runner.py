@@ -171,7 +171,8 @@ def run(
             raise BuildError(f"verilator build of {toplevel} in {build_dir} failed: {error}") from None
     plusargs = ["+verilator+rand+reset+2"] if random_init else []
     if coverage:
-        plusargs.append(f"+verilator+coverage+file+{coverage_file(build_name, test_module, testcase, seed)}")
+        data = coverage_file(build_name, test_module, testcase, seed, extra_env)
+        plusargs.append(f"+verilator+coverage+file+{data}")
     env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(ROOT / "dv" / "tests")])}
     env.update(extra_env or {})
     results = runner.test(
@@ -190,13 +191,15 @@ def run(
     return results
 
 
-def coverage_file(build_name, test_module, testcase, seed):
+def coverage_file(build_name, test_module, testcase, seed, extra_env=None):
     """Name the coverage data file of one run and record that the run was started.
 
-    The record (.run) lets make coverage fail on a run whose data file is missing.
+    Runs that share a build folder differ in their cases, seed or environment,
+    so those go into the name. The record (.run) lets make coverage fail on a
+    run whose data file is missing.
     """
     cases = testcase if isinstance(testcase, str) or testcase is None else ",".join(testcase)
-    key = repr((build_name, test_module, cases, seed))
+    key = repr((build_name, test_module, cases, seed, sorted((extra_env or {}).items())))
     name = build_name.replace("/", "_") + "_" + hashlib.sha256(key.encode()).hexdigest()[:8]
     COVERAGE_DIR.mkdir(parents=True, exist_ok=True)
     data = COVERAGE_DIR / f"{name}.dat"
