@@ -102,8 +102,8 @@ seed. ``dv/dsc_tb/seeds.py`` holds the seeds.
      - 4, 5, 6
    * - top level: ``test_top_llr``, ``test_top_16qam``, ``test_top_cd``,
        ``test_top_smoke``
-     - 1, 2
-     - 3
+     - 1, 2, 3
+     - 4, 5
    * - top level: ``test_regs_top``
      - 1
      - 2, 3
@@ -111,31 +111,47 @@ seed. ``dv/dsc_tb/seeds.py`` holds the seeds.
        timeouts, soft reset, firmware commit)
      - 1
      - 2, and the sweep cases
-   * - top level: ``test_top_acq``, ``test_top_channel``, ``test_top_wiring``,
-       ``test_acq_smoke``
+   * - acquisition and smoke benches: ``test_top_acq``, ``test_top_channel``,
+       ``test_top_wiring``, ``test_acq_smoke``, ``test_cpr_smoke``
      - the seed named in the case
      - the full-size cases
 
-The top-level seeds beyond the second stay in ``make test-slow`` because each
-top-level case at 16/256 costs one to several minutes of simulation, and
-``make test`` has to stay within the CI budget. ``tb_regs`` keeps a stream
-per case, and a seed other than 1 moves every stream by 1,000 times the seed
-less one. A seed on which a test fails stays in the list as an expected
-failure with its reason and is listed among the known issues of the README.
-``back_to_back_slips`` of ``tb_cpr`` fails on seed 3 and runs apart as
-``test_cpr_16_known[3-back_to_back_slips]``: the stimulus of that seed makes
-the second staircase slip X and Y on the same word, so the bench sees one
-pair of slip events on consecutive ticks where it asks for two, while every
-output equals the model.
+The nineteen cases of seed 3 of ``test_top_llr``, ``test_top_16qam``,
+``test_top_cd`` and ``test_top_smoke`` took 132 s on two workers, 6 to 31 s
+each, so the third seed runs in ``make test``. The longer top-level
+acquisition cases keep their second seed in ``make test-slow`` to stay within
+the CI budget. ``tb_regs`` keeps a stream per case, and a seed other than 1
+moves every stream by 1,000 times the seed less one.
+
+A seed on which a test fails stays in the list as an expected failure with
+its reason and is listed among the known issues of the README.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test and seed
+     - Reason
+   * - ``test_cpr_16_known[3-back_to_back_slips]``
+     - the stimulus of seed 3 makes the second staircase slip X and Y on the
+       same word, so the bench sees one pair of slip events on consecutive
+       ticks where it asks for two; every output equals the model
+   * - ``test_top_llr[slip_differential-3]``, ``-4`` and ``-5``
+     - one or two symbol errors lie more than 32 symbols from a carrier step
+       at 20 dB (symbols 3,364 and 5,124; 2,525 and 2,969; 4,079), where the
+       case allows none; every LLR word equals the model
+   * - ``test_top_llr[frequency_offset_edge-5]`` (``make test-slow``)
+     - ``FOE_ESTIMATE`` at −3 GHz is −102,784, which is 4,480 from −98,304
+       where the case allows 4,000; the case stops at that check, so its LLR
+       words are not compared with the model
 
 Coverage
 --------
 
-Every Verilator build of ``make test`` carries line, branch and user
-coverage (``--coverage-line --coverage-user``), apart from the full-size
-``dsc_top``, whose figure is not used. Each simulation writes its counts to a
-file of its own under ``build/coverage``, named from its build folder and a
-hash of its test module, cases and seed, and records the pytest test that
+Every Verilator build of ``make test`` carries line, branch and user coverage
+(``--coverage-line --coverage-user``), apart from the full-size ``dsc_top``,
+whose figure is not used. Each simulation writes its counts to a file of its
+own under ``build/coverage``, named from its build folder and a hash of its
+test module, cases, seed and environment, and records the pytest test that
 started it in a ``.run`` file next to it. ``make test`` empties
 ``build/coverage`` first. ``make coverage`` runs
 ``scripts/coverage_report.py``, which merges the files with
@@ -213,7 +229,67 @@ The mean of ``test_cpr_16[1]``, the longest, rises by 12 %. The runs shared
 a heavily loaded machine, so the figures are rough, and the cost of coverage
 for the ``dsc_top`` build and its runs was not measured.
 
-COVERAGE_RESULTS
+Results
+~~~~~~~
+
+``make coverage`` after the ``make test`` of this revision merged 129 runs
+(the runs of ``make test`` and of the cases added to it while it ran) and
+passed, with every cover point hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design files of ``rtl/``
+     - Lines
+     - Branches
+   * - all 69 files
+     - 4,050 of 4,066 (99.6 %)
+     - 1,394 of 1,400 (99.6 %)
+   * - ``rtl/include/dsc_skew_table.vh``
+     - 56 of 68 (82.4 %)
+     - none
+   * - ``rtl/include/dsc_cpr_bps_table.vh``
+     - 19 of 20 (95.0 %)
+     - none
+   * - ``rtl/dsc_cpr_gain.v``
+     - 40 of 41 (97.6 %)
+     - 8 of 8
+   * - ``rtl/dsc_adapt_sincos.v``
+     - 82 of 83 (98.8 %)
+     - none
+   * - ``rtl/dsc_foe_sin.v``
+     - 265 of 266 (99.6 %)
+     - 4 of 4
+   * - ``rtl/dsc_adapt_grad.v``
+     - 45 of 45
+     - 5 of 6 (83.3 %)
+   * - ``rtl/dsc_fft_round.v``
+     - 13 of 13
+     - 5 of 6 (83.3 %)
+   * - ``rtl/dsc_foe_est.v``
+     - 65 of 65
+     - 19 of 20 (95.0 %)
+   * - ``rtl/dsc_ctrl_seq.v``
+     - 233 of 233
+     - 94 of 96 (97.9 %)
+   * - ``rtl/dsc_timing.v``
+     - 139 of 139
+     - 73 of 74 (98.6 %)
+
+Every other design file is at 100 % of its lines and branches. The lines
+and branches not reached are these:
+
+- twelve entries of the skew tap table, whose skew codes no test programs;
+- the clamp of the 16QAM gain accumulator at zero (``dsc_cpr_gain.v``);
+- the default arms of full case statements in ``dsc_adapt_sincos.v``,
+  ``dsc_foe_sin.v`` and ``dsc_cpr_bps_table.vh``, which no index reaches;
+- the timeout floor of 1 for a ``SEQ_TIMEOUT_*`` field of 0 and the
+  saturation of ``SEQ_LOCK_WORDS`` in ``dsc_ctrl_seq.v``, and the saturation
+  of the good-window count in ``dsc_timing.v``;
+- arms of conditions on parameters or loop constants (``SUBTRACT`` in
+  ``dsc_fft_round.v``, the group and term bounds of ``dsc_adapt_grad.v`` and
+  ``dsc_foe_est.v``), which are constant within a build.
+
 
 Cover points
 ------------
@@ -235,12 +311,14 @@ checker, unit benches included.
      - ``dsc_adapt_chk.sv``
      - both outputs on one polarization, re-seeded by the determinant check
        in CMA
-     - ``test_adapt_16`` (seeds 1 to 3), ``test_adapt_16_default_delay``
+     - ``test_adapt_16`` (seeds 1 to 3), ``test_adapt_16_default_delay``,
+       ``test_top_llr[cma_singular_reseed-*]``
    * - ``c_reseed_recovered``
      - ``dsc_adapt_chk.sv``
      - a later determinant check after the re-seed finds the metric at or
        above the threshold, so both outputs are recovered
-     - ``test_adapt_16`` (seeds 1 to 3), ``test_adapt_16_default_delay``
+     - ``test_adapt_16`` (seeds 1 to 3), ``test_adapt_16_default_delay``,
+       ``test_top_llr[cma_singular_reseed-*]``
    * - ``c_slip_inside_word``
      - ``dsc_cpr_slip_chk.sv``
      - a quarter-turn slip whose step lies between two groups of one word
@@ -258,14 +336,19 @@ checker, unit benches included.
    * - ``c_offset_edge_positive``, ``c_offset_edge_negative``
      - ``dsc_foe_chk.sv``
      - a frequency estimate within 4,096 of +98,304 or −98,304 (±3 GHz)
-     - ``test_foe_16`` (seeds 1 to 3)
+     - ``test_foe_16`` (seeds 1 to 3); the points also fire in top-level
+       runs whose channel offset is 150 MHz, so the corner case itself is
+       shown by ``frequency_offset_edge`` of ``test_top_llr``, which checks
+       ``FOE_ESTIMATE`` within 4,000 of ±98,304 with the channel at ±3 GHz
    * - ``c_timeout_coarse``, ``c_timeout_cd_set``, ``c_timeout_sweep``,
        ``c_timeout_clock``, ``c_timeout_cma``, ``c_timeout_dd``,
        ``c_timeout_carrier``
      - ``dsc_ctrl_seq_chk.sv``
      - every timed state of the sequencer left by its timeout
      - ``test_seq_16`` (seeds 1 to 3, ``timeout_in_every_state``),
-       ``test_seq_160``, ``test_seq_model_16``
+       ``test_seq_160``, ``test_seq_model_16``; at the top level CLOCK and
+       SWEEP in ``test_top_seq_timeouts``, CMA in
+       ``test_top_seq_timeout_retry``
    * - ``c_fallback_sweep_to_track``
      - ``dsc_ctrl_seq_chk.sv``
      - a provisioned CD on which the clock never locks (as with the wrong
@@ -276,19 +359,24 @@ checker, unit benches included.
    * - ``c_sweep_aborted``
      - ``dsc_ctrl_seq_chk.sv``
      - a started sweep left by a timeout, with ``sweep_abort``
-     - ``test_seq_16``, ``test_seq_160``, ``test_seq_model_16``
+     - ``test_seq_16``, ``test_seq_160``, ``test_seq_model_16``,
+       ``test_top_seq_timeouts``
    * - ``c_loss_of_lock``, ``c_reacquired_after_loss``
      - ``dsc_ctrl_seq_chk.sv``
      - loss of lock in ``TRACK`` and the next entry into ``TRACK``
-     - ``test_seq_16`` (``loss_of_lock``), ``test_seq_160``
+     - ``test_seq_16`` (``loss_of_lock``), ``test_seq_160``,
+       ``test_top_seq_loss_of_lock``, ``test_top_seq_loss_of_lock_jump``
    * - ``c_loss_of_lock_interrupt``, ``c_timeout_interrupt``
      - ``dsc_ctrl_chk.sv``
      - ``irq`` raised by an enabled ``LOSS_OF_LOCK`` or ``SEQ_TIMEOUT``
-     - ``test_regs_ctrl`` (``interrupt``)
+     - ``test_regs_ctrl`` (``interrupt``), ``test_top_seq_loss_of_lock``,
+       ``test_top_seq_loss_of_lock_jump``, ``test_top_seq_timeouts``,
+       ``test_top_seq_timeout_retry``
    * - ``c_hard_reset_in_traffic``, ``c_soft_reset_in_traffic``
      - ``dsc_ctrl_chk.sv``
      - ``rst`` or ``CTRL.SRST`` raised within 16 cycles of a root word
-     - ``test_regs_ctrl`` (seeds 1 to 3)
+     - ``test_regs_ctrl`` (seeds 1 to 3), the reset cases of
+       ``test_top_llr``, ``test_top_16qam`` and ``test_top_cd``
    * - ``c_access_after_hard_reset``, ``c_access_after_soft_reset``
      - ``dsc_ctrl_chk.sv``
      - the setup cycle of an APB access in the first cycle after ``rst`` or
@@ -312,15 +400,14 @@ checker, unit benches included.
      - the mode tag changes through a format commit, with a tick gap in the
        block before; ``mode_changes_on_first_word`` asserts that the tag
        changes only on the first word of a block
-     - ``test_demap_16`` (seeds 1 to 3)
+     - ``test_demap_16`` (seeds 1 to 3), ``qpsk_16qam_round_trip`` and
+       ``round_trip_differential`` of ``test_top_16qam``
 
-Every corner case is also run at the top level, where the LLR words are
-compared with the model: ``cma_singular_reseed``, ``frequency_offset_edge``,
-``slip_differential``, ``hard_reset_in_traffic`` and
-``soft_reset_in_traffic`` of ``test_top_llr``, ``qpsk_16qam_round_trip`` of
-``test_top_16qam``, and the loss of lock, timeout, soft reset and firmware
-commit cases of ``test_top_seq``. The table names only the runs whose
-coverage data showed the hit.
+The top-level runs named in the table compare every LLR word with the model
+as well. ``slip_differential`` of ``test_top_llr`` places quarter-turn
+carrier steps on a group and a word boundary; the Viterbi-Viterbi estimator
+does not see a quarter turn, so the slip points are hit by the staircases of
+the carrier recovery bench, not by that case.
 
 The top-level case of a CD provisioned with the wrong sign is split in two.
 ``test_top_channel.py::test_cd_sign`` shows that the wrong sign doubles the
