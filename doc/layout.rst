@@ -161,4 +161,65 @@ netlist in Verilator through the usual runner, without the bound checkers,
 which bind to RTL modules. ``make gate-bench`` runs a unit's own bench on its
 netlist the same way.
 
-GATERESULTS
+The ``dsc_top`` netlist has not been obtained, so ``make gate-reset`` and
+``make gate-llr`` have not run on ``dsc_top``. The first synthesis at 16/256
+stopped after 63 minutes (0.65 GB) at the flow's memory check, on a register
+array of ``dsc_adapt`` of 76,800 bits, before any cell was mapped. The limit
+was raised (``Synthesis and timing``) and the synthesis started again, and
+TOPSTATE
+
+The units that drive the control outputs of ``dsc_top`` were synthesized on
+their own at their 16/256 parameters and checked with ``make gate-reset``
+(``GATE_TOP``, ``GATE_OUTPUTS`` and ``GATE_HIGH`` as in the table):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Synthesis
+     - Outputs checked
+     - Inputs raised
+     - Result
+   * - ``dsc_ctrl``
+     - 19,666
+     - 1.2 min, 0.4 GB
+     - ``s_apb_pready``, ``s_apb_pslverr``, ``irq``, ``srst``,
+       ``root_first``, ``tap_cmd_valid``, ``own_in_force``,
+       ``stat_read_valid``
+     - ``root_tick``, ``done_tick``
+     - every output known
+   * - ``dsc_timing``
+     - 33,081
+     - 3.0 min, 0.4 GB
+     - ``m_clk_step_valid``, ``m_clk_step_dir``, ``m_lock``,
+       ``evt_timing_lock``
+     - ``tick``, ``s_enable``
+     - every output known
+   * - ``dsc_demap``
+     - 134,698
+     - 12.0 min, 0.9 GB
+     - ``m_llr_valid``, ``m_llr_mode``, ``m_demap_valid``,
+       ``m_demap_first``
+     - ``tick``
+     - bit 0 of ``m_llr_mode`` and ``m_demap_first`` unknown in every cycle
+
+Icarus took 3 to 5 s to build and 2 to 4 s to run the two smaller units, and
+22 s, 24 s and 1.9 GB for ``dsc_demap``. With a reset of one cycle instead of
+16 the check fails on ``irq``, ``srst``, ``root_first`` and ``own_in_force``
+of ``dsc_ctrl``, which shows that it starts from unknown state.
+
+``m_llr_mode`` is a register that is loaded only when an LLR word leaves and
+has no reset, and ``m_demap_first`` is a sideband register without reset.
+The interface defines ``m_llr_mode`` only while ``m_llr_valid`` is asserted
+and has it hold until the next word, so the RTL follows the interface, but
+the port is unknown from reset until the first LLR word, and the release
+check fails on it.
+
+Unit benches on a netlist did not complete. ``tb_demap`` on the
+``dsc_demap`` netlist in Verilator was stopped after 39 minutes at 4.9 GB,
+before Verilator had written any C++. In Icarus the benches fail in the first
+reset cycle, because they read the ports from the first cycle on, which the
+two-state random start of Verilator allows and the unknown start of Icarus
+does not. At that rate Verilator cannot take the several million cells of
+``dsc_top`` within 12 GB, so ``make gate-llr`` has not been run.
