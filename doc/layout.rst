@@ -165,8 +165,10 @@ The ``dsc_top`` netlist has not been obtained, so ``make gate-reset`` and
 ``make gate-llr`` have not run on ``dsc_top``. The first synthesis at 16/256
 stopped after 63 minutes (0.65 GB) at the flow's memory check, on a register
 array of ``dsc_adapt`` of 76,800 bits, before any cell was mapped. The limit
-was raised (``Synthesis and timing``) and the synthesis started again, and
-TOPSTATE
+was raised (``Synthesis and timing``). The second run was stopped by the
+12 GB limit in Yosys's technology mapping after 33 minutes, with 11.4 GB
+resident. The netlist of ``dsc_top`` at 16/256 therefore does not fit in
+12 GB in the flow's synthesis, even with the hierarchy kept.
 
 The units that drive the control outputs of ``dsc_top`` were synthesized on
 their own at their 16/256 parameters and checked with ``make gate-reset``
