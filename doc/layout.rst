@@ -136,7 +136,181 @@ on each side instead of a routed wire.
 Results
 -------
 
-RESULTS
+Measured by ``make pnr`` in one batch on a shared machine, two runs at a
+time with two threads each. The slack columns are the worst setup and hold
+slack at each corner, including the 500 ps port delays, the DRC and antenna
+columns are counts after detailed routing, and the flow time is the wall
+time of the flow with the machine under a load of 20 to 45. Every run that
+finished met setup and hold at both corners with no DRC or antenna
+violation and no unrouted net.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - scope
+     - cells
+     - area (um2)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - DRC
+     - antenna
+     - unrouted
+     - flow (min)
+     - peak memory (GB)
+   * - dsc_adapt_sincos
+     - whole
+     - 562
+     - 50
+     - 550.1
+     - 127.2
+     - 1076.9
+     - 59.4
+     - 0
+     - 0
+     - 0
+     - 8
+     - 1.0
+   * - dsc_foe_sin
+     - one of 24 sines and cosines (FOE and carrier recovery)
+     - 896
+     - 82
+     - 524.7
+     - 101.6
+     - 1074.3
+     - 46.7
+     - 0
+     - 0
+     - 0
+     - 9
+     - 1.1
+   * - dsc_cpr_slip
+     - whole
+     - 1762
+     - 189
+     - 616.0
+     - 19.1
+     - 1220.9
+     - 8.9
+     - 0
+     - 0
+     - 0
+     - 26
+     - 3.4
+   * - dsc_cpr_unwrap
+     - whole
+     - 874
+     - 118
+     - 1418.9
+     - 18.7
+     - 1737.0
+     - 12.1
+     - 0
+     - 0
+     - 0
+     - 13
+     - 1.2
+   * - dsc_ctrl_seq
+     - whole
+     - 4176
+     - 489
+     - 305.3
+     - 21.1
+     - 1244.4
+     - 9.8
+     - 0
+     - 0
+     - 0
+     - 42
+     - 3.0
+   * - dsc_fe_dc
+     - whole
+     - 3854
+     - 447
+     - 997.7
+     - 43.6
+     - 1571.5
+     - 19.2
+     - 0
+     - 0
+     - 0
+     - 44
+     - 3.4
+   * - dsc_foe_rotate
+     - one of 32 rotations (FOE and carrier recovery)
+     - 3723
+     - 382
+     - 1256.5
+     - 42.4
+     - 1731.4
+     - 24.2
+     - 0
+     - 0
+     - 0
+     - 31
+     - 3.5
+   * - dsc_foe_angle
+     - whole
+     - 2848
+     - 308
+     - 1409.0
+     - 35.6
+     - 1735.7
+     - 16.2
+     - 0
+     - 0
+     - 0
+     - 18
+     - 1.6
+   * - dsc_cpr_bps_rot
+     - fine trial rotation of one of 8 symbols of one polarization
+     - 2793
+     - 274
+     - 613.0
+     - 63.7
+     - 1366.4
+     - 29.9
+     - 0
+     - 0
+     - 0
+     - 12
+     - 1.4
+   * - dsc_cpr_bps_min
+     - coarse minimum of one of 2 groups of one polarization
+     - 2745
+     - 275
+     - 803.7
+     - 47.4
+     - 1472.1
+     - 22.2
+     - 0
+     - 0
+     - 0
+     - 10
+     - 1.5
+   * - dsc_cpr_bps_trial
+     - one of 16 coarse trials of one of 8 symbols of one polarization
+     - 2652
+     - 257
+     - 393.4
+     - 54.2
+     - 1271.5
+     - 24.8
+     - 0
+     - 0
+     - 0
+     - 7
+     - 1.5
+
+The runs of the other units of ``syn/pnr_units.tsv`` had not finished when
+this table was made: ``dsc_fe_stat`` and ``dsc_fe_agc`` were running, and the
+units after them in the table had not started. A first run of ``dsc_tick``
+was stopped because its row gave the tick tree two units instead of the
+twelve of ``dsc_top``, and the row of ``dsc_foe_est`` was corrected to the
+term count it has at 16/256 before its run. ``make pnr`` fails until every
+row has a complete run.
 
 Gate level
 ----------
