@@ -3,9 +3,10 @@ Layout and gate level
 
 ``make pnr`` lays out the units of the reduced size (P = 16, N = 256) with
 the stock OpenROAD flow on ASAP7, from the config and SDC that ``make synth``
-uses (``syn/config.mk``, ``syn/constraint.sdc``). The reduced size is several
-million cells, far past the 40,000 cells that one layout run can take on the
-machine, so it is never laid out whole. Each unit is laid out on its own, and
+uses (``syn/config.mk``, ``syn/constraint.sdc``). By the unit counts of
+``make synth`` the reduced size is several million cells, far past the 40,000
+cells that one layout run can take on the machine, so it is never laid out
+whole. Each unit is laid out on its own, and
 a unit still past 40,000 cells is laid out as the structure it repeats.
 ``syn/pnr_units.tsv`` lists every run with its top module, file list,
 parameters, scope and the number of copies the reduced size holds.
@@ -56,14 +57,14 @@ Constraints
    * - exceptions
      - none
 
-Every port of a unit faces a register of a neighbouring unit that is
-clocked from the same tree. The port delays are therefore given from the
+Each port of a unit is taken to face a register of a neighbouring unit that
+is clocked from the same tree. The port delays are therefore given from the
 clock pin of one of the unit's own registers (``-reference_pin``), so they
 include the insertion delay of the propagated clock. Given from the ideal
 edge, a 0 ps minimum input delay made the input registers miss hold by up to
 the insertion delay (264 endpoints and up to 123 ps in ``dsc_ctrl_seq``), and
-the flow stopped at its buffer limit after 836 hold buffers. Before the clock tree the reference pin
-has no latency, so ``make synth`` is unchanged. A unit without registers
+the flow stopped at its buffer limit after 836 hold buffers. Before the clock
+tree the reference pin has no latency, so ``make synth`` is unchanged. A unit without registers
 (``dsc_foe_sin``, ``dsc_adapt_sincos``) has a virtual clock, and its ports
 are timed from the ideal edge, which leaves 1,500 ps from input to output.
 
@@ -93,8 +94,8 @@ out as the part they repeat:
      - ``dsc_cd_framer``, ``dsc_cd_deframer`` and ``dsc_cd_coef`` whole;
        ``dsc_fft`` and ``dsc_ifft`` as 16-point transforms (2 of 32 lanes);
        ``dsc_cd_hmul`` as 8 of 32 lanes
-     - the two radix stages that a 256-point transform has beyond a
-       16-point one, and the control of ``dsc_cd``
+     - the stages that a 256-point transform has beyond a 16-point one,
+       and the control of ``dsc_cd``
    * - ``dsc_mimo``
      - ``dsc_mimo_fir`` with 4 of its 15 taps
      - the final sum over four partial sums (a 4-tap filter has one), the
@@ -123,9 +124,10 @@ out as the part they repeat:
      - whole
      -
 
-``dsc_cd_coef`` (70,854 cells in ``make synth`` at 16/256) and ``dsc_tone``
-are past 40,000 cells and are still listed whole, because neither repeats a
-part that stands for the unit. Their runs may exceed the memory limit.
+``dsc_cd_coef`` is past 40,000 cells (70,854 in ``make synth`` at 16/256)
+and is still listed whole, because no slice has been chosen for it, and the
+size of ``dsc_tone`` at 16/256 has not been measured. Their runs may exceed
+the memory limit.
 
 The paths inside a slice are those of every copy. A register that drives
 every copy (a broadcast tap, level or phase) drives one copy in the slice,
