@@ -342,7 +342,7 @@ The ``dsc_top`` netlist has not been obtained, so ``make gate-reset`` and
 stopped after 63 minutes (0.65 GB) at the flow's memory check, on a register
 array of ``dsc_adapt`` of 76,800 bits, before any cell was mapped. The limit
 was raised (``Synthesis and timing``). The second run was stopped by the
-12 GB limit in Yosys's technology mapping after 33 minutes, with 11.4 GB
+12 GB limit (``GATE_MEMORY_KB``) in Yosys's technology mapping after 33 minutes, with 11.4 GB
 resident. The netlist of ``dsc_top`` at 16/256 therefore does not fit in
 12 GB in the flow's synthesis, even with the hierarchy kept.
 
@@ -396,8 +396,9 @@ check fails on it.
 
 Unit benches on a netlist did not complete. ``tb_demap`` on the
 ``dsc_demap`` netlist in Verilator was stopped after 39 minutes at 4.9 GB,
-before Verilator had written any C++. In Icarus the benches fail in the first
-reset cycle, because they read the ports from the first cycle on, which the
+before Verilator had written any C++. A run of ``tb_demap`` on the same
+netlist in Icarus, through cocotb's own runner, failed in its first reset
+cycle, because the bench reads the ports from the first cycle on, which the
 two-state random start of Verilator allows and the unknown start of Icarus
 does not. At that rate Verilator cannot take the several million cells of
 ``dsc_top`` within 12 GB, so ``make gate-llr`` has not been run.
