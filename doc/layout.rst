@@ -3,9 +3,10 @@ Layout and gate level
 
 ``make pnr`` lays out the units of the reduced size (P = 16, N = 256) with
 the stock OpenROAD flow on ASAP7, from the config and SDC that ``make synth``
-uses (``syn/config.mk``, ``syn/constraint.sdc``). The reduced size is several
-million cells, far past the 40,000 cells that one layout run can take on the
-machine, so it is never laid out whole. Each unit is laid out on its own, and
+uses (``syn/config.mk``, ``syn/constraint.sdc``). By the unit counts of
+``make synth`` the reduced size is several million cells, far past the 40,000
+cells that one layout run can take on the machine, so it is never laid out
+whole. Each unit is laid out on its own, and
 a unit still past 40,000 cells is laid out as the structure it repeats.
 ``syn/pnr_units.tsv`` lists every run with its top module, file list,
 parameters, scope and the number of copies the reduced size holds.
@@ -56,14 +57,14 @@ Constraints
    * - exceptions
      - none
 
-Every port of a unit faces a register of a neighbouring unit that is
-clocked from the same tree. The port delays are therefore given from the
+Each port of a unit is taken to face a register of a neighbouring unit that
+is clocked from the same tree. The port delays are therefore given from the
 clock pin of one of the unit's own registers (``-reference_pin``), so they
 include the insertion delay of the propagated clock. Given from the ideal
 edge, a 0 ps minimum input delay made the input registers miss hold by up to
 the insertion delay (264 endpoints and up to 123 ps in ``dsc_ctrl_seq``), and
-the flow stopped at its buffer limit after 836 hold buffers. Before the clock tree the reference pin
-has no latency, so ``make synth`` is unchanged. A unit without registers
+the flow stopped at its buffer limit after 836 hold buffers. Before the clock
+tree the reference pin has no latency, so ``make synth`` is unchanged. A unit without registers
 (``dsc_foe_sin``, ``dsc_adapt_sincos``) has a virtual clock, and its ports
 are timed from the ideal edge, which leaves 1,500 ps from input to output.
 
@@ -93,8 +94,8 @@ out as the part they repeat:
      - ``dsc_cd_framer``, ``dsc_cd_deframer`` and ``dsc_cd_coef`` whole;
        ``dsc_fft`` and ``dsc_ifft`` as 16-point transforms (2 of 32 lanes);
        ``dsc_cd_hmul`` as 8 of 32 lanes
-     - the two radix stages that a 256-point transform has beyond a
-       16-point one, and the control of ``dsc_cd``
+     - the stages that a 256-point transform has beyond a 16-point one,
+       and the control of ``dsc_cd``
    * - ``dsc_mimo``
      - ``dsc_mimo_fir`` with 4 of its 15 taps
      - the final sum over four partial sums (a 4-tap filter has one), the
@@ -123,9 +124,10 @@ out as the part they repeat:
      - whole
      -
 
-``dsc_cd_coef`` (70,854 cells in ``make synth`` at 16/256) and ``dsc_tone``
-are past 40,000 cells and are still listed whole, because neither repeats a
-part that stands for the unit. Their runs may exceed the memory limit.
+``dsc_cd_coef`` is past 40,000 cells (70,854 in ``make synth`` at 16/256)
+and is still listed whole, because no slice has been chosen for it, and the
+size of ``dsc_tone`` at 16/256 has not been measured. Their runs may exceed
+the memory limit.
 
 The paths inside a slice are those of every copy. A register that drives
 every copy (a broadcast tap, level or phase) drives one copy in the slice,
@@ -136,7 +138,181 @@ on each side instead of a routed wire.
 Results
 -------
 
-RESULTS
+Measured by ``make pnr`` in one batch on a shared machine, two runs at a
+time with two threads each. The slack columns are the worst setup and hold
+slack at each corner, including the 500 ps port delays, the DRC and antenna
+columns are counts after detailed routing, and the flow time is the wall
+time of the flow with the machine under a load of 20 to 45. Every run that
+finished met setup and hold at both corners with no DRC or antenna
+violation and no unrouted net.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - scope
+     - cells
+     - area (um2)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - DRC
+     - antenna
+     - unrouted
+     - flow (min)
+     - peak memory (GB)
+   * - dsc_adapt_sincos
+     - whole
+     - 562
+     - 50
+     - 550.1
+     - 127.2
+     - 1076.9
+     - 59.4
+     - 0
+     - 0
+     - 0
+     - 8
+     - 1.0
+   * - dsc_foe_sin
+     - one of 24 sines and cosines (FOE and carrier recovery)
+     - 896
+     - 82
+     - 524.7
+     - 101.6
+     - 1074.3
+     - 46.7
+     - 0
+     - 0
+     - 0
+     - 9
+     - 1.1
+   * - dsc_cpr_slip
+     - whole
+     - 1762
+     - 189
+     - 616.0
+     - 19.1
+     - 1220.9
+     - 8.9
+     - 0
+     - 0
+     - 0
+     - 26
+     - 3.4
+   * - dsc_cpr_unwrap
+     - whole
+     - 874
+     - 118
+     - 1418.9
+     - 18.7
+     - 1737.0
+     - 12.1
+     - 0
+     - 0
+     - 0
+     - 13
+     - 1.2
+   * - dsc_ctrl_seq
+     - whole
+     - 4176
+     - 489
+     - 305.3
+     - 21.1
+     - 1244.4
+     - 9.8
+     - 0
+     - 0
+     - 0
+     - 42
+     - 3.0
+   * - dsc_fe_dc
+     - whole
+     - 3854
+     - 447
+     - 997.7
+     - 43.6
+     - 1571.5
+     - 19.2
+     - 0
+     - 0
+     - 0
+     - 44
+     - 3.4
+   * - dsc_foe_rotate
+     - one of 32 rotations (FOE and carrier recovery)
+     - 3723
+     - 382
+     - 1256.5
+     - 42.4
+     - 1731.4
+     - 24.2
+     - 0
+     - 0
+     - 0
+     - 31
+     - 3.5
+   * - dsc_foe_angle
+     - whole
+     - 2848
+     - 308
+     - 1409.0
+     - 35.6
+     - 1735.7
+     - 16.2
+     - 0
+     - 0
+     - 0
+     - 18
+     - 1.6
+   * - dsc_cpr_bps_rot
+     - fine trial rotation of one of 8 symbols of one polarization
+     - 2793
+     - 274
+     - 613.0
+     - 63.7
+     - 1366.4
+     - 29.9
+     - 0
+     - 0
+     - 0
+     - 12
+     - 1.4
+   * - dsc_cpr_bps_min
+     - coarse minimum of one of 2 groups of one polarization
+     - 2745
+     - 275
+     - 803.7
+     - 47.4
+     - 1472.1
+     - 22.2
+     - 0
+     - 0
+     - 0
+     - 10
+     - 1.5
+   * - dsc_cpr_bps_trial
+     - one of 16 coarse trials of one of 8 symbols of one polarization
+     - 2652
+     - 257
+     - 393.4
+     - 54.2
+     - 1271.5
+     - 24.8
+     - 0
+     - 0
+     - 0
+     - 7
+     - 1.5
+
+The runs of the other units of ``syn/pnr_units.tsv`` had not finished when
+this table was made: ``dsc_fe_stat`` and ``dsc_fe_agc`` were running, and the
+units after them in the table had not started. A first run of ``dsc_tick``
+was stopped because its row gave the tick tree two units instead of the
+twelve of ``dsc_top``, and the row of ``dsc_foe_est`` was corrected to the
+term count it has at 16/256 before its run. ``make pnr`` fails until every
+row has a complete run.
 
 Gate level
 ----------
@@ -161,4 +337,68 @@ netlist in Verilator through the usual runner, without the bound checkers,
 which bind to RTL modules. ``make gate-bench`` runs a unit's own bench on its
 netlist the same way.
 
-GATERESULTS
+The ``dsc_top`` netlist has not been obtained, so ``make gate-reset`` and
+``make gate-llr`` have not run on ``dsc_top``. The first synthesis at 16/256
+stopped after 63 minutes (0.65 GB) at the flow's memory check, on a register
+array of ``dsc_adapt`` of 76,800 bits, before any cell was mapped. The limit
+was raised (``Synthesis and timing``). The second run was stopped by the
+12 GB limit (``GATE_MEMORY_KB``) in Yosys's technology mapping after 33 minutes, with 11.4 GB
+resident. The netlist of ``dsc_top`` at 16/256 therefore does not fit in
+12 GB in the flow's synthesis, even with the hierarchy kept.
+
+The units that drive the control outputs of ``dsc_top`` were synthesized on
+their own at their 16/256 parameters and checked with ``make gate-reset``
+(``GATE_TOP``, ``GATE_OUTPUTS`` and ``GATE_HIGH`` as in the table):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Synthesis
+     - Outputs checked
+     - Inputs raised
+     - Result
+   * - ``dsc_ctrl``
+     - 19,666
+     - 1.2 min, 0.4 GB
+     - ``s_apb_pready``, ``s_apb_pslverr``, ``irq``, ``srst``,
+       ``root_first``, ``tap_cmd_valid``, ``own_in_force``,
+       ``stat_read_valid``
+     - ``root_tick``, ``done_tick``
+     - every output known
+   * - ``dsc_timing``
+     - 33,081
+     - 3.0 min, 0.4 GB
+     - ``m_clk_step_valid``, ``m_clk_step_dir``, ``m_lock``,
+       ``evt_timing_lock``
+     - ``tick``, ``s_enable``
+     - every output known
+   * - ``dsc_demap``
+     - 134,698
+     - 12.0 min, 0.9 GB
+     - ``m_llr_valid``, ``m_llr_mode``, ``m_demap_valid``,
+       ``m_demap_first``
+     - ``tick``
+     - bit 0 of ``m_llr_mode`` and ``m_demap_first`` unknown in every cycle
+
+Icarus took 3 to 5 s to build and 2 to 4 s to run the two smaller units, and
+22 s, 24 s and 1.9 GB for ``dsc_demap``. With a reset of one cycle instead of
+16 the check fails on ``irq``, ``srst``, ``root_first`` and ``own_in_force``
+of ``dsc_ctrl``, which shows that it starts from unknown state.
+
+``m_llr_mode`` is a register that is loaded only when an LLR word leaves and
+has no reset, and ``m_demap_first`` is a sideband register without reset.
+The interface defines ``m_llr_mode`` only while ``m_llr_valid`` is asserted
+and has it hold until the next word, so the RTL follows the interface, but
+the port is unknown from reset until the first LLR word, and the release
+check fails on it.
+
+Unit benches on a netlist did not complete. ``tb_demap`` on the
+``dsc_demap`` netlist in Verilator was stopped after 39 minutes at 4.9 GB,
+before Verilator had written any C++. A run of ``tb_demap`` on the same
+netlist in Icarus, through cocotb's own runner, failed in its first reset
+cycle, because the bench reads the ports from the first cycle on, which the
+two-state random start of Verilator allows and the unknown start of Icarus
+does not. At that rate Verilator cannot take the several million cells of
+``dsc_top`` within 12 GB, so ``make gate-llr`` has not been run.
