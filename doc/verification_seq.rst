@@ -746,6 +746,13 @@ Results at the reduced size
 
 11 of the 12 runs declared carrier lock within their target. 16QAM with the CD provisioned and seed 3 missed it: ``CARRIER`` timed out after 800 step ticks without carrier lock, and the retry had not locked by 40,000 cycles, so ``make targets-acq`` fails. The dwells of ``CMA`` and ``DD`` are fixed and lock is declared at the step tick that collects a monitor window, so carrier lock takes one of a few values and the figures of different cases coincide.
 
+As a diagnosis the missed case was run again with one change each
+(``--lock-slips 255``, ``--set FOE_CTRL=0x4903``, and ``--set
+FE_GAIN_X=0x2000 --set FE_GAIN_Y=0x2000 --set EQ_STEP=0x0404``). It
+declared carrier lock at 17,658, 17,658 and 18,678 cycles, so the
+equalizer had converged and only the slip counts of ``CARRIER`` kept the
+lock criterion from being met.
+
 Results at full size
 ~~~~~~~~~~~~~~~~~~~~
 
