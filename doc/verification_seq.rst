@@ -751,7 +751,10 @@ As a diagnosis the missed case was run again with one change each
 FE_GAIN_X=0x2000 --set FE_GAIN_Y=0x2000 --set EQ_STEP=0x0404``). It
 declared carrier lock at 17,658, 17,658 and 18,678 cycles, so the
 equalizer had converged and only the slip counts of ``CARRIER`` kept the
-lock criterion from being met.
+lock criterion from being met. A run with the NCO step fed into the slip
+track (below) still missed, so at this size the counts do not come from the
+track's lag alone. Whether they are slips against the true carrier was not
+checked.
 
 Results at full size
 ~~~~~~~~~~~~~~~~~~~~
