@@ -696,16 +696,19 @@ async def interrupt(dut):
     await bench.cycles(2)
     assert (await bench.read("IRQ_STATUS")).data & 1
     assert bits(dut.irq) == 1
-    await bench.write("IRQ_ENABLE", 0xE)
+    # other bits enabled: on dsc_top the datapath can raise bits 1 to 3 at any time (a slip on the
+    # bench's random words), so only the events of the disabled sequencer are enabled there
+    others = 0xE if MODE == "ctrl" else (1 << regs.EVT_SEQ_TIMEOUT) | (1 << regs.EVT_LOSS_OF_LOCK)
+    await bench.write("IRQ_ENABLE", others)
     await bench.cycles(1)
-    assert bits(dut.irq) == 0
+    assert bits(dut.irq) == 0, f"irq with IRQ_STATUS 0x{(await bench.read('IRQ_STATUS')).data:x}, enable 0x{others:x}"
     await bench.write("IRQ_ENABLE", 1)
     await bench.write("IRQ_STATUS", 0xE)
     assert (await bench.read("IRQ_STATUS")).data & 1, "W1C cleared a bit written with 0"
     await bench.write("IRQ_STATUS", 1)
     assert (await bench.read("IRQ_STATUS")).data & 1 == 0
     await bench.cycles(1)
-    assert bits(dut.irq) == 0
+    assert bits(dut.irq) == 0, f"irq with IRQ_STATUS 0x{(await bench.read('IRQ_STATUS')).data:x} and enable 0x1"
 
     # W1C of commit-done in the cycle of a done, until it has happened twice
     for _ in range(40):
