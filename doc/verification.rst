@@ -1,5 +1,5 @@
 Verification
-=====
+============
 The block is verified against one transaction-level reference model,
 ``dv/dsc_model``, a bit-accurate NumPy model that works on whole words and
 knows nothing of cycles or gaps. The model, the floating-point chain and the
