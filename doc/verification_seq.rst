@@ -909,6 +909,13 @@ use the bit-accurate frequency and carrier recovery models of ``dv/dsc_model``
 with ``TRACK_SHIFT`` 3 unless the table says otherwise. The feed-forward
 is not part of ``cpr.rst``, and the models count slips as specified there.
 
+As a diagnosis the full-size acquisition was run with the feed-forward
+patched into the carrier recovery model and the firmware set above. QPSK
+with seed 2 then declared carrier lock at 19,711 cycles (``CARRIER``
+18,167, ``TRACK`` 19,707), where it had missed. 16QAM with seed 1 still
+missed (``CARRIER`` 17,897, timeout at 25,897), as the lost offset
+described above leads one to expect.
+
 Sweep alone at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
