@@ -189,7 +189,8 @@ its frame alignment) must therefore resolve a rotation by a multiple of a
 quarter turn, which can change at a cycle slip.
 
 ``m_llr_mode`` and ``m_llr_data`` are valid only while ``m_llr_valid`` is
-asserted.
+asserted. The hardware reset sets ``m_llr_mode`` to 0, so the tag is known
+from reset on, before the first LLR word.
 
 Word time
 ---------
@@ -965,7 +966,7 @@ Carrier path configuration
    * - 0x1D0
      - ``CPR_CTRL``
      - RW sh
-     - 0x203
+     - 0x103
      - [3:0] ``TRACK_SHIFT``, [7:4] ``GAIN_SHIFT``, [9:8] ``VV_WINDOW``:
        0 seven groups, 1 fifteen groups, 2 and 3 twenty-nine groups
    * - 0x1E0

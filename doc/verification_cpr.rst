@@ -419,17 +419,24 @@ beside it. Both scripts first check that the vector form equals
 
 Theory is 5.67·10⁻³ at 8.07 dB. Over the three seeds the 29-group window
 is 1.04, 1.04 and 1.11 times theory at 9, 10 and 11 dB, the 15-group window
-1.08, 1.08 and 1.14 and the 7-group window 1.15, 1.18 and 1.26. The longest
-window has the lowest BER and no slip, so ``VV_WINDOW`` resets to 2. Its
-expected cost is a lower tolerance to a residual frequency offset, because
+1.08, 1.08 and 1.14 and the 7-group window 1.15, 1.18 and 1.26. On the carrier path alone the longest window has the lowest BER and no
+slip. Its cost is a lower tolerance to a residual frequency offset, because
 the fourth power turns by 4·2π·f·T per symbol over 116 symbols. At 20 MHz
 it still counted no slip. At 50 MHz (``--offset 50e6``) it counted 36 slips
-in 10^7 symbols (458 ``CPR_SLIP``), above the limit, and the 7-group window
-counted 5,878, so the longer window was the better one there too. The
-count does not grow steadily with the offset. Over 2·10^6 symbols
-(``--symbols 2e6``, the same noise and data) the 29-group window counted 0
-slips at 30 MHz and 31 at 40 MHz, and the 7-group window 6 and 2. The cause
-of that has not been found.
+in 10^7 symbols (458 ``CPR_SLIP``), above the limit, where the 7-group
+window counted 5,878. The count does not grow steadily with the offset.
+Over 2·10^6 symbols (``--symbols 2e6``, the same noise and data) the
+29-group window counted 0 slips at 30 MHz and 31 at 40 MHz, and the
+7-group window 6 and 2. The cause of that has not been found.
+
+``VV_WINDOW`` resets to 1 (15 groups). In the top-level case
+``cma_singular_reseed`` (``test_top_llr.py``), where both outputs are
+locked onto X, re-seeded and then switched to DD with frequency tracking,
+the 29-group window lost the carrier after the re-seed on seeds 1 and 2
+(symbol error rates of 0.40 in X and 0.033 in Y over the rest of the run),
+while the 15-group and 7-group windows recovered on both seeds. The
+15-group window keeps no slip at 1 and 20 MHz on the carrier path and
+costs 0.04 to 0.03 of theory in BER against the 29-group window.
 
 Through the chain model at 16/256 (``vv_window.py``, the set-up of
 ``test_ber_chain.py``, 504,736 bits per point) the 29-group window gave

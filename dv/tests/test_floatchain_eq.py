@@ -180,7 +180,7 @@ WINDOW_0_SLIPS = "known issue: the 28-symbol window of VV_WINDOW 0 slips about 8
 
 
 @pytest.mark.parametrize(
-    "code", [pytest.param(0, marks=pytest.mark.xfail(strict=False, raises=AssertionError, reason=WINDOW_0_SLIPS)), 2]
+    "code", [pytest.param(0, marks=pytest.mark.xfail(strict=False, raises=AssertionError, reason=WINDOW_0_SLIPS)), 1, 2]
 )
 def test_viterbi_viterbi_qpsk_slip_rate_at_one_db_above_threshold(code):
     """Slips of the hardware's window lengths over pure AWGN against one per 10^7 symbols (99 % lower bound).

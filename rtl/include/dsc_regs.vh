@@ -199,7 +199,7 @@
 `define DSC_FOE_NCO_MASK           32'h000F_FFFF
 `define DSC_FOE_NCO_RESET          32'h0000_0000
 `define DSC_CPR_CTRL_MASK          32'h0000_03FF
-`define DSC_CPR_CTRL_RESET         32'h0000_0203
+`define DSC_CPR_CTRL_RESET         32'h0000_0103
 `define DSC_DEMAP_CTRL_MASK        32'h0000_0003
 `define DSC_DEMAP_CTRL_RESET       32'h0000_0000
 `define DSC_DEMAP_SCALE_MASK       32'h0FFF_0FFF
