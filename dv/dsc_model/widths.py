@@ -520,7 +520,9 @@ def carrier_constants(w):
     saved_trial_shift = cpr_unit.TRIAL_SHIFT
     tables = (cpr_unit.COARSE_COS, cpr_unit.COARSE_SIN, cpr_unit.FINE_COS, cpr_unit.FINE_SIN)
     cpr_unit.GROUP = w.group
-    cpr_unit.WINDOW_HALF = w.window_half
+    # at the reset window the field decides, so the latency stays that of the hardware
+    reset_half = cpr_unit.VV_HALVES[cpr_unit.VV_WINDOW_RESET]
+    cpr_unit.WINDOW_HALF = None if w.window_half == reset_half else w.window_half
     cpr_unit.BPS_HALF = w.bps_half
     cpr_unit.DISTANCE_CLAMP = w.clamp
     if w.trial_w != cpr_unit.TRIAL_W:

@@ -94,8 +94,9 @@ def test_tap_write_reaches_the_equalizer_three_ticks_later(window, ahead):
     hold = {0: regs(EQ_CTRL=0, CPR_CTRL=window << 8 | 3)}
     base = model.run(out.adc, hold, trace=True)
     tick = timing.cd_take + 40
-    half = (adapt.BANK_ONE // 2, 0)
-    changed = model.run(out.adc, hold, commands=[(tick, adapt.CMD_WRITE, 7, half)], trace=True)
+    # the centre tap of the start setting is about one half, so the write turns it over
+    flipped = (-(adapt.BANK_ONE // 2), 0)
+    changed = model.run(out.adc, hold, commands=[(tick, adapt.CMD_WRITE, 7, flipped)], trace=True)
     differs = [
         record.eq[0][3]
         for record, other in zip(base.trace, changed.trace)
@@ -104,14 +105,11 @@ def test_tap_write_reaches_the_equalizer_three_ticks_later(window, ahead):
     assert differs and differs[0] == tick + 3 - timing.cd_take
 
     # the carrier window reaches 3 or 14 groups ahead, so the LLRs can change
-    # up to 2 or 7 words earlier at this size. A halved word moves the angle
-    # of a 29-group window by less than an LSB at its far end, so there the
-    # first change is only bounded.
+    # up to 2 or 7 words earlier at this size, and the changed word itself
+    # changes. Whether an earlier word moves by an LSB depends on the noise,
+    # so the first change is bounded.
     llr_differs = np.flatnonzero(np.any(base.llr != changed.llr, axis=(1, 2)))
-    if window == 0:
-        assert llr_differs[0] == differs[0] - ahead
-    else:
-        assert differs[0] - ahead <= llr_differs[0] < differs[0]
+    assert differs[0] - ahead <= llr_differs[0] <= differs[0]
 
 
 def test_cma_then_dd_converge_on_aligned_channel():
@@ -130,8 +128,12 @@ def test_singular_preload_reseeds_and_recovers():
     out = aligned_channel(900, seed=5)
     model = eqchain.ChainModel(P, N)
     timing = model.timing
-    one = (adapt.BANK_ONE, 0)
-    commands = [(0, adapt.CMD_WRITE, 2 * 15 + 7, one), (1, adapt.CMD_WRITE, 3 * 15 + 7, (0, 0))]
+    # YX takes the start taps of XX and YY is cleared, so both outputs follow X
+    start = adapt.start_taps()[0][0]
+    commands = []
+    for tap in range(15):
+        commands.append((2 * tap, adapt.CMD_WRITE, 2 * 15 + tap, (int(start[tap]), 0)))
+        commands.append((2 * tap + 1, adapt.CMD_WRITE, 3 * 15 + tap, (0, 0)))
     result = model.run(out.adc, {0: regs()}, commands=commands, trace=True)
     reinit = [tick for tick, name in result.events if name == "EQ_REINIT"]
     first_update = timing.eq_take + timing.ph_delay + adapt.CAPTURE_TO_UPDATE

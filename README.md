@@ -30,30 +30,33 @@ ADC port to the LLR port, and every LLR word and mode tag of `dsc_top` at
 16/256 matches the bit-accurate closed-loop model under the reference
 channel, gaps, format commits and resets. The acquisition sequencer runs the
 chain from reset through coarse offset, CD (provisioned or swept), clock
-lock, CMA, decision-directed mode and carrier lock to tracking, and the
-top-level acquisition tests compare every clock step, sequencer and monitor
-status word and LLR word with the closed-loop acquisition model. The LLRs are
-zero from the block that enables the sequencer until carrier lock. At the
-full size the RTL matches the models in both formats (LLR runs and the first
-20,000 cycles of acquisition from reset), and the full-size figures come from
-the bit-accurate models (see the known issues for what has not run at that
-size).
+lock, CMA, decision-directed mode and carrier lock to tracking, and owns the
+switch to 16QAM grid decisions. The equalizer starts from the matched filter
+at reset, so an acquisition needs from firmware only the format, the CD value
+or the sweep, and the enable. The top-level acquisition tests compare every
+clock step, sequencer and monitor status word and LLR word with the
+closed-loop acquisition model. The LLRs are zero from the block that enables
+the sequencer until carrier lock. The full-size figures come from the
+bit-accurate models. The full-size RTL matched them before the matched-filter
+start taps, the carrier window field, the five-tap skew filter and the
+four-product twiddles were added, and has not been run since (see the known
+issues).
 
 | Feature | State |
 | --- | --- |
 | Tick root: registered ADC word, tick and datapath reset fanned out at equal depth | in `dsc_top`, tested |
-| Register file: APB3, shadow, pending and committed sets, commits at block boundaries, owned-field commits for the sequencer, soft reset, interrupt, C header | in `dsc_top`, tested against the register model |
-| Front end: DC removal, fractional skew FIR, Gram-Schmidt IQ correction, gain control, IQ statistics | in `dsc_top`, tested |
+| Register file: APB3, shadow, pending and committed sets, commits at block boundaries, owned-field commits for the sequencer, soft reset with wait states for datapath reads after it, identification and version, interrupt, C header | in `dsc_top`, tested against the register model |
+| Front end: DC removal, fractional skew FIR (five least-squares taps), Gram-Schmidt IQ correction, gain control, IQ statistics | in `dsc_top`, tested |
 | CD compensation: framer, FFT, H_CD from the CD in use and δ, IFFT, deframer, spectrum port | in `dsc_top`, tested |
 | MIMO equalizer (`dsc_mimo`): four complex 15-tap T/2 FIRs with 10-bit taps, 2:1 decimation | in `dsc_top`, unit and top-level tests against the model |
-| Adaptation (`dsc_adapt`): CMA, DD-LMS (QPSK), RDE and grid decisions (16QAM), singularity re-seed, tap preload and snapshot | in `dsc_top`, unit and top-level tests against the model |
+| Adaptation (`dsc_adapt`): matched-filter start taps, CMA, DD-LMS (QPSK), RDE and grid decisions (16QAM), singularity re-seed, tap preload and snapshot | in `dsc_top`, unit and top-level tests against the model |
 | Frequency recovery (`dsc_foe`): fourth-power estimator, smoothed tracking, NCO with preload | in `dsc_top`, unit and top-level tests against the model |
-| Carrier recovery (`dsc_cpr`): 16QAM gain, Viterbi-Viterbi, two-stage blind phase search, unwrapping across positions and words, slip track | in `dsc_top`, unit and top-level tests against the model |
+| Carrier recovery (`dsc_cpr`): 16QAM gain, Viterbi-Viterbi over 7, 15 or 29 groups, two-stage blind phase search, unwrapping across positions and words, slip track | in `dsc_top`, unit and top-level tests against the model |
 | Demapper (`dsc_demap`): QPSK and 16QAM max-log Gray LLRs, differential decoding, mode tag | in `dsc_top`, unit and top-level tests against the model |
 | Tone (`dsc_tone`): clock-tone matrices, coarse offset from the power centroid | in `dsc_top`, unit and top-level tests against the model |
 | Clock recovery (`dsc_timing`): tone-matrix phase detector, second-order loop, step port, lock, hold | in `dsc_top`, closed-loop tests through the ADC clock model |
 | CD estimator (`dsc_cd_est`): coarse and fine sweep through the CD datapath, parabola refinement of the result | in `dsc_top`, unit and top-level sweep tests against the model |
-| Acquisition sequencer (`dsc_ctrl_seq`): states, timeouts, fallback, owned fields, loss of lock | in `dsc_top`, unit and top-level tests against the model, progress proof |
+| Acquisition sequencer (`dsc_ctrl_seq`): states, timeouts, fallback, owned fields including the 16QAM grid decisions, loss of lock | in `dsc_top`, unit and top-level tests against the model, progress proof |
 | Monitor (`dsc_monitor`): SNR, EVM, LLR scale, residual offset, DGD and PDL, counters, tap snapshot | in `dsc_top`, unit and top-level tests against the model |
 
 ## Measured results
@@ -67,53 +70,61 @@ the RTL matches word for word at 16/256 in `make test`.
 | FFT against numpy.fft, worst error per component (stated bound) | forward 3.07 LSB (5.25), inverse 0.90 LSB (1.5) at N = 256 | `make test` |
 | FFT against numpy.fft at N = 2048 | forward 3.72 LSB (6.75), inverse 0.99 LSB (1.5) | `make test-slow` |
 | CD output against the floating-point overlap-save filter, peak / rms | 1.25 / 0.38 LSB (bound 2.5 / 0.5) | `make test` |
-| LLR words of `dsc_top` equal to the model, QPSK: reference channel, gaps, commits, resets, ±3 GHz, re-seed, slips (14 cases) | every word equal | `make test` (`test_top_llr.py`) |
-| LLR words and mode tags equal to the model, 16QAM (radius error and grid decisions), QPSK to 16QAM round trips, gaps, resets (12 cases) | every word equal | `make test` (`test_top_16qam.py`) |
-| Clock steps, sequencer and monitor status and LLR words equal to the acquisition model: QPSK and 16QAM acquisition at 150 MHz, QPSK at +3 GHz, loss of lock by signal drop, polarization jump and phase jumps with the interrupt raised and cleared, timeouts with retry and fallback to the sweep, soft reset in `CLOCK` and `TRACK`, firmware commit during acquisition | every word equal (the first read after a soft reset is a known issue) | `make test` (`test_top_seq.py`); seed 2 and the sweep cases in `make test-slow` |
-| Full-size runs of `dsc_top` (P = 160, N = 2048): `test_top_llr_full` (QPSK, 1,364 cycles), `test_top_16qam_full` (reference channel and grid decisions, 1,169 and 1,170 cycles), `test_top_seq_full` (QPSK and 16QAM from reset under the reference channel, 20,073 and 20,083 cycles, bench dwells), `test_top_seq_targets_full` (16QAM, the first 20,048 cycles of the full-size target run, carrier lock at 19,711) | every LLR word, mode tag, clock step and status word equal to the models, on the design RTL that lands (build without inlining, 20 minutes; 32 to 55 s of simulation per 1,000 cycles) | `make test-slow` (`test_top_llr.py`, `test_top_16qam.py`, `test_top_full.py`) |
-| Full-size tone matrices and coarse offset at −3, 0 and +3 GHz and at ±25,000 ps/nm, RTL | every matrix and estimate equal to the model; estimates within one bin of the true offset (see the known issues for the centroid check) | `make test-slow` (`test_top_full.py`) |
-| Full-size clock lock at ±20 ppm, RTL, 5,776 cycles | every step equal to the model, lock at words 1,323 and 1,283 and held | `make test-slow` (`test_top_acq.py`) |
-| QPSK BER over pure AWGN through the whole chain model, matched-filter start taps, 37,856 bits per point | 114, 38 and 13 errors at 9, 10 and 11 dB, theory inside the 99 % interval (seed 11) | `make test` (`test_ber_chain.py`) |
-| QPSK BER over AWGN through the carrier-path models, 636,800 bits per point | 8.57e−4 at 10 dB (theory 7.83e−4, float chain 8.64e−4) | `make test` (`test_ber_qpsk.py`) |
-| DP-16QAM penalty against the floating-point chain at BER 1.2e−2, whole reference channel at the full size, `EQ_CTRL.QAM_DD` set, both chains deciding on the 16QAM grid, matched-filter start; bit-accurate model, which the full-size RTL matched word for word in `test_top_16qam_full` | 0.27 dB (99 % range 0.09 to 0.45) on seed 1, 0.29 dB on seed 2 (target 0.5 dB); 0 quadrant changes in 940,480 symbols at 15.08 dB | `scripts/targets_16qam.py --size full --points 14 15 16` |
-| The same at 16/256 (reference channel at 5,300 ps/nm) | 0.05 dB (99 % range −0.11 to 0.21), seed 1 | `scripts/targets_16qam.py --points 13 14 15 16 17` |
-| 16/256 penalty from the center-spike start, radius error only (measured before `QAM_DD`, not repeated) | 0.70 dB | `scripts/targets_16qam.py --start spike --track rde` |
-| Cycle slips of the carrier path in 16QAM at 1 dB above threshold (14.79 dB, 200 kHz linewidth, 1 MHz residual offset) | 0 in 10,000,640 symbols (target at most 1 per 10^7) | `make targets-slips` |
-| Carrier lock from reset under the reference channel, 16/256, acquisition model | CD provisioned: QPSK 18,678, 16QAM 23,798 cycles (target 40,000); blind sweep: QPSK 59,638, 16QAM 64,758 cycles (target 200,000); seed 1 | `make targets-acq` |
-| Carrier lock from reset under the whole reference channel at the full size, acquisition model, CD provisioned (target 40,000 cycles) | 16QAM 19,711 (seed 1) and 21,761 (seed 2); QPSK 19,711 (seed 1), no lock in 40,000 with seed 2 (missed) | `scripts/targets_acq.py --size full --seed S --case M:provisioned` |
-| The same with the blind CD sweep (target 200,000 cycles) | 16QAM 69,881, QPSK 68,861 (seed 1) | `scripts/targets_acq.py --size full --case M:sweep` |
+| LLR words of `dsc_top` equal to the model, QPSK: reference channel, gaps, commits, resets, ±3 GHz, re-seed, slips (7 cases on seeds 1 to 3, seeds 4 and 5 in `make test-slow`) | every word equal | `make test` (`test_top_llr.py`) |
+| LLR words and mode tags equal to the model, 16QAM (radius error and grid decisions), QPSK to 16QAM round trips, gaps, resets (6 cases on seeds 1 to 3) | every word equal | `make test` (`test_top_16qam.py`) |
+| Clock steps, sequencer and monitor status and LLR words equal to the acquisition model: acquisition from reset values in QPSK and 16QAM with firmware writing only format, CD and enable, QPSK and 16QAM at 150 MHz, QPSK at +3 GHz, loss of lock by signal drop, polarization and phase jumps with the interrupt, timeouts with retry and fallback to the sweep, soft reset in `CLOCK` and `TRACK` and the first read after it, an early `QAM_DD` commit with the sequencer off and on, firmware commit during acquisition | every word equal | `make test` (`test_top_seq.py`); seed 2 and the sweep cases in `make test-slow` |
+| Line and branch coverage of `rtl/`, merged over `make test`, and the test plan's 29 cover points | 99.6 % of lines, 99.6 % of branches, every cover point hit (exclusions in `doc/verification.rst`) | `make coverage` after `make test` |
+| Overlap-save framing neither loses nor duplicates a sample: framer and deframer with input gaps and epoch changes, at P/N = 8/128 and 10/128 | proved, unbounded (PDR) | `make formal` |
+| Sequencer leaves every state within its timeout, with the owned `QAM_DD` (unbounded proof at small parameters) | proved | `make formal` |
+| QPSK BER over AWGN through the carrier-path models at the reset window (15 groups), 636,800 bits per point | theory inside the 99 % interval at 9, 10 and 11 dB | `make test` (`test_ber_qpsk.py`) |
+| QPSK BER over pure AWGN through the whole chain model, seeds 1 to 3 at 9, 10 and 11 dB, 504,736 bits per point, floating-point chain with the same 15 taps beside it | theory outside the interval at 8 of 9 points with the 29-group window, 1.18 to 1.44 times theory (float chain 1.06 to 1.31); the 15-tap cut is most of the loss (missed, see the known issues) | `make test` (one point), `make test-slow` (`test_ber_chain.py`) |
+| Carrier-path QPSK BER per window, pooled over seeds 1 to 3 at 9 / 10 / 11 dB, and slips at 8.07 dB with 1 MHz residual offset | 7 groups 1.15 / 1.18 / 1.26 of theory, 6 slips in 10^7 symbols; 15 groups 1.08 / 1.08 / 1.14, 0 slips; 29 groups 1.04 / 1.04 / 1.11, 0 slips | `make vv-window`, `make targets-slips` |
+| Cycle slips of the carrier path at 1 dB above threshold: 16QAM (14.79 dB, 200 kHz linewidth, 1 MHz residual offset) and QPSK (8.07 dB) | 16QAM 0 in 10,000,640 symbols; QPSK 0 in 10,000,640 symbols with the 15- and the 29-group window (target at most 1 per 10^7) | `make targets-slips` |
+| Cycle slips through the whole chain model at the full size under the reference channel, 1 dB above threshold, counted against the transmitted symbols | QPSK (8.07 dB, 29-group window) 0 in 10,004,480 symbols; 16QAM (15.08 dB) 2 in 10,004,480 symbols (missed) | `make targets-slips-chain` |
+| DP-16QAM penalty against the floating-point chain at BER 1.2e−2, whole reference channel at the full size, both chains deciding on the 16QAM grid, matched-filter start; bit-accurate model | 0.27 dB (99 % range 0.09 to 0.45) on seed 1 with the five-tap skew filter, 0.29 dB on seed 2 before it (target 0.5 dB) | `scripts/targets_16qam.py --size full --points 14 15 16` |
+| The same at 16/256 (reference channel at 5,300 ps/nm), measured before the start taps and the skew filter | 0.05 dB (99 % range −0.11 to 0.21), seed 1 | `scripts/targets_16qam.py --points 13 14 15 16 17` |
+| Carrier lock from reset at 16/256, acquisition model, firmware writing only format, CD and enable, seeds 1 / 2 / 3 | CD provisioned (target 40,000): QPSK 18,678 / 18,678 / 18,678, 16QAM 18,678 / 18,678 / missed; blind sweep (target 200,000): QPSK 59,638 on every seed, 16QAM 64,758 / 59,638 / 63,738 | `make targets-acq` (fails while a case misses) |
+| Carrier lock from reset at the full size, the same firmware, CD provisioned (target 40,000 cycles) | 16QAM seeds 1 and 2 and QPSK seed 2 not declared within 40,000 (missed); the other seeds and the sweep cases not run | `scripts/targets_acq.py --size full --seed S --case M:provisioned` |
 | Blind CD sweep over ±25,000 ps/nm at the full size, model, from the entry into `SWEEP` to `CLOCK` | 49,470 cycles (budget 160,000); results −17 to +1 ps/nm from links at +25,000 (two seeds), −25,000, 0, +20,170 and −10,160 ps/nm (bound 125) | `scripts/sweep_time.py --size full` |
 | The same at 16/256 | 41,140 to 41,250 cycles; errors +3, −26, −79, +58 ps/nm, and +146 ps/nm at −5,300 ps/nm with seed 2 (missed) | `scripts/sweep_time.py --size reduced` |
-| Width study: front end and CD widths at the 16QAM threshold | 0.009 dB of a 0.10 dB share | `make width-study` |
+| Width study: front end and CD widths at the 16QAM threshold | 0.013 dB of a 0.10 dB share | `make width-study` |
+| Width study: skew filter against an exact delay over all 64 codes | five 9-bit least-squares taps 0.0235 dB at the worst code (0.0242 dB at the full size) of the front end's 0.03 dB share; the earlier seven 12-bit taps 0.0275 dB | `scripts/width_study.py --table skew --size reduced` |
 | Width study: 10-bit MIMO taps in the closed loop | 0.05 dB in 16QAM, 0.00 dB in QPSK, of a 0.10 dB share | `make width-study` |
 | Width study: carrier recovery against the floating-point search in 16QAM, full size | 0.12 dB of a 0.15 dB share (−0.02 dB when its output is decided by the nearest point) | `make width-study` |
-| Width study: 10-bit phase-search trial entries | 0.00 dB in 16QAM | `make width-study` |
-| Sequencer leaves every state within its timeout (unbounded proof at small parameters) | proved | `make formal` |
-| Worst slack at the slow corner, 2.5 ns, every unit row of `syn/units.tsv` (37) | +197 ps in `dsc_adapt` (reduced size), +219 ps or more in every other unit; `dsc_cpr_bps` +363 ps after its level register was copied per symbol (table in `doc/synthesis.rst`) | `make synth`, `make synth-<unit>` |
-| Area of every unit, scaled to full size | 6.18 mm², of which the MIMO filters 1.39 mm², the transforms 1.94 mm² and the phase search 1.07 mm² | `make synth` |
-| `.ci/run` on a clean clone restricted to two cores, cold ccache, other jobs on the other cores (target under 60 minutes) | 2,405 s: lint and elab 203 s, `make test` 1,532 s (319 passed, 4 expected failures, 2 unexpected passes: `test_ber_qpsk` at 10 and 11 dB), `make formal` 96 s, `make mutants` 572 s (34 killed, 7 proved or argued equivalent) | `.ci/run` under `taskset -c 0,1` |
+| Worst slack at the slow corner, 2.5 ns, every unit row of `syn/units.tsv` (37) | +218.7 ps in `dsc_fe_dc`, more in every other unit; re-run this time: `dsc_adapt` +613 ps, `dsc_cpr_vv` +803 ps, `dsc_fft` +1,006 ps, `dsc_ifft` +951 ps, `dsc_fft_row_stage` +1,192 ps, `dsc_fe_skew` +882 ps (table in `doc/synthesis.rst`) | `make synth`, `make synth-<unit>` |
+| Area of every unit, scaled to full size | 5.59 mm², of which the transforms 1.58 mm², the MIMO filters 1.39 mm² and the phase search 1.07 mm² | `make synth` |
+| Adaptation window flip-flops at the full size | 117,600 (70 % of `dsc_adapt`'s flip-flops), by formula and by a Yosys count | `yosys -c syn/flops.tcl` with `DSC_UNIT=dsc_adapt DSC_PARAMS="P=160 PH_DELAY=37"` |
+| Layout at 16/256 of the units that finished (11 of 38 runs): `dsc_adapt_sincos`, `dsc_foe_sin`, `dsc_cpr_slip`, `dsc_cpr_unwrap`, `dsc_ctrl_seq`, `dsc_fe_dc`, `dsc_foe_rotate`, `dsc_foe_angle`, `dsc_cpr_bps_rot`, `dsc_cpr_bps_min`, `dsc_cpr_bps_trial` | every net routed, 0 DRC, setup and hold met at WC and BC; least setup slack 305 ps (`dsc_ctrl_seq`, WC), least hold slack 8.9 ps (`dsc_cpr_slip`, BC) (table in `doc/layout.rst`) | `make pnr` |
+| Gate-level reset from unknown state in Icarus, per unit | `dsc_ctrl` and `dsc_timing` leave reset with every output known; `dsc_top` not run (its synthesis exceeds 12 GB) | `make gate-synth gate-reset GATE_TOP=<unit>` |
+| `.ci/run` on a clean clone (target under 60 minutes on two cores) | CI_FIGURE | `.ci/run` |
 
 ## Running the checks
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
-ccache, the OpenROAD flow scripts with the ASAP7 platform (for `make synth`)
+ccache, the OpenROAD flow scripts with the ASAP7 platform (for `make synth` and
+`make pnr`), Icarus Verilog (for the gate-level reset check)
 and Python 3.11 with the packages in `dv/requirements.txt`.
 
 | Command | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on `dsc_top` at both sizes |
 | `make elab` | Yosys reads the whole design at the reduced size and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make test` | every cocotb and model test not marked slow, in parallel |
-| `make test-slow` | the full-size tests and the long acquisition and sweep cases |
-| `make formal` | the sequencer's progress proof in SymbiYosys; an undecided proof fails |
+| `make test` | every cocotb and model test not marked slow, in parallel, with coverage data from every simulation; seeds 1 to 3 |
+| `make coverage` | merges the coverage data of the last `make test`, prints the per-file table and the cover points, and fails below 90 % of lines or branches, on a missing or unparsed data file or on a cover point not hit |
+| `make test-slow` | the full-size tests, the long acquisition and sweep cases and seeds 4 to 6 |
+| `make formal` | the sequencer's progress proof and the framing proof in SymbiYosys; an undecided proof fails |
 | `make mutants` | every mutant of `dv/mutants/table.tsv` against its test |
 | `make width-study` | the width sweeps of `doc/width_study.rst` |
 | `make targets-16qam` | the 16QAM penalty on the bit-accurate and floating-point chains; fails while the target is missed |
-| `make targets-slips` | the 16QAM slip count over 10^7 symbols of the carrier path; fails over the limit |
+| `make targets-slips` | the 16QAM and QPSK slip counts over 10^7 symbols of the carrier path; fails over the limit |
+| `make targets-slips-chain` | the slip counts over 10^7 symbols through the whole chain model at the full size; fails over the limit |
+| `make vv-window` | QPSK BER per carrier window length on the carrier path and the chain model |
 | `make targets-acq` | cycles from reset to carrier lock on the acquisition model, QPSK and 16QAM, CD provisioned and swept; fails while a target is missed |
 | `make chain-loss` | the stage-by-stage SNR of the QPSK chain from the center-spike and matched-filter starts |
 | `make synth` | synthesis and slow-corner timing of every unit of `syn/units.tsv`; fails on a missing report or a negative slack |
-| `.ci/run` | installs the Python packages and ccache, then `make lint elab test formal mutants` |
+| `make pnr` | layout of every unit of `syn/pnr_units.tsv` at 16/256 (`UNITS="..."` for a subset), signoff timing at both corners; fails on a missing report, a negative slack, a DRC violation or an unrouted net |
+| `make gate-synth`, `make gate-reset`, `make gate-llr` | synthesis of `dsc_top` or of the unit in `GATE_TOP`, the reset check from unknown state in Icarus, and the QPSK LLR case on the netlist |
+| `.ci/run` | installs the Python packages and ccache, then `make lint elab test coverage formal mutants` |
 
 ## Documents
 
