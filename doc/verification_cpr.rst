@@ -218,7 +218,7 @@ search.
        estimate of a window sum taken directly over the group stream with
        the half-window of the word's own code
    * - ``test_window_reset_value``
-     - ``CPR_CTRL`` resets to a 29-group window
+     - ``CPR_CTRL`` resets to a 15-group window
    * - ``test_bps_tables_match_the_listed_entries``
      - the tables equal those printed in ``cpr.rst`` and no entry is a tie
    * - ``test_fine_trials_tile_the_quarter_turn``
@@ -288,12 +288,12 @@ scored over the whole window at one phase), and max-log LLRs.
        the nearest-point decisions
    * - ``test_viterbi_viterbi_qpsk_slip_rate_at_one_db_above_threshold``
      - at 8.07 dB, 1.6·10^7 QPSK symbols over pure AWGN through
-       Viterbi-Viterbi with the 28- and 116-symbol windows of ``VV_WINDOW``
-       0 and 2, the 99 % lower bound of the slip rate must not exceed one per
+       Viterbi-Viterbi with the 28-, 60- and 116-symbol windows of
+       ``VV_WINDOW`` 0, 1 and 2, the 99 % lower bound of the slip rate must not exceed one per
        10^7 symbols. A slip is a lasting change of the quadrant of the median
        phase of blocks of 256 symbols. The 28-symbol window fails with 13
-       slips and is an expected failure (see Known issues). The 116-symbol
-       window passes.
+       slips and is an expected failure (see Known issues). The 60- and
+       116-symbol windows pass.
    * - ``test_float_qpsk_ber_matches_theory``
      - at 4, 7 and 9 dB, 800,000 bits each, Q(√(Es/N0)) inside the
        Clopper-Pearson 99 % interval of the measured BER
@@ -309,7 +309,7 @@ are decided from the LLR signs, a zero LLR by a fair coin, and the first and
 last 400 symbols of each polarization are not counted (636,800 bits). The
 interval is the two-sided Clopper-Pearson 99 % interval of the measured rate.
 
-.. list-table:: Reset ``CPR_CTRL`` (29-group window)
+.. list-table:: ``CPR_CTRL`` with the 29-group window (``VV_WINDOW`` 2)
    :header-rows: 1
 
    * - Es/N0 (dB)
@@ -343,12 +343,14 @@ interval is the two-sided Clopper-Pearson 99 % interval of the measured rate.
      - 5.667e−3
      - 5.831e−3
 
-With the reset window of 29 groups (116 symbols) theory lies inside the
-interval at every point, and ``test_carrier_path_qpsk_ber_matches_theory``
-is a plain test. With the 28-symbol window of ``VV_WINDOW`` 0 the BER was
+With the window of 29 groups (116 symbols) theory lies inside the
+interval at every point. ``test_carrier_path_qpsk_ber_matches_theory`` runs
+at this window and at the reset window of 15 groups, where 9 dB gives
+1,658 errors (2.604e−3, interval 2.442e−3 to 2.773e−3, 1.08 times theory)
+and is an expected failure; 10 and 11 dB pass at both windows. With the 28-symbol window of ``VV_WINDOW`` 0 the BER was
 2.803e−3 at 9 dB (1.16 times theory, outside the interval), 8.574e−4 at
 10 dB and 2.293e−4 at 11 dB. The float chain runs Viterbi-Viterbi over the
-same 116 symbols, centred on every symbol, and
+symbols of the reset window, centred on every symbol, and
 ``test_carrier_path_qpsk_ber_matches_float_chain`` checks that it lies
 inside the interval of the bit-accurate BER, which it does at all three
 points. ``test_carrier_path_qpsk_slips_at_one_db_above_threshold`` runs at

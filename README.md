@@ -148,123 +148,158 @@ and Python 3.11 with the packages in `dv/requirements.txt`.
 Each line is a missed target, a feature not built yet or a weakness found,
 with its reason.
 
-- At the full size the 16QAM equalizer needs `EQ_CTRL.QAM_DD`, which firmware
-  sets with the 16QAM fields (`doc/adapt.rst`). With the radius error alone
-  the equalizer loses the 50 krad/s polarization rotation (BER 0.26 at
-  15 dB): the radius error's pull against crosstalk weakens as the gain
-  falls, and the gain falls as crosstalk grows. A commit of `QAM_DD` before
-  the CMA has converged is neither guarded nor tested.
-- The floating-point 16QAM reference decides on the grid with the carrier
-  phase of a first pass over the whole record, an ideal phase about 0.2 dB
-  stronger than the earlier radius-error reference. The full-size penalty
-  rests on two seeds and three points (14 to 16 dB), and the seed 2 interval
-  has no upper end within them.
-- The width-study trims of the adaptation (error 8 bits, gradient sum
-  18 bits, bank 20 bits), the phase bus (8 bits), the phase-search distance
-  clamp (127) and the front end and CD (about 0.24 mm² together) are measured
-  but not taken. The adaptation trims were measured with the radius error,
-  and the grid error of `QAM_DD` needs more than 8 bits (±726).
-- Folding the transforms' twiddle multiplies into `dsc_cmul` (three
-  products) made them larger: a 64-point forward slice went from 11,793 to
-  14,268 µm², the inverse from 13,151 to 16,099 µm² and one row stage from
-  11,033 to 18,347 µm², about 0.35 mm² more at full size. The four-product
-  form should come back for the transforms.
-- Full-size QPSK with the CD provisioned does not lock within 40,000 cycles
-  on the acquisition model with seed 2: every second `CARRIER` window counts
-  one slip (X and Y together, EVM 0.20), the state times out at 25,707 and
-  restarts. The cause has not been found. A record of 26,000 words of the
-  same seed locks at 19,711 cycles. The sweep cases ran for seed 1 only.
-- Full-size 16QAM acquisition depends on the firmware set's `FOE_CTRL`
-  0x4903 (a 512-word frequency window) and `QAM_DD`. With the reset 64-word
-  window the carrier recovery slips in every lock window, and a 1,024-word
-  window failed seed 2, so the margin is thin.
-- The full-size RTL matched the acquisition model over the first 20,048
-  cycles of the 16QAM target run with the CD provisioned (the firmware set
-  and channel record of `scripts/targets_acq.py`, carrier lock at 19,711
-  cycles in the RTL itself). QPSK was matched over 20,073 cycles with the
-  bench's shorter dwells and open slip limit only, not with the targets'
-  firmware set, and no sweep case has run on the full-size RTL, so those
-  full-size figures rest on the model with a weaker or no RTL match.
-- The full-size RTL sweep (`test_top_sweep_full`, about 70,000 cycles and an
-  hour of simulation each) has not run, so the full-size sweep figures are
-  model figures. The full-size runs were built without
-  `rtl/sva/dsc_adapt_err_chk.sv`, a checker added after them; the design
-  RTL is the same.
+Targets and checks missed:
+
+- Carrier lock from reset values at the full size misses 40,000 cycles with
+  the CD provisioned: 16QAM on seeds 1 and 2 and QPSK on seed 2 (model,
+  firmware writing only format, CD and enable). The slip track of the
+  carrier recovery counts false slips after each step of the NCO frequency,
+  because a step changes the slope of the unwrapped phase by (P/2)·ΔF per
+  word at once and the track lags it (9 MHz passes the limit at P = 160).
+  No slip against the true carrier was found in the diagnosis runs. Feeding
+  the NCO step into the track (proposed in `doc/verification_seq.rst`, not
+  specified or built) made QPSK seed 2 lock at 19,711 cycles in the model.
+  16QAM seed 1 also loses the frequency offset in `CARRIER` at the reset
+  front-end gain of 1.0, whose cause is not isolated. The full-size QPSK
+  cases of seeds 1 and 3, 16QAM seed 3 and the full-size sweep cases were
+  not run.
+- At 16/256, 16QAM with the CD provisioned misses 40,000 cycles on seed 3
+  (slip counts in `CARRIER` only), so `make targets-acq` fails.
+- QPSK BER over pure AWGN through the chain model lies 1.18 to 1.44 times
+  above theory at 8 of 9 points (seeds 1 to 3, 9 to 11 dB, 504,736 bits
+  each, measured with the 29-group window; `test_ber_chain.py` expected
+  failures). The cut of the matched filter to the 15 equalizer taps is most
+  of it (a least-squares 15-tap filter alone is 1.01 to 1.25 times theory)
+  and the fixed-point loop adds about 6 %. Neither the DD step nor frequency
+  tracking changes it measurably. The figures were not re-measured with the
+  15-group reset window.
+- The carrier path alone at the 15-group reset window is 1.08 times theory at
+  9 dB, just above the interval (`test_ber_qpsk.py` expected failure); the
+  29-group window meets theory at 9, 10 and 11 dB. The reset is the shorter
+  window because the 29-group window lost the carrier after the singularity
+  re-seed in `cma_singular_reseed` on two seeds (`doc/verification_cpr.rst`).
+- 16QAM through the whole chain model at the full size slips 2 times in
+  10,004,480 symbols at 15.08 dB (`make targets-slips-chain`), over the limit
+  of one per 10^7. Both were slips of the phase search with no re-seed and no
+  frequency change. The cause is not found. The QPSK chain figure was
+  measured with the 29-group window and not repeated with the reset window.
+- With the 29-group window the carrier-path slip count against a residual
+  frequency offset does not grow steadily: 0 at 30 MHz, 31 at 40 MHz
+  (2·10^6 symbols), 36 per 10^7 at 50 MHz. The cause is not found, and the
+  15-group window was not swept over the offset.
 - At 16/256 the sweep of a −5,300 ps/nm link ends 146 ps/nm from it with seed
   2 (58 with seed 3), outside the 125 ps/nm of `doc/cd_est.rst`: the
   energies at that size are noisy and the cost is skewed towards zero near
-  the size's CD reach.
+  the size's CD reach. At the full size two QPSK sweeps of the acquisition
+  runs ended one fine step (250 ps/nm) from the link.
 - The coarse offset is not shown to be within one bin of the true offset in
   every window. Over the 64-block reset window at the full size the model's
   estimate scatters by 1.5 to 1.6 bins rms at 14 dB, with its mean within
   one bin. The top-level tone benches check each estimate against the
   floating-point centroid of its own blocks (one bin) and the true offset
-  (three bins), not the one bin of the requirement. In the full-size RTL
-  runs the estimates were −96 and −95 bins at −3 GHz (true −96), 95 and 95
-  at +3 GHz (true 96) and −1 and 0 at 0 Hz, within one bin of the true
-  offset, but more than one bin from the centroid at ±3 GHz
-  (`test_top_tone_full`, expected failures; the RTL equals the model). The
-  window was halved from 128 blocks so that the coarse offset fits 640
-  cycles of the acquisition budget.
-- A read of `SEQ_STATE` whose setup is in the cycle after the write that
-  clears `CTRL.SRST` returns the value from before the reset
-  (`test_top_seq_soft_reset`, expected failure). The two register levels of
-  the tick tree bring the datapath reset three cycles after the write, not
-  in the cycle after it as `doc/interface.rst` states, and the register file
-  does not cover that gap.
-- The 16QAM penalty holds with the matched filter loaded into the taps before
-  traffic. From the center spike it was 0.70 dB with the radius error,
-  because the equalizer needs about 10,000 words at 16/256 to remove the
-  out-of-band noise that the spike passes. The sequencer does not load start
-  taps, so firmware must.
-- QPSK BER over pure AWGN through the chain model lies 1.2 to 1.8 times above
-  theory at 9 to 11 dB on seeds 1 to 3, and theory falls outside the
-  interval at four of those nine points. `test_ber_chain.py` runs seed 11,
-  where it passes. The causes are the 28-symbol Viterbi-Viterbi window
-  (about 1.16 times theory on the carrier path alone, `test_ber_qpsk.py`
-  expected failure at 9 dB), DD-LMS gradient noise and the 15-tap cut.
-- In QPSK a 28-symbol Viterbi-Viterbi window slips about 8·10^−7 per symbol
-  over pure AWGN at 1 dB above the QPSK threshold (`test_floatchain_eq.py`,
-  expected failure).
-- The slip margin of the carrier recovery is thin: 5 slips per 10^7 symbols
-  at the threshold itself, and 1 in 4·10^6 with a 20 MHz residual offset.
-  `make targets-slips` models the carrier path alone, without the
-  equalizer, the frequency recovery or the gain loop. A quarter-turn phase
-  excursion faster than the 36-symbol window is not counted as a slip, and a
-  constant residual offset of 80 MHz at the full size counts one false slip
-  in the model.
+  (three bins). In the full-size RTL runs the estimates were within one bin
+  of the true offset at −3, 0 and +3 GHz, but more than one bin from the
+  centroid at ±3 GHz (`test_top_tone_full`, expected failures).
+- `dsc_adapt` keeps its input windows for `PH_DELAY` + 12 words, 117,600
+  flip-flops at the full size (70 % of the unit's flip-flops). The samples are
+  already at the width the gradient multiplies and the depth is the least the
+  loop delay allows, so the line shrinks only through a change of arithmetic
+  (8-bit samples, not measured) or of the tap-bus timing
+  (`doc/synthesis.rst`).
+- The width-study trims of the adaptation (error 8 bits, gradient sum
+  18 bits, bank 20 bits), the phase bus (8 bits), the phase-search distance
+  clamp (127) and the front end (10-bit samples after the skew filter) are
+  measured but not taken. The adaptation trims were measured with the radius
+  error, and the grid error of `QAM_DD` needs more than 8 bits (±726).
+- The skew filter holds the front end's 0.03 dB share with a thin margin
+  (0.0235 dB at the worst code). No penalty run enables it, because the
+  reference channel has no lane skew; it is covered by the width study and
+  `test_top_channel`.
 - At the reset `DEMAP_SCALE` (0x040) a metric from −8 to 7 gives a zero LLR.
   In the width study's 16QAM carrier path this costs 0.13 dB against
   nearest-point decisions, above the demapper's 0.05 dB share.
-- The adaptation step grows with the square of the input level, so the
-  register value of `EQ_STEP` must follow `FE_GAIN` (`doc/adapt.rst`).
+- The floating-point 16QAM reference decides on the grid with the carrier
+  phase of a first pass over the whole record, an ideal phase about 0.2 dB
+  stronger than the earlier radius-error reference. The full-size penalty
+  rests on two seeds and three points (14 to 16 dB), and the seed 2 interval
+  has no upper end within them.
+
+Runs not made:
+
+- The full-size RTL (`make test-slow`) has not run since the matched-filter
+  start taps, the carrier window field, the five-tap skew filter, the
+  four-product twiddles and the wait states after the soft reset were added.
+  Earlier it matched the models word for word in both formats and over the
+  first 20,048 cycles of the 16QAM target run. The full-size RTL sweep
+  (`test_top_sweep_full`, about an hour) has never run.
+- `make pnr` has finished 11 of its 38 runs, all passing. The others did not
+  run for lack of machine time (`dsc_tick` and `dsc_foe_est` need a run with
+  their corrected rows). `dsc_cd_coef` (70,854 cells) and `dsc_tone` are
+  listed whole and may exceed the memory cap. Slices stand for the MIMO
+  filter (4 of 15 taps), the phase search (three sub-blocks without the
+  window sums) and the transforms (16-point slices); broadcast fan-out and
+  the logic of the parent units are not laid out.
+- The synthesized `dsc_top` at 16/256 does not fit in 12 GB (Yosys's
+  technology mapping), so neither the gate-level reset check nor the LLR
+  case has run on it. Per unit, `dsc_ctrl` and `dsc_timing` leave reset with
+  every output known in Icarus. `dsc_demap` left `m_llr_mode` unknown until
+  its first word; its mode register is now reset, and the gate-level check
+  of `dsc_demap` has not been run again. Unit benches do not run on cell
+  netlists within the machine (Verilator's build of `dsc_demap` passed
+  4.9 GB before writing any code).
+- The two-core time of `.ci/run` was not measured after coverage, more seeds
+  and the framing proof were added.
+
+Weaknesses:
+
+- The slip margin of the carrier recovery is thin: 5 slips per 10^7 symbols
+  at the 16QAM threshold itself, and 1 in 4·10^6 with a 20 MHz residual
+  offset. A quarter-turn phase excursion faster than the 36-symbol window is
+  not counted as a slip, and a constant residual offset of 80 MHz at the
+  full size counts one false slip in the model.
+- `slip_differential` on seeds 3 to 5 counted one or two symbol errors more
+  than 32 symbols from a carrier step at 20 dB with the 29-group window
+  (every LLR word equal to the model); they stay in as expected failures.
+  `frequency_offset_edge` on seed 5 reads `FOE_ESTIMATE` 4,480 from the
+  −3 GHz target where the case allows 4,000, and its LLR words are not
+  compared.
+- `back_to_back_slips` of the carrier recovery bench on seed 3 makes X and Y
+  slip in the same word, so the bench sees one pair of slip events where it
+  asks for two (expected failure; every output equal to the model).
+- The corner case of a wrong-sign CD caught by the timeout and recovered by
+  the fallback sweep runs in the sequencer bench only (the clock never locks
+  on the provisioned CD); no top-level run takes it through a sweep to lock.
+  `c_shadow_write_at_latch` is hit by one seed of the control bench only.
+- Coverage misses twelve skew-table entries never programmed, the 16QAM gain
+  clamp at zero, the `SEQ_TIMEOUT` floor and the saturation of
+  `SEQ_LOCK_WORDS` and of the good-window count.
+- The framing proof connects the framer directly to the deframer, so the
+  deframer's input timing from the inverse transform is checked only in
+  simulation (`dsc_cd_chk`, `test_top_cd`). The register model has no wait
+  states; they are checked by `tb_regs`, `test_top_seq` and `dsc_ctrl_chk`.
 - With `FOE_CTRL.TRACK` set and `SMOOTH` 0 a single frequency estimate at
   16/256 can be more than 100 MHz off and the carrier recovery slips.
-  `SMOOTH` resets to 4.
+  `SMOOTH` resets to 4. At the full size and 8.07 dB, `FE_GAIN` 0x2000 makes
+  the equalizer re-seed after the DD commit, and `FOE_CTRL` 0x4A01 lets the
+  frequency estimate drift by 25 to 63 MHz. The adaptation step grows with
+  the square of the input level, so `EQ_STEP` must follow `FE_GAIN`.
 - Counter saturation is tested at the unit level only (65,535 events per
   run at the top level).
-- `dsc_adapt` keeps its input windows for `PH_DELAY` + 12 words, about
-  118,000 flip-flops at full size. Its worst path (+197 ps) is the step-shift
-  rounding constant, which drives 240 gradient sums through one unbuffered
-  gate before placement.
-- Broadcast fan-out is timed per slice only, and no gate-level run or
-  placement has been made (`make pnr` is not written).
+- Broadcast fan-out is timed per slice only.
 - The CI time relies on ccache: without it every top-level mutant is a whole
   `dsc_top` build. Full-size Verilator builds are made without inlining
   (`-fno-inline`), because with inlining the generated C++ of the folded
   transforms and MIMO filters tripled and did not compile in the time
   available; simulation is about half as fast.
-- Equivalent mutants: M19 (Yosys `equiv_*`), M26, M32, M33 and M39 (eqy)
-  are proved; M06 and M28 are waived by argument. M36 left the table because
-  its line is gone (M43 replaces it), M40 because its loop never ends (M42
-  replaces it), and M08 because its line, the rounding bias of
-  `dsc_cd_hmul`, moved into `dsc_cmul` (M44 replaces it). `dsc_cpr_gain` has
-  no mutant. M22 is labelled control and M23 datapath in draw order, where
-  their lines are datapath and control.
-- Coverage is not measured, and the framer's no-loss proof is not built.
-- Most tests run on one or two fixed seeds.
-- Repeated code remains: the `duplicates` command lists 309 pairs in `rtl/`
-  and 113 in `dv/`, most of them alike in shape only (port lists, register
-  blocks). Among the identical runs are the FFT stage instances, the
+- Equivalent mutants: M19 and M48 (Yosys `equiv_*`), M26, M32, M33 and M39
+  (eqy) are proved; M06 and M28 are waived by argument. M22, M36, M40, M46
+  and M08 left the table because their lines are gone or, for M40, its loop
+  never ends; M45, M43, M42, M48 and M44 replace them. M51 to M53 were drawn
+  from the soft-reset wait states and M49 and M50 from `dsc_adapt`.
+  `dsc_cpr_gain` has no mutant. M22 was labelled control and M23 datapath in
+  draw order, and M47 is labelled control where its line is datapath.
+- Repeated code remains: the `duplicates` command lists about 300 pairs in
+  `rtl/` and 110 in `dv/`, most of them alike in shape only (port lists,
+  register blocks). Among the identical runs are the FFT stage instances, the
   framer and deframer checkers, the twin paths of `dsc_tone_centroid` and
   `dsc_cpr`, and a few benches.
