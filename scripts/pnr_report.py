@@ -12,6 +12,8 @@ import re
 import sys
 from pathlib import Path
 
+from syn_report import ReportError, format_list_table, format_markdown, format_rst, read_keyed, read_units
+
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 SIGNOFF_KEYS = {"unit": str, "unrouted_nets": int}
@@ -31,41 +33,6 @@ METRICS = {
 }
 WALL = re.compile(r"^\s*Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): ([0-9:.]+)$")
 MEMORY = re.compile(r"^\s*Maximum resident set size \(kbytes\): (\d+)$")
-
-
-class ReportError(Exception):
-    pass
-
-
-def read_units(path):
-    units = []
-    for line in path.read_text().splitlines():
-        if not line.strip() or line.startswith("#"):
-            continue
-        fields = line.split("\t")
-        if len(fields) != 6 or not fields[5].isdigit():
-            raise ReportError(f"{path}: expected six fields in {line!r}")
-        units.append(dict(zip(("unit", "top", "filelist", "parameters", "scope", "copies"), fields)))
-    return units
-
-
-def read_signoff(path, top):
-    if not path.exists():
-        raise ReportError(f"missing {path}")
-    values = {}
-    for line in path.read_text().splitlines():
-        key, _, value = line.partition(" ")
-        if key not in SIGNOFF_KEYS:
-            raise ReportError(f"{path}: unparsed line {line!r}")
-        try:
-            values[key] = SIGNOFF_KEYS[key](value)
-        except ValueError:
-            raise ReportError(f"{path}: unparsed value in {line!r}") from None
-    if set(values) != set(SIGNOFF_KEYS):
-        raise ReportError(f"{path}: missing {sorted(set(SIGNOFF_KEYS) - set(values))}")
-    if values["unit"] != top:
-        raise ReportError(f"{path}: report is for {values['unit']}, not {top}")
-    return values
 
 
 def read_metrics(log_dir):
@@ -121,29 +88,6 @@ def failures(signoff, metrics):
     return found
 
 
-def format_rst(table):
-    widths = [max(len(row[i]) for row in table) for i in range(len(table[0]))]
-    rule = "  ".join("=" * width for width in widths)
-    lines = [rule, "  ".join(cell.ljust(width) for cell, width in zip(table[0], widths)).rstrip(), rule]
-    for row in table[1:]:
-        lines.append("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
-    lines.append(rule)
-    return lines
-
-
-def format_markdown(table):
-    lines = ["| " + " | ".join(table[0]) + " |", "|" + "|".join("---" for _ in table[0]) + "|"]
-    lines += ["| " + " | ".join(row) + " |" for row in table[1:]]
-    return lines
-
-
-def format_list_table(table):
-    lines = [".. list-table::", "   :header-rows: 1", ""]
-    for row in table:
-        lines += [f"   * - {row[0]}"] + [f"     - {cell}" for cell in row[1:]]
-    return lines
-
-
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("units", type=Path)
@@ -168,7 +112,7 @@ def main():
         work = args.build / unit["unit"]
         base = Path("asap7") / unit["top"] / "base"
         try:
-            signoff = read_signoff(work / "signoff.txt", unit["top"])
+            signoff = read_keyed(work / "signoff.txt", unit["top"], SIGNOFF_KEYS)
             metrics = read_metrics(work / "logs" / base)
             wall, memory = read_usage(work / "usage.txt")
         except ReportError as error:

@@ -38,20 +38,21 @@ def read_units(path):
     return units
 
 
-def read_timing(path, top):
+def read_keyed(path, top, keys):
+    """A report of one 'key value' line per key of `keys`, for the unit `top`."""
     if not path.exists():
         raise ReportError(f"missing {path}")
     values = {}
     for line in path.read_text().splitlines():
         key, _, value = line.partition(" ")
-        if key not in TIMING_KEYS:
+        if key not in keys:
             raise ReportError(f"{path}: unparsed line {line!r}")
         try:
-            values[key] = TIMING_KEYS[key](value)
+            values[key] = keys[key](value)
         except ValueError:
             raise ReportError(f"{path}: unparsed value in {line!r}") from None
-    if set(values) != set(TIMING_KEYS):
-        raise ReportError(f"{path}: missing {sorted(set(TIMING_KEYS) - set(values))}")
+    if set(values) != set(keys):
+        raise ReportError(f"{path}: missing {sorted(set(keys) - set(values))}")
     if values["unit"] != top:
         raise ReportError(f"{path}: report is for {values['unit']}, not {top}")
     return values
@@ -143,7 +144,7 @@ def main():
         work = args.build / unit["unit"]
         base = Path("asap7") / unit["top"] / "base"
         try:
-            timing = read_timing(work / "timing.txt", unit["top"])
+            timing = read_keyed(work / "timing.txt", unit["top"], TIMING_KEYS)
             stat = read_stat(work / "reports" / base / "synth_stat.txt", unit["top"])
             seconds, memory = read_usage(work / "logs" / base)
         except ReportError as error:
