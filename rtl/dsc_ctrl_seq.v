@@ -289,10 +289,13 @@ module dsc_ctrl_seq #(
       end
     endcase
 
+    // a disable at the same step tick wins, so no result of the state is taken
     if (!enable) begin
-      go       = state_reg != ST_IDLE;
-      go_state = ST_IDLE;
-      loss     = 1'b0;
+      go         = state_reg != ST_IDLE;
+      go_state   = ST_IDLE;
+      loss       = 1'b0;
+      take_delta = 1'b0;
+      take_sweep = 1'b0;
     end
   end
 
@@ -409,7 +412,7 @@ module dsc_ctrl_seq #(
         own_cd_reg <= cand_value;
       end
 
-      if (next_track && scale_auto && (enter || mon_seen)) begin
+      if (next_track && (enter || mon_seen)) begin
         own_scale_reg <= newest_scale;
       end else if (!next_track) begin
         own_scale_reg <= {SCALE_W{1'b0}};

@@ -173,7 +173,7 @@ async def bps_ramp_across_quadrants(dut):
     sign = 1 if SEED % 2 else -1
     bench.carrier.rate = sign * np.radians(6.0) / cpr.GROUP
     await bench.start()
-    words = 120 if P == 16 else 40
+    words = 40 if P == 160 else 120
     await bench.carrier_words(words)
     await bench.flush()
 

@@ -28,7 +28,7 @@ def test_cpr_bps_16(seed):
     run_bps(16, seed)
 
 
-# P = 32 has the look-ahead of the full size (D = 1) and four groups per word
+# P = 32 has four groups per word, between the two shipped sizes
 def test_cpr_bps_32():
     run_bps(32)
 
