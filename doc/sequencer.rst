@@ -194,8 +194,9 @@ before the step acts on them. At a step tick, in this order:
 
 1. The sequencer's fields are loaded from the committed set (``SEQ_*`` and
    ``DEMAP_CTRL``), and ``own_in_force`` and ``timing_lock`` are sampled.
-2. If ``ENABLE`` is clear the next state is ``IDLE`` and the fallback flag is
-   cleared. Otherwise, with ``settled`` = settled flag or ``own_in_force``
+2. If ``ENABLE`` is clear the next state is ``IDLE``, the fallback flag is
+   cleared, and neither δ nor a sweep result collected at the same step tick
+   is taken. Otherwise, with ``settled`` = settled flag or ``own_in_force``
    (always false at the entry step itself), the transition of the table is
    taken if its condition holds. Flags that arrive before the state is
    settled are dropped.
@@ -235,9 +236,11 @@ at which the count reaches ``max(1, SEQ_LOL.WINDOWS)``, a re-seed has been
 collected, or ``timing_lock`` is low. A re-seed or a low ``timing_lock``
 declares it whether or not ``TRACK`` is settled, because the clock was locked
 when ``TRACK`` was entered and either event means the lock has been lost. Only
-the window count waits for the state to be settled. With ``SCALE_AUTO`` set, ``TRACK``
-writes the ``mon_scale`` of the newest window collected (in any state) as the
-owned scale when it is entered and at every step tick that collects a window.
+the window count waits for the state to be settled. ``TRACK`` writes the
+``mon_scale`` of the newest window collected (in any state) as the owned
+scale when it is entered and at every step tick that collects a window. The
+value is kept while ``SCALE_AUTO`` is clear, when word 5 is not owned, so a
+``SCALE_AUTO`` set again in ``TRACK`` brings the newest scale at once.
 
 Timeout, fallback and loss of lock
 ----------------------------------
