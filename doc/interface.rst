@@ -189,8 +189,7 @@ its frame alignment) must therefore resolve a rotation by a multiple of a
 quarter turn, which can change at a cycle slip.
 
 ``m_llr_mode`` and ``m_llr_data`` are valid only while ``m_llr_valid`` is
-asserted. The hardware reset sets ``m_llr_mode`` to 0, so the tag is known
-from reset on, before the first LLR word.
+asserted.
 
 Word time
 ---------

@@ -169,10 +169,8 @@ module dsc_demap #(
   reg [1:0] mode_reg;
   reg       llr_valid_reg;
 
-  // reset so that the tag is known before the first word at gate level
   always @(posedge clk) begin
-    if (rst) mode_reg <= `DSC_MODE_QPSK;
-    else if (tick && out_load) mode_reg <= {1'b0, format_d_reg[LATENCY-1]};
+    if (tick && out_load) mode_reg <= {1'b0, format_d_reg[LATENCY-1]};
   end
 
   always @(posedge clk) begin

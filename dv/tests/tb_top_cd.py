@@ -238,8 +238,8 @@ def compare_bus(label, seen, x, y, first, epoch):
 
 
 # a commit is held until its block has passed the whole chain (COMMIT_HOLD,
-# 127 words at 16/256 and 129 at 160/2048), so commits are 14 blocks apart
-COMMIT_SPACING = 14
+# 137 words at 16/256 and 129 at 160/2048), so commits are 15 blocks apart
+COMMIT_SPACING = 15
 
 
 def gaps_for(kind):
@@ -254,7 +254,7 @@ async def commits(dut, gaps, seed):
     rng = np.random.default_rng(seed)
     top = TopCd(dut, gaps)
     await top.start()
-    top.add_words(adc_stimulus(rng, 10 * 54))
+    top.add_words(adc_stimulus(rng, 10 * 57))
     await top.commit_at(2, {**cd_config(rng, max_cd()), **fe_config(rng)})
     await top.env.adc.wait_sent(10 * 6 + 3)
     await top.read_status()
@@ -263,7 +263,7 @@ async def commits(dut, gaps, seed):
     await top.read_status()
     await top.commit_at(2 + 2 * COMMIT_SPACING, fe_config(rng))
     await top.commit_at(2 + 3 * COMMIT_SPACING, {**cd_config(rng, max_cd()), "FE_CTRL": 0x0008_0600})
-    await top.env.adc.wait_sent(10 * 48)
+    await top.env.adc.wait_sent(10 * 51)
     await top.read_status()
     await top.finish()
     top.compare(dut._log)
