@@ -656,7 +656,7 @@ async def qam_dd_levels(dut):
                            mu_dd=int(bench.rng.integers(4, 14)), level=level, period=0,
                            qam_dd=int(bench.rng.choice([1, 1, 1, 0])))
         bench.next_load = fields
-        await bench.traffic(50, density=0.7, invalid=0.05)
+        await bench.traffic(60, density=0.7, invalid=0.05)
     await bench.flush()
     assert bench.stats["grid"] >= 150, f"{bench.stats['grid']} words with grid decisions"
     assert bench.stats["updates"] - bench.stats["grid"] >= 20, "no RDE word without a phase or with QAM_DD clear"

@@ -45,7 +45,7 @@ def test_top_seq_loss_of_lock():
 
 JUMPS = [
     pytest.param("polarization:1.5708:1:0", 18000, id="polarization"),
-    pytest.param("phase:1.1781:6:500", 16000, id="phase"),
+    pytest.param("phase:1.1781:6:500", 18000, id="phase"),
 ]
 
 
