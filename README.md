@@ -94,7 +94,7 @@ the RTL matches word for word at 16/256 in `make test`.
 | Worst slack at the slow corner, 2.5 ns, every unit row of `syn/units.tsv` (37) | +218.7 ps in `dsc_fe_dc`, more in every other unit; re-run this time: `dsc_adapt` +613 ps, `dsc_cpr_vv` +803 ps, `dsc_fft` +1,006 ps, `dsc_ifft` +951 ps, `dsc_fft_row_stage` +1,192 ps, `dsc_fe_skew` +882 ps (table in `doc/synthesis.rst`) | `make synth`, `make synth-<unit>` |
 | Area of every unit, scaled to full size | 5.59 mm², of which the transforms 1.58 mm², the MIMO filters 1.39 mm² and the phase search 1.07 mm² | `make synth` |
 | Adaptation window flip-flops at the full size | 117,600 (70 % of `dsc_adapt`'s flip-flops), by formula and by a Yosys count | `yosys -c syn/flops.tcl` with `DSC_UNIT=dsc_adapt DSC_PARAMS="P=160 PH_DELAY=37"` |
-| Layout at 16/256 of the units that finished (11 of 38 runs): `dsc_adapt_sincos`, `dsc_foe_sin`, `dsc_cpr_slip`, `dsc_cpr_unwrap`, `dsc_ctrl_seq`, `dsc_fe_dc`, `dsc_foe_rotate`, `dsc_foe_angle`, `dsc_cpr_bps_rot`, `dsc_cpr_bps_min`, `dsc_cpr_bps_trial` | every net routed, 0 DRC, setup and hold met at WC and BC; least setup slack 305 ps (`dsc_ctrl_seq`, WC), least hold slack 8.9 ps (`dsc_cpr_slip`, BC) (table in `doc/layout.rst`) | `make pnr` |
+| Layout at 16/256 of the units that finished (14 of 38 runs): `dsc_adapt_sincos`, `dsc_foe_sin`, `dsc_cpr_slip`, `dsc_cpr_unwrap`, `dsc_ctrl_seq`, `dsc_fe_dc`, `dsc_foe_rotate`, `dsc_foe_angle`, `dsc_cpr_bps_rot`, `dsc_cpr_bps_min`, `dsc_cpr_bps_trial`, `dsc_fe_agc` (25,911 cells), `dsc_fe_window`, `dsc_demap_sym` | every net routed, 0 DRC, setup and hold met at WC and BC; least setup slack 305 ps (`dsc_ctrl_seq`, WC), least hold slack 8.5 ps (`dsc_fe_window`, BC) (table in `doc/layout.rst` for the first 11) | `make pnr` |
 | Gate-level reset from unknown state in Icarus, per unit | `dsc_ctrl` and `dsc_timing` leave reset with every output known; `dsc_top` not run (its synthesis exceeds 12 GB) | `make gate-synth gate-reset GATE_TOP=<unit>` |
 | `.ci/run` on a clean clone (target under 60 minutes on two cores) | CI_FIGURE | `.ci/run` |
 
@@ -232,9 +232,9 @@ Runs not made:
   Earlier it matched the models word for word in both formats and over the
   first 20,048 cycles of the 16QAM target run. The full-size RTL sweep
   (`test_top_sweep_full`, about an hour) has never run.
-- `make pnr` has finished 11 of its 38 runs, all passing. The others did not
+- `make pnr` has finished 14 of its 38 runs, all passing. The others did not
   run for lack of machine time (`dsc_tick` and `dsc_foe_est` need a run with
-  their corrected rows). `dsc_cd_coef` (70,854 cells) and `dsc_tone` are
+  their corrected rows), and `doc/layout.rst` tabulates the first 11. `dsc_cd_coef` (70,854 cells) and `dsc_tone` are
   listed whole and may exceed the memory cap. Slices stand for the MIMO
   filter (4 of 15 taps), the phase search (three sub-blocks without the
   window sums) and the transforms (16-point slices); broadcast fan-out and
@@ -242,9 +242,11 @@ Runs not made:
 - The synthesized `dsc_top` at 16/256 does not fit in 12 GB (Yosys's
   technology mapping), so neither the gate-level reset check nor the LLR
   case has run on it. Per unit, `dsc_ctrl` and `dsc_timing` leave reset with
-  every output known in Icarus. `dsc_demap` left `m_llr_mode` unknown until
-  its first word; its mode register is now reset, and the gate-level check
-  of `dsc_demap` has not been run again. Unit benches do not run on cell
+  every output known in Icarus. `dsc_demap` leaves `m_llr_mode` unknown
+  until its first LLR word, because its mode register has no reset (the
+  interface defines the tag only while `m_llr_valid` is high, and the tag
+  holds its value through a reset); this fails the release check of known
+  control outputs after reset. Unit benches do not run on cell
   netlists within the machine (Verilator's build of `dsc_demap` passed
   4.9 GB before writing any code).
 - The two-core time of `.ci/run` was not measured after coverage, more seeds
