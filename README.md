@@ -76,7 +76,7 @@ the RTL matches word for word at 16/256 in `make test`.
 | Line and branch coverage of `rtl/`, merged over `make test`, and the test plan's 29 cover points | 99.6 % of lines, 99.6 % of branches, every cover point hit (exclusions in `doc/verification.rst`) | `make coverage` after `make test` |
 | Overlap-save framing neither loses nor duplicates a sample: framer and deframer with input gaps and epoch changes, at P/N = 8/128 and 10/128 | proved, unbounded (PDR) | `make formal` |
 | Sequencer leaves every state within its timeout, with the owned `QAM_DD` (unbounded proof at small parameters) | proved | `make formal` |
-| QPSK BER over AWGN through the carrier-path models at the reset window (15 groups), 636,800 bits per point | theory inside the 99 % interval at 9, 10 and 11 dB | `make test` (`test_ber_qpsk.py`) |
+| QPSK BER over AWGN through the carrier-path models, 636,800 bits per point | 29-group window: theory inside the 99 % interval at 9, 10 and 11 dB; 15-group reset window: inside at 10 and 11 dB, 1.08 times theory at 9 dB (expected failure) | `make test` (`test_ber_qpsk.py`) |
 | QPSK BER over pure AWGN through the whole chain model, seeds 1 to 3 at 9, 10 and 11 dB, 504,736 bits per point, floating-point chain with the same 15 taps beside it | theory outside the interval at 8 of 9 points with the 29-group window, 1.18 to 1.44 times theory (float chain 1.06 to 1.31); the 15-tap cut is most of the loss (missed, see the known issues) | `make test` (one point), `make test-slow` (`test_ber_chain.py`) |
 | Carrier-path QPSK BER per window, pooled over seeds 1 to 3 at 9 / 10 / 11 dB, and slips at 8.07 dB with 1 MHz residual offset | 7 groups 1.15 / 1.18 / 1.26 of theory, 6 slips in 10^7 symbols; 15 groups 1.08 / 1.08 / 1.14, 0 slips; 29 groups 1.04 / 1.04 / 1.11, 0 slips | `make vv-window`, `make targets-slips` |
 | Cycle slips of the carrier path at 1 dB above threshold: 16QAM (14.79 dB, 200 kHz linewidth, 1 MHz residual offset) and QPSK (8.07 dB) | 16QAM 0 in 10,000,640 symbols; QPSK 0 in 10,000,640 symbols with the 15- and the 29-group window (target at most 1 per 10^7) | `make targets-slips` |
