@@ -265,6 +265,11 @@ Weaknesses:
   `frequency_offset_edge` on seed 5 reads `FOE_ESTIMATE` 4,480 from the
   −3 GHz target where the case allows 4,000, and its LLR words are not
   compared.
+- `test_top_seq_loss_of_lock_jump[phase-1]`: with the 15-group carrier
+  window the loss of lock after the phase jumps is declared at word 12,544,
+  3,544 words after the first jump where the case allows 3,000 (expected
+  failure; every word equals the model and carrier lock returns at word
+  17,664). With the 7-group window of the earlier tree it passed.
 - `back_to_back_slips` of the carrier recovery bench on seed 3 makes X and Y
   slip in the same word, so the bench sees one pair of slip events where it
   asks for two (expected failure; every output equal to the model).
