@@ -96,7 +96,7 @@ the RTL matches word for word at 16/256 in `make test`.
 | Adaptation window flip-flops at the full size | 117,600 (70 % of `dsc_adapt`'s flip-flops), by formula and by a Yosys count | `yosys -c syn/flops.tcl` with `DSC_UNIT=dsc_adapt DSC_PARAMS="P=160 PH_DELAY=37"` |
 | Layout at 16/256 of the units that finished (14 of 38 runs): `dsc_adapt_sincos`, `dsc_foe_sin`, `dsc_cpr_slip`, `dsc_cpr_unwrap`, `dsc_ctrl_seq`, `dsc_fe_dc`, `dsc_foe_rotate`, `dsc_foe_angle`, `dsc_cpr_bps_rot`, `dsc_cpr_bps_min`, `dsc_cpr_bps_trial`, `dsc_fe_agc` (25,911 cells), `dsc_fe_window`, `dsc_demap_sym` | every net routed, 0 DRC, setup and hold met at WC and BC; least setup slack 305 ps (`dsc_ctrl_seq`, WC), least hold slack 8.5 ps (`dsc_fe_window`, BC) (table in `doc/layout.rst` for the first 11) | `make pnr` |
 | Gate-level reset from unknown state in Icarus, per unit | `dsc_ctrl` and `dsc_timing` leave reset with every output known; `dsc_top` not run (its synthesis exceeds 12 GB) | `make gate-synth gate-reset GATE_TOP=<unit>` |
-| `.ci/run` on a clean clone (target under 60 minutes on two cores) | CI_FIGURE | `.ci/run` |
+| `.ci/run` on a clean clone on eight cores, empty HOME (target under 60 minutes on two cores, not measured) | 2,430 s: lint and elab 237 s, `make test` 1,256 s (401 passed, 5 expected failures, 1 unexpected pass, and `test_top_seq_loss_of_lock_jump[phase-1]` failed; it is an expected failure since, and was run again on its own), `make coverage` 12 s, `make formal` 197 s, `make mutants` 720 s (41 killed, 7 proved or argued equivalent) | `.ci/run` |
 
 ## Running the checks
 
