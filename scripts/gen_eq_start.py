@@ -6,10 +6,10 @@ away from zero, with r(t) the root-raised-cosine pulse of roll-off 0.1 and unit
 energy per symbol period, t in symbol periods.
 """
 
-import argparse
-from pathlib import Path
 
 import numpy as np
+
+import table_file
 
 TAPS = 15
 CENTER = 7
@@ -59,20 +59,7 @@ def render():
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument(
-        "--out",
-        type=Path,
-        default=Path(__file__).resolve().parents[1] / "rtl" / "include" / "dsc_eq_start_table.vh",
-    )
-    parser.add_argument("--check", action="store_true", help="fail if the file differs from the formula")
-    args = parser.parse_args()
-    text = render()
-    if args.check:
-        if not args.out.exists() or args.out.read_text() != text:
-            raise SystemExit(f"{args.out} does not match scripts/gen_eq_start.py")
-        return
-    args.out.write_text(text)
+    table_file.main(__doc__.splitlines()[0], "dsc_eq_start_table.vh", render, "gen_eq_start.py")
 
 
 if __name__ == "__main__":

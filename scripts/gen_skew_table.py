@@ -8,11 +8,11 @@ with R[j][k] = sinc(2 B (j - k)) and p[k] = sinc(2 B (k - tau)), B = 0.275,
 rounded half away from zero to 7 fractional bits.
 """
 
-import argparse
 import math
-from pathlib import Path
 
 import numpy as np
+
+import table_file
 
 TAPS = 5
 HALF = TAPS // 2
@@ -74,20 +74,7 @@ def render():
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument(
-        "--out",
-        type=Path,
-        default=Path(__file__).resolve().parents[1] / "rtl" / "include" / "dsc_skew_table.vh",
-    )
-    parser.add_argument("--check", action="store_true", help="fail if the file differs from the formula")
-    args = parser.parse_args()
-    text = render()
-    if args.check:
-        if not args.out.exists() or args.out.read_text() != text:
-            raise SystemExit(f"{args.out} does not match scripts/gen_skew_table.py")
-        return
-    args.out.write_text(text)
+    table_file.main(__doc__.splitlines()[0], "dsc_skew_table.vh", render, "gen_skew_table.py")
 
 
 if __name__ == "__main__":

@@ -85,8 +85,7 @@ class FeSettings:
     iq_en: bool = True
 
 
-def skew_gains(d, count=fe_unit.SKEW_TAPS):
-    return fe_unit.skew_gains(d, count)
+skew_gains = fe_unit.skew_gains
 
 
 def windowed_sinc_gains(d, count):
