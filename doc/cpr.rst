@@ -391,8 +391,8 @@ the previous valid word. All three are cleared by reset. With ``K`` =
 
    rsh(v, s) = (v + 2^(s−1)) >> s   for s ≥ 1,   v for s = 0
 
-every valid word ``k`` (counted from 0 after reset) forms, with ``T`` before
-the word's update, ``e = signed22((256·Φ[NG−1] − T) mod 2^22)`` and updates
+every valid word ``k`` (counted from 0 after reset) forms, with ``T`` after
+the feed-forward below and before the word's update, ``e = signed22((256·Φ[NG−1] − T) mod 2^22)`` and updates
 the track:
 
 .. code-block:: text
@@ -403,6 +403,26 @@ the track:
             T <- (T + S + rsh(E, K)) mod 2^22   (with the new S)
             E <- e
 
+From valid word 2 on, a change of the NCO frequency is fed into the track
+before the word is compared with it. With ``F`` the NCO frequency that the
+word was rotated with (``s_foe_freq``, ``foe.rst``) and ``F'`` that of the
+previous valid word,
+
+.. code-block:: text
+
+   c  = ((P/2)·(F − F')) mod 2^22       F, F' signed
+   T <- (T − c) mod 2^22
+   S <- (S − c) mod 2^22
+
+and ``e``, the distances ``dm`` below and the update above use the lowered
+``T`` and ``S``. ``F'`` is cleared by reset and loaded at every valid word.
+A turn is 2^20 in ``T`` as in the NCO accumulator, so a step of ``F`` lowers
+the slope of the unwrapped phase by exactly ``c`` per word from the next
+word on, and the word of the step itself by ``(k_last/(P/2))·c``, where
+``k_last`` is the centre of the last group. Without the feed-forward the
+track would follow a step only over several words, and a step of 9 MHz at
+P = 160 with ``K`` = 3 would pass the slip limit.
+
 The first two words seed the track with the phase and slope they see. From
 then on ``T`` predicts ``256·Φ[NG−1]`` of the next valid word, and the
 correction of a word's error is applied one word later, which keeps the
@@ -411,7 +431,8 @@ With ``K`` = 1 the track is so fast that a slip spread over a few words can be
 counted twice, and with ``K`` = 0 the loop is unstable.
 
 From valid word 2 on, group ``m`` has the distance ``dm = signed14((Φ[m] −
-(T >> 8)) mod 16384)`` from the track, with ``T`` before the word's update.
+(T >> 8)) mod 16384)`` from the track, with ``T`` after the feed-forward
+and before the word's update.
 The detector holds an outside flag ``O``, cleared by reset:
 
 - ``O`` is set at a word with some ``dm`` above 512 or below −512;
