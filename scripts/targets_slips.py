@@ -142,7 +142,7 @@ def slips_against_carrier(phi, phase):
 
 def detector_slips(phi, P, shift):
     """CPR_SLIP count of the model's track on the same estimates, words of P/2 symbols."""
-    track = cpr.Polarization()
+    track = cpr.Polarization(P // 2)
     groups = cpr.groups_per_word(P)
     words = phi.size // groups
     wrapped = phi % (1 << cpr.PHI_W)

@@ -292,12 +292,14 @@ class Ports:
 class Polarization:
     """Unwrapping and second-order slip track of one polarization."""
 
-    def __init__(self):
+    def __init__(self, syms):
+        self.syms = syms
         self.quadrant = 0
         self.last_theta = None
         self.track = 0
         self.slope = 0
         self.error = 0
+        self.last_freq = 0
         self.outside = False
         self.words = 0
 
@@ -308,9 +310,15 @@ class Polarization:
         self.last_theta = int(theta[-1])
         return (theta + 1024 * quadrant) % (1 << PHI_W)
 
-    def follow(self, phi, shift):
-        """Track check and update for a valid word; returns 1 on a slip."""
+    def follow(self, phi, shift, freq=0):
+        """Track check and update for a valid word rotated with NCO frequency ``freq``; returns 1 on a slip."""
         modulus = 1 << TRACK_W
+        freq = int(fixed.to_signed(freq, foe.PHASE_W))
+        if self.words >= 2:
+            step = self.syms * (freq - self.last_freq) % modulus
+            self.track = (self.track - step) % modulus
+            self.slope = (self.slope - step) % modulus
+        self.last_freq = freq
         last = int(phi[-1]) << 8
         error = fixed.to_signed(last - self.track, TRACK_W)
         slip = 0
@@ -370,7 +378,7 @@ class CprModel:
         self._load(ctrl, demap_ctrl, demap_level)
         self.epoch = 0
         self.words = deque([self._blank() for _ in range(3 * self.ahead + 1)])
-        self.polarizations = (Polarization(), Polarization())
+        self.polarizations = (Polarization(self.syms), Polarization(self.syms))
         self.gains = (Gain(self.groups), Gain(self.groups))
         self.out_line = deque([None] * (STAGES - 1))
         self.track_line = deque([None] * (STAGES - 1 - TRACK_TO_OUTPUT))
@@ -459,7 +467,7 @@ class CprModel:
             vv, bps = self._thetas(index, pol)
             theta = bps if word.format == FORMAT_16QAM else vv
             phi = polarization.unwrap(theta)
-            slips.append(polarization.follow(phi, word.shift))
+            slips.append(polarization.follow(phi, word.shift, word.freq))
             r = ((phi + 2) >> 2) % 1024
             per_symbol = np.repeat(r, GROUP)
             re, im = foe.rotate(*word.symbols[pol], per_symbol)

@@ -419,3 +419,118 @@ def test_gain_saturates_and_holds():
     model.step(1, 1, 1, tiny, tiny, 0, 0, hold, 1, 511)
     run(model, [tiny] * 20, ctrl=hold)
     assert all(gain.acc == (1 << 24) - 1 for gain in model.gains)
+
+
+def track_from_text(words, shift, P, feed_forward=True):
+    """Slip track of one polarization written from the slip detection section with plain integers.
+
+    ``words`` holds (PHI of the groups, signed NCO frequency) per valid word.
+    Returns the slip of every word and the final T, S and E.
+    """
+    modulus = 1 << 22
+
+    def signed(value, bits):
+        value %= 1 << bits
+        return value - (1 << bits) if value >= 1 << (bits - 1) else value
+
+    def rsh(value, s):
+        return value if s == 0 else (value + (1 << (s - 1))) >> s
+
+    T = S = E = 0
+    previous = 0
+    outside = False
+    slips = []
+    for k, (phi, freq) in enumerate(words):
+        if k >= 2 and feed_forward:
+            c = (P // 2) * (freq - previous) % modulus
+            T = (T - c) % modulus
+            S = (S - c) % modulus
+        previous = freq
+        last = 256 * int(phi[-1])
+        e = signed(last - T, 22)
+        slip = 0
+        if k >= 2:
+            distances = [signed(int(p) - (T >> 8), 14) for p in phi]
+            if any(d > 512 or d < -512 for d in distances):
+                slip = int(not outside)
+                outside = True
+            elif all(-256 <= d <= 256 for d in distances):
+                outside = False
+        slips.append(slip)
+        if k == 0:
+            T, S, E = last % modulus, 0, 0
+        elif k == 1:
+            T, S, E = (last + e) % modulus, e % modulus, 0
+        else:
+            S = (S + rsh(E, 2 * shift + 1)) % modulus
+            T = (T + S + rsh(E, shift)) % modulus
+            E = e
+    return slips, (T, S, E)
+
+
+@pytest.mark.parametrize("P", [16, 160])
+def test_track_feed_forward_matches_text(P):
+    """Random phases and NCO frequencies of both signs, the frequency given as a 20-bit word."""
+    rng = np.random.default_rng(29)
+    groups = cpr.groups_per_word(P)
+    words = []
+    phase = 0
+    for _ in range(300):
+        phase += int(rng.integers(-300, 301))
+        phi = (phase + np.cumsum(rng.integers(-200, 201, groups))) % (1 << cpr.PHI_W)
+        freq = int(rng.integers(-(1 << 19), 1 << 19)) if rng.random() < 0.2 else (words[-1][1] if words else 0)
+        words.append((phi, freq))
+    for shift in (2, 3, 4):
+        track = cpr.Polarization(P // 2)
+        seen = [track.follow(phi, shift, freq % (1 << 20)) for phi, freq in words]
+        expected, state = track_from_text(words, shift, P)
+        assert seen == expected
+        assert (track.track, track.slope, track.error) == state
+        assert sum(expected) > 0
+
+
+def stepped_nco_words(rng, P, offset, frequencies, noise=3.0):
+    """QPSK words on a carrier of ``offset`` turns per symbol, rotated by an NCO with frequency F per word."""
+    syms = P // 2
+    accumulator = 0
+    words, ncos = [], []
+    for w, freq in enumerate(frequencies):
+        k = np.arange(syms)
+        n = w * syms + k
+        angle = ((accumulator + k * freq + 512) >> 10) % 1024
+        residual = 2 * np.pi * (offset * n - angle / 1024)
+        _, word = qpsk_words(rng, residual, P, noise=noise)
+        words.append(word[0])
+        ncos.append(accumulator)
+        accumulator = (accumulator + syms * freq) % (1 << foe.PHASE_W)
+    return words, ncos
+
+
+@pytest.mark.parametrize("P, step", [(16, 2000), (160, 420)])
+def test_nco_steps_raise_no_slip(P, step):
+    """NCO steps up and down under a carrier at a constant offset count no slip, where the track without the feed-forward would."""
+    rng = np.random.default_rng(31)
+    offset = 2 * step / (1 << foe.PHASE_W)
+    base = 2 * step
+    frequencies = [base] * 40 + [base + step] * 60 + [base - step] * 60 + [base + 2 * step] * 60 + [base] * 60
+    words, ncos = stepped_nco_words(rng, P, offset, frequencies)
+    model = cpr.CprModel(P)
+    zero = np.zeros(P // 2, dtype=np.int64)
+    outputs = []
+    for word, nco, freq in zip(words, ncos, frequencies):
+        outputs.append(model.step(1, 0, 0, word, word, nco, freq % (1 << 20), cpr.CTRL_RESET))
+    for _ in range(model.latency):
+        outputs.append(model.step(0, 0, 0, (zero, zero), (zero, zero), 0, 0, cpr.CTRL_RESET))
+    outputs = [o for o in outputs if o.valid]
+    assert len(outputs) == len(words)
+
+    shift = cpr.CTRL_RESET & 0xF
+    track_words = [(o.unwrapped[0], freq) for o, freq in zip(outputs, frequencies)]
+    expected, state = track_from_text(track_words, shift, P)
+    track = model.polarizations[0]
+    assert (track.track, track.slope, track.error) == state
+    assert model.slip_count == [sum(expected)] * 2
+    assert sum(expected) == 0
+
+    without, _ = track_from_text(track_words, shift, P, feed_forward=False)
+    assert sum(without) >= 3
