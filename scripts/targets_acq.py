@@ -9,9 +9,7 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "dv"))
 
-import numpy as np  # noqa: E402
-
-from dsc_model import channel, fixed  # noqa: E402
+from dsc_model import channel  # noqa: E402
 from dsc_model import cpr as cpr_unit  # noqa: E402
 from dsc_model import foe as foe_unit  # noqa: E402
 from dsc_model.acq import LEVEL_16QAM, AcqModel, acq_constant  # noqa: E402
@@ -72,10 +70,9 @@ def traced(record):
             record["freq"].append((ticks["n"], int(before), int(self.freq)))
         return result
 
-    def check(self, phi, shift):
-        distance = fixed.wrap(phi - (self.track >> 8), cpr_unit.PHI_W) if self.words >= 2 else np.zeros(1)
-        slip = follow(self, phi, shift)
-        worst = int(np.abs(distance).max())
+    def check(self, phi, shift, freq=0):
+        slip = follow(self, phi, shift, freq)
+        worst = self.distance if self.words > 2 else 0
         if slip or worst > 256:
             record["track"].append((ticks["n"], id(self) % 997, worst, slip))
         return slip

@@ -302,6 +302,8 @@ class Polarization:
         self.last_freq = 0
         self.outside = False
         self.words = 0
+        # largest |dm| of the last word, for diagnosis
+        self.distance = 0
 
     def unwrap(self, theta):
         j = jumps(theta, self.last_theta)
@@ -324,6 +326,7 @@ class Polarization:
         slip = 0
         if self.words >= 2:
             d = fixed.wrap(phi - (self.track >> 8), PHI_W)
+            self.distance = int(np.abs(d).max())
             if np.any((d > 512) | (d < -512)):
                 slip = int(not self.outside)
                 self.outside = True
