@@ -310,29 +310,33 @@ module dsc_cpr #(
   dsc_cpr_slip #(
       .NG(NG)
   ) u_slip_x (
-      .clk    (clk),
-      .rst    (rst),
-      .tick   (tick),
-      .s_valid(valid_reg[PHASE_SLOT]),
-      .s_shift(shift_d_reg[PHASE_SLOT]),
-      .s_phase(phase_x),
-      .m_slip (slip_x),
-      .m_count(count_x),
-      .m_phase(last_x)
+      .clk         (clk),
+      .rst         (rst),
+      .tick        (tick),
+      .s_valid     (valid_reg[PHASE_SLOT]),
+      .s_shift     (shift_d_reg[PHASE_SLOT]),
+      .s_phase     (phase_x),
+      .s_next_valid(valid_reg[NCO_SLOT]),
+      .s_next_freq (freq_d_reg[NCO_SLOT]),
+      .m_slip      (slip_x),
+      .m_count     (count_x),
+      .m_phase     (last_x)
   );
 
   dsc_cpr_slip #(
       .NG(NG)
   ) u_slip_y (
-      .clk    (clk),
-      .rst    (rst),
-      .tick   (tick),
-      .s_valid(valid_reg[PHASE_SLOT]),
-      .s_shift(shift_d_reg[PHASE_SLOT]),
-      .s_phase(phase_y),
-      .m_slip (slip_y),
-      .m_count(count_y),
-      .m_phase(last_y)
+      .clk         (clk),
+      .rst         (rst),
+      .tick        (tick),
+      .s_valid     (valid_reg[PHASE_SLOT]),
+      .s_shift     (shift_d_reg[PHASE_SLOT]),
+      .s_phase     (phase_y),
+      .s_next_valid(valid_reg[NCO_SLOT]),
+      .s_next_freq (freq_d_reg[NCO_SLOT]),
+      .m_slip      (slip_y),
+      .m_count     (count_y),
+      .m_phase     (last_y)
   );
 
   always @(posedge clk) begin

@@ -9,6 +9,8 @@ module dsc_cpr_slip #(
     input              s_valid,
     input  [      3:0] s_shift,
     input  [NG*14-1:0] s_phase,
+    input              s_next_valid,
+    input  [     19:0] s_next_freq,
     output             m_slip,
     output [     15:0] m_count,
     output [     13:0] m_phase
@@ -19,6 +21,8 @@ module dsc_cpr_slip #(
   localparam [1:0] SEED_PHASE = 2'd0;
   localparam [1:0] SEED_SLOPE = 2'd1;
   localparam [1:0] TRACKING = 2'd2;
+  localparam integer STEP_GAIN_INT = 4 * NG;
+  localparam [21:0] STEP_GAIN = STEP_GAIN_INT[21:0];
 
   reg [1:0] state_reg;
   reg [21:0] track_reg;
@@ -27,9 +31,30 @@ module dsc_cpr_slip #(
   reg outside_reg;
   reg [15:0] count_reg;
   reg [13:0] phase_reg;
+  reg [19:0] freq_last_reg;
+  reg [21:0] step_reg;
+
+  // nco frequency step of the next word, formed the tick before the track takes it
+  wire [21:0] freq_change = {{2{s_next_freq[19]}}, s_next_freq} - {{2{freq_last_reg[19]}}, freq_last_reg};
+
+  always @(posedge clk) begin
+    if (rst) freq_last_reg <= 20'd0;
+    else if (tick && s_next_valid) freq_last_reg <= s_next_freq;
+  end
+
+  always @(posedge clk) begin
+    if (tick) step_reg <= freq_change * STEP_GAIN;
+  end
+
+  wire tracking = state_reg == TRACKING;
+
+  // the step is fed forward from the third valid word on
+  wire [21:0] step = tracking ? step_reg : 22'd0;
+  wire [21:0] track_lowered = track_reg - step;
+  wire [21:0] slope_lowered = slope_reg - step;
 
   wire [13:0] last = s_phase[(NG-1)*14+:14];
-  wire [21:0] error = {last, 8'd0} - track_reg;
+  wire [21:0] error = {last, 8'd0} - track_lowered;
 
   // rounded shifts of the previous error; the rounding bit enters as a carry
   wire signed [31:0] previous = {{10{error_reg[21]}}, error_reg};
@@ -42,8 +67,8 @@ module dsc_cpr_slip #(
   wire slope_round = previous[slope_shift-5'd1];
   wire track_round = (s_shift != 4'd0) && previous[{1'b0, s_shift}-5'd1];
 
-  wire [21:0] slope_next = slope_reg + slope_step[21:0] + {21'd0, slope_round};
-  wire [21:0] track_next = track_reg + slope_next + track_step[21:0] + {21'd0, track_round};
+  wire [21:0] slope_next = slope_lowered + slope_step[21:0] + {21'd0, slope_round};
+  wire [21:0] track_next = track_lowered + slope_next + track_step[21:0] + {21'd0, track_round};
 
   // distance of each group from the track
   wire [NG-1:0] group_far;
@@ -52,13 +77,12 @@ module dsc_cpr_slip #(
   genvar m;
   generate
     for (m = 0; m < NG; m = m + 1) begin : g_group
-      wire signed [13:0] distance = s_phase[m*14+:14] - track_reg[21:8];
+      wire signed [13:0] distance = s_phase[m*14+:14] - track_lowered[21:8];
       assign group_far[m]  = distance > LIMIT || distance < -LIMIT;
       assign group_near[m] = distance <= RETURN && distance >= -RETURN;
     end
   endgenerate
 
-  wire tracking = state_reg == TRACKING;
   wire enter = tracking && |group_far;
   wire leave = tracking && &group_near;
   wire slip = tick && s_valid && enter && !outside_reg;

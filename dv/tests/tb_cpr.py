@@ -4,7 +4,7 @@ import os
 import cocotb
 import numpy as np
 
-from dsc_model import cpr, fixed
+from dsc_model import cpr, fixed, foe
 from dsc_tb.env import value_of
 from dsc_tb.word import WordBench
 
@@ -36,6 +36,34 @@ def fields(rng, shift, qam16=None, level=None):
     return ctrl_word(rng, shift), with_noise_bits(rng, qam16 | int(rng.integers(0, 2)) << 1, 2), with_noise_bits(rng, level, 9)
 
 
+class Nco:
+    """NCO of the frequency recovery, shared by both polarizations.
+
+    ``freq`` is F in 2^-20 turn per symbol. The carrier phases of the tests are
+    those left by an NCO that stays at ``reference``, so a word is turned by
+    F - reference only.
+    """
+
+    def __init__(self, seed, freq=None):
+        rng = np.random.default_rng(seed)
+        self.phase = int(rng.integers(0, 1 << foe.PHASE_W))
+        self.freq = int(rng.integers(-(1 << 17), 1 << 17)) if freq is None else freq
+        self.reference = self.freq
+        self.removed = 0
+
+    def turned(self):
+        """Phase in radians removed from each symbol of the next word by F - reference."""
+        k = np.arange(SYMS)
+        return 2 * np.pi * (self.removed + k * (self.freq - self.reference)) / (1 << foe.PHASE_W)
+
+    def ports(self):
+        return self.phase, self.freq % (1 << foe.PHASE_W)
+
+    def advance(self):
+        self.phase = (self.phase + SYMS * self.freq) % (1 << foe.PHASE_W)
+        self.removed += SYMS * (self.freq - self.reference)
+
+
 class Carrier:
     """QPSK or 16QAM symbols on a carrier phase that the tests shape word by word.
 
@@ -52,9 +80,9 @@ class Carrier:
         self.steps = {}
         self.symbol = 0
 
-    def word(self):
+    def word(self, turned=0.0):
         n = self.symbol + np.arange(SYMS)
-        phase = self.phase + self.rate * np.arange(SYMS)
+        phase = self.phase + self.rate * np.arange(SYMS) - turned
         for at, size in self.steps.items():
             phase = phase + size * (n >= at)
         if self.level is None:
@@ -82,9 +110,12 @@ class CprBench(WordBench):
         self.latency = self.model.latency
         self.carrier = Carrier(self.rng)
         self.second = None
+        self.nco = Nco(seed + 1000)
         self.expected = None
         self.events = 0
         self.event_ticks = []
+        self.sent_freqs = []
+        self.tracked = []
 
     def sample(self):
         return tuple(value_of(getattr(self.dut, name)) for name in OUTPUTS), value_of(self.dut.evt_cpr_slip)
@@ -129,14 +160,20 @@ class CprBench(WordBench):
     async def cycle(self, rst=0, tick=0, valid=0, first=0, x=None, y=None, nco=0, freq=0, cfg=None):
         await super().cycle(rst, tick, valid, first, x, y, cfg, nco=nco, freq=freq)
 
-    def reset_model(self):
-        self.model.reset(*self.cfg)
-
     def expect(self, valid, first, x, y, nco, freq):
         self.expected = self.model.step(valid, first, self.epoch, x, y, nco, freq, *self.cfg)
         self.events += self.expected.event
         if self.expected.event:
             self.event_ticks.append(self.ticks)
+        if valid:
+            self.sent_freqs.append(freq)
+        if self.expected.valid:
+            self.tracked.append((self.expected.unwrapped, self.sent_freqs.pop(0)))
+
+    def reset_model(self):
+        self.model.reset(*self.cfg)
+        self.sent_freqs = []
+        self.tracked = []
 
     def symbols(self, kind):
         if kind == "carrier":
@@ -167,19 +204,31 @@ class CprBench(WordBench):
         elif self.rng.random() < 0.1:
             # committed word changes without an epoch must not be taken
             cfg = fields(self.rng, int(self.rng.integers(0, 16)))
-        x = self.symbols(kind)
-        y = self.carrier_y(kind, x)
+        turned = self.nco.turned()
+        x = self.carrier.word(turned) if kind == "carrier" else self.symbols(kind)
+        y = self.carrier_y(kind, x, turned)
+        # drawn for every word, so that each seed keeps its symbols
         nco = int(self.rng.integers(0, 1 << 20))
         freq = int(self.rng.integers(0, 1 << 20))
+        if kind == "carrier":
+            # the carrier was turned by the NCO that the word carries
+            nco, freq = self.nco.ports()
+            self.nco.advance()
         await self.cycle(tick=1, valid=valid, first=first, x=x, y=y, nco=nco, freq=freq, cfg=cfg)
 
-    def carrier_y(self, kind, x):
+    def carrier_y(self, kind, x, turned):
         if kind != "carrier":
             return self.symbols(kind)
         if self.second is not None:
-            return self.second.word()
+            return self.second.word(turned)
         # Y carries the conjugate, so the two polarizations slip in opposite directions
+        assert self.nco.freq == self.nco.reference and self.nco.removed == 0, "an NCO step needs a second carrier"
         return x[0], -x[1]
+
+    def slips_without_feed_forward(self, shift):
+        """Slips that the track of the model would count on the compared words if F were held."""
+        tracks = (cpr.Polarization(SYMS), cpr.Polarization(SYMS))
+        return [sum(track.follow(unwrapped[pol], shift) for unwrapped, _ in self.tracked) for pol, track in enumerate(tracks)]
 
     async def traffic(self, words, density=0.6, kind="random", invalid=0.1, loads=0.0, shifts=(1, 4), qam16=None, levels=None):
         sent = 0
@@ -450,3 +499,75 @@ async def window_switch_in_flight(dut):
     await bench.flush()
     assert set(codes) == {0, 1, 2, 3}, f"codes {codes}"
     assert bench.compared >= 300
+
+
+# NCO steps in 2^-20 turn per symbol: the word of a step spreads the distances of
+# its groups by up to (P/2 - 1.5)*step/256, so the full size takes smaller ones
+NCO_STEPS = (40, -40, 300, -300, 900, -900) + ((2500, -2500, 6000, -6000) if P <= 16 else ())
+
+
+@cocotb.test()
+async def nco_steps(dut):
+    """NCO frequency steps of several sizes and both signs under a carrier at a constant offset, with gaps and invalid words."""
+    bench = CprBench(dut, SEED + 140, ctrl=3)
+    bench.second = Carrier(bench.rng)
+    await bench.start()
+    order = list(NCO_STEPS)
+    bench.gaps.shuffle(order)
+    reference = bench.nco.reference
+    steps = []
+    for step in order:
+        # each step from -step/2 to +step/2, so the residual offset stays within half the largest step
+        for offset in (-(step // 2), step - step // 2):
+            steps.append(offset + reference - bench.nco.freq)
+            bench.nco.freq = reference + offset
+            await bench.traffic(bench.gaps.randint(8, 14), density=0.7, kind="carrier", invalid=0.1)
+    steps.append(reference - bench.nco.freq)
+    bench.nco.freq = reference
+    await bench.traffic(10, density=0.7, kind="carrier", invalid=0.1)
+    await bench.flush()
+    assert set(NCO_STEPS) <= set(steps)
+    assert bench.compared >= 8 * len(NCO_STEPS)
+    assert bench.model.slip_count == [0, 0], f"slip counts {bench.model.slip_count} with the NCO steps fed forward"
+    held = bench.slips_without_feed_forward(3)
+    assert max(held) >= 1, f"the steps would pass the slip limit without the feed-forward too rarely: {held}"
+
+
+@cocotb.test()
+async def nco_steps_after_reset(dut):
+    """NCO steps on the first valid words after a reset, between them and on invalid words, in both formats."""
+    bench = CprBench(dut, SEED + 150, ctrl=3)
+    await bench.start()
+    stepped = set()
+    for round_ in range(12):
+        qam16 = round_ % 2
+        level = 80 if qam16 else cpr.DEMAP_LEVEL_RESET
+        for _ in range(bench.gaps.randint(1, 3)):
+            await bench.cycle(rst=1, cfg=(3, qam16, level))
+        bench.carrier = Carrier(bench.rng, level=level if qam16 else None)
+        bench.second = Carrier(bench.rng, level=level if qam16 else None)
+        bench.nco = Nco(SEED + 160 + round_)
+        reference = bench.nco.reference
+        # every word at an F of its own, some of them invalid
+        last = None
+        valid_words = 0
+        for index in range(6):
+            size = last
+            while size == last:
+                size = int(bench.rng.choice((-1, 1))) * int(bench.rng.choice((60, 400, 1500)))
+            valid = int(index not in (1, 3) or bench.gaps.random() < 0.5)
+            bench.nco.freq = reference + size
+            if valid:
+                if valid_words and size != last_valid:
+                    stepped.add(valid_words)
+                last_valid = size
+                valid_words += 1
+            last = size
+            await bench.word("carrier", valid=valid)
+            if bench.gaps.random() < 0.3:
+                await bench.cycle()
+        bench.nco.freq = reference
+        await bench.traffic(20, density=0.7, kind="carrier", invalid=0.1)
+        await bench.flush()
+    assert {1, 2, 3} <= stepped, f"steps at valid words {sorted(stepped)} after a reset"
+    assert bench.compared >= 200

@@ -18,6 +18,8 @@ CASES = [
     "one_cycle_reset_after_slip",
     "window_lengths",
     "window_switch_in_flight",
+    "nco_steps",
+    "nco_steps_after_reset",
 ]
 
 
