@@ -533,7 +533,10 @@ line.
 After the slot come the jumps, three prefix stages of two levels each, the
 quadrant and ``Φ`` with the products ``k·F``, the angles ``a[k]`` with the
 track check and the table, the rotation products, the rotation sums, and the
-clamp with the total phase.
+clamp with the total phase. The slip track forms ``c`` of a word in the stage
+that forms its ``Φ``, from the word's ``F`` and ``F'``, so the word reaches
+the track with its ``c`` registered and the track update still takes one
+tick.
 
 The phase word of EQ word ``w`` is therefore on the phase bus
 ``7 + 2·D + 28`` ticks after the EQ word was on the EQ bus: ``PH_DELAY`` of
@@ -597,7 +600,7 @@ estimates, ``dsc_cpr_bps`` the BPS estimates, ``dsc_cpr_bps_trial`` one
 constant trial rotation with its slicing and distance, ``dsc_cpr_bps_rot`` the
 rotation to a coarse winner through ``dsc_cmul``, ``dsc_cpr_bps_min`` the minimum search, ``dsc_cpr_gain`` the 16QAM gain,
 ``dsc_cpr_unwrap`` the jumps, prefix sums and quadrant, ``dsc_cpr_slip`` the
-track and the slip count, and ``dsc_cpr_atan`` is the CORDIC. The trial
+track with its frequency feed-forward and the slip count, and ``dsc_cpr_atan`` is the CORDIC. The trial
 tables are the functions of ``rtl/include/dsc_cpr_bps_table.vh``, generated
 by ``scripts/gen_car_tables.py``.
 
@@ -616,7 +619,10 @@ of 8 and changes only on ticks.
 the gain changes only at the update of a 16QAM word and that reset sets it
 to 1.0. ``rtl/sva/dsc_cpr_slip_chk.sv`` checks that a slip count never advances by
 more than one per tick and only with a slip, and that no slip is declared
-while the track is being seeded.
+while the track is being seeded. It also checks that ``F'`` changes only with
+a valid word and is cleared by reset, that a word whose ``F`` equals ``F'``
+has a ``c`` of zero, and that nothing is fed forward while the track is being
+seeded.
 
 Results
 -------

@@ -104,7 +104,11 @@ the symbol input into the first square. The rows of
 (``make synth-dsc_fft``, ``make synth-dsc_ifft`` and
 ``make synth-dsc_fft_row_stage``) after the twiddles returned to four products,
 and ``dsc_fe_skew`` (``make synth-dsc_fe_skew``) after the skew filter went to
-five taps of 9 bits. The other rows were not run again.
+five taps of 9 bits. ``dsc_cpr_slip`` (``make synth-dsc_cpr_slip``) was run
+again after the frequency feed-forward was added to the track. It had
+756.7 ps of slack, 3,926 cells and 426 µm² before. Its worst path now runs
+from the track state through the lowered track and the group distances to
+the slip output. The other rows were not run again.
 
 .. list-table::
    :header-rows: 1
@@ -419,14 +423,14 @@ five taps of 9 bits. The other rows were not run again.
      - 0.2
    * - ``dsc_cpr_slip``
      - full
-     - 756.7
+     - 588.4
      - 0
-     - 3926
-     - 426
-     - 9
+     - 4399
+     - 470
+     - 11
      - 2
-     - 851
-     - 13
+     - 941
+     - 74
      - 0.2
    * - ``dsc_cpr_gain``
      - full

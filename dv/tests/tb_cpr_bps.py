@@ -22,7 +22,7 @@ class BpsBench(CprBench):
         self.carrier = Carrier(self.rng, noise=2.0, level=level)
         self.phases = []
 
-    async def send(self, x, y, valid=1, cfg=None):
+    async def send(self, x, y, valid=1, cfg=None, carrier=False):
         first = int(valid and self.ticks % 10 == 0)
         if cfg is not None:
             if first:
@@ -31,6 +31,10 @@ class BpsBench(CprBench):
                 cfg = None
         nco = int(self.rng.integers(0, 1 << 20))
         freq = int(self.rng.integers(0, 1 << 20))
+        if carrier:
+            # carrier words carry an NCO at a constant frequency, so the track sees no step
+            nco, freq = self.nco.ports()
+            self.nco.advance()
         await self.cycle(tick=1, valid=valid, first=first, x=x, y=y, nco=nco, freq=freq, cfg=cfg)
         if self.expected.valid:
             self.phases.append(self.expected.unwrapped)
@@ -42,7 +46,7 @@ class BpsBench(CprBench):
                 await self.cycle()
                 continue
             x = self.carrier.word()
-            await self.send(x, (x[0], -x[1]), cfg=cfg)
+            await self.send(x, (x[0], -x[1]), cfg=cfg, carrier=True)
             sent += 1
 
     async def restart(self, cfg, carrier=None):

@@ -16,7 +16,15 @@ module dsc_cpr_slip_chk #(
     input [NG-1:0] group_far,
     input          enter,
     input          outside_reg,
-    input          slip
+    input          slip,
+    input          s_next_valid,
+    input [  19:0] s_next_freq,
+    input [  19:0] freq_last_reg,
+    input [  21:0] step_reg,
+    input [  21:0] track_reg,
+    input [  21:0] slope_reg,
+    input [  21:0] track_lowered,
+    input [  21:0] slope_lowered
 );
 
   /* verilator lint_off PROCASSINIT */
@@ -37,6 +45,22 @@ module dsc_cpr_slip_chk #(
   assert property (@(posedge clk) disable iff (rst || !reset_seen)
       !$past(rst) && m_count != $past(m_count) |-> $past(m_slip) && m_count == $past(m_count) + 16'd1);
 
+  // frequency feed-forward
+  freq_last_only_on_valid_word :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      !$past(rst) && freq_last_reg != $past(freq_last_reg) |-> $past(tick && s_next_valid));
+
+  reset_clears_freq_last :
+  assert property (@(posedge clk) disable iff (!reset_seen) $past(rst) |-> freq_last_reg == 20'd0);
+
+  no_step_without_freq_change :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      tick && s_next_freq == freq_last_reg |=> step_reg == 22'd0);
+
+  no_feed_forward_while_seeding :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      state_reg != 2'd2 |-> track_lowered == track_reg && slope_lowered == slope_reg);
+
   // test plan cover points: a quarter-turn slip whose step lies between two
   // groups of one word, or between two words, and the word after it not counted again
   c_slip_inside_word :
@@ -53,17 +77,25 @@ endmodule
 bind dsc_cpr_slip dsc_cpr_slip_chk #(
     .NG(NG)
 ) u_dsc_cpr_slip_chk (
-    .clk        (clk),
-    .rst        (rst),
-    .tick       (tick),
-    .s_valid    (s_valid),
-    .state_reg  (state_reg),
-    .m_slip     (m_slip),
-    .m_count    (m_count),
-    .group_far  (group_far),
-    .enter      (enter),
-    .outside_reg(outside_reg),
-    .slip       (slip)
+    .clk          (clk),
+    .rst          (rst),
+    .tick         (tick),
+    .s_valid      (s_valid),
+    .state_reg    (state_reg),
+    .m_slip       (m_slip),
+    .m_count      (m_count),
+    .group_far    (group_far),
+    .enter        (enter),
+    .outside_reg  (outside_reg),
+    .slip         (slip),
+    .s_next_valid (s_next_valid),
+    .s_next_freq  (s_next_freq),
+    .freq_last_reg(freq_last_reg),
+    .step_reg     (step_reg),
+    .track_reg    (track_reg),
+    .slope_reg    (slope_reg),
+    .track_lowered(track_lowered),
+    .slope_lowered(slope_lowered)
 );
 
 `endif
