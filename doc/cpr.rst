@@ -30,8 +30,8 @@ two groups per word at the reduced size so that the parallel unwrapping is
 exercised there, and keeps the phase walk inside a group negligible for
 100 kHz lasers. One estimate per four symbols cuts the angle computations to
 a quarter of one per symbol. A longer Viterbi-Viterbi window averages more
-noise and follows the laser phase more slowly, so the window length trades
-the BER and slip rate at the QPSK threshold against phase-noise tracking.
+noise but follows the laser phase more slowly and tolerates less residual
+frequency offset (see Window length).
 The BPS window is longer than seven groups because the 16QAM metric is
 noisier per symbol. On the carrier input of the bit-accurate chain
 near the 16QAM threshold, nine groups gave a lower BER and fewer quadrant
@@ -136,6 +136,36 @@ Sr >> e``, ``y = Si >> e``) and its angle is found by the CORDIC of
    θ[n] = g − 1024 if g ≥ 512, else g               −512 .. 511
 
 in units of 1/4096 turn, which is a quarter of the angle of ``S``.
+
+Window length
+-------------
+
+Over AWGN alone the Viterbi-Viterbi estimate of a window of ``L`` QPSK
+symbols at ``ρ`` = Es/N0 has a phase error of variance
+
+.. code-block:: text
+
+   σ² = (16/ρ + 72/ρ² + 96/ρ³ + 24/ρ⁴) / (32·L)          rad²
+
+because the noise of the fourth power of a unit symbol has the variance in
+the brackets. The error raises the QPSK bit error rate by a factor of about
+``1 + σ²·(a³ + a)·φ(a)/(2·Q(a))`` with ``a = √ρ`` and ``φ`` the normal
+density. The estimate over 28, 60 and 116 symbols therefore costs a factor
+of 1.16, 1.07 and 1.04 at 9 dB (1.20, 1.09 and 1.05 at 11 dB). The 99 %
+interval of 636,800 bits at 9 dB spans about ±6.6 % of the theoretical rate,
+so only the 29-group window keeps the cost inside it, and ``VV_WINDOW``
+resets to 2. The laser phase noise of the reference channel (200 kHz
+combined) adds about ``2π·Δν·T·L/12``, 0.0004 rad² over 116 symbols, which
+is a third of the noise term at 1 dB above the QPSK threshold.
+
+A residual offset ``f`` after the NCO turns the fourth power by ``4·f·T`` of
+a turn per symbol. The window sum then shrinks by ``|sin(πx)/(πx)|`` with
+``x = 4·f·L·T`` and vanishes at ``f = 1/(4·L·T)``, which is 286, 133 and
+69 MHz for 7, 15 and 29 groups at 32 GBd. The estimate keeps its mean, but its
+variance grows by the inverse square of that factor. The 29-group window keeps
+0.87 of the sum at 20 MHz and 0.53 at 40 MHz. The NCO must therefore hold the
+residual offset, and any single step of ``F``, well below 69 MHz, which is
+why ``FOE_CTRL.SMOOTH`` should stay set while ``TRACK`` is (``foe.rst``).
 
 Blind phase search
 ------------------
