@@ -178,16 +178,17 @@ class FoeModel:
             self.count += 1
             if self.count == 1 << self.fields.avg:
                 est = angle_estimate(*self.sum)
-                self.pending.append((self.tick + ESTIMATE_TICKS, self.tick + FREQ_TICKS, est))
+                # the estimate carries TRACK of the fields its window was taken with
+                self.pending.append((self.tick + ESTIMATE_TICKS, self.tick + FREQ_TICKS, est, self.fields.track))
                 self.estimates += 1
                 self.count = 0
                 self.sum = (0, 0)
 
-        for write_tick, freq_tick, est in self.pending:
+        for write_tick, freq_tick, est, window_track in self.pending:
             if write_tick == self.tick:
                 self.estimate = est
                 self.estimated = 1
-            if freq_tick == self.tick and held_track:
+            if freq_tick == self.tick and held_track and window_track:
                 self.met += int(loaded)
                 # only a load that presets the frequency wins over the estimate
                 if loaded and self.fields.preload:
