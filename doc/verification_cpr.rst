@@ -345,9 +345,42 @@ interval is the two-sided Clopper-Pearson 99 % interval of the measured rate.
 
 With the window of 29 groups (116 symbols) theory lies inside the
 interval at every point. ``test_carrier_path_qpsk_ber_matches_theory`` runs
-at this window and at the reset window of 15 groups, where 9 dB gives
-1,658 errors (2.604e−3, interval 2.442e−3 to 2.773e−3, 1.08 times theory)
-and is an expected failure; 10 and 11 dB pass at both windows. With the 28-symbol window of ``VV_WINDOW`` 0 the BER was
+the 15- and the 29-group window on seeds 1 to 3 at 9, 10 and 11 dB. Seed 1
+keeps the noise and data of the table above, and seeds 2 and 3 draw new
+ones.
+
+.. list-table:: Carrier path, BER divided by theory, seeds 1 / 2 / 3 (an asterisk marks theory outside the 99 % interval)
+   :header-rows: 1
+
+   * - Window
+     - 9 dB
+     - 10 dB
+     - 11 dB
+     - Pooled, 9 / 10 / 11 dB
+     - Predicted (``cpr.rst``)
+   * - 15 groups
+     - 1.08* / 1.08* / 1.06
+     - 1.01 / 1.12* / 1.05
+     - 1.17 / 1.15 / 0.98
+     - 1.07 / 1.06 / 1.10
+     - 1.07 / 1.08 / 1.09
+   * - 29 groups
+     - 1.02 / 1.05 / 1.03
+     - 0.95 / 1.07 / 1.00
+     - 1.09 / 1.07 / 0.93
+     - 1.04 / 1.01 / 1.03
+     - 1.04 / 1.04 / 1.05
+
+The 29-group window meets theory at all nine points. The 15-group window
+misses it at 9 dB on seeds 1 and 2 and at 10 dB on seed 2, and those three
+points are expected failures. The predicted factor is the average of the
+QPSK bit error rate over the Gaussian phase error of ``cpr.rst`` (Window
+length), ``window_cost`` in the test module. The slow
+``test_window_cost_follows_the_estimate_variance`` checks at 9 dB, pooled
+over the three seeds (1,910,400 bits), that theory times that factor lies in
+the 99 % interval, for both windows.
+
+With the 28-symbol window of ``VV_WINDOW`` 0 the BER was
 2.803e−3 at 9 dB (1.16 times theory, outside the interval), 8.574e−4 at
 10 dB and 2.293e−4 at 11 dB. The float chain runs Viterbi-Viterbi over the
 symbols of the reset window, centred on every symbol, and
@@ -421,24 +454,134 @@ beside it. Both scripts first check that the vector form equals
 
 Theory is 5.67·10⁻³ at 8.07 dB. Over the three seeds the 29-group window
 is 1.04, 1.04 and 1.11 times theory at 9, 10 and 11 dB, the 15-group window
-1.08, 1.08 and 1.14 and the 7-group window 1.15, 1.18 and 1.26. On the carrier path alone the longest window has the lowest BER and no
-slip. Its cost is a lower tolerance to a residual frequency offset, because
-the fourth power turns by 4·2π·f·T per symbol over 116 symbols. At 20 MHz
-it still counted no slip. At 50 MHz (``--offset 50e6``) it counted 36 slips
-in 10^7 symbols (458 ``CPR_SLIP``), above the limit, where the 7-group
-window counted 5,878. The count does not grow steadily with the offset.
-Over 2·10^6 symbols (``--symbols 2e6``, the same noise and data) the
-29-group window counted 0 slips at 30 MHz and 31 at 40 MHz, and the
-7-group window 6 and 2. The cause of that has not been found.
+1.08, 1.08 and 1.14 and the 7-group window 1.15, 1.18 and 1.26. The
+variance of ``cpr.rst`` predicts 1.04, 1.04 and 1.05, 1.07, 1.08 and 1.09,
+and 1.16, 1.17 and 1.20, so the cost of the shorter windows is the noise of
+the estimate itself. At 9 dB the 99 % interval of 636,800 bits spans about
+±6.6 % of theory. A 15-group window, at 7 %, therefore misses it on about
+every other seed, and the 29-group window, at 3.6 %, on about one seed in
+eight. ``VV_WINDOW`` resets to 2 (29 groups) for this reason.
 
-``VV_WINDOW`` resets to 1 (15 groups). In the top-level case
-``cma_singular_reseed`` (``test_top_llr.py``), where both outputs are
-locked onto X, re-seeded and then switched to DD with frequency tracking,
-the 29-group window lost the carrier after the re-seed on seeds 1 and 2
-(symbol error rates of 0.40 in X and 0.033 in Y over the rest of the run),
-while the 15-group and 7-group windows recovered on both seeds. The
-15-group window keeps no slip at 1 and 20 MHz on the carrier path and
-costs 0.04 to 0.03 of theory in BER against the 29-group window.
+Residual offset
+~~~~~~~~~~~~~~~
+
+The slip count grows steadily with the residual offset, as the fall of the
+window sum in ``cpr.rst`` predicts (zero sum at 69 MHz for 29 groups and
+133 MHz for 15 groups). Each entry below is the count over 2·10^6 symbols at
+8.07 dB on seeds 1 and 2, with the ``CPR_SLIP`` count in parentheses
+(``scripts/targets_slips.py --modulation qpsk --window W --offset F
+--symbols 2e6 --seed S``).
+
+.. list-table:: Lasting slips in 2·10^6 symbols, seed 1 / seed 2
+   :header-rows: 1
+
+   * - Offset (MHz)
+     - 29 groups
+     - 15 groups
+   * - 20
+     - 0 (1) / 0 (1)
+     - 0 (1) / 0 (2)
+   * - 30
+     - 0 (47) / 0 (54)
+     - 0 (67) / 0 (72)
+   * - 35
+     - 3 (223) / 1 (227)
+     - 0 (226) / 0 (220)
+   * - 40
+     - 31 (437) / 27 (439)
+     - 0 (373) / 0 (357)
+   * - 45
+     - 237 (493) / 233 (489)
+     - 0 (200) / 1 (233)
+   * - 50
+     - 1,161 (785) / 1,179 (836)
+     - 1 (76) / 1 (77)
+   * - 55
+     - 4,103 (871) / 4,108 (858)
+     - 6 (21) / 9 (26)
+   * - 60
+     - 9,089 (1,089) / 9,147 (1,076)
+     - 29 (14) / 15 (8)
+
+The 29-group window keeps the slip figure up to about 30 MHz, where the sum
+falls to 0.72 of its value, and the 15-group window up to about 45 MHz
+(0.82). Over 10^7 symbols at 50 MHz on seed 1 the 29-group window counts
+5,878 slips (4,062 ``CPR_SLIP``), the 15-group window 8 (363) and the
+7-group window 36 (458). An earlier version of this section gave 36 for the
+29-group window and 5,878 for the 7-group window at 50 MHz. Those were the
+same two runs with their windows exchanged, which made the count appear to
+fall with the offset. The ``CPR_SLIP`` count of the 15-group window falls
+above 40 MHz while the lasting slips rise, so the detector under-counts at
+such offsets. Its cause was not examined further.
+
+Singularity re-seed
+~~~~~~~~~~~~~~~~~~~
+
+In the top-level case ``cma_singular_reseed`` (``test_top_llr.py``) both
+outputs are locked onto X by tap writes, the singularity check re-seeds Y,
+and block 40 commits DD with ``FOE_CTRL`` = 0x0A01 (``TRACK`` set, ``AVG``
+10, ``SMOOTH`` 0) after a provisioning set of 0x0602 (``TRACK`` clear,
+``AVG`` 6, ``PRELOAD`` of the exact offset). ``scripts/reseed_trace.py``
+runs the same ADC words, commits and tap commands through the chain model
+and traces, per eight LLR words, the NCO frequency, the phase of the EQ
+output and of the carrier output against the sent symbols, the SNR of the
+carrier output and the window sums.
+
+Before the rule of ``foe.rst`` that an estimate moves ``F`` only if its
+window was taken with ``TRACK`` set, the 29-group window lost the carrier
+on seed 1 (symbol error rates 0.40 in X and 0.34 in Y) and seed 2 (0.033 in
+Y), and the 7- and 15-group windows recovered on seeds 1 to 3, as in the
+top-level runs. The re-seed is not the cause. Without the tap writes the
+29-group window lost the carrier on the same two seeds (0.36 and 0.41 on
+seed 1, 0.38 and 0.38 on seed 2). The estimate of the last 64-word window
+of the provisioning fields was in flight when the DD commit set ``TRACK``,
+and it reached ``F`` whole at tick 479 because ``SMOOTH`` was 0. It took
+``F`` from the exact 4,915 to 2,556 on seed 1 (72 MHz below the offset)
+and 6,864 on seed 2 (59 MHz above it). ``AVG`` 10 brings no further
+estimate within the 700 words. Over 116 symbols the fourth power then
+turns by 1.04 and 0.86 of a turn, and the mean window sum per group fell
+from 866 to 56 on seed 1 and from 843 to 143 on seed 2 (0.06 and 0.17 of
+its value, where the window-sum factor predicts 0.04 and 0.16). The 15-group window
+kept 0.53 and 0.68 of its sum (predicted 0.58 and 0.70) and followed. In
+the same set-up the estimates of single 64-word windows at P = 16 lie 50
+to 70 MHz rms from the offset (38 estimates per seed, at most 156 MHz), so
+the 15-group window recovers on these three seeds by their draw, not by a
+margin.
+
+With the rule, ``F`` keeps the preload through the run, and every window
+decodes both polarizations without a symbol error from 100 words after the
+re-seed on seeds 1 to 3 (``test_reseed_model.py``). Run to 2,600 words, two
+tracked estimates of 1024 words step ``F`` by up to 1,089 (33 MHz) with
+``SMOOTH`` 0, and the 29-group window still decodes both polarizations
+without error on seeds 1 to 3.
+
+Loss of lock by phase jumps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``scripts/lol_jump.py`` runs the top-level sequencer case
+``loss_of_lock_by_jump`` with six phase jumps of 3π/8, 500 words apart from
+word 9,000, through the acquisition model. With the 15-group window it
+repeats the top-level result: loss of lock at word 12,544, 3,544 words after
+the first jump where the case allows 3,000, and lock again at 17,664. With
+the 29-group window no loss of lock is declared within 18,000 words. A
+field phase jump of 3π/8 reaches the fourth-power estimate as a step of
+−π/8 (−256 in ``Φ``) together with a quarter turn of the data that no blind
+estimator can see, and the slip detector counts only distances beyond 512.
+The monitor windows therefore show a slip only when the transient of the
+decision-directed equalizer and the carrier loop after a jump produces
+one. With 15 groups these slips fell into the windows ending at words
+11,513 and 12,537, two bad windows in a row as ``SEQ_LOL.WINDOWS`` requires.
+With 29 groups three slips fell into the window ending at 10,490 and none
+into the next. The case thus rests on chance slips, not on a rule of
+``sequencer.rst``, and no window length makes such a jump visible.
+
+Acquisition
+~~~~~~~~~~~
+
+With ``CPR_CTRL`` = 0x203 the acquisition model locks QPSK with the CD
+provisioned at 16/256 on seed 1 at 18,688 cycles, 10 cycles after the
+reset window (``scripts/targets_acq.py --case qpsk:provisioned --seeds 1 2
+3 --set CPR_CTRL=0x203``).
 
 Through the chain model at 16/256 (``vv_window.py``, the set-up of
 ``test_ber_chain.py``, 504,736 bits per point) the 29-group window gave
@@ -488,13 +631,21 @@ Known issues
 - With ``VV_WINDOW`` 0 (28 symbols) the QPSK BER over AWGN through the
   carrier path lies 15 to 26 % above theory, and Viterbi-Viterbi slips
   about 6·10^−7 per symbol at 1 dB above the threshold (8·10^−7 in the
-  floating-point test), above the limit of one per 10^7 symbols. The reset
-  window of 29 groups meets both. In 16QAM the
+  floating-point test), above the limit of one per 10^7 symbols. The
+  29-group window meets both. In 16QAM the
   bit-accurate search meets the limit at 1 dB above its threshold (``make
   targets-slips``, ``cpr.rst``), but at the threshold itself or with a
   residual offset of 20 MHz it slips more often than the limit.
 - ``targets-slips`` scales its symbols as the converged gain would and does
   not run the gain loop, the equalizer or the FOE.
+- With the 15-group window the carrier path misses theory at 9 dB on seeds
+  1 and 2 and at 10 dB on seed 2 (``test_ber_qpsk.py`` expected failures),
+  because the estimate over 60 symbols costs about 7 %.
+- The 29-group window tolerates a residual offset up to about 30 MHz at
+  1 dB above the threshold (31 slips in 2·10^6 symbols at 40 MHz), so the
+  frequency recovery must keep ``SMOOTH`` set while ``TRACK`` is.
+- A phase jump of the field is not shown to be detected as a loss of lock
+  (see Loss of lock by phase jumps).
 
 Not tested
 ----------
@@ -515,3 +666,5 @@ Running
    python3 -m pytest -m slow dv/tests/test_cpr.py dv/tests/test_ber_chain.py
    make targets-slips
    make vv-window
+   python3 scripts/reseed_trace.py --seeds 1 2 3 --cpr-ctrl 0x003 0x103 0x203
+   python3 scripts/lol_jump.py --cpr-ctrl 0x203

@@ -20,7 +20,7 @@ WINDOW_SYMBOLS = cpr.GROUP * (2 * cpr.vv_half(cpr.CTRL_RESET) + 1)
 
 
 @functools.lru_cache(maxsize=None)
-def carrier_path(esn0_db, ctrl=cpr.CTRL_RESET):
+def carrier_path(esn0_db, ctrl=cpr.CTRL_RESET, seed=1):
     """QPSK over AWGN through the FOE, CPR and demapper models.
 
     Returns the sent bits, the bits decided from the LLR signs, the received
@@ -28,7 +28,8 @@ def carrier_path(esn0_db, ctrl=cpr.CTRL_RESET):
     quadrant that most groups of a word hold. An LLR of zero carries no decision, so it is decided by
     a fair coin to keep the count unbiased.
     """
-    rng = np.random.default_rng(int(esn0_db * 100))
+    # seed 1 keeps the stream that the first measurements were made on
+    rng = np.random.default_rng(int(esn0_db * 100) if seed == 1 else [int(esn0_db * 100), seed])
     syms = P // 2
     count = WORDS * syms
     bits = rng.integers(0, 2, (2, count, 2))
@@ -71,27 +72,32 @@ def error_count(bits, decided):
     return int(np.count_nonzero(bits[:, kept] != decided[:, kept])), bits[:, kept].size
 
 
-# the 29-group window, for the best case over pure AWGN
-LONG_WINDOW_CTRL = cpr.CTRL_RESET & ~0x300 | 2 << 8
-RESET_WINDOW_MISS = (
-    "known issue: the 15-group reset window gives 1,658 errors in 636,800 bits at 9 dB, 1.08 times theory, "
-    "just above the interval; the 29-group window meets theory"
-)
+WINDOW_CTRL = {groups: cpr.CTRL_RESET & ~0x300 | code << 8 for code, groups in ((1, 15), (2, 29))}
+SEEDS = (1, 2, 3)
+# measured misses, kept as expected failures: (groups, seed, Es/N0) -> reason
+WINDOW_15 = "known issue: the 60-symbol window costs about 7 % (cpr.rst, Window length), at the edge of the interval; "
+KNOWN = {
+    (15, 1, 9.0): WINDOW_15 + "1,658 errors in 636,800 bits at 9 dB, 1.08 times theory",
+    (15, 2, 9.0): WINDOW_15 + "1,656 errors at 9 dB, 1.08 times theory",
+    (15, 2, 10.0): WINDOW_15 + "558 errors at 10 dB, 1.12 times theory",
+}
 
 
 def theory_params():
     params = []
-    for esn0_db in ESN0_DB:
-        marks = [pytest.mark.xfail(strict=False, raises=AssertionError, reason=RESET_WINDOW_MISS)] if esn0_db == 9.0 else []
-        params.append(pytest.param(esn0_db, cpr.CTRL_RESET, marks=marks, id=f"{esn0_db}-reset"))
-        params.append(pytest.param(esn0_db, LONG_WINDOW_CTRL, id=f"{esn0_db}-29"))
+    for groups, ctrl in WINDOW_CTRL.items():
+        for seed in SEEDS:
+            for esn0_db in ESN0_DB:
+                reason = KNOWN.get((groups, seed, esn0_db))
+                marks = [pytest.mark.xfail(strict=False, raises=AssertionError, reason=reason)] if reason else []
+                params.append(pytest.param(esn0_db, ctrl, seed, marks=marks, id=f"{esn0_db}-{groups}-seed{seed}"))
     return params
 
 
-@pytest.mark.parametrize("esn0_db, ctrl", theory_params())
-def test_carrier_path_qpsk_ber_matches_theory(esn0_db, ctrl):
-    """Bit-accurate FOE, CPR and demapper against Q(sqrt(Es/N0)), Clopper-Pearson 99 %, at the reset and the longest window."""
-    bits, decided, _, slips = carrier_path(esn0_db, ctrl)
+@pytest.mark.parametrize("esn0_db, ctrl, seed", theory_params())
+def test_carrier_path_qpsk_ber_matches_theory(esn0_db, ctrl, seed):
+    """Bit-accurate FOE, CPR and demapper against Q(sqrt(Es/N0)), Clopper-Pearson 99 %, at the 15- and the 29-group window."""
+    bits, decided, _, slips = carrier_path(esn0_db, ctrl, seed)
     assert slips == 0
     errors, trials = error_count(bits, decided)
     theory = float(floatchain.ber_qpsk(esn0_db))
@@ -125,3 +131,28 @@ def test_carrier_path_qpsk_slips_at_one_db_above_threshold():
     symbols = bits.shape[0] * bits.shape[1]
     low, _ = floatchain.binomial_interval(slips, symbols)
     assert low <= SLIP_LIMIT, f"{slips} slips in {symbols} symbols, rate at least {low:.2e}"
+
+
+def window_cost(esn0_db, symbols):
+    """BER over theory for QPSK with the Gaussian phase error of a Viterbi-Viterbi window of `symbols` (cpr.rst)."""
+    rho = 10.0 ** (esn0_db / 10.0)
+    variance = (16 / rho + 72 / rho**2 + 96 / rho**3 + 24 / rho**4) / (32 * symbols)
+    a = np.sqrt(rho)
+    nodes, weights = np.polynomial.hermite_e.hermegauss(40)
+    phi = nodes * np.sqrt(variance)
+    ber = 0.5 * (floatchain.qfunc(a * (np.cos(phi) - np.sin(phi))) + floatchain.qfunc(a * (np.cos(phi) + np.sin(phi))))
+    return float(np.sum(weights * ber) / np.sum(weights) / floatchain.qfunc(a))
+
+
+@pytest.mark.slow
+@pytest.mark.parametrize("groups", sorted(WINDOW_CTRL))
+def test_window_cost_follows_the_estimate_variance(groups):
+    """Pooled over seeds 1 to 3 at 9 dB, theory times the window cost of cpr.rst lies in the 99 % interval."""
+    errors = trials = 0
+    for seed in SEEDS:
+        bits, decided, _, _ = carrier_path(9.0, WINDOW_CTRL[groups], seed)
+        e, n = error_count(bits, decided)
+        errors, trials = errors + e, trials + n
+    expected = float(floatchain.ber_qpsk(9.0)) * window_cost(9.0, cpr.GROUP * groups)
+    low, high = floatchain.binomial_interval(errors, trials)
+    assert low <= expected <= high, f"{errors} errors in {trials} bits, expected rate {expected:.3e}, interval {low:.3e} to {high:.3e}"

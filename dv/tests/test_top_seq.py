@@ -53,7 +53,9 @@ JUMPS = [
             strict=False,
             reason="known issue: with the 15-group carrier window the loss of lock after the phase jumps of seed 1 "
             "is declared at word 12,544, 3,544 words after the first jump where the case allows 3,000; every "
-            "word equals the model and the receiver locks again at word 17,664",
+            "word equals the model and the receiver locks again at word 17,664. A jump of 3π/8 reaches the "
+            "fourth-power estimate as a step of −π/8, which the slip detector does not count, so the loss rests "
+            "on chance slips of the transient; with the 29-group window the model declares none in 18,000 words",
         ),
     ),
 ]
