@@ -579,9 +579,10 @@ Acquisition
 ~~~~~~~~~~~
 
 With ``CPR_CTRL`` = 0x203 the acquisition model locks QPSK with the CD
-provisioned at 16/256 on seed 1 at 18,688 cycles, 10 cycles after the
-reset window (``scripts/targets_acq.py --case qpsk:provisioned --seeds 1 2
-3 --set CPR_CTRL=0x203``).
+provisioned at 16/256 at 18,688 cycles on each of seeds 1 to 3, 10 cycles
+later than with the 15-group window (``scripts/targets_acq.py --case
+qpsk:provisioned --seeds 1 2 3 --set CPR_CTRL=0x203``). The sweep cases and
+the full size were not run with it.
 
 Through the chain model at 16/256 (``vv_window.py``, the set-up of
 ``test_ber_chain.py``, 504,736 bits per point) the 29-group window gave
