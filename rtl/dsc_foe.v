@@ -49,6 +49,7 @@ module dsc_foe #(
 
   wire            load = s_eq_valid && s_eq_first && s_eq_epoch != epoch_reg;
   wire [     3:0] avg_word = load ? cfg_avg : avg_reg;
+  wire            track_word = load ? cfg_track : track_reg;
 
   // nco and window count
   reg  [    19:0] nco_reg;
@@ -65,10 +66,11 @@ module dsc_foe #(
   wire            window_last = count_word == count_mask;
 
   wire            est_valid;
+  wire            est_tracked;
   wire [    19:0] est_value;
   reg  [    19:0] estimate_reg;
   reg             estimate_seen_reg;
-  reg             estimate_new_reg;
+  reg             estimate_tracked_reg;
 
   // tracking step, 2^-smooth of the distance to the estimate, rounded half up
   wire [    20:0] track_error = {estimate_reg[19], estimate_reg} - {freq_reg[19], freq_reg};
@@ -93,7 +95,7 @@ module dsc_foe #(
       hist_valid_reg <= 1'b0;
       estimate_reg <= 20'd0;
       estimate_seen_reg <= 1'b0;
-      estimate_new_reg <= 1'b0;
+      estimate_tracked_reg <= 1'b0;
     end else if (tick) begin
       if (load) begin
         epoch_reg <= s_eq_epoch;
@@ -103,7 +105,7 @@ module dsc_foe #(
       end
 
       if (load && cfg_preload) freq_reg <= cfg_freq;
-      else if (estimate_new_reg && track_reg) freq_reg <= freq_tracked;
+      else if (estimate_tracked_reg && track_reg) freq_reg <= freq_tracked;
 
       if (s_eq_valid) begin
         nco_reg <= nco_reg + STEP * freq_word;
@@ -111,7 +113,7 @@ module dsc_foe #(
         hist_valid_reg <= 1'b1;
       end
 
-      estimate_new_reg <= est_valid;
+      estimate_tracked_reg <= est_tracked;
       if (est_valid) begin
         estimate_reg <= est_value;
         estimate_seen_reg <= 1'b1;
@@ -132,6 +134,7 @@ module dsc_foe #(
   reg [     1:0] in_epoch_reg;
   reg            in_window_first_reg;
   reg            in_window_last_reg;
+  reg            in_window_track_reg;
   reg [P*EW-1:0] in_x_reg;
   reg [P*EW-1:0] in_y_reg;
   reg [2*EW-1:0] in_prev_x_reg;
@@ -150,6 +153,7 @@ module dsc_foe #(
       in_epoch_reg <= s_eq_epoch;
       in_window_first_reg <= window_first;
       in_window_last_reg <= window_last;
+      in_window_track_reg <= track_word;
       in_x_reg <= s_eq_x;
       in_y_reg <= s_eq_y;
       in_prev_x_reg <= hist_valid_reg ? last_x_reg : {2 * EW{1'b0}};
@@ -170,11 +174,13 @@ module dsc_foe #(
       .s_valid       (in_valid_reg),
       .s_window_first(in_window_first_reg),
       .s_window_last (in_window_last_reg),
+      .s_window_track(in_window_track_reg),
       .s_x           (in_x_reg),
       .s_y           (in_y_reg),
       .s_prev_x      (in_prev_x_reg),
       .s_prev_y      (in_prev_y_reg),
       .m_valid       (est_valid),
+      .m_tracked     (est_tracked),
       .m_estimate    (est_value)
   );
 

@@ -10,6 +10,7 @@ module dsc_foe_est #(
     input                         s_valid,
     input                         s_window_first,
     input                         s_window_last,
+    input                         s_window_track,
     // only the chosen positions feed the estimator
     /* verilator lint_off UNUSEDSIGNAL */
     input  [SYMS*2*`DSC_EQ_W-1:0] s_x,
@@ -18,6 +19,7 @@ module dsc_foe_est #(
     input  [     2*`DSC_EQ_W-1:0] s_prev_x,
     input  [     2*`DSC_EQ_W-1:0] s_prev_y,
     output                        m_valid,
+    output                        m_tracked,
     output [                19:0] m_estimate
 );
 
@@ -96,8 +98,9 @@ module dsc_foe_est #(
   reg signed [ACC_W-1:0] acc_im_reg;
 
   // flags from the products to the word sum: valid, first and last of a window
-  reg [2:0] flag_reg[0:7];
+  reg [3:0] flag_reg[0:7];
   reg [ATAN_STAGES-1:0] done_reg;
+  reg [ATAN_STAGES-1:0] tracked_reg;
 
   wire signed [PROD_W:0] d_re_sum[0:TERMS-1];
   wire signed [PROD_W:0] d_im_sum[0:TERMS-1];
@@ -181,6 +184,7 @@ module dsc_foe_est #(
   wire word_valid = flag_reg[7][0];
   wire word_first = flag_reg[7][1];
   wire word_last = flag_reg[7][2];
+  wire word_track = flag_reg[7][3];
 
   always @(posedge clk) begin
     if (tick && word_valid) begin
@@ -191,12 +195,15 @@ module dsc_foe_est #(
 
   always @(posedge clk) begin
     if (rst) begin
-      for (i = 0; i < 8; i = i + 1) flag_reg[i] <= 3'b000;
+      for (i = 0; i < 8; i = i + 1) flag_reg[i] <= 4'b0000;
       done_reg <= {ATAN_STAGES{1'b0}};
+      tracked_reg <= {ATAN_STAGES{1'b0}};
     end else if (tick) begin
-      flag_reg[0] <= {s_window_last, s_window_first, s_valid};
+      flag_reg[0] <= {s_window_track, s_window_last, s_window_first, s_valid};
       for (i = 1; i < 8; i = i + 1) flag_reg[i] <= flag_reg[i-1];
       done_reg <= {done_reg[ATAN_STAGES-2:0], word_valid & word_last};
+      // TRACK of the fields that the window's last word was taken with
+      tracked_reg <= {tracked_reg[ATAN_STAGES-2:0], word_valid & word_last & word_track};
     end
   end
 
@@ -217,6 +224,7 @@ module dsc_foe_est #(
   );
 
   assign m_valid = done_reg[ATAN_STAGES-1];
+  assign m_tracked = tracked_reg[ATAN_STAGES-1];
   assign m_estimate = {{2{angle[15]}}, angle, 2'b00};
 
 endmodule

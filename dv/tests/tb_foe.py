@@ -224,6 +224,27 @@ async def load_meets_estimate(dut):
 
 
 @cocotb.test()
+async def track_set_on_untracked_window(dut):
+    """Loads set TRACK while estimates of windows taken with TRACK clear are on their way to F, and clear it again."""
+    bench = FoeBench(dut, SEED + 70, ctrl_word(0, 0, 0), 0)
+    bench.offset = 9000
+    caught = []
+
+    def load_cfg():
+        track = 1 - bench.model.fields.track
+        if track:
+            caught.append(sum(1 for *_, window_track in bench.model.pending if not window_track))
+        return ctrl_word(track, 0, int(bench.rng.integers(0, 2)), int(bench.rng.integers(0, 3))), 0
+
+    await bench.start()
+    await bench.traffic(400, density=0.8, kind="offset", invalid=0.05, loads=0.5, load_cfg=load_cfg)
+    await bench.flush()
+    assert bench.compared >= 300
+    assert sum(1 for pending in caught if pending) >= 5, f"untracked estimates in flight at the loads that set TRACK: {caught}"
+    assert bench.model.freq != 0, "no tracked window moved F"
+
+
+@cocotb.test()
 async def capture_edge(dut):
     """Offsets of -3 GHz and +3 GHz at 32 Gbaud are estimated and tracked."""
     bench = FoeBench(dut, SEED + 50, ctrl_word(1, 0, 3), 0)

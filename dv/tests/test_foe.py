@@ -11,6 +11,7 @@ PASSING = [
     "track_with_loads",
     "capture_edge",
     "longest_window",
+    "track_set_on_untracked_window",
 ]
 
 

@@ -6,6 +6,14 @@
 module dsc_foe_chk (
     input            clk,
     input            rst,
+    input            tick,
+    input            load,
+    input            cfg_preload,
+    input            track_reg,
+    input            estimate_tracked_reg,
+    input            est_valid,
+    input            est_tracked,
+    input [    19:0] freq_reg,
     input [32*2-1:0] stat_foe
 );
 
@@ -21,6 +29,15 @@ module dsc_foe_chk (
   reserved_status_bits_zero :
   assert property (@(posedge clk) disable iff (rst || !reset_seen)
       stat_foe[30:20] == '0 && stat_foe[63:52] == '0);
+
+  // an estimate of a window taken with TRACK clear never reaches F
+  tracked_estimate_is_an_estimate :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) est_tracked |-> est_valid);
+
+  freq_moves_only_on_preload_or_tracked_estimate :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      !$past(rst) && freq_reg != $past(freq_reg)
+      |-> $past(tick) && ($past(load && cfg_preload) || $past(estimate_tracked_reg && track_reg)));
 
   // test plan cover points: an estimate within 4,096 (2^-20 turn per symbol, about
   // 125 MHz) of the capture range edge of +-3 GHz, which is +-98,304
@@ -54,9 +71,17 @@ bind dsc_foe dsc_pipe_chk #(
 );
 
 bind dsc_foe dsc_foe_chk u_dsc_foe_chk (
-    .clk     (clk),
-    .rst     (rst),
-    .stat_foe(stat_foe)
+    .clk                 (clk),
+    .rst                 (rst),
+    .tick                (tick),
+    .load                (load),
+    .cfg_preload         (cfg_preload),
+    .track_reg           (track_reg),
+    .estimate_tracked_reg(estimate_tracked_reg),
+    .est_valid           (est_valid),
+    .est_tracked         (est_tracked),
+    .freq_reg            (freq_reg),
+    .stat_foe            (stat_foe)
 );
 
 `endif
