@@ -205,6 +205,19 @@ search.
        slip per polarization
    * - ``test_slow_track_follows_without_slip``
      - a residual offset raises no slip
+   * - ``test_track_feed_forward_matches_text``
+     - at both sizes and for ``K`` of 2 to 4, 300 words of random ``Φ`` with
+       NCO frequencies of both signs changing at random words, given as
+       20-bit words, give the slip of every word and the final ``T``, ``S``
+       and ``E`` of a track written with plain integers from the slip
+       detection section, feed-forward included
+   * - ``test_nco_steps_raise_no_slip``
+     - QPSK at a constant offset through an NCO whose frequency steps up
+       and down (steps of 61 MHz at P = 16 and 12.8 MHz at P = 160, the
+       largest three times that), from the reset ``CPR_CTRL``; the model's
+       track state and counts equal the plain-integer track on the model's
+       ``Φ``, no slip is counted, and the same track without the
+       feed-forward counts at least three
    * - ``test_total_phase_is_phase_removed``
      - through ``FoeModel`` and ``CprModel`` the output equals the EQ word
        rotated by ``−phi`` within 3 LSB
