@@ -675,6 +675,14 @@ overlap.
 Results at the reduced size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+The table gives the runs with the slip track's feed-forward in the model.
+The first four cases of ``make targets-acq`` (seed 1) ran in it, and the
+16QAM case with the CD provisioned and seed 3 ran alone with the same
+script (``--seed 3 --case 16qam:provisioned --trace``), which gives the
+same result as the target. The other cases were not run again after the
+feed-forward because of the machine time, and their figures of the
+earlier tree are given in the last column.
+
 .. list-table::
    :header-rows: 1
 
@@ -685,76 +693,92 @@ Results at the reduced size
      - States (word of entry)
    * - QPSK, CD provisioned
      - 1
-     - 18,678
+     - 18,688
      - 40,000
-     - ``CD_SET`` 244, ``CLOCK`` 254, ``CMA`` 1,324, ``DD`` 13,324, ``CARRIER`` 17,324, ``TRACK`` 18,674
-   * - QPSK, CD provisioned
-     - 2
-     - 18,678
-     - 40,000
-     - ``CD_SET`` 244, ``CLOCK`` 254, ``CMA`` 634, ``DD`` 12,634, ``CARRIER`` 16,634, ``TRACK`` 18,674
-   * - QPSK, CD provisioned
-     - 3
-     - 18,678
-     - 40,000
-     - ``CD_SET`` 244, ``CLOCK`` 254, ``CMA`` 774, ``DD`` 12,774, ``CARRIER`` 16,774, ``TRACK`` 18,674
+     - ``CD_SET`` 244, ``CLOCK`` 254, ``CMA`` 1,324, ``DD`` 13,324, ``CARRIER`` 17,324, ``TRACK`` 18,684
    * - 16QAM, CD provisioned
      - 1
-     - 18,678
+     - 18,688
      - 40,000
-     - ``CD_SET`` 244, ``CLOCK`` 254, ``CMA`` 894, ``DD`` 12,894, ``CARRIER`` 16,894, ``TRACK`` 18,674
-   * - 16QAM, CD provisioned
-     - 2
-     - 18,678
-     - 40,000
-     - ``CD_SET`` 244, ``CLOCK`` 254, ``CMA`` 664, ``DD`` 12,664, ``CARRIER`` 16,664, ``TRACK`` 18,674
+     - ``CD_SET`` 244, ``CLOCK`` 254, ``CMA`` 894, ``DD`` 12,894, ``CARRIER`` 16,894, ``TRACK`` 18,684
    * - 16QAM, CD provisioned
      - 3
      - not declared in 40,000 (missed)
      - 40,000
-     - ``CD_SET`` 244, ``CLOCK`` 254, ``CMA`` 484, ``DD`` 12,484, ``CARRIER`` 16,484, ``COARSE`` 24,484, ``CD_SET`` 24,564, ``CLOCK`` 24,624, ``CMA`` 25,164, ``DD`` 37,164
+     - ``CD_SET`` 244, ``CLOCK`` 254, ``CMA`` 484, ``DD`` 12,484, ``CARRIER`` 16,484, timeout to ``COARSE`` 24,484, ``CD_SET`` 24,564, ``CLOCK`` 24,634, ``CMA`` 25,094, ``DD`` 37,094
    * - QPSK, blind sweep
      - 1
-     - 59,638
+     - 59,648
      - 200,000
-     - ``SWEEP`` 244, ``CLOCK`` 41,494, ``CMA`` 42,074, ``DD`` 54,074, ``CARRIER`` 58,074, ``TRACK`` 59,634
-   * - QPSK, blind sweep
-     - 2
-     - 59,638
-     - 200,000
-     - ``SWEEP`` 244, ``CLOCK`` 41,494, ``CMA`` 42,564, ``DD`` 54,564, ``CARRIER`` 58,564, ``TRACK`` 59,634
-   * - QPSK, blind sweep
-     - 3
-     - 59,638
-     - 200,000
-     - ``SWEEP`` 244, ``CLOCK`` 41,494, ``CMA`` 41,934, ``DD`` 53,934, ``CARRIER`` 57,934, ``TRACK`` 59,634
-   * - 16QAM, blind sweep
-     - 1
-     - 64,758
-     - 200,000
-     - ``SWEEP`` 244, ``CLOCK`` 41,494, ``CMA`` 41,874, ``DD`` 53,874, ``CARRIER`` 57,874, ``TRACK`` 64,754
-   * - 16QAM, blind sweep
-     - 2
-     - 59,638
-     - 200,000
-     - ``SWEEP`` 244, ``CLOCK`` 41,494, ``CMA`` 42,534, ``DD`` 54,534, ``CARRIER`` 58,534, ``TRACK`` 59,634
-   * - 16QAM, blind sweep
-     - 3
-     - 63,738
-     - 200,000
-     - ``SWEEP`` 244, ``CLOCK`` 41,384, ``CMA`` 41,624, ``DD`` 53,624, ``CARRIER`` 57,624, ``TRACK`` 63,734
+     - ``SWEEP`` 244, ``CLOCK`` 41,504, ``CMA`` 42,074, ``DD`` 54,074, ``CARRIER`` 58,074, ``TRACK`` 59,644
 
-11 of the 12 runs declared carrier lock within their target. 16QAM with the CD provisioned and seed 3 missed it: ``CARRIER`` timed out after 800 step ticks without carrier lock, and the retry had not locked by 40,000 cycles, so ``make targets-acq`` fails. The dwells of ``CMA`` and ``DD`` are fixed and lock is declared at the step tick that collects a monitor window, so carrier lock takes one of a few values and the figures of different cases coincide.
+.. list-table::
+   :header-rows: 1
 
-As a diagnosis the missed case was run again with one change each
-(``--lock-slips 255``, ``--set FOE_CTRL=0x4903``, and ``--set
-FE_GAIN_X=0x2000 --set FE_GAIN_Y=0x2000 --set EQ_STEP=0x0404``). It
-declared carrier lock at 17,658, 17,658 and 18,678 cycles, so the
+   * - Case not run again
+     - Seed
+     - Carrier lock before the feed-forward, cycles
+   * - QPSK, CD provisioned
+     - 2 and 3
+     - 18,678 and 18,678
+   * - 16QAM, CD provisioned
+     - 2
+     - 18,678
+   * - QPSK, blind sweep
+     - 2 and 3
+     - 59,638 and 59,638
+   * - 16QAM, blind sweep
+     - 1, 2 and 3
+     - 64,758, 59,638 and 63,738
+
+The cases that ran again enter ``TRACK`` ten words later than before the
+feed-forward. The QPSK sweep enters ``CLOCK`` ten words later as well,
+before the carrier recovery has any say, so the shift comes from the
+changes of the tree between the two runs and not from the feed-forward.
+The dwells of ``CMA`` and ``DD`` are fixed and lock is declared at the step
+tick that collects a monitor window, so carrier lock takes one of a few
+values and the figures of different cases coincide.
+
+16QAM with the CD provisioned and seed 3 still misses, so ``make
+targets-acq`` fails. ``CARRIER`` timed out after 800 step ticks and the
+retry had not locked by 40,000 cycles. Earlier diagnosis runs of this case
+on the tree before the feed-forward declared carrier lock at 17,658 cycles
+with ``--lock-slips 255`` and with ``--set FOE_CTRL=0x4903``, so the
 equalizer had converged and only the slip counts of ``CARRIER`` kept the
-lock criterion from being met. A run with the NCO step fed into the slip
-track (below) still missed, so at this size the counts do not come from the
-track's lag alone. Whether they are slips against the true carrier was not
-checked.
+lock criterion from being met.
+
+The trace of the run (``--trace``) shows that these are slips of the phase
+search against the carrier rather than false counts of the track. In
+``CARRIER`` (words 16,484 to 24,484) the track declared 147 slips on 143
+words, and X and Y slipped at different words, where a false count after
+an NCO step falls on both at once. The frequency loop had lost the offset
+there. The NCO frequency moved in 125 steps of 23.5 MHz rms (largest
+88.5 MHz) between −54.6 and 159.4 MHz, 59 MHz on average, against the
+150 MHz of the channel, so the residual offset reached 200 MHz. In ``DD``
+it had averaged 156 MHz (86 MHz rms from the offset).
+
+The frequency and carrier recovery models alone at P = 16
+(``scripts/track_slips.py --size 16 --modulation 16qam --seed 3``) show the
+same. With the reset ``FOE_CTRL`` the NCO steps were 28.5 MHz rms (largest
+155 MHz), and over words 2,000 to 20,000 the carrier recovery slipped 222
+times in X and 235 times in Y against the true carrier, while the track
+counted 129 in each. With the NCO held (``--foe-ctrl 0x4602``) at a
+residual offset of 150 MHz it slipped 238 and 211 times against the carrier
+in 8,000 words, and at 100 and 50 MHz not once. The nine-group window of
+the phase search (36 symbols) spans 0.17 turn of phase at 150 MHz, and
+the estimate no longer holds the quadrant.
+
+The cause is the scatter of the frequency estimate at the reduced size in
+16QAM. The estimator takes two positions per word below P = 80
+(``foe.rst``), so the 64-word reset window holds a quarter of the
+differences that it holds at full size, and the fourth power of 16QAM adds
+self-noise. With ``SMOOTH`` 4 the NCO then wanders by about 100 MHz. Two
+fixes act at the cause, and neither is made here: a longer estimator
+window in 16QAM (``FOE_CTRL`` 0x4903, which locked this case at 17,658
+cycles before the feed-forward), which is a reset value or a field that
+firmware sets with the format, or more estimator positions per word at
+the reduced size, which is a change of ``dsc_foe``. A larger
+``SEQ_LOCK.SLIPS`` would hide real slips and is not proposed.
 
 Results at full size
 ~~~~~~~~~~~~~~~~~~~~
@@ -812,26 +836,33 @@ and the cause of the lost offset has not been isolated.
 Slip counts at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The slips that keep ``CARRIER`` from declaring lock at full size are counted
-by the slip track of ``cpr.rst``, not made by the carrier recovery. The
-track predicts the unwrapped phase of the next word from its slope, and its
-gains act once per word. Every tracking update of the frequency recovery
-moves the NCO frequency in one step (``foe.rst``), which changes the slope
-of the unwrapped phase by (P/2)·ΔF per word at once. The track follows that
+Before the feed-forward of ``cpr.rst`` was specified, the slips that kept
+``CARRIER`` from declaring lock at full size were counted by the slip track,
+not made by the carrier recovery. The track predicts the unwrapped phase of
+the next word from its slope, and its gains act once per word. Every
+tracking update of the frequency recovery moves the NCO frequency in one
+step (``foe.rst``), which changes the slope of the unwrapped phase by
+(P/2)·ΔF per word at once. Without the feed-forward the track follows that
 change only over several words, and the distance of the phase from the
 prediction grows meanwhile. With ``TRACK_SHIFT`` 3 the smallest step of the
-NCO frequency that passes the slip limit is 9 MHz at P = 160 (16 MHz with
-``TRACK_SHIFT`` 2, 5 MHz with 4) and 89 MHz at P = 16, because a word holds
-ten times more symbols at full size. Both polarizations see the same NCO,
-so they count the slip at the same word.
+NCO frequency that then passes the slip limit is 9 MHz at P = 160 (16 MHz
+with ``TRACK_SHIFT`` 2, 5 MHz with 4) and 89 MHz at P = 16, because a word
+holds ten times more symbols at full size. Both polarizations see the same
+NCO, so they count such a slip at the same word. The feed-forward lowers the
+track's phase and slope by ``c = (P/2)·(F − F')`` at the word whose NCO
+frequency changed, and the model of ``dv/dsc_model/cpr.py`` contains it.
 
-The estimates of the 64-word reset window scatter most in 16QAM, where the
-fourth power of the middle-ring points adds self-noise. The frequency and
-carrier recovery models were run alone at P = 160, on 20,000 words of
-symbols with the reference offset of 150 MHz, 2 × 100 kHz linewidth and an
-NCO started 31 MHz from the offset, and the slips counted by the track
-after word 2,000 were compared with the quarter-turn changes of the
-carrier recovery's phase against the true carrier.
+``scripts/track_slips.py`` runs the bit-accurate frequency and carrier
+recovery models alone at P = 160 on 20,000 words of symbols with the
+reference offset of 150 MHz, 2 × 100 kHz linewidth and an NCO started
+31 MHz below the offset, with ``TRACK_SHIFT`` 3. It counts the words after
+word 2,000 at which the track declares a slip in either polarization, once
+with the feed-forward and once on the same unwrapped phases with the NCO
+frequency held, which is the track without it. It also counts the
+quarter-turn changes of the carrier recovery's phase against the true
+carrier, taken as in ``make targets-slips``. The script fails if the track
+with the feed-forward counts a slip, and also if that count differs from the
+slip count of ``CprModel`` itself.
 
 .. list-table::
    :header-rows: 1
@@ -840,81 +871,76 @@ carrier recovery's phase against the true carrier.
      - ``FOE_CTRL``
      - Seed, words
      - NCO steps, rms and largest
-     - Slips counted by the track
-     - Slips against the carrier
+     - Words with a track slip, with the feed-forward (X, Y)
+     - The same without it (X, Y)
+     - Slips against the carrier (X, Y)
    * - 16QAM, 20 dB
      - reset (``AVG`` 6, ``SMOOTH`` 4)
      - 1, 12,000
-     - 10.0 and 35.3 MHz
-     - 78 (8.0 per 1,024 words)
-     - 0
+     - 10.3 and 35.3 MHz
+     - 16 (10, 11)
+     - 98 (79, 80)
+     - 0, 0
    * - 16QAM, 20 dB
      - reset
      - 2, 20,000
-     - 10.3 and 35.0 MHz
-     - 127 (7.2 per 1,024 words)
-     - 0
+     - 10.5 and 35.0 MHz
+     - 39 (27, 21)
+     - 160 (127, 124)
+     - 0, 0
    * - 16QAM, 20 dB
      - 0x4903 (``AVG`` 9)
      - 1, 20,000
-     - 3.9 and 8.2 MHz
-     - 7 (0.40 per 1,024 words)
+     - 4.1 and 8.9 MHz
      - 0
+     - 5 (4, 5)
+     - 0, 0
    * - QPSK, 14 dB
      - reset
      - 1, 20,000
-     - 2.7 and 8.1 MHz
-     - 3 (0.17 per 1,024 words)
-     - 0
+     - 2.6 and 8.1 MHz
+     - 1 (1, 1)
+     - 6 (3, 3)
+     - 0, 0
    * - QPSK, 14 dB
      - reset
      - 2, 20,000
-     - 2.7 and 7.5 MHz
-     - 3 (0.17 per 1,024 words)
+     - 2.6 and 7.5 MHz
      - 0
-   * - QPSK, 14 dB
-     - reset
-     - 3, 20,000
-     - 2.4 and 6.6 MHz
-     - 3 (0.17 per 1,024 words)
-     - 0
-   * - 16QAM, 20 dB, ``TRACK_SHIFT`` 2
-     - reset
-     - 1, 20,000
-     - 10.7 and 34.9 MHz
-     - 95 (5.4 per 1,024 words)
-     - 0
-   * - 16QAM, 20 dB, ``TRACK_SHIFT`` 2
-     - 0x4903
-     - 1, 20,000
-     - 3.9 and 8.2 MHz
-     - 1 (0.06 per 1,024 words)
-     - 0
+     - 4 (3, 3)
+     - 0, 0
 
-No slip against the true carrier occurred in any of these runs, so every
-count is a false slip of the track. The count follows the size of the NCO
-steps, which is what makes the 16QAM margin thin: the 512-word window of
-the earlier firmware set (``FOE_CTRL`` 0x4903) lowers the steps to 3.9 MHz
-rms but still leaves about 0.8 false slips per window, and a longer window
-delays the pull-in of the frequency loop. The QPSK count of about one false
-slip in every third window explains the QPSK miss at full size with seed 2,
-where every second ``CARRIER`` window counted one slip in X and Y together.
-``TRACK_SHIFT`` 2 raises the step that passes the limit to 16 MHz, which
-removes most of the counts with the 512-word window but not those of the
-reset window. With the NCO's frequency step fed into the track (its phase
-and slope lowered by (P/2)·ΔF at the word whose frequency changed), no run
-in the table counted a slip, with either window and with the distance
-taken for every group or for the last group of the word only. The runs
-use the bit-accurate frequency and carrier recovery models of ``dv/dsc_model``
-with ``TRACK_SHIFT`` 3 unless the table says otherwise. The feed-forward
-is not part of ``cpr.rst``, and the models count slips as specified there.
+The rows were run with ``scripts/track_slips.py --modulation M --seed S``
+(``--words 12000`` for the first, ``--foe-ctrl 0x4903`` for the third). No
+slip against the true carrier occurred, so every count is a false slip of
+the track. The feed-forward removes 76 to 100 % of them, but not all, so the
+first, second and fourth runs fail. QPSK with seed 3 and the runs with
+``TRACK_SHIFT`` 2 were not repeated with the feed-forward.
 
-As a diagnosis the full-size acquisition was run with the feed-forward
-patched into the carrier recovery model and the firmware set above. QPSK
-with seed 2 then declared carrier lock at 19,711 cycles (``CARRIER``
+The counts that remain are expected at the word of an NCO step itself. The
+feed-forward lowers ``T`` by ``c`` at that word, but inside the word each
+group is turned by the new frequency only from its own position on, so
+group ``m`` is lowered by about ``(4m + 1.5)·ΔF`` and not by ``c``. The
+track then predicts the last group of the word closely, while group 0 lies
+about ``c`` above it, where without the feed-forward the last group lay
+about ``c`` below it. At P = 160 a step of 50 MHz makes ``c`` equal to the
+limit of 512, and the 16QAM steps of the reset window reach 35 MHz
+(``c`` = 358), to which the noise of the estimate and the spread of the
+residual offset add. Words after the step no longer lag, which is what
+removed most of the counts.
+This account was reached by working the arithmetic through and was not
+checked word by word on these runs. Leaving ``O`` as it is at a word whose
+``F`` differs from ``F'`` would remove such counts, and a real slip at that
+word would still be declared at the next one, but ``cpr.rst`` is not
+changed here.
+
+Before the feed-forward was specified, the full-size acquisition was run
+with a feed-forward patched into the model and the firmware set above.
+QPSK with seed 2 then declared carrier lock at 19,711 cycles (``CARRIER``
 18,167, ``TRACK`` 19,707), where it had missed. 16QAM with seed 1 still
 missed (``CARRIER`` 17,897, timeout at 25,897), as the lost offset
-described above leads one to expect.
+described above leads one to expect. The full-size acquisition with the
+specified feed-forward was not run here.
 
 Sweep alone at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~
