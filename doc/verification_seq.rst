@@ -675,13 +675,14 @@ overlap.
 Results at the reduced size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The table gives the runs with the slip track's feed-forward in the model.
-The first four cases of ``make targets-acq`` (seed 1) ran in it, and the
-16QAM case with the CD provisioned and seed 3 ran alone with the same
-script (``--seed 3 --case 16qam:provisioned --trace``), which gives the
-same result as the target. The other cases were not run again after the
-feed-forward because of the machine time, and their figures of the
-earlier tree are given in the last column.
+The first table gives the runs with the slip track's feed-forward in the
+model. Three cases of seed 1 ran in ``make targets-acq``, which was
+stopped during the fourth for the machine time, and the 16QAM case with
+the CD provisioned and seed 3 ran alone with the same script (``--seed 3
+--case 16qam:provisioned --trace``). The trace only records and does not
+change the run. The other cases were not run again after the
+feed-forward, and the second table gives their figures of the earlier
+tree.
 
 .. list-table::
    :header-rows: 1
@@ -750,8 +751,8 @@ lock criterion from being met.
 The trace of the run (``--trace``) shows that these are slips of the phase
 search against the carrier rather than false counts of the track. In
 ``CARRIER`` (words 16,484 to 24,484) the track declared 147 slips on 143
-words, and X and Y slipped at different words, where a false count after
-an NCO step falls on both at once. The frequency loop had lost the offset
+words, and X and Y slipped at different words on all but four of them,
+where a false count after an NCO step falls on both at once. The frequency loop had lost the offset
 there. The NCO frequency moved in 125 steps of 23.5 MHz rms (largest
 88.5 MHz) between −54.6 and 159.4 MHz, 59 MHz on average, against the
 150 MHz of the channel, so the residual offset reached 200 MHz. In ``DD``
