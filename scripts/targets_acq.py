@@ -14,6 +14,7 @@ import numpy as np  # noqa: E402
 from dsc_model import channel, fixed  # noqa: E402
 from dsc_model import cpr as cpr_unit  # noqa: E402
 from dsc_model import foe as foe_unit  # noqa: E402
+from dsc_model import monitor as monitor_unit  # noqa: E402
 from dsc_model.acq import LEVEL_16QAM, AcqModel, acq_constant  # noqa: E402
 from dsc_model.chain import reset_values  # noqa: E402
 from dsc_model.seq import CTRL_CD_PROV, CTRL_ENABLE, STATE_NAMES  # noqa: E402
@@ -80,12 +81,30 @@ def traced(record):
             record["track"].append((ticks["n"], id(self) % 997, worst, slip))
         return slip
 
+    def window(self, fields, taps, foe_estimate, foe_freq, snapshot_blocked):
+        sums = [list(pair) for pair in self.sums]
+        slips = self.window_slips
+        end_window(self, fields, taps, foe_estimate, foe_freq, snapshot_blocked)
+        figures = [monitor_unit.signal_results(ps, pe, 4096)[:2] for ps, pe in sums]
+        banks = [complex(sum(re for re, _ in taps[15 * f:15 * f + 15]), sum(im for _, im in taps[15 * f:15 * f + 15]))
+                 for f in range(4)]
+        record["windows"].append((ticks["n"], figures, slips,
+                                  [(round(abs(b), 1), round(float(np.angle(b)), 4)) for b in banks]))
+
+    def estimate(self, est, shift):
+        record["estimates"].append((ticks["n"], int(est), int(self.freq)))
+        return tracked(self, est, shift)
+
+    end_window = monitor_unit.MonitorModel._end_window
+    tracked = foe_unit.FoeModel.tracked
+    monitor_unit.MonitorModel._end_window = window
+    foe_unit.FoeModel.tracked = estimate
     foe_unit.FoeModel.step = step
     cpr_unit.Polarization.follow = check
 
 
 def run_case(size, modulation, path, seed, words=None, lock_slips=None, foe_smooth=None, seq_cd=None, changes=None,
-             trace=None):
+             trace=None, stop=None):
     P, N = SIZES[size]
     cd = reference_cd(P)
     provisioned = cd if seq_cd is None else seq_cd
@@ -93,12 +112,12 @@ def run_case(size, modulation, path, seed, words=None, lock_slips=None, foe_smoo
     config = channel.reference_channel(modulation, esn0_db=ESN0_DB[modulation], cd_ps_nm=cd)
     clock = channel.AdcClock(config, limit, P, seed=seed, step_div=acq_constant("DSC_CLK_STEP_DIV"),
                   step_latency=acq_constant("DSC_CLK_STEP_LATENCY"))
-    record = {"freq": [], "track": []}
+    record = {"freq": [], "track": [], "windows": [], "estimates": []}
     if trace:
         traced(record)
     started = time.time()
     regs = firmware_set(N, modulation, path, provisioned, lock_slips, foe_smooth, changes)
-    result = AcqModel(P, N, regs).run(clock, limit)
+    result = AcqModel(P, N, regs).run(clock, min(limit, stop or limit))
     cycles = None if result.lock_word is None else result.lock_word + 1 + TICK_DEPTH
     if trace:
         Path(trace).write_text(json.dumps({"states": result.states, "events": result.events, **record}) + "\n")
@@ -137,6 +156,8 @@ def main():
     parser.add_argument("--seq-cd", type=int, help="SEQ_CD in place of the link's CD, for diagnosis")
     parser.add_argument("--set", action="append", default=[], metavar="NAME=VALUE",
                         help="a committed field in place of its reset value, for diagnosis")
+    parser.add_argument("--stop", type=int,
+                        help="stop the model at this word, on the record of the full length, for a diagnosis")
     parser.add_argument("--seeds", type=int, nargs="+", help="several seeds in one run")
     parser.add_argument("--trace", help="file for the NCO frequency changes and slip track excursions of one case")
     parser.add_argument("--out", default="build/targets_acq.json")
@@ -154,7 +175,7 @@ def main():
     for seed, case in itertools.product(seeds, cases):
         modulation, path = case.split(":")
         row = run_case(args.size, modulation, path, seed, args.words, args.lock_slips, args.foe_smooth,
-                       args.seq_cd, changes, args.trace)
+                       args.seq_cd, changes, args.trace, args.stop)
         row["pass"] = row["lock_cycles"] is not None and row["lock_cycles"] <= row["target_cycles"]
         failed += not row["pass"]
         rows.append(row)
@@ -168,6 +189,9 @@ def main():
         print("figures at the reduced size; the full size was not run")
     if args.lock_slips is not None:
         print(f"SEQ_LOCK.SLIPS set to {args.lock_slips}: a diagnosis, not the target")
+        return 1
+    if args.stop is not None:
+        print(f"stopped at word {args.stop}: a diagnosis, not the target")
         return 1
     if args.seq_cd is not None:
         print(f"SEQ_CD set to {args.seq_cd} ps/nm: a diagnosis, not the target")
