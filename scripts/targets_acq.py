@@ -9,6 +9,8 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "dv"))
 
+import numpy as np  # noqa: E402
+
 from dsc_model import channel  # noqa: E402
 from dsc_model import cpr as cpr_unit  # noqa: E402
 from dsc_model import foe as foe_unit  # noqa: E402
