@@ -665,7 +665,11 @@ cycle, and the three cycles from the ADC port to the unit tick are added.
 Each run stops at ``TRACK`` or at the target, and ``make targets-acq``
 fails while any case misses its target. ``--set NAME=VALUE``,
 ``--foe-smooth`` and ``--lock-slips`` change a field for a diagnosis, and
-the script then exits with a failure whatever the result.
+the script then exits with a failure whatever the result. So does
+``--stop W``, which ends the model at word ``W`` on the record of the full
+length. ``--trace FILE`` records the states, every change of the NCO
+frequency and every frequency estimate, each track distance above 256, and
+the SNR, EVM, slip count and tap sums of every monitor window.
 
 The channel is the reference channel with its random sampling phase and
 polarization state, QPSK at an Es/N0 of 14 dB and 16QAM at 20 dB. At the
@@ -759,7 +763,23 @@ checked.
 Results at full size
 ~~~~~~~~~~~~~~~~~~~~
 
-The full-size cases were run with ``scripts/targets_acq.py --size full --seed S --case M:P`` and the firmware set above. Each provisioned run took 65 to 76 minutes of model time on the loaded machine.
+The full-size cases were run with the firmware set above and the slip track
+of ``cpr.rst`` with the NCO frequency fed forward, by
+
+.. code-block:: text
+
+   scripts/targets_acq.py --size full --seed S --case M:provisioned --stop 26600 [--set NAME=VALUE ...] [--trace FILE]
+
+``--stop`` ends the model at word 26,600 on the channel record of the full
+40,000 words, so each case sees the same record as without it. A case that
+has not entered ``TRACK`` when ``CARRIER`` times out, 8,000 words after
+its entry and by word 26,167 in every run here, cannot lock within 40,000 cycles, because the retry
+passes ``COARSE``, ``CD_SET`` and ``CLOCK`` again and then dwells 16,000
+words in ``CMA`` and ``DD`` (``SEQ_DWELL``). Such a case is counted as
+missed. Each run took 280 to 450 s of model time.
+
+With the reset values, four of the six cases declared carrier lock within
+40,000 cycles and two missed it.
 
 .. list-table::
    :header-rows: 1
@@ -767,47 +787,308 @@ The full-size cases were run with ``scripts/targets_acq.py --size full --seed S 
    * - Case
      - Seed
      - Carrier lock, cycles
-     - Target
      - States (word of entry)
-   * - 16QAM, CD provisioned
+   * - QPSK
      - 1
-     - not declared in 40,000 (missed)
-     - 40,000
-     - ``CD_SET`` 727, ``CLOCK`` 737, ``CMA`` 1,897, ``DD`` 13,897, ``CARRIER`` 17,897, timeout to ``COARSE`` 25,897, ``CD_SET`` 26,617, ``CLOCK`` 26,627, ``CMA`` 27,797, ``DD`` 39,797
-   * - 16QAM, CD provisioned
+     - 20,731
+     - ``CMA`` 2,147, ``DD`` 14,147, ``CARRIER`` 18,147, ``TRACK`` 20,727
+   * - QPSK
      - 2
-     - not declared in 40,000 (missed)
-     - 40,000
-     - ``CD_SET`` 727, ``CLOCK`` 737, ``CMA`` 1,957, ``DD`` 13,957, ``CARRIER`` 17,957, timeout to ``COARSE`` 25,957, ``CD_SET`` 26,677, ``CLOCK`` 26,687, ``CMA`` 27,687, ``DD`` 39,687
-   * - QPSK, CD provisioned
+     - missed
+     - ``CMA`` 2,167, ``DD`` 14,167, ``CARRIER`` 18,167, timeout to ``COARSE`` 26,167
+   * - QPSK
+     - 3
+     - 19,711
+     - ``CMA`` 1,817, ``DD`` 13,817, ``CARRIER`` 17,817, ``TRACK`` 19,707
+   * - 16QAM
+     - 1
+     - missed
+     - ``CMA`` 1,897, ``DD`` 13,897, ``CARRIER`` 17,897, timeout to ``COARSE`` 25,897
+   * - 16QAM
      - 2
-     - not declared in 40,000 (missed)
-     - 40,000
-     - ``CD_SET`` 727, ``CLOCK`` 737, ``CMA`` 2,167, ``DD`` 14,167, ``CARRIER`` 18,167, timeout to ``COARSE`` 26,167, ``CD_SET`` 26,887, ``CLOCK`` 26,897, ``CMA`` 28,037
+     - 19,711
+     - ``CMA`` 1,957, ``DD`` 13,957, ``CARRIER`` 17,957, ``TRACK`` 19,707
+   * - 16QAM
+     - 3
+     - 19,711
+     - ``CMA`` 2,117, ``DD`` 14,117, ``CARRIER`` 18,117, ``TRACK`` 19,707
 
-Every run misses the target with the reset values. Each reached ``CARRIER``
-about 18,000 words after reset, found no two good monitor windows in a row
-because of slips, timed out after 800 step ticks and had not locked again
-by 40,000 cycles. The QPSK cases of seeds 1 and 3 and the 16QAM case of
-seed 3 at full size, and every full-size sweep case, were not run with this
-firmware set.
+Every run entered ``CD_SET`` at word 727 and ``CLOCK`` at word 737. With
+``FOE_CTRL`` 0x4903 and ``EQ_STEP`` 0x0203 (``--set FOE_CTRL=0x4903 --set
+EQ_STEP=0x0203``) every case locked.
 
-In the QPSK run of seed 2 the NCO took 124 tracking steps in ``CARRIER``
-(3.3 MHz rms, largest 8.9 MHz, the frequency between 134.7 and 166.8 MHz).
-Each of the six words with a slip count came 14 to 20 words after one of the
-seven steps of 6.5 MHz or more, five of them in X and Y at once, with a
-largest distance of 519 to 565 from the track, just beyond the limit of 512.
-No slip was counted without such a step before it.
+.. list-table::
+   :header-rows: 1
 
-The 16QAM run of seed 1 behaves differently. In ``DD`` the NCO stayed
-between 129.5 and 257.9 MHz (steps of 15.0 MHz rms), but in ``CARRIER`` its
-steps grew to 68.0 MHz rms (largest 233.0 MHz) and the frequency moved
-between −271.7 and 827.7 MHz, so the frequency loop had lost the offset.
-188 words counted slips, half of them within 40 words of a step of 6.5 MHz
-or more. With the earlier firmware set (front-end gains 2.0, ``EQ_STEP``
-0x0404 and ``FOE_CTRL`` 0x4903) this case locked at 19,711 cycles. At the
-reset gain of 1.0 the adaptation steps are a quarter of those (``adapt.rst``),
-and the cause of the lost offset has not been isolated.
+   * - Case
+     - Seed
+     - Carrier lock, cycles
+     - States (word of entry)
+   * - QPSK
+     - 1
+     - 19,711
+     - ``CMA`` 2,147, ``DD`` 14,147, ``CARRIER`` 18,147, ``TRACK`` 19,707
+   * - QPSK
+     - 2
+     - 19,711
+     - ``CMA`` 2,167, ``DD`` 14,167, ``CARRIER`` 18,167, ``TRACK`` 19,707
+   * - QPSK
+     - 3
+     - 19,711
+     - ``CMA`` 1,817, ``DD`` 13,817, ``CARRIER`` 17,817, ``TRACK`` 19,707
+   * - 16QAM
+     - 1
+     - 19,711
+     - ``CMA`` 1,897, ``DD`` 13,897, ``CARRIER`` 17,897, ``TRACK`` 19,707
+   * - 16QAM
+     - 2
+     - 19,711
+     - ``CMA`` 1,957, ``DD`` 13,957, ``CARRIER`` 17,957, ``TRACK`` 19,707
+   * - 16QAM
+     - 3
+     - 19,711
+     - ``CMA`` 2,117, ``DD`` 14,117, ``CARRIER`` 18,117, ``TRACK`` 19,707
+
+The monitor windows of these runs (``--trace``) show what separates the two
+sets. The figures are the monitor's SNR of both polarizations and the NCO
+frequency ``F`` between the entry into ``DD`` and the end of the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Set
+     - SNR at the end of ``CMA``
+     - SNR in ``CARRIER``
+     - ``F`` in ``DD`` and ``CARRIER``, MHz
+   * - QPSK, seed 1
+     - reset
+     - 13.7, 13.8
+     - 12.9 to 13.1
+     - 129 to 167
+   * - QPSK, seed 1
+     - proposed
+     - 13.7, 13.8
+     - 13.8 to 13.9
+     - 156 to 163
+   * - QPSK, seed 2
+     - reset
+     - 13.8, 13.9
+     - 13.2 to 13.4
+     - 133 to 167
+   * - QPSK, seed 2
+     - proposed
+     - 13.8, 13.9
+     - 14.0
+     - 150 to 154
+   * - QPSK, seed 3
+     - reset
+     - 13.7, 13.8
+     - 12.6 to 12.7
+     - 145 to 182
+   * - QPSK, seed 3
+     - proposed
+     - 13.7, 13.8
+     - 13.8 to 13.9
+     - 145 to 150
+   * - 16QAM, seed 1
+     - reset
+     - 17.6, 17.8
+     - 10.3 to 14.5
+     - −272 to 828
+   * - 16QAM, seed 1
+     - proposed
+     - 17.6, 17.8
+     - 18.9 to 19.1
+     - 129 to 156
+   * - 16QAM, seed 2
+     - reset
+     - 17.6, 17.9
+     - 14.5 to 14.9
+     - 56 to 203
+   * - 16QAM, seed 2
+     - proposed
+     - 17.7, 18.0
+     - 18.9 to 19.1
+     - 142 to 162
+   * - 16QAM, seed 3
+     - reset
+     - 17.5, 17.5
+     - 14.6 to 14.9
+     - 52 to 207
+   * - 16QAM, seed 3
+     - proposed
+     - 17.4, 17.5
+     - 18.8 to 18.9
+     - 146 to 164
+
+Lost frequency offset of 16QAM
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+16QAM with seed 1, the case that lost its offset, was run with the fields below in place of their
+reset values (``--set``). Every other field kept its reset value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change from the reset values
+     - Carrier lock, cycles
+     - SNR in ``DD`` and ``CARRIER``, dB
+     - ``F`` in ``CARRIER``, MHz
+     - Slips in the ``CARRIER`` windows
+   * - none
+     - missed
+     - 15.1 to 17.6, 10.3 to 14.5
+     - −272 to 828
+     - 7, 4, 57, 77, 18, 9, 4, 6
+   * - ``FOE_CTRL`` 0x4903
+     - 19,711
+     - 15.3 to 17.5, 14.8 to 15.2
+     - 149 to 165
+     - 0, 0
+   * - ``EQ_STEP`` 0x0202
+     - missed
+     - 17.3 to 19.0, 18.7 to 19.1
+     - 82 to 239
+     - 8, 7, 8, 6, 0, 2, 9, 4
+   * - ``FOE_CTRL`` 0x4903, ``EQ_STEP`` 0x0203
+     - 19,711
+     - 17.8 to 19.0, 18.9 to 19.1
+     - 150 to 157
+     - 0, 0
+   * - ``FOE_CTRL`` 0x4703, ``EQ_STEP`` 0x0203
+     - missed
+     - 17.8 to 19.0, 18.8 to 19.1
+     - 110 to 207
+     - 5, 4, 8, 2, 6, 0, 5, 1
+   * - ``FOE_CTRL`` 0x4803, ``EQ_STEP`` 0x0203
+     - 22,781
+     - 17.9 to 19.0, 18.8 to 19.1
+     - 155 to 185
+     - 0, 4, 4, 0, 0
+   * - ``FOE_CTRL`` 0x4A03, ``EQ_STEP`` 0x0203
+     - 19,711
+     - 17.9 to 19.1, 18.9 to 19.1
+     - 153 to 156
+     - 0, 0
+   * - ``FOE_CTRL`` 0x4903, ``EQ_STEP`` 0x0303
+     - 19,711
+     - 17.6 to 18.0, 17.8 to 18.1
+     - 150 to 159
+     - 0, 0
+   * - ``FOE_CTRL`` 0x4903, ``EQ_STEP`` 0x0405, ``FE_GAIN_X`` and ``FE_GAIN_Y`` 0x2000
+     - 19,711
+     - 17.7 to 19.0, 18.9 to 19.1
+     - 152 to 158
+     - 0, 0
+   * - ``FOE_CTRL`` 0x6603 (``SMOOTH`` 6), ``EQ_STEP`` 0x0203
+     - 22,781
+     - 17.8 to 19.0, 18.8 to 19.1
+     - 153 to 187
+     - 2, 3, 3, 0, 0
+
+The equalizer has converged when ``DD`` begins. The CMA reaches an SNR of
+17 dB by word 6,300 and holds 17.4 to 18.0 dB up to the commit of ``DD``
+(EVM 0.13). From there two effects feed each other.
+
+- At the reset gain of 1.0 the DD step (``MU_DD`` 4) is a quarter of the
+  step of the earlier firmware set (gain 2.0, ``MU_DD`` 4) relative to the
+  taps (``adapt.rst``). In every 16QAM run with ``MU_DD`` 4 the SNR fell by
+  2.0 to 2.4 dB over the 4,000 words of ``DD``, whatever ``FOE_CTRL`` was,
+  while with ``MU_DD`` 3 it held 17.6 to 18.1 dB and with ``MU_DD`` 2 it
+  rose to 19 dB. This points to a grid update that lags the rotating
+  polarization of the reference channel. A run without the rotation was not
+  made. QPSK loses less in the same way (13.7 to 12.6 dB on seed 3).
+- The 64-word estimates of the frequency loop (``AVG`` 6) scatter by 170 to
+  240 MHz rms about the offset in ``DD``, which is the self-noise of the
+  fourth power of 16QAM (50 to 60 MHz in QPSK). With ``SMOOTH`` 4 the NCO
+  then wanders up to about 100 MHz from the offset. The track of ``cpr.rst``
+  predicts the phase of the last group of a word, so a residual offset
+  spreads the distances of the earlier groups (195 at 20 MHz), and above
+  about 50 MHz that spread with the noise passes the slip limit. With
+  ``MU_DD`` 2 and ``AVG`` 6 the equalizer held 19 dB, but ``F`` moved
+  between 82 and 239 MHz and seven of the eight ``CARRIER`` windows counted
+  slips, at a median residual of 44 MHz at the slip words against 25 MHz
+  over all words of ``CARRIER``.
+
+With both at their reset values the equalizer's SNR on seed 1 had fallen to
+15.1 dB by the end of ``DD``, the estimator's input degraded with
+it, and the frequency loop ran away. In ``CARRIER`` 54 of the 125 estimates
+lay more than 500 MHz from the offset, ``F`` moved between −272 and
+828 MHz, and the SNR fell to 10.3 dB. The tracking update only follows the
+estimates, so the averaging window and the equalizer's input decide the
+outcome. Seeds 2 and 3 started the same way (``F`` between 52 and 207 MHz,
+SNR 14.5 to 14.9 dB) and locked in the first two windows of ``CARRIER``, so
+their lock at the reset values rests on a thin margin.
+
+The single change that fixes the case is ``FOE_CTRL.AVG`` 9 (0x4903). It
+lowers the estimate scatter in ``DD`` to about 60 MHz rms and the NCO steps
+to a few megahertz, and it also locked seeds 2 and 3 of 16QAM with the
+reset ``EQ_STEP`` (19,711 cycles each, SNR 14.8 to 15.2 dB at lock). The
+equalizer still loses SNR in ``DD`` at the reset step, which ``MU_DD`` 2
+removes, so both fields are proposed.
+
+On seed 1 with ``MU_DD`` 2, ``AVG`` 7 missed, ``AVG`` 8 locked three
+windows later after two windows with slips, and ``AVG`` 9 and 10 locked in
+the first two windows. ``SMOOTH`` 6 with ``AVG`` 6, whose loop time
+constant is 4,096 words against 8,192 words for ``AVG`` 9 with ``SMOOTH``
+4, locked three windows later after three windows with slips. ``MU_DD`` 3
+and 2 both locked with ``AVG`` 9. The front-end gain is not the cause,
+because gain 2.0 with ``EQ_STEP`` 0x0405 (the same step relative to the
+taps as ``MU_DD`` 2 at 1.0) and ``AVG`` 9 locked in the same way. With
+``MU_DD`` 2, ``AVG`` 8 and 10 also locked 16QAM with seeds 2 and 3 at
+19,711 cycles. The other settings of the table were run on seed 1 only.
+
+At the reduced size the six provisioned cases with the proposed set (``scripts/targets_acq.py --seeds 1 2 3 --case
+qpsk:provisioned --case 16qam:provisioned --set FOE_CTRL=0x4903 --set
+EQ_STEP=0x0203``) locked at 18,688 cycles, and 16QAM with seed 3, which
+missed with the reset values in the table above, at 17,668 cycles. The reduced-size sweep
+cases were not run with the proposed set.
+
+Track held off its phase
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+QPSK with seed 2 missed with the reset values for another reason. From word
+3,321 in ``CMA`` to the end of the run the track of one polarization
+counted a slip every 5 words, about 200 per monitor window, with distances
+of 3,700 to 7,200 repeating every five words, while the other polarization
+counted 4 slips in ``CARRIER``. The track's slope was off by about 4/5 of
+the 4-turn range of ``T`` per word. The error ``e`` of ``cpr.rst`` is taken
+modulo 2^22, so over the five words of that cycle its values sum to about
+zero and the second-order loop keeps the wrong slope. Without the
+feed-forward the steps of the NCO frequency moved the track, and the
+earlier run of this case counted one slip in every second window.
+``dv/tests/test_cpr_track.py`` shows the same on the track model alone. A
+single word after the seed word carries a phase of 4/m of the range, and
+every later word a constant phase with noise. For m = 5 the track counts a
+slip every 5 words, and for m = 3 it stays more than 256 from the phase
+without counting at all, so it would also miss true slips. Both cases are
+expected failures against ``cpr.rst``. They pass when the track seeds
+itself again after a declared slip.
+
+As a diagnosis the track was patched to seed itself again, as at words 0
+and 1, at every word that declares a slip. With that patch and the reset
+values QPSK with seed 2 declared carrier lock at 19,711 cycles (``CARRIER``
+18,167, ``TRACK`` 19,707). With the proposed set and no patch the same case
+did not fall into the false lock and locked at 19,711 cycles, but nothing
+in the proposed set prevents it.
+
+Blind sweep at full size
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The QPSK sweep case with seed 1 was run whole from the reset values, on the
+record of the full 200,000 words, with
+
+.. code-block:: text
+
+   scripts/targets_acq.py --size full --seed 1 --case qpsk:sweep --stop 200000
+
+It declared carrier lock at 73,981 cycles (target 200,000), with ``SWEEP``
+727, ``CLOCK`` 50,197, ``CMA`` 51,407, ``DD`` 63,407, ``CARRIER`` 67,407
+and ``TRACK`` 73,977. Four of the first five ``CARRIER`` windows counted one
+to three slips at an SNR of 12.4 to 12.7 dB, which is the reset DD step's
+loss seen above. The record peaked at 3.4 GB and the run took 1,126 s of
+model time.
 
 Slip counts at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -906,23 +1187,14 @@ and slope lowered by (P/2)·ΔF at the word whose frequency changed), no run
 in the table counted a slip, with either window and with the distance
 taken for every group or for the last group of the word only. The runs
 use the bit-accurate frequency and carrier recovery models of ``dv/dsc_model``
-with ``TRACK_SHIFT`` 3 unless the table says otherwise. The feed-forward
-is not part of ``cpr.rst``, and the models count slips as specified there.
-
-As a diagnosis the full-size acquisition was run with the feed-forward
-patched into the carrier recovery model and the firmware set above. QPSK
-with seed 2 then declared carrier lock at 19,711 cycles (``CARRIER``
-18,167, ``TRACK`` 19,707), where it had missed. 16QAM with seed 1 still
-missed (``CARRIER`` 17,897, timeout at 25,897), as the lost offset
-described above leads one to expect.
+with ``TRACK_SHIFT`` 3 unless the table says otherwise. They were made
+before the feed-forward was specified, and it is now part of ``cpr.rst`` and
+of the carrier recovery model.
 
 Sweep alone at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The channel record of a sweep case (200,000 words) would need about 18 GB,
-scaled from the 3.7 GB peak of the 40,000-word record of a provisioned case,
-so the sweep cases of ``targets_acq.py`` were not run at full size. The
-sweep alone was timed with ``scripts/sweep_time.py --modulation qpsk`` and
+Before a sweep case was run whole (above), the sweep alone was timed with ``scripts/sweep_time.py --modulation qpsk`` and
 ``--modulation 16qam``, each also with ``--seed 2``. The script runs the
 sweep case for 52,000 words on a 26,000-word record repeated once. The
 sequencer holds the clock loop until the sweep ends, so no clock step moves
