@@ -1037,7 +1037,8 @@ and 2 both locked with ``AVG`` 9. The front-end gain is not the cause,
 because gain 2.0 with ``EQ_STEP`` 0x0405 (the same step relative to the
 taps as ``MU_DD`` 2 at 1.0) and ``AVG`` 9 locked in the same way. With
 ``MU_DD`` 2, ``AVG`` 8 and 10 also locked 16QAM with seeds 2 and 3 at
-19,711 cycles. The other settings of the table were run on seed 1 only.
+19,711 cycles, and QPSK with seed 2 locked with ``AVG`` 10 as with 9.
+The other settings of the table were run on 16QAM with seed 1 only.
 
 At the reduced size the six provisioned cases with the proposed set (``scripts/targets_acq.py --seeds 1 2 3 --case
 qpsk:provisioned --case 16qam:provisioned --set FOE_CTRL=0x4903 --set
