@@ -815,7 +815,8 @@ With the reset values, four of the six cases declared carrier lock within
 
 Every run entered ``CD_SET`` at word 727 and ``CLOCK`` at word 737. With
 ``FOE_CTRL`` 0x4903 and ``EQ_STEP`` 0x0203 (``--set FOE_CTRL=0x4903 --set
-EQ_STEP=0x0203``) every case locked.
+EQ_STEP=0x0203``), the set that is proposed below as reset values, every
+case locked.
 
 .. list-table::
    :header-rows: 1
@@ -858,8 +859,8 @@ frequency ``F`` between the entry into ``DD`` and the end of the run.
 
    * - Case
      - Set
-     - SNR at the end of ``CMA``
-     - SNR in ``CARRIER``
+     - SNR at the end of ``CMA``, dB
+     - SNR in ``CARRIER``, dB
      - ``F`` in ``DD`` and ``CARRIER``, MHz
    * - QPSK, seed 1
      - reset
@@ -1091,6 +1092,15 @@ to three slips at an SNR of 12.4 to 12.7 dB, which is the reset DD step's
 loss seen above. The record peaked at 3.4 GB and the run took 1,126 s of
 model time.
 
+With the proposed set (``--set FOE_CTRL=0x4903 --set EQ_STEP=0x0203``) the
+QPSK and the 16QAM sweep cases with seed 1 both declared carrier lock at
+68,861 cycles, in the first two ``CARRIER`` windows, with ``SWEEP`` 727,
+``CLOCK`` 50,197, ``CMA`` 51,407 (16QAM 51,427), ``DD`` 63,407 (63,427),
+``CARRIER`` 67,407 (67,427) and ``TRACK`` 68,857. In 16QAM ``F`` was still
+14 to 28 MHz below the offset in ``DD`` and ``CARRIER``, because the
+512-word window pulls in slowly. The sweep cases of seeds 2 and 3 were not
+run at full size.
+
 Slip counts at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1266,6 +1276,7 @@ Not covered
   ``IRQ_STATUS``.
 - A change of ``SCALE_AUTO`` while in ``TRACK``.
 - Every top-level case at full size, the full-size RTL match of the
-  acquisition model, and the sweep cases at full size run to carrier lock.
+  acquisition model, and the sweep cases at full size run to carrier lock
+  apart from seed 1 on the model.
 - Gaps other than random at a density of 0.8 at the top level, and seed 2 of
   the loss-of-lock, timeout and soft-reset tests.
