@@ -773,10 +773,10 @@ of ``cpr.rst`` with the NCO frequency fed forward, by
 ``--stop`` ends the model at word 26,600 on the channel record of the full
 40,000 words, so each case sees the same record as without it. A case that
 has not entered ``TRACK`` when ``CARRIER`` times out, 8,000 words after
-its entry and by word 26,167 in every run here, cannot lock within 40,000 cycles, because the retry
-passes ``COARSE``, ``CD_SET`` and ``CLOCK`` again and then dwells 16,000
-words in ``CMA`` and ``DD`` (``SEQ_DWELL``). Such a case is counted as
-missed. Each run took 280 to 450 s of model time.
+its entry and by word 26,167 in every run here, cannot lock within 40,000
+cycles, because the retry passes ``COARSE``, ``CD_SET`` and ``CLOCK`` again
+and then dwells 16,000 words in ``CMA`` and ``DD`` (``SEQ_DWELL``). Such a
+case is counted as missed. Each run took 280 to 450 s of model time.
 
 With the reset values, four of the six cases declared carrier lock within
 40,000 cycles and two missed it.
@@ -926,8 +926,9 @@ frequency ``F`` between the entry into ``DD`` and the end of the run.
 Lost frequency offset of 16QAM
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-16QAM with seed 1, the case that lost its offset, was run with the fields below in place of their
-reset values (``--set``). Every other field kept its reset value.
+16QAM with seed 1, the case that lost its offset, was run with the fields
+below in place of their reset values (``--set``). Every other field kept
+its reset value.
 
 .. list-table::
    :header-rows: 1
@@ -1041,11 +1042,12 @@ taps as ``MU_DD`` 2 at 1.0) and ``AVG`` 9 locked in the same way. With
 19,711 cycles, and QPSK with seed 2 locked with ``AVG`` 10 as with 9.
 The other settings of the table were run on 16QAM with seed 1 only.
 
-At the reduced size the six provisioned cases with the proposed set (``scripts/targets_acq.py --seeds 1 2 3 --case
-qpsk:provisioned --case 16qam:provisioned --set FOE_CTRL=0x4903 --set
-EQ_STEP=0x0203``) locked at 18,688 cycles, and 16QAM with seed 3, which
-missed with the reset values in the table above, at 17,668 cycles. The reduced-size sweep
-cases were not run with the proposed set.
+At the reduced size the six provisioned cases with the proposed set
+(``scripts/targets_acq.py --seeds 1 2 3 --case qpsk:provisioned --case
+16qam:provisioned --set FOE_CTRL=0x4903 --set EQ_STEP=0x0203``) locked at
+18,688 cycles, and 16QAM with seed 3, which missed with the reset values in
+the table above, at 17,668 cycles. The reduced-size sweep cases were not
+run with the proposed set.
 
 Track held off its phase
 ~~~~~~~~~~~~~~~~~~~~~~~~
