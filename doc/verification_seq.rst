@@ -1002,7 +1002,7 @@ The equalizer has converged when ``DD`` begins. The CMA reaches an SNR of
   polarization of the reference channel. A run without the rotation was not
   made. QPSK loses less in the same way (13.7 to 12.6 dB on seed 3).
 - The 64-word estimates of the frequency loop (``AVG`` 6) scatter by 170 to
-  240 MHz rms about the offset in ``DD``, which is the self-noise of the
+  240 MHz rms about the offset in ``DD``, mostly the self-noise of the
   fourth power of 16QAM (50 to 60 MHz in QPSK). With ``SMOOTH`` 4 the NCO
   then wanders up to about 100 MHz from the offset. The track of ``cpr.rst``
   predicts the phase of the last group of a word, so a residual offset
@@ -1090,8 +1090,8 @@ record of the full 200,000 words, with
 It declared carrier lock at 73,981 cycles (target 200,000), with ``SWEEP``
 727, ``CLOCK`` 50,197, ``CMA`` 51,407, ``DD`` 63,407, ``CARRIER`` 67,407
 and ``TRACK`` 73,977. Four of the first five ``CARRIER`` windows counted one
-to three slips at an SNR of 12.4 to 12.7 dB, which is the reset DD step's
-loss seen above. The record peaked at 3.4 GB and the run took 1,126 s of
+to three slips at an SNR of 12.4 to 12.7 dB, against 13.7 to 14.0 dB in
+the same case with the proposed set below. The record peaked at 3.4 GB and the run took 1,126 s of
 model time.
 
 With the proposed set (``--set FOE_CTRL=0x4903 --set EQ_STEP=0x0203``) the
@@ -1099,8 +1099,7 @@ QPSK and the 16QAM sweep cases with seed 1 both declared carrier lock at
 68,861 cycles, in the first two ``CARRIER`` windows, with ``SWEEP`` 727,
 ``CLOCK`` 50,197, ``CMA`` 51,407 (16QAM 51,427), ``DD`` 63,407 (63,427),
 ``CARRIER`` 67,407 (67,427) and ``TRACK`` 68,857. In 16QAM ``F`` was still
-14 to 28 MHz below the offset in ``DD`` and ``CARRIER``, because the
-512-word window pulls in slowly. The sweep cases of seeds 2 and 3 were not
+14 to 28 MHz below the offset in ``DD`` and ``CARRIER``. The sweep cases of seeds 2 and 3 were not
 run at full size.
 
 Slip counts at full size
