@@ -1105,13 +1105,14 @@ run at full size.
 Slip counts at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The slips that keep ``CARRIER`` from declaring lock at full size are counted
-by the slip track of ``cpr.rst``, not made by the carrier recovery. The
-track predicts the unwrapped phase of the next word from its slope, and its
-gains act once per word. Every tracking update of the frequency recovery
-moves the NCO frequency in one step (``foe.rst``), which changes the slope
-of the unwrapped phase by (P/2)·ΔF per word at once. The track follows that
-change only over several words, and the distance of the phase from the
+Before the NCO frequency was fed into the slip track, the slips that kept
+``CARRIER`` from declaring lock at full size were counted by the track, not
+made by the carrier recovery. The track predicts the unwrapped phase of the
+next word from its slope, and its gains act once per word. Every tracking
+update of the frequency recovery moves the NCO frequency in one step
+(``foe.rst``), which changes the slope of the unwrapped phase by (P/2)·ΔF
+per word at once. Without the feed-forward the track follows that change
+only over several words, and the distance of the phase from the
 prediction grows meanwhile. With ``TRACK_SHIFT`` 3 the smallest step of the
 NCO frequency that passes the slip limit is 9 MHz at P = 160 (16 MHz with
 ``TRACK_SHIFT`` 2, 5 MHz with 4) and 89 MHz at P = 16, because a word holds
