@@ -816,7 +816,8 @@ With the reset values, four of the six cases declared carrier lock within
 Every run entered ``CD_SET`` at word 727 and ``CLOCK`` at word 737. With
 ``FOE_CTRL`` 0x4903 and ``EQ_STEP`` 0x0203 (``--set FOE_CTRL=0x4903 --set
 EQ_STEP=0x0203``), the set that is proposed below as reset values, every
-case locked.
+case of seeds 1 to 3 locked. Seeds 4 and 5 are reported with the false
+lock of the track below.
 
 .. list-table::
    :header-rows: 1
@@ -1076,6 +1077,16 @@ values QPSK with seed 2 declared carrier lock at 19,711 cycles (``CARRIER``
 18,167, ``TRACK`` 19,707). With the proposed set and no patch the same case
 did not fall into the false lock and locked at 19,711 cycles, but nothing
 in the proposed set prevents it.
+
+The proposed set was also run on seeds 4 and 5. 16QAM locked at 19,711
+cycles with both seeds and QPSK with seed 4 at 18,681 cycles, but QPSK with
+seed 5 missed (``CMA`` 2,107, ``DD`` 14,107, ``CARRIER`` 18,107, timeout to
+``COARSE`` 26,107). The SNR held 13.8 to 14.0 dB and ``F`` stayed between
+151 and 155 MHz in ``CARRIER``, yet six of its eight windows counted slips.
+Both tracks had fallen into the false lock of m = 3 by word 2,476 in
+``CMA``: their distances cycled through about 480, 5,700 and 5,200 for the
+rest of the run, and a slip was counted whenever the smallest of them
+dropped below 256 and the next one passed 512.
 
 Blind sweep at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~
