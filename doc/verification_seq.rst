@@ -1086,7 +1086,9 @@ seed 5 missed (``CMA`` 2,107, ``DD`` 14,107, ``CARRIER`` 18,107, timeout to
 Both tracks had fallen into the false lock of m = 3 by word 2,476 in
 ``CMA``: their distances cycled through about 480, 5,700 and 5,200 for the
 rest of the run, and a slip was counted whenever the smallest of them
-dropped below 256 and the next one passed 512.
+dropped below 256 and the next one passed 512. With the track patched as
+above the same case declared carrier lock at 19,711 cycles (``CARRIER``
+18,107, ``TRACK`` 19,707).
 
 Blind sweep at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~
