@@ -677,12 +677,12 @@ Results at the reduced size
 
 The first table gives the runs with the slip track's feed-forward in the
 model. Three cases of seed 1 ran in ``make targets-acq``, which was
-stopped during the fourth for the machine time, and the 16QAM case with
-the CD provisioned and seed 3 ran alone with the same script (``--seed 3
---case 16qam:provisioned --trace``). The trace only records and does not
-change the run. The other cases were not run again after the
-feed-forward, and the second table gives their figures of the earlier
-tree.
+stopped during the fourth for the machine time. The other provisioned
+cases ran with the same script (``--seeds S --case M:provisioned``, and
+``--trace`` for 16QAM with seed 3, which only records and does not change
+the run). The sweep cases of seeds 2 and 3 and 16QAM with the sweep on
+seed 1 were not run again after the feed-forward, and the second table
+gives their figures of the earlier tree.
 
 .. list-table::
    :header-rows: 1
@@ -697,11 +697,26 @@ tree.
      - 18,688
      - 40,000
      - ``CD_SET`` 244, ``CLOCK`` 254, ``CMA`` 1,324, ``DD`` 13,324, ``CARRIER`` 17,324, ``TRACK`` 18,684
+   * - QPSK, CD provisioned
+     - 2
+     - 18,688
+     - 40,000
+     - ``CD_SET`` 244, ``CLOCK`` 254, ``CMA`` 634, ``DD`` 12,634, ``CARRIER`` 16,634, ``TRACK`` 18,684
+   * - QPSK, CD provisioned
+     - 3
+     - 18,688
+     - 40,000
+     - ``CD_SET`` 244, ``CLOCK`` 254, ``CMA`` 774, ``DD`` 12,774, ``CARRIER`` 16,774, ``TRACK`` 18,684
    * - 16QAM, CD provisioned
      - 1
      - 18,688
      - 40,000
      - ``CD_SET`` 244, ``CLOCK`` 254, ``CMA`` 894, ``DD`` 12,894, ``CARRIER`` 16,894, ``TRACK`` 18,684
+   * - 16QAM, CD provisioned
+     - 2
+     - 18,688
+     - 40,000
+     - ``CD_SET`` 244, ``CLOCK`` 254, ``CMA`` 664, ``DD`` 12,664, ``CARRIER`` 16,664, ``TRACK`` 18,684
    * - 16QAM, CD provisioned
      - 3
      - not declared in 40,000 (missed)
@@ -719,12 +734,6 @@ tree.
    * - Case not run again
      - Seed
      - Carrier lock before the feed-forward, cycles
-   * - QPSK, CD provisioned
-     - 2 and 3
-     - 18,678 and 18,678
-   * - 16QAM, CD provisioned
-     - 2
-     - 18,678
    * - QPSK, blind sweep
      - 2 and 3
      - 59,638 and 59,638
@@ -918,22 +927,15 @@ the track. The feed-forward removes 76 to 100 % of them, but not all, so the
 first, second and fourth runs fail. QPSK with seed 3 and the runs with
 ``TRACK_SHIFT`` 2 were not repeated with the feed-forward.
 
-The counts that remain are expected at the word of an NCO step itself. The
-feed-forward lowers ``T`` by ``c`` at that word, but inside the word each
-group is turned by the new frequency only from its own position on, so
-group ``m`` is lowered by about ``(4m + 1.5)·ΔF`` and not by ``c``. The
-track then predicts the last group of the word closely, while group 0 lies
-about ``c`` above it, where without the feed-forward the last group lay
-about ``c`` below it. At P = 160 a step of 50 MHz makes ``c`` equal to the
-limit of 512, and the 16QAM steps of the reset window reach 35 MHz
-(``c`` = 358), to which the noise of the estimate and the spread of the
-residual offset add. Words after the step no longer lag, which is what
-removed most of the counts.
-This account was reached by working the arithmetic through and was not
-checked word by word on these runs. Leaving ``O`` as it is at a word whose
-``F`` differs from ``F'`` would remove such counts, and a real slip at that
-word would still be declared at the next one, but ``cpr.rst`` is not
-changed here.
+The counts that remain do not come from the word of an NCO step. At that
+word the feed-forward lowers ``T`` by ``c`` at once, while each group is
+turned by the new frequency only from its own position on, so the first
+groups of the word lie up to ``c`` above the track (``c`` = 512 for a step
+of 50 MHz at P = 160). In the first run of the table, however, none of the
+10 words with a slip in X and one of the 11 in Y was the word of a step
+(``Polarization`` of the model run again on the recorded phases, outside
+the script), and leaving ``O`` as it was at the words of a step removed one
+count. STEPWORD2
 
 Before the feed-forward was specified, the full-size acquisition was run
 with a feed-forward patched into the model and the firmware set above.
