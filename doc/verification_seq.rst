@@ -935,7 +935,18 @@ of 50 MHz at P = 160). In the first run of the table, however, none of the
 10 words with a slip in X and one of the 11 in Y was the word of a step
 (``Polarization`` of the model run again on the recorded phases, outside
 the script), and leaving ``O`` as it was at the words of a step removed one
-count. STEPWORD2
+count. They come from the spread of the distances inside a word at a residual
+offset (``cpr.rst`` gives 195 at 20 MHz against the limit of 512). In the
+same run every word that still counted a slip had a residual offset of
+31 to 48 MHz after the NCO, reached 0 to 57 words after the last step,
+with a largest distance of 514 to 600, while only 19 % of the counted words
+had a residual offset above 30 MHz and 5 % above 40 MHz (residual offset
+taken as 150 MHz less the NCO frequency). The frequency loop of the reset
+window in 16QAM therefore leaves the NCO far enough from the offset for the
+single prediction per word to reach the limit. The 512-word window
+(``FOE_CTRL`` 0x4903) counted none, and a distance taken from the track at
+each group's own position would remove the spread, but neither is changed
+here.
 
 Before the feed-forward was specified, the full-size acquisition was run
 with a feed-forward patched into the model and the firmware set above.
