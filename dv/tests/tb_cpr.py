@@ -548,13 +548,14 @@ async def nco_steps_after_reset(dut):
         bench.second = Carrier(bench.rng, level=level if qam16 else None)
         bench.nco = Nco(SEED + 160 + round_)
         reference = bench.nco.reference
-        # every word at an F of its own, some of them invalid
+        # every word at an F of its own, some of them invalid; a step of 20,000 lowers the
+        # track by more than the slip limit at the reduced size
         last = None
         valid_words = 0
         for index in range(6):
             size = last
             while size == last:
-                size = int(bench.rng.choice((-1, 1))) * int(bench.rng.choice((60, 400, 1500)))
+                size = int(bench.rng.choice((-1, 1))) * int(bench.rng.choice((60, 400, 1500, 20000)))
             valid = int(index not in (1, 3) or bench.gaps.random() < 0.5)
             bench.nco.freq = reference + size
             if valid:
