@@ -108,7 +108,10 @@ five taps of 9 bits. ``dsc_cpr_slip`` (``make synth-dsc_cpr_slip``) was run
 again after the frequency feed-forward was added to the track. It had
 756.7 ps of slack, 3,926 cells and 426 µm² before. Its worst path now runs
 from the track state through the lowered track and the group distances to
-the slip output. The other rows were not run again.
+the slip output. ``dsc_foe_est`` (``make synth-dsc_foe_est``) was run again
+after ``TRACK`` of a window's last word was carried beside its estimate. It
+had 937.2 ps of slack and 16,790 µm² before, and its worst path is still the
+symbol input into the products. The other rows were not run again.
 
 .. list-table::
    :header-rows: 1
@@ -357,15 +360,15 @@ the slip output. The other rows were not run again.
      - 0.2
    * - ``dsc_foe_est``
      - full
-     - 937.2
+     - 929.6
      - 0
-     - 163091
-     - 16790
+     - 162662
+     - 16774
      - 13
      - 1
-     - 16790
-     - 460
-     - 1.4
+     - 16774
+     - 850
+     - 1.5
    * - ``dsc_foe_angle``
      - full
      - 1057.2
