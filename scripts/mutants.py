@@ -21,6 +21,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
@@ -31,6 +32,8 @@ COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 TIMEOUT_S = 1800
 # written by dv/dsc_tb/runner.py into its build folder when a Verilator build fails
 BUILD_FAILED = "build_failed.txt"
+# pytest's exit code when the selection is empty
+NO_TESTS_COLLECTED = 5
 
 # fixed operator list: pattern, replacement
 OPERATORS = [
@@ -184,21 +187,30 @@ def run_one(row):
     env = dict(os.environ)
     env["DSC_RTL_ROOT"] = str(rtl_copy)
     env["DSC_BUILD_ROOT"] = str(work / "build")
-    # a mutant run measures no coverage, so the builds of mutants share the compiler cache
-    env["DSC_COVERAGE"] = "0"
-    try:
-        result = subprocess.run(
-            [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
-             "-m", "", row["test"]],
-            cwd=ROOT,
-            env=env,
-            capture_output=True,
-            text=True,
-            timeout=TIMEOUT_S,
-        )
-    except subprocess.TimeoutExpired:
-        return row["id"], "timed out"
-    (work / "pytest.log").write_text(result.stdout + result.stderr)
+    # Mutants are built with coverage like the builds of make test, whose objects
+    # they then take from the compiler cache. Their coverage data stays in their
+    # own build folder.
+    # The cases of make test run first. A test that is slow as a whole (test_cpr_160)
+    # collects nothing that way and is then run with every case selected.
+    deadline = time.monotonic() + TIMEOUT_S
+    log = ""
+    for selection in ("not slow", ""):
+        try:
+            result = subprocess.run(
+                [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
+                 "-m", selection, row["test"]],
+                cwd=ROOT,
+                env=env,
+                capture_output=True,
+                text=True,
+                timeout=max(deadline - time.monotonic(), 1),
+            )
+        except subprocess.TimeoutExpired:
+            return row["id"], "timed out"
+        log += result.stdout + result.stderr
+        if result.returncode != NO_TESTS_COLLECTED:
+            break
+    (work / "pytest.log").write_text(log)
     if (work / "build" / BUILD_FAILED).exists():
         return row["id"], "does not build"
     if result.returncode == 1:
@@ -223,8 +235,23 @@ def run(args):
             if line.strip():
                 ident, reason = line.split("\t", 1)
                 waived[ident] = reason
+    # The dsc_top mutants run one after another in one worker, so that every one
+    # after the first finds the unchanged objects of its build in the compiler cache.
+    top = [row for row in rows if builds_top(row)]
+    outcomes = {}
+    seconds = {}
+
+    def timed(row):
+        start = time.monotonic()
+        outcome = run_one(row)
+        seconds[row["id"]] = time.monotonic() - start
+        return outcome
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = dict(pool.map(run_one, rows))
+        top_lane = pool.submit(lambda: [timed(row) for row in top])
+        units = [pool.submit(timed, row) for row in rows if not builds_top(row)]
+        outcomes.update(top_lane.result())
+        outcomes.update(future.result() for future in units)
     failed = 0
     for row in rows:
         outcome = outcomes[row["id"]]
@@ -234,7 +261,7 @@ def run(args):
                 note = f" (waived: {waived[row['id']]})"
             else:
                 failed += 1
-        print(f"{row['id']}\t{row['unit']}\t{outcome}{note}\t{row['test']}")
+        print(f"{row['id']}\t{row['unit']}\t{outcome}{note}\t{seconds[row['id']]:.0f} s\t{row['test']}")
     killed = sum(1 for o in outcomes.values() if o == "killed")
     print(f"mutants: {killed} killed, {failed} not killed, {len(rows)} run")
     # a killed mutant is a passed check

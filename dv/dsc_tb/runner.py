@@ -24,7 +24,8 @@ RTL = Path(os.environ.get("DSC_RTL_ROOT", ROOT / "rtl")).resolve()
 BUILD = Path(os.environ.get("DSC_BUILD_ROOT", ROOT / "build")).resolve()
 BUILD_FAILED = "build_failed.txt"
 # Line, branch and cover-point counts of every run go to one folder, which make
-# test clears and make coverage merges. Mutant runs switch it off.
+# test clears and make coverage merges. A mutant run writes them under its own
+# build root, and DSC_COVERAGE=0 switches them off.
 COVERAGE = os.environ.get("DSC_COVERAGE", "1") != "0"
 COVERAGE_DIR = BUILD / "coverage"
 # one compiler cache for every build of this checkout, mutant copies included, so
