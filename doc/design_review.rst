@@ -3,9 +3,14 @@ Design review
 
 The plan was reviewed before design work by working concrete cases through it.
 Each row gives the failing case, its severity, the fix, and the test or run
-that covers it. The status column says whether that test exists and passes.
-Tests named ``tb_regs`` run from ``test_regs.py``, at 16/256 in ``make test``
-and at 160/2048 in ``make test-slow``.
+that covers it. The status column says whether that test exists and passes
+in the current revision. Tests named ``tb_regs`` run from ``test_regs.py``,
+at 16/256 in ``make test`` and at 160/2048 in ``make test-slow``. The
+full-size RTL runs of ``make test-slow`` have not been repeated since the
+matched-filter start taps, the carrier window field, the five-tap skew
+filter, the four-product twiddles and the soft-reset wait states were added
+(a known issue of the README), so a status names the size at which it
+holds.
 
 .. list-table::
    :header-rows: 1
@@ -24,7 +29,8 @@ and at 160/2048 in ``make test-slow``.
        exp(−jπDLλ²f²/c), and the channel generator and both models follow.
      - ``test_top_channel.py::test_cd_sign``: provisioned +D cancels a fibre
        of +D and −D doubles it
-     - passes at 16/256 (``make test``) and 160/2048 (``make test-slow``)
+     - passes at 16/256 (``make test``); the 160/2048 case
+       (``make test-slow``) was not run for this table
    * - At 25,000 ps/nm and 3 GHz offset the clock tone leaves a fixed bin
        range and the CD response shifts by about 38 samples, so clock lock
        and the sweep fail before the FOE runs.
@@ -36,8 +42,9 @@ and at 160/2048 in ``make test-slow``.
        −3 GHz in ``make test-slow``); ``frequency_offset_edge`` of
        ``test_top_llr``; cover points ``c_offset_edge_positive`` and
        ``c_offset_edge_negative``
-     - passes; the coarse offset is not shown to be within one bin at the
-       full size (known issue, ``test_top_tone_full`` expected failures)
+     - passes in ``make test``; the −3 GHz case was not run for this
+       table, and the coarse offset is not shown to be within one bin at
+       the full size (known issue, ``test_top_tone_full`` expected failures)
    * - History (overlap, transform delay lines, FIR history, previous symbols)
        fed stale or unknown values into loop state after reset.
      - high
@@ -47,9 +54,12 @@ and at 160/2048 in ``make test-slow``.
        reset cases of ``test_top_llr`` and ``test_top_16qam`` from random
        initial state with each reset in mid-traffic, exact against the
        model; cover points ``c_hard_reset_in_traffic`` and
-       ``c_soft_reset_in_traffic``; gate-level run from X
-     - passes; the gate-level run is not built (known issue, ``make pnr`` is
-       not written)
+       ``c_soft_reset_in_traffic``; gate-level reset from unknown state in
+       Icarus (``make gate-reset``)
+     - simulation passes; at gate level ``dsc_ctrl`` and ``dsc_timing`` leave
+       reset with every output known, ``dsc_demap`` leaves ``m_llr_mode``
+       unknown until its first LLR word, and ``dsc_top`` has no netlist
+       within 12 GB (known issues; ``doc/layout.rst``)
    * - A soft reset with a commit in flight left the tracker waiting for a
        block that no longer existed and units split between two
        configurations.
@@ -113,15 +123,20 @@ and at 160/2048 in ``make test-slow``.
        size where N/P is not an integer.
      - ``test_framer.py`` at 16/256 and 20/256 (``make test``) and 160/2048
        (``make test-slow``) with valid gaps; formal proof at a small size
-     - test passes; the formal proof is not built (known issue)
+     - passes at 16/256 and 20/256, the 160/2048 case was not run for
+       this table; ``make formal`` proves the framing unbounded (PDR) at
+       P/N = 8/128 and 10/128 with the framer connected directly to the
+       deframer (known weakness)
    * - The reduced size is several hundred thousand cells, which the flow
        cannot route whole on this machine.
      - high
      - ``make pnr`` lays out each unit at the reduced size; ``make synth``
        runs the full size unit by unit.
      - ``make synth``, ``make pnr``
-     - ``make synth`` runs unit by unit (``syn/units.tsv``); ``make pnr`` is
-       not built (known issue)
+     - ``make synth`` meets 2.5 ns in every unit of ``syn/units.tsv``
+       (``doc/synthesis.rst``); ``make pnr`` has finished 14 of its 38 unit
+       runs, all passing, and the other 24 have not
+       run (known issue; ``doc/layout.rst``)
    * - With fine BPS phases centred per group, the fine stage costs more than
        the MIMO datapath.
      - medium
@@ -165,7 +180,8 @@ and at 160/2048 in ``make test-slow``.
        epoch rides with the words and each front-end stage loads its fields
        when word 10b reaches it.
      - ``tb_regs`` (``frontend_commit_word``) at 160/2048 against the model
-     - passes
+     - in ``make test-slow`` only, which has not run in this revision
+       (known issue)
    * - Firmware shadow writes made while a second commit waits leak into
        that commit, because there is only one committed set.
      - medium

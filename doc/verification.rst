@@ -102,8 +102,8 @@ seed. ``dv/dsc_tb/seeds.py`` holds the seeds.
      - 4, 5, 6
    * - top level: ``test_top_llr``, ``test_top_16qam``, ``test_top_cd``,
        ``test_top_smoke``
-     - 1, 2, 3
-     - 4, 5
+     - 1, and the expected failure ``slip_differential`` on 3
+     - 2 to 5
    * - top level: ``test_regs_top``
      - 1
      - 2, 3
@@ -116,11 +116,13 @@ seed. ``dv/dsc_tb/seeds.py`` holds the seeds.
      - the seed named in the case
      - the full-size cases
 
-The nineteen cases of seed 3 of ``test_top_llr``, ``test_top_16qam``,
-``test_top_cd`` and ``test_top_smoke`` took 132 s on two workers, 6 to 31 s
-each, so the third seed runs in ``make test``. The longer top-level
-acquisition cases keep their second seed in ``make test-slow`` to stay within
-the CI budget. ``tb_regs`` keeps a stream per case, and a seed other than 1
+Seeds 2 and 3 of ``test_top_llr``, ``test_top_16qam``, ``test_top_cd`` and
+``test_top_smoke`` run in ``make test-slow`` to keep ``.ci/run`` within
+60 minutes on two cores. They are 37 simulations of ``dsc_top`` (the
+nineteen of seed 3 took 132 s on two workers, 6 to 31 s each). A case that
+is an expected failure on seed 2 or 3 stays in ``make test``. The longer
+top-level acquisition cases keep their second seed in ``make test-slow`` for
+the same reason. ``tb_regs`` keeps a stream per case, and a seed other than 1
 moves every stream by 1,000 times the seed less one.
 
 A seed on which a test fails stays in the list as an expected failure with
@@ -173,9 +175,10 @@ point of the merged data: each arm of an ``if``, ``case`` or ``?:`` counts
 once. Code that no build elaborates (a generate branch of a parameter value
 that no test uses) has no points and does not count. The checkers under
 ``rtl/sva`` and the harness under ``dv/tests/hdl`` are not design files and
-are not counted. Mutant runs set ``DSC_COVERAGE=0``, because a coverage
-build embeds the path of every source file, which differs for every mutant
-copy, and ccache could not share its objects between mutants.
+are not counted. Mutant runs are built with coverage as well, so that they
+take the objects of the builds of ``make test`` from the compiler cache
+(see Mutants), and write their data under their own build folder.
+``DSC_COVERAGE=0`` builds without coverage.
 
 ``dv/coverage_exclusions.tsv`` lists the lines and files left out of the
 figure, each with its reason, and the table below repeats them.
@@ -439,10 +442,23 @@ has survived and needs a new test, or a waiver with its reason in
 raises ``BuildError``) is no kill and leaves the table, as does one whose
 line is gone. A run that passes the 30-minute limit is no kill either.
 
-A mutant whose test is in a ``test_top_*.py`` file (M09 to M11 and M44) needs a build
-of ``dsc_top`` of its own. Under ``ccache`` that build takes most of its
-objects from the build of ``make test``, which runs first in CI. Run that
-way, M09 took 69 s in all, build included. ``scripts/mutants.py run
+A mutant's test runs with the selection of ``make test``, so a test
+named without its parameters runs on the seeds and sizes of ``make test``
+only, and ``-x`` stops it at the first failing case. A test that is slow as
+a whole (``test_cpr_160`` of M47) selects nothing that way and then runs
+with every case.
+
+A mutant whose test is in a ``test_top_*.py`` file (M09 to M11 and M44)
+needs a build of ``dsc_top`` of its own. The mutant copy is built with the
+same options as ``make test``, coverage included, so under ``ccache`` the
+build takes from the build of ``make test``, which runs first in CI, every
+object whose generated C++ the fault leaves unchanged. A file that contains
+an assertion or a coverage point embeds the path of its source file, which
+differs in every mutant copy, so it is compiled again. This is about a
+tenth of the C++ of the ``dsc_top`` build at 16/256. The ``dsc_top``
+mutants run one after the other in one worker, and the unit mutants share
+the other workers. M25, a unit mutant of ``dsc_demap``, took 13 of its 17
+objects from the cache after ``make test``. ``scripts/mutants.py run
 --scope unit`` or ``--scope top`` runs only one of the two kinds.
 
 The 30 mutants of the block are allocated across the units in

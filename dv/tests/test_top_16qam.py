@@ -14,7 +14,7 @@ CASES = [
 FULL_CASES = ["qam16_reference_channel", "qam16_grid_decisions"]
 
 
-@pytest.mark.parametrize("seed", seeds(test=(1, 2, 3), slow=(4, 5)))
+@pytest.mark.parametrize("seed", seeds(test=(1,), slow=(2, 3, 4, 5)))
 @pytest.mark.parametrize("testcase", CASES)
 def test_top_16qam(testcase, seed, capfd):
     check_top_case("tb_top_16qam", "qam16", 16, 256, seed, testcase, capfd)

@@ -16,7 +16,7 @@ def run_top(P, N, testcase=None, seed=1):
     )
 
 
-@pytest.mark.parametrize("seed", seeds(test=(1, 2, 3), slow=(4, 5)))
+@pytest.mark.parametrize("seed", seeds(test=(1,), slow=(2, 3, 4, 5)))
 @pytest.mark.parametrize(
     "testcase",
     [

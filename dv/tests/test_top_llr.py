@@ -28,18 +28,22 @@ KNOWN = {
 }
 
 
-def params(test=(1, 2, 3), slow=(4, 5)):
-    """Every case on every seed, those of `slow` marked slow and the known failures marked xfail."""
+def params(test=(1,), slow=(2, 3, 4, 5), kept=(2, 3)):
+    """Every case on every seed, those of `slow` marked slow and the known failures marked xfail.
+
+    A known failure on a seed of `kept` stays in make test, so that it is run on every change.
+    """
     cases = []
     for seed in seeds(test, slow):
         value = seed.values[0] if hasattr(seed, "values") else seed
         marks = list(seed.marks) if hasattr(seed, "marks") else []
         for testcase in CASES:
             reason = KNOWN.get((testcase, value))
+            case_marks = [mark for mark in marks if not (reason and value in kept and mark.name == "slow")]
             # slip_differential was measured at the 29-group carrier window; a pass at the reset window shows as xpass
             strict = testcase != "slip_differential"
             extra = [pytest.mark.xfail(strict=strict, reason=reason)] if reason else []
-            cases.append(pytest.param(testcase, value, marks=marks + extra, id=f"{testcase}-{value}"))
+            cases.append(pytest.param(testcase, value, marks=case_marks + extra, id=f"{testcase}-{value}"))
     return cases
 
 

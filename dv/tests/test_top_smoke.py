@@ -4,7 +4,7 @@ from dsc_tb.runner import run
 from dsc_tb.seeds import seeds
 
 
-@pytest.mark.parametrize("seed", seeds(test=(1, 2, 3), slow=(4, 5)))
+@pytest.mark.parametrize("seed", seeds(test=(1,), slow=(2, 3, 4, 5)))
 def test_top_smoke_reduced(seed):
     run(
         toplevel="dsc_top",
