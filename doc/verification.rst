@@ -426,6 +426,10 @@ Continuous integration
 coverage``, ``make formal`` and ``make mutants`` in that order, every step
 even after a failure, and fails if any step failed. ``make coverage`` reads
 the data of the ``make test`` of the same run, so the tests run once.
+Every step takes its parallelism from the cores the run may use
+(``nproc``), and the script prints the wall-clock and the CPU time of each
+step, so a run on a shared machine can be compared by its CPU time. The
+budget is 60 minutes on two cores (``taskset -c 0,1 .ci/run``).
 
 Mutants
 -------
