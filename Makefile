@@ -19,33 +19,34 @@ lint: lint-verilator lint-slang
 # units that are not part of dsc_top yet are linted on their own
 UNIT_LINT :=
 
-lint-verilator:
-	@set -e; for size in $(SIZES); do \
-	  p=$${size%_*}; n=$${size#*_}; \
-	  echo "verilator lint dsc_top P=$$p N=$$n"; \
-	  verilator --lint-only -Wall -Irtl/include --top-module dsc_top \
-	    -GP=$$p -GN=$$n $(TOP_SOURCES); \
-	  for unit in $(UNIT_LINT); do \
-	    echo "verilator lint $$unit P=$$p N=$$n"; \
-	    verilator --lint-only -Wall -Irtl/include --top-module $$unit \
-	      $$(grep -q "parameter P" rtl/$$unit.v && echo -GP=$$p) \
-	      $$(grep -q "parameter N" rtl/$$unit.v && echo -GN=$$n) \
-	      $$($(PYTHON) scripts/filelist.py $$unit); \
-	  done; \
+# one target per size, so that make -j runs the sizes side by side
+lint-verilator: $(addprefix lint-verilator-,$(SIZES))
+
+lint-verilator-%:
+	@set -e; p=$(call size_p,$*); n=$(call size_n,$*); \
+	echo "verilator lint dsc_top P=$$p N=$$n"; \
+	verilator --lint-only -Wall -Irtl/include --top-module dsc_top \
+	  -GP=$$p -GN=$$n $(TOP_SOURCES); \
+	for unit in $(UNIT_LINT); do \
+	  echo "verilator lint $$unit P=$$p N=$$n"; \
+	  verilator --lint-only -Wall -Irtl/include --top-module $$unit \
+	    $$(grep -q "parameter P" rtl/$$unit.v && echo -GP=$$p) \
+	    $$(grep -q "parameter N" rtl/$$unit.v && echo -GN=$$n) \
+	    $$($(PYTHON) scripts/filelist.py $$unit); \
 	done
 
-lint-slang:
-	@set -e; for size in $(SIZES); do \
-	  p=$${size%_*}; n=$${size#*_}; \
-	  echo "slang dsc_top P=$$p N=$$n"; \
-	  slang --quiet -Irtl/include --top dsc_top -G P=$$p -G N=$$n $(TOP_SOURCES); \
-	  for unit in $(UNIT_LINT); do \
-	    echo "slang $$unit P=$$p N=$$n"; \
-	    slang --quiet -Irtl/include --top $$unit \
-	      $$(grep -q "parameter P" rtl/$$unit.v && echo "-G P=$$p") \
-	      $$(grep -q "parameter N" rtl/$$unit.v && echo "-G N=$$n") \
-	      $$($(PYTHON) scripts/filelist.py $$unit); \
-	  done; \
+lint-slang: $(addprefix lint-slang-,$(SIZES))
+
+lint-slang-%:
+	@set -e; p=$(call size_p,$*); n=$(call size_n,$*); \
+	echo "slang dsc_top P=$$p N=$$n"; \
+	slang --quiet -Irtl/include --top dsc_top -G P=$$p -G N=$$n $(TOP_SOURCES); \
+	for unit in $(UNIT_LINT); do \
+	  echo "slang $$unit P=$$p N=$$n"; \
+	  slang --quiet -Irtl/include --top $$unit \
+	    $$(grep -q "parameter P" rtl/$$unit.v && echo "-G P=$$p") \
+	    $$(grep -q "parameter N" rtl/$$unit.v && echo "-G N=$$n") \
+	    $$($(PYTHON) scripts/filelist.py $$unit); \
 	done
 
 elab:
