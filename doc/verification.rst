@@ -22,6 +22,15 @@ mutant copies, so the Verilator runtime library and the model files that a
 mutant leaves unchanged are compiled once. Two mutants of ``dsc_ctrl`` run
 one after the other took 46 s and 16 s.
 
+The ``dsc_top`` build at 16/256 is the largest single item of ``make test``,
+and the only build of ``dsc_top`` that it makes. Verilator writes 88 MB of
+C++ that runs every cycle, compiled at ``-O1``, and 85 MB that runs once,
+compiled at ``-O0``. Coverage adds 18 MB to the first part. Under a load of
+about 28 on 8 cores each file of about 1.7 MB took about 2 minutes of CPU
+time at ``-O1``. With ``-fno-inline`` Verilator writes 50 MB and 34 MB
+instead, but the simulation speed of that build at 16/256 has not been
+measured, so the build keeps the default inlining.
+
 Test sets
 ---------
 
