@@ -4,13 +4,12 @@ Design review
 The plan was reviewed before design work by working concrete cases through it.
 Each row gives the failing case, its severity, the fix, and the test or run
 that covers it. The status column says whether that test exists and passes.
-Tests named ``tb_regs`` run from ``test_regs.py``,
-at 16/256 in ``make test`` and at 160/2048 in ``make test-slow``. The
-full-size RTL runs of ``make test-slow`` have not been repeated since the
-matched-filter start taps, the carrier window field, the five-tap skew
-filter, the four-product twiddles and the soft-reset wait states were added
-(a known issue of the README), so a status names the size at which it
-holds.
+Tests named ``tb_regs`` run from ``test_regs.py``, at 16/256 in ``make test``
+and at 160/2048 in ``make test-slow``. The full-size RTL runs of ``make
+test-slow`` have not been repeated since the matched-filter start taps, the
+carrier window field, the five-tap skew filter, the four-product twiddles
+and the soft-reset wait states were added (a known issue of the README), so
+a status names the size at which it holds.
 
 .. list-table::
    :header-rows: 1
