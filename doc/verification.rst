@@ -470,10 +470,10 @@ an assertion or a coverage point embeds the path of its source file, which
 differs in every mutant copy, so it is compiled again. This is about a
 tenth of the C++ of the ``dsc_top`` build at 16/256. The ``dsc_top``
 mutants run one after the other in one worker, and the unit mutants share
-the other workers. After ``make test`` the unit mutants M01, M04, M07,
-M23, M24 and M25 took 144 of their 194 objects from the cache and were
-killed in 17 to 61 s each, two at a time on a machine under a load of
-about 28 on 8 cores. ``scripts/mutants.py run
+the other workers. With the builds of ``make test`` in the cache, the unit
+mutants M01, M04, M07, M23, M24 and M25 took 144 of their 194 objects from
+it and were killed in 17 to 61 s each, two at a time on a machine under a
+load of about 28 on 8 cores. ``scripts/mutants.py run
 --scope unit`` or ``--scope top`` runs only one of the two kinds.
 
 The 30 mutants of the block are allocated across the units in
