@@ -22,6 +22,15 @@ mutant copies, so the Verilator runtime library and the model files that a
 mutant leaves unchanged are compiled once. Two mutants of ``dsc_ctrl`` run
 one after the other took 46 s and 16 s.
 
+The ``dsc_top`` build at 16/256 is the largest single item of ``make test``,
+and the only build of ``dsc_top`` that it makes. Verilator writes 88 MB of
+C++ that runs every cycle, compiled at ``-O1``, and 85 MB that runs once,
+compiled at ``-O0``. Coverage adds 18 MB to the first part. Under a load of
+about 28 on 8 cores each file of about 1.7 MB took about 2 minutes of CPU
+time at ``-O1``. With ``-fno-inline`` Verilator writes 50 MB and 34 MB
+instead, but the simulation speed of that build at 16/256 has not been
+measured, so the build keeps the default inlining.
+
 Test sets
 ---------
 
@@ -102,8 +111,8 @@ seed. ``dv/dsc_tb/seeds.py`` holds the seeds.
      - 4, 5, 6
    * - top level: ``test_top_llr``, ``test_top_16qam``, ``test_top_cd``,
        ``test_top_smoke``
-     - 1, 2, 3
-     - 4, 5
+     - 1, and the expected failure ``slip_differential`` on 3
+     - 2 to 5
    * - top level: ``test_regs_top``
      - 1
      - 2, 3
@@ -116,11 +125,13 @@ seed. ``dv/dsc_tb/seeds.py`` holds the seeds.
      - the seed named in the case
      - the full-size cases
 
-The nineteen cases of seed 3 of ``test_top_llr``, ``test_top_16qam``,
-``test_top_cd`` and ``test_top_smoke`` took 132 s on two workers, 6 to 31 s
-each, so the third seed runs in ``make test``. The longer top-level
-acquisition cases keep their second seed in ``make test-slow`` to stay within
-the CI budget. ``tb_regs`` keeps a stream per case, and a seed other than 1
+Seeds 2 and 3 of ``test_top_llr``, ``test_top_16qam``, ``test_top_cd`` and
+``test_top_smoke`` run in ``make test-slow`` to keep ``.ci/run`` within
+60 minutes on two cores. They are 37 simulations of ``dsc_top`` (the
+nineteen of seed 3 took 132 s on two workers, 6 to 31 s each). A case that
+is an expected failure on seed 2 or 3 stays in ``make test``. The longer
+top-level acquisition cases keep their second seed in ``make test-slow`` for
+the same reason. ``tb_regs`` keeps a stream per case, and a seed other than 1
 moves every stream by 1,000 times the seed less one.
 
 A seed on which a test fails stays in the list as an expected failure with
@@ -173,9 +184,10 @@ point of the merged data: each arm of an ``if``, ``case`` or ``?:`` counts
 once. Code that no build elaborates (a generate branch of a parameter value
 that no test uses) has no points and does not count. The checkers under
 ``rtl/sva`` and the harness under ``dv/tests/hdl`` are not design files and
-are not counted. Mutant runs set ``DSC_COVERAGE=0``, because a coverage
-build embeds the path of every source file, which differs for every mutant
-copy, and ccache could not share its objects between mutants.
+are not counted. Mutant runs are built with coverage as well, so that they
+take the objects of the builds of ``make test`` from the compiler cache
+(see Mutants), and write their data under their own build folder.
+``DSC_COVERAGE=0`` builds without coverage.
 
 ``dv/coverage_exclusions.tsv`` lists the lines and files left out of the
 figure, each with its reason, and the table below repeats them.
@@ -423,6 +435,10 @@ Continuous integration
 coverage``, ``make formal`` and ``make mutants`` in that order, every step
 even after a failure, and fails if any step failed. ``make coverage`` reads
 the data of the ``make test`` of the same run, so the tests run once.
+Every step takes its parallelism from the cores the run may use
+(``nproc``), and the script prints the wall-clock and the CPU time of each
+step, so a run on a shared machine can be compared by its CPU time. The
+budget is 60 minutes on two cores (``taskset -c 0,1 .ci/run``).
 
 Mutants
 -------
@@ -439,10 +455,25 @@ has survived and needs a new test, or a waiver with its reason in
 raises ``BuildError``) is no kill and leaves the table, as does one whose
 line is gone. A run that passes the 30-minute limit is no kill either.
 
-A mutant whose test is in a ``test_top_*.py`` file (M09 to M11 and M44) needs a build
-of ``dsc_top`` of its own. Under ``ccache`` that build takes most of its
-objects from the build of ``make test``, which runs first in CI. Run that
-way, M09 took 69 s in all, build included. ``scripts/mutants.py run
+A mutant's test runs with the selection of ``make test``, so a test
+named without its parameters runs on the seeds and sizes of ``make test``
+only, and ``-x`` stops it at the first failing case. A test that is slow as
+a whole (``test_cpr_160`` of M47) selects nothing that way and then runs
+with every case.
+
+A mutant whose test is in a ``test_top_*.py`` file (M09 to M11 and M44)
+needs a build of ``dsc_top`` of its own. The mutant copy is built with the
+same options as ``make test``, coverage included, so under ``ccache`` the
+build takes from the build of ``make test``, which runs first in CI, every
+object whose generated C++ the fault leaves unchanged. A file that contains
+an assertion or a coverage point embeds the path of its source file, which
+differs in every mutant copy, so it is compiled again. This is about a
+tenth of the C++ of the ``dsc_top`` build at 16/256. The ``dsc_top``
+mutants run one after the other in one worker, and the unit mutants share
+the other workers. With the builds of ``make test`` in the cache, the unit
+mutants M01, M04, M07, M23, M24 and M25 took 144 of their 194 objects from
+it and were killed in 17 to 61 s each, two at a time on a machine under a
+load of about 28 on 8 cores. ``scripts/mutants.py run
 --scope unit`` or ``--scope top`` runs only one of the two kinds.
 
 The 30 mutants of the block are allocated across the units in
