@@ -488,7 +488,7 @@ Configuration (shadow, loaded at an epoch as above):
    * - 0x1A4
      - ``EQ_STEP``
      - RW sh
-     - 0x0403
+     - 0x0203
      - [4:0] ``MU_CMA``, [12:8] ``MU_DD``, step shifts
    * - 0x1A8
      - ``EQ_CMA_RADIUS``

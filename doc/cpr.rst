@@ -509,7 +509,7 @@ Registers
    * - 0x1D0
      - ``CPR_CTRL``
      - RW sh
-     - 0x103
+     - 0x203
      - [3:0] ``TRACK_SHIFT``, gain shift ``K`` of the slip track, 2 to 4;
        [7:4] ``GAIN_SHIFT``, shift ``S`` of the 16QAM gain loop, 0 holds
        the gain; [9:8] ``VV_WINDOW``, Viterbi-Viterbi window of 7 (0),

@@ -921,7 +921,7 @@ Equalizer configuration
    * - 0x1A4
      - ``EQ_STEP``
      - RW sh
-     - 0x0403
+     - 0x0203
      - [4:0] ``MU_CMA``, [12:8] ``MU_DD``
    * - 0x1A8
      - ``EQ_CMA_RADIUS``
@@ -955,7 +955,7 @@ Carrier path configuration
    * - 0x1C0
      - ``FOE_CTRL``
      - RW sh
-     - 0x4603
+     - 0x4903
      - [0] ``TRACK``, [1] ``PRELOAD``, [11:8] ``AVG``, [15:12] ``SMOOTH``
    * - 0x1C4
      - ``FOE_NCO``
@@ -965,7 +965,7 @@ Carrier path configuration
    * - 0x1D0
      - ``CPR_CTRL``
      - RW sh
-     - 0x103
+     - 0x203
      - [3:0] ``TRACK_SHIFT``, [7:4] ``GAIN_SHIFT``, [9:8] ``VV_WINDOW``:
        0 seven groups, 1 fifteen groups, 2 and 3 twenty-nine groups
    * - 0x1E0

@@ -319,24 +319,24 @@ Acquisition settings
 --------------------
 
 The sequencer leaves every field that it does not own to firmware, and some
-of those fields decide whether the lock criterion can be met. With 16QAM at
-the full size, firmware commits ``FOE_CTRL`` = 0x4903 (``AVG`` 9) together
-with the 16QAM fields of ``adapt.rst`` and ``demap.rst``. QPSK and the
-reduced size keep the reset ``FOE_CTRL``.
+of those fields decide whether the lock criterion can be met. Their reset
+values are chosen so that acquisition in either format needs nothing from
+firmware but the format, the CD value or the sweep, and the enable:
+``FOE_CTRL`` resets to 0x4903 (``AVG`` 9, ``SMOOTH`` 4, ``TRACK``),
+``EQ_STEP`` to 0x0203 (``MU_DD`` 2) and ``CPR_CTRL`` to 0x203 (the 29-group
+window of ``cpr.rst``).
 
-The reset window of 64 words gives the fourth-power estimator 1,024
-differences. With 16QAM each estimate then scatters by about ±200 MHz
-(``MON_FREQ``), and with ``SMOOTH`` 4 the NCO wanders by tens of megahertz
-within a few thousand words. The unwrapped phase of the carrier recovery
-leaves the slip track by more than an eighth of a turn as the offset moves,
-and X and Y count slips at the same words, 2 to 12 in every monitor window
-of ``CARRIER`` in the model with seed 1. Because a slip-free window is what
-the lock criterion asks for, ``CARRIER`` timed out. A distance taken from the
-track's slope at each group's own position counted as many slips, so the
-counts are not an artefact of the detector's single prediction per word. The
-512-word window narrows the frequency loop to a time constant of about 8,000
-words, which the NCO preload of ``COARSE`` and the 16,000 words of ``CMA``
-and ``DD`` accommodate.
+A 64-word frequency window gives the fourth-power estimator 1,024
+differences at the full size. With 16QAM each estimate then scatters by
+170 to 240 MHz rms, and with ``SMOOTH`` 4 the NCO wanders up to about
+100 MHz from the offset. The 512-word window of ``AVG`` 9 lowers the
+scatter to about 60 MHz and the NCO steps to a few megahertz, and narrows
+the frequency loop to a time constant of about 8,000 words, which the NCO
+preload of ``COARSE`` and the 16,000 words of ``CMA`` and ``DD``
+accommodate. With ``MU_DD`` 4 at the front-end gain of 1.0 the equalizer
+lost about 2 dB of SNR during ``DD`` under the rotating polarization of the
+reference channel, and ``MU_DD`` 2 holds it. The runs behind both values
+are in ``verification_seq.rst``.
 
 ``SEQ_LOCK.SLIPS`` keeps its reset value of 0. At the specified rate of one
 slip in 10^7 symbols a window of 163,840 symbols holds a slip with a

@@ -74,7 +74,7 @@ CMD_WRITE = 1
 CMD_SNAP = 2
 CMD_INIT = 4
 
-CFG_RESET = (0x1, 0x0403, 0x8000, 0x80, 0x0004_0400)
+CFG_RESET = (0x1, 0x0203, 0x8000, 0x80, 0x0004_0400)
 CFG_NAMES = ("EQ_CTRL", "EQ_STEP", "EQ_CMA_RADIUS", "EQ_DD_LEVEL", "EQ_SING")
 
 # ticks from the capture of the phase to the update of the bank

@@ -14,13 +14,13 @@ TRACK_W = 22
 GROUP = 4
 # groups each side of the Viterbi-Viterbi window for VV_WINDOW codes 0 to 3
 VV_HALVES = (3, 7, 14, 14)
-VV_WINDOW_RESET = 1
+VV_WINDOW_RESET = 2
 # a set value replaces the half-window of the field (width study only)
 WINDOW_HALF = None
 BPS_HALF = 4
 CORDIC_Z = 14
 CORDIC_ITERATIONS = 10
-CTRL_RESET = 0x103
+CTRL_RESET = 0x203
 DEMAP_CTRL_RESET = 0
 DEMAP_LEVEL_RESET = 0x40
 FORMAT_16QAM = 1

@@ -230,8 +230,8 @@ def test_window_field_lengths(P, codes):
 
 
 def test_window_reset_value():
-    assert cpr.CTRL_RESET >> 8 & 3 == cpr.VV_WINDOW_RESET == 1
-    assert cpr.vv_half(cpr.CTRL_RESET) == 7
+    assert cpr.CTRL_RESET >> 8 & 3 == cpr.VV_WINDOW_RESET == 2
+    assert cpr.vv_half(cpr.CTRL_RESET) == 14
 
 
 def test_reset_restarts_quadrant_and_track():

@@ -187,7 +187,7 @@
 `define DSC_EQ_CTRL_MASK          32'h0000_0007
 `define DSC_EQ_CTRL_RESET         32'h0000_0001
 `define DSC_EQ_STEP_MASK          32'h0000_1F1F
-`define DSC_EQ_STEP_RESET         32'h0000_0403
+`define DSC_EQ_STEP_RESET         32'h0000_0203
 `define DSC_EQ_CMA_RADIUS_MASK    32'h0000_FFFF
 `define DSC_EQ_CMA_RADIUS_RESET   32'h0000_8000
 `define DSC_EQ_DD_LEVEL_MASK      32'h0000_01FF
@@ -195,11 +195,11 @@
 `define DSC_EQ_SING_MASK          32'h00FF_FFFF
 `define DSC_EQ_SING_RESET         32'h0004_0400
 `define DSC_FOE_CTRL_MASK          32'h0000_FF03
-`define DSC_FOE_CTRL_RESET         32'h0000_4603
+`define DSC_FOE_CTRL_RESET         32'h0000_4903
 `define DSC_FOE_NCO_MASK           32'h000F_FFFF
 `define DSC_FOE_NCO_RESET          32'h0000_0000
 `define DSC_CPR_CTRL_MASK          32'h0000_03FF
-`define DSC_CPR_CTRL_RESET         32'h0000_0103
+`define DSC_CPR_CTRL_RESET         32'h0000_0203
 `define DSC_DEMAP_CTRL_MASK        32'h0000_0003
 `define DSC_DEMAP_CTRL_RESET       32'h0000_0000
 `define DSC_DEMAP_SCALE_MASK       32'h0FFF_0FFF
