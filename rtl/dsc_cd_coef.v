@@ -30,8 +30,6 @@ module dsc_cd_coef #(
   `include "dsc_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  `include "dsc_cd_sincos.vh"
-
   localparam CW = 12;
   localparam HALF = N / 16;
   localparam UNITS = ROW / 8;
@@ -195,8 +193,6 @@ module dsc_cd_coef #(
   reg [2:0] set_dl_reg[0:1];
   reg [31:0] set_beta_reg[0:1];
   reg [`DSC_EPOCH_W-1:0] set_epoch_reg[0:1];
-  reg [ROW*16-1:0] set_base_reg[0:1];
-  reg [ROW*16-1:0] set_slope_reg[0:1];
   reg next_set_reg;
   reg write_set_reg;
   reg [31:0] unit_beta_reg;
@@ -271,42 +267,6 @@ module dsc_cd_coef #(
     end
   endgenerate
 
-  // lane writes, lane k2 holds ascending index j = (k2 + N/16) mod ROW
-  genvar k;
-  genvar x;
-  generate
-    for (k = 0; k < ROW; k = k + 1) begin : g_lane
-      localparam J = (k + HALF) % ROW;
-      localparam UNIT = J / 8;
-      localparam STEP = (J % 8) / 2;
-
-      wire [31:0] base = unit_base_reg[UNIT*32+:32];
-      wire [31:0] slope = unit_slope_reg[UNIT*32+:32];
-      // sets keep the upper 16 bits of each phase term
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [31:0] lane_base;
-      wire [31:0] lane_slope;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      if (J % 2 == 0) begin : g_even
-        assign lane_base  = base;
-        assign lane_slope = slope;
-      end else begin : g_odd
-        assign lane_base  = base + (slope << 3) + (unit_beta_reg << 6);
-        assign lane_slope = slope + (unit_beta_reg << 4);
-      end
-
-      for (x = 0; x < 2; x = x + 1) begin : g_set
-        always @(posedge clk) begin
-          if (tick && stage_reg[STAGES-4+STEP] && write_set_reg == x) begin
-            set_base_reg[x][k*16+:16]  <= lane_base[31:16];
-            set_slope_reg[x][k*16+:16] <= lane_slope[31:16];
-          end
-        end
-      end
-    end
-  endgenerate
-
   // C0: set select and row offset
   wire                           sel = set_ready_reg[1] & (set_epoch_reg[1] == s_req_epoch);
   wire        [             2:0] sel_dl = set_dl_reg[sel];
@@ -334,7 +294,7 @@ module dsc_cd_coef #(
     end
   end
 
-  // C1: row term and cross term
+  // C1: row term
   // the row term keeps bits 31:16 of the phase
   /* verilator lint_off UNUSEDSIGNAL */
   wire [            37:0] row_product = set_beta_reg[c0_sel_reg] * c0_offset_square_reg;
@@ -345,7 +305,6 @@ module dsc_cd_coef #(
   reg  [`DSC_EPOCH_W-1:0] c1_epoch_reg;
   reg                     c1_sel_reg;
   reg  [            15:0] c1_row_term_reg;
-  reg  [      ROW*16-1:0] c1_cross_reg;
 
   always @(posedge clk) begin
     if (rst) c1_valid_reg <= 1'b0;
@@ -361,23 +320,10 @@ module dsc_cd_coef #(
     end
   end
 
-  generate
-    for (k = 0; k < ROW; k = k + 1) begin : g_cross
-      wire signed [15:0] slope16 = set_slope_reg[c0_sel_reg][k*16+:16];
-      wire signed [15:0] cross_term = slope16 * c0_offset_reg;
-
-      always @(posedge clk) begin
-        if (tick & c0_valid_reg) c1_cross_reg[k*16+:16] <= cross_term;
-      end
-    end
-  endgenerate
-
-  // C2: phase, rounded to 1/2048 turn, folded into the first octant
+  // C2: row and epoch
   reg                    c2_valid_reg;
   reg [             2:0] c2_row_reg;
   reg [`DSC_EPOCH_W-1:0] c2_epoch_reg;
-  reg [       ROW*9-1:0] c2_index_reg;
-  reg [       ROW*3-1:0] c2_octant_reg;
 
   always @(posedge clk) begin
     if (rst) c2_valid_reg <= 1'b0;
@@ -391,31 +337,10 @@ module dsc_cd_coef #(
     end
   end
 
-  generate
-    for (k = 0; k < ROW; k = k + 1) begin : g_phase
-      // bits 4:0 are the rounding to 1/2048 turn
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [15:0] theta = set_base_reg[c1_sel_reg][k*16+:16] + c1_cross_reg[k*16+:16]
-                        + c1_row_term_reg + 16'd16;
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire [2:0] octant = theta[15:13];
-      wire [7:0] fraction = theta[12:5];
-      wire [8:0] index = octant[0] ? 9'd256 - {1'b0, fraction} : {1'b0, fraction};
-
-      always @(posedge clk) begin
-        if (tick & c1_valid_reg) begin
-          c2_index_reg[k*9+:9]  <= index;
-          c2_octant_reg[k*3+:3] <= octant;
-        end
-      end
-    end
-  endgenerate
-
-  // C3: table, octant unfolding, h = cos - j sin
+  // C3: output sideband
   reg                    m_valid_reg;
   reg [             2:0] m_row_reg;
   reg [`DSC_EPOCH_W-1:0] m_epoch_reg;
-  reg [    2*ROW*CW-1:0] m_coef_reg;
 
   always @(posedge clk) begin
     if (rst) m_valid_reg <= 1'b0;
@@ -429,30 +354,53 @@ module dsc_cd_coef #(
     end
   end
 
+  // lanes, lane k holds ascending index j = (k + N/16) mod ROW
+  genvar k;
   generate
-    for (k = 0; k < ROW; k = k + 1) begin : g_table
-      wire [20:0] entry = dsc_cd_sincos(c2_index_reg[k*9+:9]);
-      wire [ 2:0] octant = c2_octant_reg[k*3+:3];
-      wire        swap = octant[0] ^ octant[1];
-      wire        negate_cos = octant[2] ^ octant[1];
-      wire        negate_sin = octant[2];
-      wire [11:0] cos_table = {1'b0, entry[20:10]};
-      wire [11:0] sin_table = {2'b00, entry[9:0]};
-      wire [11:0] cos_mag = swap ? sin_table : cos_table;
-      wire [11:0] sin_mag = swap ? cos_table : sin_table;
+    for (k = 0; k < ROW; k = k + 1) begin : g_lane
+      localparam J = (k + HALF) % ROW;
+      localparam UNIT = J / 8;
+      localparam STEP = (J % 8) / 2;
 
-      always @(posedge clk) begin
-        if (tick & c2_valid_reg) begin
-          m_coef_reg[2*k*CW+:CW]     <= negate_cos ? -cos_mag : cos_mag;
-          m_coef_reg[(2*k+1)*CW+:CW] <= negate_sin ? sin_mag : -sin_mag;
-        end
+      wire [31:0] base = unit_base_reg[UNIT*32+:32];
+      wire [31:0] slope = unit_slope_reg[UNIT*32+:32];
+      // sets keep the upper 16 bits of each phase term
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [31:0] lane_base;
+      wire [31:0] lane_slope;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      if (J % 2 == 0) begin : g_even
+        assign lane_base  = base;
+        assign lane_slope = slope;
+      end else begin : g_odd
+        assign lane_base  = base + (slope << 3) + (unit_beta_reg << 6);
+        assign lane_slope = slope + (unit_beta_reg << 4);
       end
+
+      dsc_cd_coef_lane #(
+          .CW(CW)
+      ) u_lane (
+          .clk          (clk),
+          .tick         (tick),
+          .s_write      (stage_reg[STAGES-4+STEP]),
+          .s_write_set  (write_set_reg),
+          .s_base       (lane_base[31:16]),
+          .s_slope      (lane_slope[31:16]),
+          .s_cross_valid(c0_valid_reg),
+          .s_cross_set  (c0_sel_reg),
+          .s_offset     (c0_offset_reg),
+          .s_phase_valid(c1_valid_reg),
+          .s_phase_set  (c1_sel_reg),
+          .s_row_term   (c1_row_term_reg),
+          .s_table_valid(c2_valid_reg),
+          .m_coef       (m_coef[2*k*CW+:2*CW])
+      );
     end
   endgenerate
 
   assign m_valid = m_valid_reg;
   assign m_row   = m_row_reg;
   assign m_epoch = m_epoch_reg;
-  assign m_coef  = m_coef_reg;
 
 endmodule

@@ -46,9 +46,6 @@ module dsc_tone #(
   localparam GROUPS = (PAIRS + 3) / 4;
   localparam A_W = 12;
   localparam PROD_W = 2 * A_W;
-  // the conjugate partner is widened by a bit, so -(-2048) stays exact
-  localparam B_W = A_W + 1;
-  localparam CMUL_W = A_W + B_W + 1;
   localparam PAIR_W = PROD_W + 2;
   localparam GROUP_W = PAIR_W + 2;
   localparam PARTS = 8;
@@ -319,37 +316,24 @@ module dsc_tone #(
     end
   end
 
-  // products: entry e pairs a lower bin (x or y) with a partner (x or y)
-  wire [LANES*4*3*CMUL_W-1:0] product_bus;
-  reg [LANES-1:0] mask_wide_b_reg;
-  reg [LANES-1:0] mask_narrow_b_reg;
+  // products, masks and lane pairs
+  wire [PAIRS*PARTS*PAIR_W-1:0] pair_wide;
+  wire [PAIRS*PARTS*PAIR_W-1:0] pair_narrow;
 
+  genvar q;
   generate
-    for (i = 0; i < LANES; i = i + 1) begin : g_product
-      for (e = 0; e < 4; e = e + 1) begin : g_entry
-        localparam LOW = (e < 2) ? 0 : 1;
-        localparam HIGH = (e % 2 == 0) ? 2 : 3;
-        wire signed [A_W-1:0] z_re = window_reg[(8*i+2*LOW)*A_W+:A_W];
-        wire signed [A_W-1:0] z_im = window_reg[(8*i+2*LOW+1)*A_W+:A_W];
-        wire signed [A_W-1:0] w_re = window_reg[(8*i+2*HIGH)*A_W+:A_W];
-        wire signed [A_W-1:0] w_im = window_reg[(8*i+2*HIGH+1)*A_W+:A_W];
-        wire signed [B_W-1:0] conj_re = {w_re[A_W-1], w_re};
-        wire signed [B_W-1:0] conj_im = -{w_im[A_W-1], w_im};
-        wire signed [  A_W:0] z_sum = {z_re[A_W-1], z_re} + {z_im[A_W-1], z_im};
-        wire signed [  B_W:0] conj_sum = {conj_re[B_W-1], conj_re} + {conj_im[B_W-1], conj_im};
-        wire signed [  B_W:0] conj_diff = {conj_im[B_W-1], conj_im} - {conj_re[B_W-1], conj_re};
-
-        dsc_cmul #(
-            .A_W(A_W),
-            .B_W(B_W)
-        ) u_cmul (
-            .clk      (clk),
-            .tick     (tick),
-            .s_a      ({z_sum, z_im, z_re}),
-            .s_b      ({conj_sum, conj_diff, conj_re}),
-            .m_product(product_bus[(i*4+e)*3*CMUL_W+:3*CMUL_W])
-        );
-      end
+    for (q = 0; q < PAIRS; q = q + 1) begin : g_pair
+      dsc_tone_pair #(
+          .A_W(A_W)
+      ) u_pair (
+          .clk          (clk),
+          .tick         (tick),
+          .s_window     (window_reg[2*q*8*A_W+:2*8*A_W]),
+          .s_mask_wide  (mask_wide_reg[2*q+:2]),
+          .s_mask_narrow(mask_narrow_reg[2*q+:2]),
+          .m_wide       (pair_wide[q*PARTS*PAIR_W+:PARTS*PAIR_W]),
+          .m_narrow     (pair_narrow[q*PARTS*PAIR_W+:PARTS*PAIR_W])
+      );
     end
   endgenerate
 
@@ -368,45 +352,8 @@ module dsc_tone #(
       stage_b_first_reg <= stage_a_first_reg;
       stage_b_last_reg  <= stage_a_last_reg;
       stage_b_epoch_reg <= stage_a_epoch_reg;
-      mask_wide_b_reg   <= mask_wide_reg;
-      mask_narrow_b_reg <= mask_narrow_reg;
     end
   end
-
-  // complex sums, masks and lane pairs
-  reg [PAIRS*PARTS*PAIR_W-1:0] pair_wide_reg;
-  reg [PAIRS*PARTS*PAIR_W-1:0] pair_narrow_reg;
-
-  genvar q;
-  generate
-    for (q = 0; q < PAIRS; q = q + 1) begin : g_pair
-      for (e = 0; e < PARTS; e = e + 1) begin : g_part
-        localparam IMAG = e % 2;
-        localparam ENTRY0 = (2 * q) * 4 + e / 2;
-        localparam ENTRY1 = (2 * q + 1) * 4 + e / 2;
-        // real part k1 - k3, imaginary part k1 + k2
-        wire signed [CMUL_W-1:0] k1_0 = product_bus[(3*ENTRY0)*CMUL_W+:CMUL_W];
-        wire signed [CMUL_W-1:0] k2_0 = product_bus[(3*ENTRY0+1)*CMUL_W+:CMUL_W];
-        wire signed [CMUL_W-1:0] k3_0 = product_bus[(3*ENTRY0+2)*CMUL_W+:CMUL_W];
-        wire signed [CMUL_W-1:0] k1_1 = product_bus[(3*ENTRY1)*CMUL_W+:CMUL_W];
-        wire signed [CMUL_W-1:0] k2_1 = product_bus[(3*ENTRY1+1)*CMUL_W+:CMUL_W];
-        wire signed [CMUL_W-1:0] k3_1 = product_bus[(3*ENTRY1+2)*CMUL_W+:CMUL_W];
-        wire signed [PAIR_W-1:0] v0 = (IMAG != 0) ? k1_0 + k2_0 : k1_0 - k3_0;
-        wire signed [PAIR_W-1:0] v1 = (IMAG != 0) ? k1_1 + k2_1 : k1_1 - k3_1;
-        wire signed [PAIR_W-1:0] v0_wide = mask_wide_b_reg[2*q] ? v0 : {PAIR_W{1'b0}};
-        wire signed [PAIR_W-1:0] v1_wide = mask_wide_b_reg[2*q+1] ? v1 : {PAIR_W{1'b0}};
-        wire signed [PAIR_W-1:0] v0_narrow = mask_narrow_b_reg[2*q] ? v0 : {PAIR_W{1'b0}};
-        wire signed [PAIR_W-1:0] v1_narrow = mask_narrow_b_reg[2*q+1] ? v1 : {PAIR_W{1'b0}};
-
-        always @(posedge clk) begin
-          if (tick) begin
-            pair_wide_reg[(q*PARTS+e)*PAIR_W+:PAIR_W]   <= v0_wide + v1_wide;
-            pair_narrow_reg[(q*PARTS+e)*PAIR_W+:PAIR_W] <= v0_narrow + v1_narrow;
-          end
-        end
-      end
-    end
-  endgenerate
 
   reg stage_c_valid_reg;
   reg stage_c_first_reg;
@@ -439,9 +386,9 @@ module dsc_tone #(
 
       for (q = 0; q < PAIRS; q = q + 1) begin : g_gather
         if (e < PARTS) begin : g_narrow
-          assign pairs[q*PAIR_W+:PAIR_W] = pair_narrow_reg[(q*PARTS+e)*PAIR_W+:PAIR_W];
+          assign pairs[q*PAIR_W+:PAIR_W] = pair_narrow[(q*PARTS+e)*PAIR_W+:PAIR_W];
         end else begin : g_wide
-          assign pairs[q*PAIR_W+:PAIR_W] = pair_wide_reg[(q*PARTS+e-PARTS)*PAIR_W+:PAIR_W];
+          assign pairs[q*PAIR_W+:PAIR_W] = pair_wide[(q*PARTS+e-PARTS)*PAIR_W+:PAIR_W];
         end
       end
 

@@ -1,0 +1,82 @@
+`include "dsc_defs.vh"
+
+module dsc_cd_coef_lane #(
+    parameter CW = 12
+) (
+    input                    clk,
+    input                    tick,
+    input                    s_write,
+    input                    s_write_set,
+    input         [    15:0] s_base,
+    input         [    15:0] s_slope,
+    input                    s_cross_valid,
+    input                    s_cross_set,
+    input  signed [     3:0] s_offset,
+    input                    s_phase_valid,
+    input                    s_phase_set,
+    input         [    15:0] s_row_term,
+    input                    s_table_valid,
+    output        [2*CW-1:0] m_coef
+);
+
+  `include "dsc_cd_sincos.vh"
+
+  // coefficient sets, upper 16 bits of each phase term
+  reg [15:0] set_base_reg [0:1];
+  reg [15:0] set_slope_reg[0:1];
+
+  always @(posedge clk) begin
+    if (tick & s_write) begin
+      set_base_reg[s_write_set]  <= s_base;
+      set_slope_reg[s_write_set] <= s_slope;
+    end
+  end
+
+  // C1: cross term
+  wire signed [15:0] slope16 = set_slope_reg[s_cross_set];
+  wire signed [15:0] cross_term = slope16 * s_offset;
+  reg         [15:0] cross_reg;
+
+  always @(posedge clk) begin
+    if (tick & s_cross_valid) cross_reg <= cross_term;
+  end
+
+  // C2: phase, rounded to 1/2048 turn, folded into the first octant
+  // bits 4:0 are the rounding to 1/2048 turn
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [15:0] theta = set_base_reg[s_phase_set] + cross_reg + s_row_term + 16'd16;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ 2:0] octant = theta[15:13];
+  wire [ 7:0] fraction = theta[12:5];
+  wire [ 8:0] index = octant[0] ? 9'd256 - {1'b0, fraction} : {1'b0, fraction};
+  reg  [ 8:0] index_reg;
+  reg  [ 2:0] octant_reg;
+
+  always @(posedge clk) begin
+    if (tick & s_phase_valid) begin
+      index_reg  <= index;
+      octant_reg <= octant;
+    end
+  end
+
+  // C3: table, octant unfolding, h = cos - j sin
+  wire [    20:0] entry = dsc_cd_sincos(index_reg);
+  wire            swap = octant_reg[0] ^ octant_reg[1];
+  wire            negate_cos = octant_reg[2] ^ octant_reg[1];
+  wire            negate_sin = octant_reg[2];
+  wire [    11:0] cos_table = {1'b0, entry[20:10]};
+  wire [    11:0] sin_table = {2'b00, entry[9:0]};
+  wire [    11:0] cos_mag = swap ? sin_table : cos_table;
+  wire [    11:0] sin_mag = swap ? cos_table : sin_table;
+  reg  [2*CW-1:0] coef_reg;
+
+  always @(posedge clk) begin
+    if (tick & s_table_valid) begin
+      coef_reg[0+:CW]  <= negate_cos ? -cos_mag : cos_mag;
+      coef_reg[CW+:CW] <= negate_sin ? sin_mag : -sin_mag;
+    end
+  end
+
+  assign m_coef = coef_reg;
+
+endmodule
