@@ -90,6 +90,13 @@ the last stage, so ``m_llr_data`` and ``m_llr_mode`` hold between LLR words.
 such a tick and cleared in every other cycle, so it is high for exactly one
 cycle per word.
 
+In reset the tag register is loaded in every cycle with ``FORMAT`` of the
+committed ``DEMAP_CTRL``, like the fields. After the hardware reset it
+therefore holds the reset value 0 (QPSK), and after the soft reset the
+committed format, which is the format of the first LLR word after the reset.
+The tag is known from the first reset cycle on and does not change at that
+word. ``m_llr_data`` has no reset and holds until the first LLR word.
+
 Fields
 ------
 
@@ -98,7 +105,7 @@ takes a word with ``valid`` and ``first`` whose epoch differs from its own, and
 continuously in reset. They travel with the word through the pipeline.
 ``dsc_top`` returns the output sideband (``m_demap_valid``, ``m_demap_first``,
 ``m_demap_epoch``, registered with the data) to ``dsc_ctrl`` as the load of
-the last unit.
+the last unit. The sideband registers are cleared in reset.
 
 Registers
 ---------
@@ -187,4 +194,7 @@ Assertions
 ``rtl/sva/dsc_demap_chk.sv`` checks that ``m_llr_valid`` is high only in the
 cycle after a tick and never two cycles in a row, that ``m_llr_data`` and
 ``m_llr_mode`` change only in a cycle after a tick that raises
-``m_llr_valid``, that no LLR is −16 and that LLRs 2 and 3 are zero in QPSK.
+``m_llr_valid`` or, for the tag, in reset, that no LLR is −16 and that LLRs 2
+and 3 are zero in QPSK. In the cycle after a reset cycle the tag must equal
+``FORMAT`` of that cycle and the sideband must be clear, and LLR words of
+epoch 0 after a reset must keep the tag that the reset loaded.

@@ -189,7 +189,8 @@ its frame alignment) must therefore resolve a rotation by a multiple of a
 quarter turn, which can change at a cycle slip.
 
 ``m_llr_mode`` and ``m_llr_data`` are valid only while ``m_llr_valid`` is
-asserted.
+asserted. ``m_llr_mode`` is also defined between LLR words, from the end of
+the first reset on (see Resets).
 
 Word time
 ---------
@@ -206,7 +207,7 @@ clock cycle per word that carries an LLR word or a step, in the cycle after the
 tick that produced it, and are low in every other cycle. The FEC decoder and
 the clock synthesizer can take a word or a step in every cycle in which the
 valid is high. ``m_llr_data`` and ``m_llr_mode`` hold their values until the
-next LLR word.
+next LLR word, except that a reset loads ``m_llr_mode``.
 
 Words, hops and blocks are counted from the first valid ADC word after the end
 of the last reset, which is word 0. Hop ``b`` is words 10b to 10b+9. Block
@@ -355,7 +356,13 @@ reset:
   taps, loop integrators, NCO, accumulators, quadrant count, counters) is
   reset, and history carried from word to word counts as zero until it is
   refilled with words that entered after the reset;
-- the commit tracker is cleared, so no commit is left in flight.
+- the commit tracker is cleared, so no commit is left in flight;
+- ``m_llr_mode`` is loaded, in every cycle in which the reset holds the
+  demapper, with ``DEMAP_CTRL.FORMAT`` of the committed set, the format with
+  which LLR word 0 after the reset will be demapped. After the hardware reset it is therefore 0 (QPSK, the reset
+  value), and after the soft reset it is the committed format, including a
+  pending commit that the soft reset copied. The tag does not change at LLR
+  word 0, and ``m_llr_data`` keeps its last value.
 
 During the soft reset a commit that is pending is copied into the committed
 set at once and ``STATUS.SRST_APPLIED`` is set. On release of either reset

@@ -115,15 +115,23 @@ module dsc_demap #(
   end
 
   always @(posedge clk) begin
-    if (tick) begin
+    if (rst) begin
+      first_reg <= {LATENCY{1'b0}};
+      for (s = 1; s <= LATENCY; s = s + 1) epoch_d_reg[s] <= 2'd0;
+    end else if (tick) begin
       first_reg <= {first_reg[LATENCY-1:1], s_cpr_first};
+      epoch_d_reg[1] <= s_cpr_epoch;
+      for (s = 2; s <= LATENCY; s = s + 1) epoch_d_reg[s] <= epoch_d_reg[s-1];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tick) begin
       format_d_reg <= {format_d_reg[LATENCY-2:1], format_word};
       diff_d_reg <= {diff_d_reg[2:1], diff_word};
-      epoch_d_reg[1] <= s_cpr_epoch;
       level_d_reg[1] <= level_word_in;
       scale_x_d_reg[1] <= scale_x_word;
       scale_y_d_reg[1] <= scale_y_word;
-      for (s = 2; s <= LATENCY; s = s + 1) epoch_d_reg[s] <= epoch_d_reg[s-1];
       for (s = 2; s <= 3; s = s + 1) level_d_reg[s] <= level_d_reg[s-1];
       for (s = 2; s <= 4; s = s + 1) begin
         scale_x_d_reg[s] <= scale_x_d_reg[s-1];
@@ -169,8 +177,11 @@ module dsc_demap #(
   reg [1:0] mode_reg;
   reg       llr_valid_reg;
 
+  // The tag takes the format of epoch 0 in reset, as the fields do, so it is
+  // known from reset on and does not change at the first word after it.
   always @(posedge clk) begin
-    if (tick && out_load) mode_reg <= {1'b0, format_d_reg[LATENCY-1]};
+    if (rst) mode_reg <= {1'b0, ctrl_word[0]};
+    else if (tick && out_load) mode_reg <= {1'b0, format_d_reg[LATENCY-1]};
   end
 
   always @(posedge clk) begin

@@ -13,7 +13,9 @@ module dsc_demap_chk #(
     input [1:0] m_llr_mode,
     input [P*4*5-1:0] m_llr_data,
     input m_demap_valid,
-    input m_demap_first
+    input m_demap_first,
+    input [1:0] m_demap_epoch,
+    input [31:0] cfg_demap_ctrl
 );
 
   // properties start after the first reset, because state before it is random
@@ -43,9 +45,27 @@ module dsc_demap_chk #(
   data_holds_between_words :
   assert property (@(posedge clk) disable iff (rst || !reset_seen) !m_llr_valid |-> $stable(
       m_llr_data
-  ) && $stable(
+  ));
+
+  // a reset loads the tag, so it holds only from the cycle after the reset
+  mode_holds_between_words :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !m_llr_valid && !$past(
+      rst
+  ) |-> $stable(
       m_llr_mode
   ));
+
+  mode_loaded_in_reset :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $past(
+      rst
+  ) |-> m_llr_mode == {1'b0, $past(
+      cfg_demap_ctrl[0]
+  )});
+
+  sideband_cleared_in_reset :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $past(
+      rst
+  ) |-> !m_demap_first && m_demap_epoch == 2'd0);
 
   no_minus_sixteen :
   assert property (@(posedge clk) disable iff (rst || !reset_seen) m_llr_valid |-> llr_in_range(
@@ -84,7 +104,21 @@ module dsc_demap_chk #(
     end
   end
 
-  wire mode_change = m_llr_valid && mode_seen_reg && m_llr_mode != mode_last_reg;
+  wire  mode_change = m_llr_valid && mode_seen_reg && m_llr_mode != mode_last_reg;
+
+  // words of epoch 0 after a reset carry the tag that the reset loaded
+  logic after_reset_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) after_reset_reg <= 1'b1;
+    else if (m_llr_valid && m_demap_epoch != 2'd0) after_reset_reg <= 1'b0;
+  end
+
+  reset_mode_kept_in_epoch_0 :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      m_llr_valid && after_reset_reg && m_demap_epoch == 2'd0 |-> $stable(
+      m_llr_mode
+  ));
 
   mode_changes_on_first_word :
   assert property (@(posedge clk) disable iff (rst || !reset_seen) mode_change |-> m_demap_first);
@@ -103,14 +137,16 @@ endmodule
 bind dsc_demap dsc_demap_chk #(
     .P(P)
 ) u_dsc_demap_chk (
-    .clk          (clk),
-    .rst          (rst),
-    .tick         (tick),
-    .m_llr_valid  (m_llr_valid),
-    .m_llr_mode   (m_llr_mode),
-    .m_llr_data   (m_llr_data),
-    .m_demap_valid(m_demap_valid),
-    .m_demap_first(m_demap_first)
+    .clk           (clk),
+    .rst           (rst),
+    .tick          (tick),
+    .m_llr_valid   (m_llr_valid),
+    .m_llr_mode    (m_llr_mode),
+    .m_llr_data    (m_llr_data),
+    .m_demap_valid (m_demap_valid),
+    .m_demap_first (m_demap_first),
+    .m_demap_epoch (m_demap_epoch),
+    .cfg_demap_ctrl(cfg_demap_ctrl)
 );
 
 `endif
