@@ -85,17 +85,22 @@ out as the part they repeat:
      - Laid out as
      - Left out of the layout
    * - ``dsc_frontend``
-     - ``dsc_fe_dc``, ``dsc_fe_stat``, ``dsc_fe_agc``, ``dsc_fe_window``
-       whole; ``dsc_fe_skew`` as 4 of the 16 samples of one lane,
-       ``dsc_fe_iq`` and ``dsc_fe_gain`` as 8 of the 16 samples of one
-       polarization
-     - register fields and lane wiring of ``dsc_frontend``
+     - ``dsc_fe_dc``, ``dsc_fe_agc``, ``dsc_fe_window`` whole;
+       ``dsc_fe_stat`` as one of its three sums of products
+       (``dsc_fe_dot``); ``dsc_fe_skew`` as 4 of the 16 samples of one
+       lane, ``dsc_fe_iq`` and ``dsc_fe_gain`` as 8 of the 16 samples of
+       one polarization
+     - register fields and lane wiring of ``dsc_frontend``, the sample
+       subset and output delay of ``dsc_fe_stat``
    * - ``dsc_cd``
-     - ``dsc_cd_framer``, ``dsc_cd_deframer`` and ``dsc_cd_coef`` whole;
-       ``dsc_fft`` and ``dsc_ifft`` as 16-point transforms (2 of 32 lanes);
-       ``dsc_cd_hmul`` as 8 of 32 lanes
+     - ``dsc_cd_framer`` and ``dsc_cd_deframer`` whole; ``dsc_fft`` and
+       ``dsc_ifft`` as 16-point transforms (2 of 32 lanes);
+       ``dsc_cd_hmul`` as 8 of 32 lanes; ``dsc_cd_coef`` as one of its 32
+       lanes (``dsc_cd_coef_lane``: coefficient sets, cross term, phase and
+       table)
      - the stages that a 256-point transform has beyond a 16-point one,
-       and the control of ``dsc_cd``
+       the control of ``dsc_cd``, and the seed pipeline, seed units and row
+       term of ``dsc_cd_coef``
    * - ``dsc_mimo``
      - ``dsc_mimo_fir`` with 4 of its 15 taps
      - the final sum over four partial sums (a 4-tap filter has one), the
@@ -119,15 +124,26 @@ out as the part they repeat:
    * - ``dsc_demap``
      - ``dsc_demap_sym`` as one of 16 symbols
      - symbol wiring
+   * - ``dsc_tone``
+     - ``dsc_tone_centroid`` whole; the products and lane-pair sums as one of
+       2 lane pairs (``dsc_tone_pair``)
+     - field preparation, window shifters, range masks, group, row and
+       block sums of ``dsc_tone``
    * - ``dsc_tick``, ``dsc_ctrl``, ``dsc_ctrl_seq``, ``dsc_timing``,
-       ``dsc_cd_est``, ``dsc_monitor``, ``dsc_tone``
+       ``dsc_cd_est``, ``dsc_monitor``
      - whole
      -
 
-``dsc_cd_coef`` is past 40,000 cells (70,854 in ``make synth`` at 16/256)
-and is still listed whole, because no slice has been chosen for it, and the
-size of ``dsc_tone`` at 16/256 has not been measured. Their runs may exceed
-the memory limit.
+Three units were past the limit whole and have no repeated part of their
+own, so the part they repeat is a submodule. ``dsc_fe_stat`` (51,477 cells
+at 16/256 in ``make synth``) sums the products ii, qq and iq of 16 samples in
+three identical trees, now three instances of ``dsc_fe_dot``.
+``dsc_cd_coef`` (70,854 cells) computes every lane of a coefficient row
+alike, now 32 instances of ``dsc_cd_coef_lane``. ``dsc_tone`` computes the
+products and masked sums of each pair of window lanes alike, now
+``dsc_tone_pair``. Its power centroid is under the limit and is laid out
+whole: the synthesis step of the flow, run alone with the config of
+``make pnr``, gave 36,539 cells at 16/256.
 
 The paths inside a slice are those of every copy. A register that drives
 every copy (a broadcast tap, level or phase) drives one copy in the slice,
@@ -138,13 +154,40 @@ on each side instead of a routed wire.
 Results
 -------
 
-Measured by ``make pnr`` in one batch on a shared machine, two runs at a
-time with two threads each. The slack columns are the worst setup and hold
-slack at each corner, including the 500 ps port delays, the DRC and antenna
-columns are counts after detailed routing, and the flow time is the wall
-time of the flow with the machine under a load of 20 to 45. Every run that
-finished met setup and hold at both corners with no DRC or antenna
-violation and no unrouted net.
+The runs were made by ``make pnr`` in three batches on a shared machine, each
+batch in its own copy of the tree, with the machine under a load of 20 to 45:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Batch
+     - Tree
+     - Runs at once
+     - Rows
+   * - 1
+     - ``3687f93`` (its first eleven runs started on ``66ae425`` and ``7ca9b5f``,
+       which have the same RTL, config and SDC apart from the flow's memory
+       check limit)
+     - two, two threads each
+     - the first 18 rows of the table as it was then
+   * - 2
+     - ``7efb9a2``
+     - two, two threads each
+     - the 20 rows that batch 1 did not complete, apart from the three units
+       past 40,000 cells
+   * - 3
+     - ``34ad531``
+     - one, two threads
+     - the slices of ``dsc_fe_stat``, ``dsc_cd_coef`` and ``dsc_tone``
+
+The slack columns are the worst setup and hold slack at each corner,
+including the 500 ps port delays, the DRC and antenna columns are counts
+after detailed routing, and the flow time is the wall time of the flow.
+Every run that finished met setup and hold at both corners with no DRC or
+antenna violation and no unrouted net.
+
+Batch 1
+~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -305,14 +348,179 @@ violation and no unrouted net.
      - 0
      - 7
      - 1.5
+   * - dsc_fe_agc
+     - whole
+     - 25911
+     - 2823
+     - 899.2
+     - 22.4
+     - 1500.8
+     - 9.4
+     - 0
+     - 0
+     - 0
+     - 37
+     - 5.9
+   * - dsc_demap_sym
+     - one of 16 symbols
+     - 8627
+     - 862
+     - 811.5
+     - 49.1
+     - 1466.0
+     - 30.3
+     - 0
+     - 0
+     - 0
+     - 13
+     - 2.4
+   * - dsc_fe_window
+     - whole
+     - 12812
+     - 1431
+     - 922.7
+     - 22.6
+     - 1507.0
+     - 8.5
+     - 0
+     - 0
+     - 0
+     - 23
+     - 3.5
 
-The runs of the other units of ``syn/pnr_units.tsv`` had not finished when
-this table was made: ``dsc_fe_stat`` and ``dsc_fe_agc`` were running, and the
-units after them in the table had not started. A first run of ``dsc_tick``
-was stopped because its row gave the tick tree two units instead of the
-twelve of ``dsc_top``, and the row of ``dsc_foe_est`` was corrected to the
-term count it has at 16/256 before its run. ``make pnr`` fails until every
-row has a complete run.
+Batch 2
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - scope
+     - cells
+     - area (um2)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - DRC
+     - antenna
+     - unrouted
+     - flow (min)
+     - peak memory (GB)
+   * - dsc_tick
+     - whole
+     - 5662
+     - 762
+     - 1274.3
+     - 0.0
+     - 1500.0
+     - 0.0
+     - 0
+     - 0
+     - 0
+     - 28
+     - 1.9
+
+Batch 3
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - scope
+     - cells
+     - area (um2)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - DRC
+     - antenna
+     - unrouted
+     - flow (min)
+     - peak memory (GB)
+   * - dsc_cd_coef_lane
+     - one of 32 lanes
+     - 1963
+     - 207
+     - 1040.6
+     - 18.7
+     - 1562.1
+     - 10.0
+     - 0
+     - 0
+     - 0
+     - 16
+     - 1.3
+
+The hold slack of 0.0 ps of ``dsc_tick`` at both corners, and its setup
+slack of 1,500 ps at ``BC``, belong to ports that are wired straight through
+the unit (``root_first`` to ``m_adc_first`` and ``root_epoch`` to
+``m_adc_epoch``). Such a wire is timed against the port delays alone, 0 ps
+minimum and 500 ps maximum on each side, so these figures say nothing about
+its registers.
+
+Changes since the runs
+~~~~~~~~~~~~~~~~~~~~~~
+
+The module files of each laid-out unit were compared between the tree of its
+batch and ``34ad531``. They differ for these units, which need a new run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Batch
+     - Change
+   * - ``dsc_ctrl_seq``
+     - 1
+     - ``dsc_ctrl_seq.v`` changed
+   * - ``dsc_foe_rotate``, ``dsc_cpr_bps_rot``
+     - 1
+     - ``dsc_cmul.v``, which both instantiate, was rewritten with a
+       four-product form beside the three-product form that they use.
+       Whether their netlists changed was not checked.
+   * - ``dsc_cpr_slip``
+     - 1
+     - the specification adds the feed-forward of the NCO frequency into the
+       slip track (``cpr.rst``, Slip detection), which the RTL of the run does
+       not have
+
+Runs missing
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Reason
+   * - ``dsc_fe_stat`` whole
+     - failed in batch 1, out of memory in detailed routing (9.8 GB at the
+       10 GB limit, 42 minutes, 52,473 cells placed); replaced by the slice
+       ``dsc_fe_dot``
+   * - ``dsc_cd_coef`` and ``dsc_tone`` whole
+     - not run; replaced by ``dsc_cd_coef_lane``, ``dsc_tone_pair`` and
+       ``dsc_tone_centroid``
+   * - ``dsc_tick``, ``dsc_cd_framer``, ``dsc_cpr_gain`` in batch 1
+     - stopped unfinished (the row of ``dsc_tick`` gave the tick tree two
+       units instead of twelve, the other two were running when the batch
+       was ended); run again in batch 2
+   * - ``dsc_foe_est``, ``dsc_cpr_gain`` (batch 2)
+     - running when this table was made; the placement of ``dsc_foe_est``
+       holds 49,693 cells, past 40,000, so its run may exceed the memory limit
+   * - ``dsc_adapt_sing``, ``dsc_adapt_err``, ``dsc_timing``, ``dsc_cd_est``,
+       ``dsc_cpr_vv``, ``dsc_fe_gain``, ``dsc_fe_iq``, ``dsc_fe_skew``,
+       ``dsc_adapt_grad``, ``dsc_mimo_fir``, ``dsc_cd_framer``,
+       ``dsc_cd_deframer``, ``dsc_fft``, ``dsc_ifft``, ``dsc_cd_hmul``,
+       ``dsc_ctrl``, ``dsc_monitor`` (batch 2)
+     - not started when this table was made
+   * - ``dsc_fe_dot`` (batch 3)
+     - running when this table was made
+   * - ``dsc_tone_pair``, ``dsc_tone_centroid`` (batch 3)
+     - not started when this table was made
+
+``make pnr`` fails until every row has a complete run.
 
 Gate level
 ----------
@@ -346,6 +554,12 @@ was raised (``Synthesis and timing``). The second run was stopped by the
 resident. The netlist of ``dsc_top`` at 16/256 therefore does not fit in
 12 GB in the flow's synthesis, even with the hierarchy kept.
 
+A synthesis of ``dsc_top`` one module at a time has not been tried, because
+the reset check that would use it cannot fit either. Icarus took 1.9 GB for
+the 134,746 cells of ``dsc_demap``, about 14 KB per cell. At that rate
+12 GB holds a netlist of about 800,000 cells, and the coarse trials of the
+phase search alone are 256 copies of 2,652 cells at 16/256.
+
 The units that drive the control outputs of ``dsc_top`` were synthesized on
 their own at their 16/256 parameters and checked with ``make gate-reset``
 (``GATE_TOP``, ``GATE_OUTPUTS`` and ``GATE_HIGH`` as in the table):
@@ -375,24 +589,20 @@ their own at their 16/256 parameters and checked with ``make gate-reset``
      - ``tick``, ``s_enable``
      - every output known
    * - ``dsc_demap``
-     - 134,698
-     - 12.0 min, 0.9 GB
+     - 134,746
+     - 18.9 min, 0.9 GB
      - ``m_llr_valid``, ``m_llr_mode``, ``m_demap_valid``,
-       ``m_demap_first``
+       ``m_demap_first``, ``m_demap_epoch``
      - ``tick``
-     - bit 0 of ``m_llr_mode`` and ``m_demap_first`` unknown in every cycle
+     - every output known
 
 Icarus took 3 to 5 s to build and 2 to 4 s to run the two smaller units, and
-22 s, 24 s and 1.9 GB for ``dsc_demap``. With a reset of one cycle instead of
+23 s, 20 s and 1.9 GB for ``dsc_demap``. With a reset of one cycle instead of
 16 the check fails on ``irq``, ``srst``, ``root_first`` and ``own_in_force``
-of ``dsc_ctrl``, which shows that it starts from unknown state.
-
-``m_llr_mode`` is a register that is loaded only when an LLR word leaves and
-has no reset, and ``m_demap_first`` is a sideband register without reset.
-The interface defines ``m_llr_mode`` only while ``m_llr_valid`` is asserted
-and has it hold until the next word, so the RTL follows the interface, but
-the port is unknown from reset until the first LLR word, and the release
-check fails on it.
+of ``dsc_ctrl``, which shows that it starts from unknown state. The netlist
+of ``dsc_demap`` before its mode tag and sideband were loaded in reset
+(134,698 cells) failed the same check, with bit 0 of ``m_llr_mode`` and
+``m_demap_first`` unknown in every cycle.
 
 Unit benches on a netlist did not complete. ``tb_demap`` on the
 ``dsc_demap`` netlist in Verilator was stopped after 39 minutes at 4.9 GB,
