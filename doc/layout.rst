@@ -145,6 +145,10 @@ products and masked sums of each pair of window lanes alike, now
 whole: the synthesis step of the flow, run alone with the config of
 ``make pnr``, gave 36,539 cells at 16/256.
 
+``dsc_foe_est`` is still listed whole, although the placement of its run in
+``make pnr`` holds 49,693 cells, past the limit. No slice has been chosen for
+it.
+
 The paths inside a slice are those of every copy. A register that drives
 every copy (a broadcast tap, level or phase) drives one copy in the slice,
 so its buffering at the full fan-out is not laid out. Paths between units,
@@ -506,14 +510,16 @@ Runs missing
      - stopped unfinished (the row of ``dsc_tick`` gave the tick tree two
        units instead of twelve, the other two were running when the batch
        was ended); run again in batch 2
-   * - ``dsc_foe_est``, ``dsc_cpr_gain`` (batch 2)
-     - running when this table was made; the placement of ``dsc_foe_est``
-       holds 49,693 cells, past 40,000, so its run may exceed the memory limit
-   * - ``dsc_adapt_sing``, ``dsc_adapt_err``, ``dsc_timing``, ``dsc_cd_est``,
-       ``dsc_cpr_vv``, ``dsc_fe_gain``, ``dsc_fe_iq``, ``dsc_fe_skew``,
-       ``dsc_adapt_grad``, ``dsc_mimo_fir``, ``dsc_cd_framer``,
-       ``dsc_cd_deframer``, ``dsc_fft``, ``dsc_ifft``, ``dsc_cd_hmul``,
-       ``dsc_ctrl``, ``dsc_monitor`` (batch 2)
+   * - ``dsc_foe_est`` (batch 2)
+     - failed: ``dsc_foe_est`` was terminated from outside the flow after 97
+       minutes, in global routing at 1.0 GB; its placement holds 49,693 cells,
+       past the 40,000 cells of a whole run, so it needs a slice
+   * - ``dsc_cpr_gain``, ``dsc_adapt_sing`` (batch 2)
+     - running when this table was made
+   * - ``dsc_adapt_err``, ``dsc_timing``, ``dsc_cd_est``, ``dsc_cpr_vv``,
+       ``dsc_fe_gain``, ``dsc_fe_iq``, ``dsc_fe_skew``, ``dsc_adapt_grad``,
+       ``dsc_mimo_fir``, ``dsc_cd_framer``, ``dsc_cd_deframer``, ``dsc_fft``,
+       ``dsc_ifft``, ``dsc_cd_hmul``, ``dsc_ctrl``, ``dsc_monitor`` (batch 2)
      - not started when this table was made
    * - ``dsc_fe_dot`` (batch 3)
      - running when this table was made
