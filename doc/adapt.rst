@@ -140,6 +140,24 @@ For each chosen position the unit keeps:
 - the two total phases ``phi_x[k_g]`` and ``phi_y[k_g]`` of the phase word
   that belongs to EQ word ``w``.
 
+Window samples
+~~~~~~~~~~~~~~
+
+The windows keep the upper ``DSC_WIN_W`` = 6 bits of each real and imaginary
+part of the 10-bit CD samples, and the gradient takes the middle of the
+interval that those bits leave. For every part ``s`` of ``win_x[j]`` and
+``win_y[j]`` the gradient uses
+
+.. code-block:: text
+
+   s_w = 16·(s >> 4) + 8
+
+so ``s_w`` is an odd multiple of 8 from −504 to 504. The middle has the
+mean error of rounding half up without an adder or a saturation, and its
+range is symmetric, so its conjugate fits the same width. The MIMO keeps
+all 10 bits. The width costs no measurable penalty in the closed loop (``width_study.rst``,
+Adaptation windows).
+
 Phase bus
 ---------
 
@@ -266,10 +284,9 @@ and ``win_y`` for XY and YY:
    gr = sum_g ( er·sr_in + ei·si_in )
    gi = sum_g ( ei·sr_in − er·si_in )
 
-where ``sr_in + j·si_in = win_q(f)[j]`` of position ``k_g``. Each term is at
-most 2^20 in magnitude and the sum fits 25 bits. The conjugate sample is one bit
-wider than the sample, because the conjugate of the most negative imaginary
-part does not fit the sample width.
+where ``sr_in`` and ``si_in`` are the window samples ``s_w`` (Window
+samples, above) of the real and imaginary part of ``win_q(f)[j]`` at position
+``k_g``. Each product is less than 2^20 in magnitude and the sum fits 25 bits.
 
 With ``mu`` the step shift of the word's error (``EQ_STEP.MU_CMA`` for CMA
 and the radius error, ``EQ_STEP.MU_DD`` for both DD-LMS errors), each part of each tap is updated as
@@ -383,12 +400,47 @@ delayed outputs, angle rounding and squares, table lookup and modulus error,
 products, decision signs and 16QAM levels with the rounded candidates and
 the clamped CMA error, error select with the 16QAM point, gradient products (60·G complex products in
 ``dsc_cmul``, three real products each), sums of two positions, the final sum with the rounding constant, and the shift
-with the saturating add into the bank. The rounding constant of the step
-shift is formed from the word's step one stage ahead of the final sum and
+with the saturating add into the bank.
+
+The conjugate of a window sample is ``8·(2·(qr + j·q̄i) + 1 + j)``, with
+``qr`` and ``qi`` the stored 6-bit parts and ``q̄i`` the bitwise complement
+of ``qi``, which equals ``−qi − 1``. The gradient products therefore multiply
+the 12-bit error by the 6-bit parts ``qr`` and ``q̄i``, and the part from
+``1 + j`` is 8 times the sum of ``er − ei`` (real) and ``er + ei``
+(imaginary) over the G positions of one output, the same for the 15 taps of
+a filter. That sum is formed once per output and added to the rounding
+constant of the step shift one stage ahead of the final sum. The result is
 registered once per filter, so that each copy drives only the 15 gradients
-of its filter. The input windows wait in a delay line of ``PH_DELAY + 12``
-words, which is the least the loop delay allows (``synthesis.rst``,
-Adaptation windows).
+of its filter, and the final sum adds it to the product sums scaled by 16.
+
+The input windows wait in a delay line of ``PH_DELAY + 12`` words, which is
+the least the loop delay allows (``synthesis.rst``, Adaptation windows). A
+word of the line holds 60·G·``DSC_WIN_W`` bits, 15 complex samples of both
+polarizations for each of the G positions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - G
+     - ``PH_DELAY``
+     - Depth (words)
+     - Window flip-flops
+   * - full size in ``dsc_top``
+     - 4
+     - 37
+     - 49
+     - 70,560
+   * - reduced size in ``dsc_top``
+     - 2
+     - 49
+     - 61
+     - 43,920
+   * - reduced size, module default ``PH_DELAY``
+     - 2
+     - 12
+     - 24
+     - 17,280
 
 Singularity check
 -----------------
