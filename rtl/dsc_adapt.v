@@ -46,14 +46,17 @@ module dsc_adapt #(
   localparam HIST = TAPS - 1;
   localparam EXT = P + HIST - 1;
   localparam CW = `DSC_CD_W;
+  localparam WW = `DSC_WIN_W;
+  localparam SHIFT = CW - WW;
   localparam YW = `DSC_EQ_W;
   localparam PW = `DSC_PH_W;
   localparam TW = `DSC_TAP_W;
   localparam BW = 24;
   localparam SUM_W = 27;
   localparam ROUND_W = 25;
+  localparam ERR_SUM_W = 12 + 1 + $clog2(G);
   localparam FILTERS = 4;
-  localparam WIN_BITS = 2 * TAPS * CW;
+  localparam WIN_BITS = 2 * TAPS * WW;
   localparam SLOT_BITS = 2 * WIN_BITS;
   localparam WIN_DEPTH = PH_DELAY + 12;
   localparam HOLDOFF = PH_DELAY + 17;
@@ -113,7 +116,9 @@ module dsc_adapt #(
   wire [2*EXT*CW-1:0] ext_x = {s_cd_x[2*(P-1)*CW-1:0], hist_x_reg};
   wire [2*EXT*CW-1:0] ext_y = {s_cd_y[2*(P-1)*CW-1:0], hist_y_reg};
 
-  // slot g holds the x window then the y window, element j is sample 2k - j
+  // Slot g holds the x window then the y window, element j is sample 2k - j.
+  // A window keeps the upper WW bits of each part, so the lower bits of the
+  // cd words and of the history go unread.
   reg [G*SLOT_BITS-1:0] win_select;
 
   always @* begin : win_select_loop
@@ -125,8 +130,11 @@ module dsc_adapt #(
       for (r = 0; r < S; r = r + 1) begin
         if (cd_rot_reg == r[ROT_W-1:0]) begin
           for (j = 0; j < TAPS; j = j + 1) begin
-            win_select[g*SLOT_BITS+2*j*CW+:2*CW] = ext_x[2*(2*(g*S+r)-j+HIST)*CW+:2*CW];
-            win_select[g*SLOT_BITS+WIN_BITS+2*j*CW+:2*CW] = ext_y[2*(2*(g*S+r)-j+HIST)*CW+:2*CW];
+            win_select[g*SLOT_BITS+2*j*WW+:WW] = ext_x[2*(2*(g*S+r)-j+HIST)*CW+SHIFT+:WW];
+            win_select[g*SLOT_BITS+(2*j+1)*WW+:WW] = ext_x[(2*(2*(g*S+r)-j+HIST)+1)*CW+SHIFT+:WW];
+            win_select[g*SLOT_BITS+WIN_BITS+2*j*WW+:WW] = ext_y[2*(2*(g*S+r)-j+HIST)*CW+SHIFT+:WW];
+            win_select[g*SLOT_BITS+WIN_BITS+(2*j+1)*WW+:WW] =
+                ext_y[(2*(2*(g*S+r)-j+HIST)+1)*CW+SHIFT+:WW];
           end
         end
       end
@@ -322,28 +330,70 @@ module dsc_adapt #(
     end
   endgenerate
 
+  // error sums of each output over the positions, for the midpoint part of the gradients
+  reg signed [ERR_SUM_W-1:0] err_diff_e6[0:1];
+  reg signed [ERR_SUM_W-1:0] err_sum_e6[0:1];
+
+  always @* begin : err_sum_loop
+    integer p;
+    integer g;
+    reg signed [ERR_SUM_W-1:0] err_re;
+    reg signed [ERR_SUM_W-1:0] err_im;
+    for (p = 0; p < 2; p = p + 1) begin
+      err_diff_e6[p] = 0;
+      err_sum_e6[p]  = 0;
+      for (g = 0; g < G; g = g + 1) begin
+        err_re = {{(ERR_SUM_W - 12) {err_e6[(2*g+p)*24+11]}}, err_e6[(2*g+p)*24+:12]};
+        err_im = {{(ERR_SUM_W - 12) {err_e6[(2*g+p)*24+23]}}, err_e6[(2*g+p)*24+12+:12]};
+        err_diff_e6[p] = err_diff_e6[p] + err_re - err_im;
+        err_sum_e6[p] = err_sum_e6[p] + err_re + err_im;
+      end
+    end
+  end
+
+  reg signed [ERR_SUM_W-1:0] err_diff_e7_reg[0:1];
+  reg signed [ERR_SUM_W-1:0] err_sum_e7_reg [0:1];
+
+  always @(posedge clk) begin
+    if (tick) begin
+      err_diff_e7_reg[0] <= err_diff_e6[0];
+      err_diff_e7_reg[1] <= err_diff_e6[1];
+      err_sum_e7_reg[0]  <= err_sum_e6[0];
+      err_sum_e7_reg[1]  <= err_sum_e6[1];
+    end
+  end
+
   // rounding constant of the step shift, formed one stage ahead of the last sum
   wire [4:0] mu_e7 = side_reg[6][6:2];
   wire [4:0] mu_e7_clamped = (mu_e7 > 5'd25) ? 5'd25 : mu_e7;
   wire [ROUND_W-1:0] round_e7 = (mu_e7_clamped == 5'd0) ? {ROUND_W{1'b0}} :
                                 ({{(ROUND_W - 1) {1'b0}}, 1'b1} << (mu_e7_clamped - 5'd1));
+  wire signed [SUM_W-1:0] round_ext_e7 = {{(SUM_W - ROUND_W) {1'b0}}, round_e7};
 
-  // One copy of the constant per filter bounds its fan-out to the 15 gradients
-  // of that filter. keep stops synthesis merging the copies.
-  wire [FILTERS*ROUND_W-1:0] round_e8;
+  // The offset of a filter is the rounding constant plus the midpoint part of
+  // its gradients. One copy per filter bounds its fan-out to the 15 gradients
+  // of that filter, and keep stops synthesis merging the copies.
+  wire [FILTERS*2*SUM_W-1:0] offset_e8;
 
   genvar fv;
 
   generate
-    for (fv = 0; fv < FILTERS; fv = fv + 1) begin : g_round
-      reg [ROUND_W-1:0] round_reg;
+    for (fv = 0; fv < FILTERS; fv = fv + 1) begin : g_offset
+      localparam OUT_POL = fv / 2;
+
+      wire signed [SUM_W-1:0] mid_re = {{(SUM_W - ERR_SUM_W) {err_diff_e7_reg[OUT_POL][ERR_SUM_W-1]}},
+                                        err_diff_e7_reg[OUT_POL]} <<< (SHIFT - 1);
+      wire signed [SUM_W-1:0] mid_im = {{(SUM_W - ERR_SUM_W) {err_sum_e7_reg[OUT_POL][ERR_SUM_W-1]}},
+                                        err_sum_e7_reg[OUT_POL]} <<< (SHIFT - 1);
+
+      reg [2*SUM_W-1:0] offset_reg;
 
       (* keep *)
       always @(posedge clk) begin
-        if (tick) round_reg <= round_e7;
+        if (tick) offset_reg <= {round_ext_e7 + mid_im, round_ext_e7 + mid_re};
       end
 
-      assign round_e8[fv*ROUND_W+:ROUND_W] = round_reg;
+      assign offset_e8[fv*2*SUM_W+:2*SUM_W] = offset_reg;
     end
   endgenerate
 
@@ -360,11 +410,11 @@ module dsc_adapt #(
       localparam IN_POL = F % 2;
 
       wire [  G*24-1:0] err_slots;
-      wire [G*2*CW-1:0] sample_slots;
+      wire [G*2*WW-1:0] sample_slots;
 
       for (gv = 0; gv < G; gv = gv + 1) begin : g_slot
         assign err_slots[gv*24+:24] = err_e6[(2*gv+OUT_POL)*24+:24];
-        assign sample_slots[gv*2*CW+:2*CW] = win_e6[gv*SLOT_BITS+IN_POL*WIN_BITS+2*J*CW+:2*CW];
+        assign sample_slots[gv*2*WW+:2*WW] = win_e6[gv*SLOT_BITS+IN_POL*WIN_BITS+2*J*WW+:2*WW];
       end
 
       dsc_adapt_grad #(
@@ -375,7 +425,7 @@ module dsc_adapt #(
           .tick    (tick),
           .s_err   (err_slots),
           .s_sample(sample_slots),
-          .s_round ({{(SUM_W - ROUND_W) {1'b0}}, round_e8[F*ROUND_W+:ROUND_W]}),
+          .s_offset(offset_e8[F*2*SUM_W+:2*SUM_W]),
           .m_grad  (grad[tv])
       );
     end

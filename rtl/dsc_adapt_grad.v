@@ -4,45 +4,46 @@ module dsc_adapt_grad #(
     parameter G = 4,
     parameter SUM_W = 27
 ) (
-    input                      clk,
-    input                      tick,
-    input  [         G*24-1:0] s_err,
-    input  [G*2*`DSC_CD_W-1:0] s_sample,
-    input  [        SUM_W-1:0] s_round,
-    output [      2*SUM_W-1:0] m_grad
+    input                       clk,
+    input                       tick,
+    input  [          G*24-1:0] s_err,
+    input  [G*2*`DSC_WIN_W-1:0] s_sample,
+    input  [       2*SUM_W-1:0] s_offset,
+    output [       2*SUM_W-1:0] m_grad
 );
 
   localparam EW = 12;
-  localparam SW = `DSC_CD_W;
-  // the conjugate of the most negative sample needs one more bit
-  localparam CW = SW + 1;
-  localparam PROD_W = EW + CW + 1;
+  localparam WW = `DSC_WIN_W;
+  localparam SHIFT = `DSC_CD_W - WW;
+  localparam PROD_W = EW + WW + 1;
   localparam GROUPS = (G + 1) / 2;
   localparam GROUP_W = PROD_W + 2;
 
-  // error times conjugate sample, operands pre-added for three products
+  // The conjugate of a window sample q with its midpoint is
+  // 2^(SHIFT-1)·(2·(qr + j·~qi) + 1 + j). The products take qr + j·~qi, and the
+  // constant part, the same for every tap of a filter, arrives in s_offset.
   reg signed [  EW-1:0] err_re   [0:G-1];
   reg signed [  EW-1:0] err_im   [0:G-1];
-  reg signed [  SW-1:0] smp_re   [0:G-1];
-  reg signed [  SW-1:0] smp_im   [0:G-1];
+  reg signed [  WW-1:0] conj_re  [0:G-1];
+  reg signed [  WW-1:0] conj_im  [0:G-1];
   reg signed [    EW:0] err_sum  [0:G-1];
-  reg signed [    CW:0] conj_diff[0:G-1];
-  reg signed [    CW:0] conj_sum [0:G-1];
+  reg signed [    WW:0] conj_diff[0:G-1];
+  reg signed [    WW:0] conj_sum [0:G-1];
   reg        [  3*EW:0] err_form [0:G-1];
-  reg        [3*CW+1:0] conj_form[0:G-1];
+  reg        [3*WW+1:0] conj_form[0:G-1];
 
   always @* begin : operand_loop
     integer g;
     for (g = 0; g < G; g = g + 1) begin
       err_re[g]    = s_err[g*24+:EW];
       err_im[g]    = s_err[g*24+EW+:EW];
-      smp_re[g]    = s_sample[2*g*SW+:SW];
-      smp_im[g]    = s_sample[(2*g+1)*SW+:SW];
+      conj_re[g]   = s_sample[2*g*WW+:WW];
+      conj_im[g]   = ~s_sample[(2*g+1)*WW+:WW];
       err_sum[g]   = {err_re[g][EW-1], err_re[g]} + {err_im[g][EW-1], err_im[g]};
-      conj_diff[g] = -{{2{smp_im[g][SW-1]}}, smp_im[g]} - {{2{smp_re[g][SW-1]}}, smp_re[g]};
-      conj_sum[g]  = {{2{smp_re[g][SW-1]}}, smp_re[g]} - {{2{smp_im[g][SW-1]}}, smp_im[g]};
+      conj_diff[g] = {conj_im[g][WW-1], conj_im[g]} - {conj_re[g][WW-1], conj_re[g]};
+      conj_sum[g]  = {conj_re[g][WW-1], conj_re[g]} + {conj_im[g][WW-1], conj_im[g]};
       err_form[g]  = {err_sum[g], err_im[g], err_re[g]};
-      conj_form[g] = {conj_sum[g], conj_diff[g], smp_re[g][SW-1], smp_re[g]};
+      conj_form[g] = {conj_sum[g], conj_diff[g], conj_re[g]};
     end
   end
 
@@ -53,7 +54,7 @@ module dsc_adapt_grad #(
     for (n = 0; n < G; n = n + 1) begin : g_symbol
       dsc_cmul #(
           .A_W(EW),
-          .B_W(CW)
+          .B_W(WW)
       ) u_cmul (
           .clk      (clk),
           .tick     (tick),
@@ -101,7 +102,7 @@ module dsc_adapt_grad #(
     end
   end
 
-  // total plus rounding constant
+  // total, scaled to the sample, plus the offset of the filter
   reg signed [SUM_W-1:0] sum_re_next;
   reg signed [SUM_W-1:0] sum_im_next;
   reg signed [SUM_W-1:0] sum_re_reg;
@@ -109,12 +110,16 @@ module dsc_adapt_grad #(
 
   always @* begin : total_loop
     integer g;
-    sum_re_next = s_round;
-    sum_im_next = s_round;
+    reg signed [SUM_W-1:0] group_re;
+    reg signed [SUM_W-1:0] group_im;
+    group_re = 0;
+    group_im = 0;
     for (g = 0; g < GROUPS; g = g + 1) begin
-      sum_re_next = sum_re_next + {{(SUM_W - GROUP_W) {group_re_reg[g][GROUP_W-1]}}, group_re_reg[g]};
-      sum_im_next = sum_im_next + {{(SUM_W - GROUP_W) {group_im_reg[g][GROUP_W-1]}}, group_im_reg[g]};
+      group_re = group_re + {{(SUM_W - GROUP_W) {group_re_reg[g][GROUP_W-1]}}, group_re_reg[g]};
+      group_im = group_im + {{(SUM_W - GROUP_W) {group_im_reg[g][GROUP_W-1]}}, group_im_reg[g]};
     end
+    sum_re_next = (group_re <<< SHIFT) + $signed(s_offset[SUM_W-1:0]);
+    sum_im_next = (group_im <<< SHIFT) + $signed(s_offset[2*SUM_W-1:SUM_W]);
   end
 
   always @(posedge clk) begin

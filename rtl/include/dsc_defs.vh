@@ -15,6 +15,11 @@
 `define DSC_EQ_W 10
 `endif
 
+// adaptation window samples, the upper bits of the cd bus
+`ifndef DSC_WIN_W
+`define DSC_WIN_W 6
+`endif
+
 // front-end skew taps, 1.0 = 2^(DSC_SKEW_COEF_W - 2)
 `define DSC_SKEW_TAPS 5
 `define DSC_SKEW_COEF_W 9
