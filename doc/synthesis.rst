@@ -104,7 +104,10 @@ the symbol input into the first square. The rows of
 (``make synth-dsc_fft``, ``make synth-dsc_ifft`` and
 ``make synth-dsc_fft_row_stage``) after the twiddles returned to four products,
 and ``dsc_fe_skew`` (``make synth-dsc_fe_skew``) after the skew filter went to
-five taps of 9 bits. The other rows were not run again.
+five taps of 9 bits. ``dsc_adapt_grad`` and ``dsc_adapt``
+(``make synth-dsc_adapt_grad``, ``make synth-dsc_adapt``) were run again
+after the adaptation windows went to 6 bits (Adaptation windows, below).
+The other rows were not run again.
 
 .. list-table::
    :header-rows: 1
@@ -309,14 +312,14 @@ five taps of 9 bits. The other rows were not run again.
      - 0.7
    * - ``dsc_adapt_grad``
      - one of 60 tap gradients
-     - 483.3
+     - 821.9
      - 0
-     - 15029
-     - 1573
-     - 10
+     - 9056
+     - 978
+     - 14
      - 60
-     - 94369
-     - 34
+     - 58698
+     - 64
      - 0.2
    * - ``dsc_adapt_err``
      - full
@@ -528,7 +531,10 @@ five taps of 9 bits. The other rows were not run again.
      - 169
      - 0.9
 
-The units above add up to 5.59 mm² at full size.
+The units above add up to 5.55 mm² at full size, and 5.60 mm² with the
+window line of ``dsc_adapt``, which is in none of the rows (0.048 mm²,
+estimated in Adaptation windows below). With the 10-bit windows the units
+added up to 5.59 mm² and the line took 0.079 mm².
 
 ``dsc_cpr_bps`` missed by 201 ps on 1,586 endpoints while one register of
 the 16QAM level fed the slicing of every trial, 1,025 loads without buffers
@@ -611,8 +617,10 @@ The row of ``dsc_adapt`` is the reduced size with the module's default
 ``PH_DELAY`` of 12, and its parts are counted in the rows above. The delay
 line of its input windows is in none of them. A word of the line holds, for
 each of the G chosen positions, 15 complex samples of each polarization at
-the CD width of 10 bits per part, which is 600·G bits, and the line is
-``PH_DELAY`` + 12 words deep.
+the window width ``DSC_WIN_W`` of 6 bits per part, which is 360·G bits, and
+the line is ``PH_DELAY`` + 12 words deep. Until the windows were narrowed
+(``adapt.rst``, Window samples) they held the CD width of 10 bits, 600·G
+bits per word.
 
 .. list-table::
    :header-rows: 1
@@ -621,54 +629,62 @@ the CD width of 10 bits per part, which is 600·G bits, and the line is
      - G
      - ``PH_DELAY``
      - Depth (words)
-     - Window flip-flops
+     - Window flip-flops, 10 bits
+     - Window flip-flops, 6 bits
    * - full size in ``dsc_top``
      - 4
      - 37
      - 49
      - 117,600
+     - 70,560
    * - reduced size in ``dsc_top``
      - 2
-     - 39
-     - 51
-     - 61,200
+     - 49
+     - 61
+     - 73,200
+     - 43,920
    * - reduced size, ``dsc_adapt`` row above
      - 2
      - 12
      - 24
      - 28,800
+     - 17,280
 
-Yosys confirms the full-size figure. Read at P = 160 and ``PH_DELAY`` = 37
-by ``syn/flops.tcl`` (``DSC_UNIT=dsc_adapt DSC_PARAMS="P=160 PH_DELAY=37"
-yosys -c syn/flops.tcl``), the unit holds 157,583 memory bits and 29,550
-bits of other flip-flops after ``proc``. The window line is the largest
-memory, 49 words of 2,400 bits, and 18,432 of the memory bits are the
-quarter-wave sine tables of the eight error units, which are logic. The unit
-therefore holds 168,701 flip-flops before optimization, 70 % of them in the
-window line.
+Yosys confirms the figures of both ``dsc_top`` builds. Read at P = 160 and
+``PH_DELAY`` = 37 by ``syn/flops.tcl`` (``DSC_UNIT=dsc_adapt
+DSC_PARAMS="P=160 PH_DELAY=37" yosys -c syn/flops.tcl``), the unit holds
+109,303 memory bits and 26,166 bits of other flip-flops after ``proc``.
+``memory_collect`` after the script shows the window line as the largest
+memory, 49 words of 1,440 bits, and 18,432 of the memory bits are the
+quarter-wave sine tables of the eight error units, which are logic. The
+unit therefore holds 117,037 flip-flops before optimization, 60 % of them in
+the window line, against 168,701 and 70 % with the 10-bit windows. At P = 16
+and ``PH_DELAY`` = 49 the same count gives 69,592 memory bits (9,216 of
+them in four sine tables) and 15,993 other bits, and the window line is a
+memory of 61 words of 720 bits, 43,920 of 76,369 flip-flops.
 
-The window line was kept as it is, so the count is 117,600 before and after.
-The windows are stored at the width the gradient multiplies, and every bit
-of a sample enters the exact gradient sum, so a narrower sample changes the
-update. The depth is the least that the loop delay allows. The update of
+The depth is the least that the loop delay allows. The update of
 tick ``n`` uses the CD word of tick ``n − PH_DELAY − 15`` and forms its
 products three ticks before the bank, so the window of that word is held
 ``PH_DELAY`` + 12 ticks. Holding it for fewer ticks with the same loop delay
 needs one more stage after the products for every tick saved, and such a
 stage holds the 60 gradients (3,240 bits at full size) or a step of the bank
-(2,880 bits), more than the 2,400 bits of window it saves.
+(2,880 bits), more than the 1,440 bits of window it saves. Holding the bank
+k ticks ahead and delaying the tap bus by k ticks instead costs 1,440 bits
+of tap bus per tick, as much as it saves. A two-port RAM of 49 words of
+1,440 bits behind a wrapper would replace the flip-flops, but the design has
+no RAM and the flow maps none.
 
-The line shrinks only if the arithmetic or the specified timing changes:
-
-- Samples of 8 bits per part would hold 94,080 bits at full size, 23,520
-  fewer. The gradient then differs from the model, and the cost has not
-  been measured.
-- Holding the bank k ticks ahead of today and delaying the tap bus by k
-  ticks instead keeps the words of the datapath, and saves 2,400 − 1,440 =
-  960 bits per tick. It moves the tap commands, the snapshot and the status
-  of ``adapt.rst`` by k ticks against the words.
-- A two-port RAM of 49 words of 2,400 bits behind a wrapper would replace the
-  flip-flops. The design has no RAM, and the flow maps none.
+The window line at full size is estimated at 0.048 mm². An enabled
+register line of the same form, four words of 1,440 bits shifted on the
+tick, synthesized alone with the same config and flow, takes 3,892 µm², or
+0.676 µm² per bit: the ``DFFHQx4`` flip-flop of 0.3645 µm², three NAND2
+gates of its enable and a share of the buffers of the tick. The 70,560 bits
+of the line at that figure take 47,700 µm². The 117,600 bits of the 10-bit
+windows took 0.079 mm² by the same estimate. The other registers of the
+unit's own level (the tap bank, the snapshot, the tap bus and the EQ line of
+``PH_DELAY`` words) hold about 17,000 bits at full size and are not in the
+total either.
 
 Rounding constant of the gradient sums
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -685,7 +701,7 @@ not been synthesized again since.
 Area
 ----
 
-The 160 MIMO filters take 1.39 of the 5.59 mm² measured, and the two-stage
+The 160 MIMO filters take 1.39 of the 5.55 mm² measured, and the two-stage
 phase search takes 1.07 mm² (20 slices of 8 symbols, 53,532 µm² each), about
 nine times the Viterbi-Viterbi estimators. With 12-bit taps
 they took 1.58 mm², 80% of it in their 30 complex multiplies each (263 µm² per

@@ -514,7 +514,8 @@ search.
      - yes
    * - adaptation
      - 0.05
-     - 0.00 (bank, error and gradient words, closed loop)
+     - 0.00 (bank, error and gradient words, closed loop); 0.00 for the
+       6-bit windows against 10 bits (within ±0.02 of noise)
      - yes
    * - FOE and NCO
      - 0.05
@@ -841,6 +842,71 @@ carrier path.
      - 10
      - 7: 0.067, 8: −0.039, 9: −0.012 (measured with 10-bit taps)
 
+Adaptation windows
+~~~~~~~~~~~~~~~~~~
+
+The input windows of ``dsc_adapt`` feed only the gradient, so their samples
+can be narrower than the CD bus that the MIMO filters. A window of W bits
+keeps the upper W bits of each 10-bit part and the gradient takes the middle
+of the interval below them, ``2^(10−W)·(s >> (10−W)) + 2^(9−W)``, which is the
+shipped form of ``adapt.rst`` at W = 6. Two other forms were run at W = 8:
+the floor ``4·(s >> 2)`` and rounding half up with saturation at 127. The
+loop is that of the Closed loop method with 10-bit MIMO taps, and each
+penalty is the rise of the threshold Es/N0 over the same loop with 10-bit
+windows on the same seed, so it shares every noise sample with it. These
+runs were made with the window width as a parameter of the adaptation model
+in a study build. The model of the repository has the shipped width only,
+so ``make width-study`` does not repeat them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Float chain (dB)
+     - 10-bit windows (dB)
+     - Penalty (dB) at the window widths run
+   * - QPSK, seed 1
+     - 7.247
+     - 7.393
+     - 3: 0.009, 4: 0.008, 5: 0.000, 6: −0.001, 7: −0.002, 8: 0.005,
+       9: 0.008; at 8 bits floor 0.004, half up −0.001
+   * - QPSK, seed 2
+     - 7.267
+     - 7.390
+     - 4: −0.002, 6: −0.001, 7: −0.007, 8: −0.016
+   * - QPSK, seed 3
+     - 7.238
+     - 7.385
+     - 4: −0.013, 6: −0.021, 7: −0.013, 8: −0.017
+   * - 16QAM, seed 1
+     - 13.942
+     - 14.216
+     - 3: −0.015, 4: 0.006, 5: 0.016, 6: 0.007, 7: 0.005, 8: 0.015,
+       9: 0.009; at 8 bits floor 0.008, half up 0.014
+   * - 16QAM, seed 2
+     - 13.951
+     - 14.311
+     - 4: −0.005, 6: −0.003, 7: 0.001, 8: −0.001
+   * - 16QAM, seed 3
+     - 13.888
+     - 14.185
+     - 4: 0.006, 6: 0.013, 8: −0.005
+
+No run slipped. Every width from 3 to 9 bits lies within ±0.021 dB of the
+10-bit windows, and the spread does not grow as the width falls, so it is
+the noise of the comparison and not a cost of the width. The gradient sums
+many products of the error with the samples, and the quantization error of
+a sample is nearly independent of the error, so it adds noise to the
+gradient 29 dB below the signal at 6 bits and an RMS of 128 per component,
+and moves its mean by nothing measurable. The window width is therefore
+set by the range of input levels rather than by the penalty at the design
+level. Six bits keep three bits above the narrowest width run, so an input
+up to 18 dB below the AGC target of 128 sees its windows no coarser than
+3-bit windows see the design level. The share of the adaptation, 0.05 dB, is
+held with every other adaptation word at its shipped width. The loop starts
+from preloaded taps, so these runs measure tracking and not the CMA start-up
+from reset.
+
 Frequency estimator
 ~~~~~~~~~~~~~~~~~~~
 
@@ -1025,11 +1091,21 @@ symbols takes 53,532 µm² (509,147 cells) instead of 58,846 µm², with a
 worst slack of 362.6 ps at the slow corner, so the phase search at full
 size takes 1.07 mm² instead of 1.18 mm².
 
+The adaptation windows are trimmed from ten to six bits per part
+(``DSC_WIN_W``, Adaptation windows above), which costs nothing measurable in
+either format. The window line at full size shrinks from 117,600 to 70,560
+flip-flops, and each of the 720 gradient products of ``dsc_adapt_grad``
+from 12 by 11 to 12 by 6 bits. Synthesized alone by
+``make synth-dsc_adapt_grad``, one tap gradient takes 978 µm² (9,056 cells,
+worst slack 821.9 ps at the slow corner) instead of 1,572 µm² (15,017 cells,
+483.3 ps), so the 60 gradients at full size take 0.059 mm² instead of
+0.094 mm².
+
 These trims are measured but not taken, because each changes a unit's
 arithmetic beyond its width definitions:
 
 - an adaptation error of 8 bits (0.004 dB in QPSK), which narrows the 720
-  gradient products of ``dsc_adapt_grad`` from 12 by 11 to 8 by 11 bits;
+  gradient products of ``dsc_adapt_grad`` from 12 by 6 to 8 by 6 bits;
 - a gradient sum of 18 bits and a bank of 20 bits (0.01 dB or less);
 - a phase bus of 8 bits, exact, which saves wires only;
 - a BPS distance clamp of 127 (no measurable cost);
