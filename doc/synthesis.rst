@@ -455,15 +455,15 @@ The other rows were not run again.
      - 0.2
    * - ``dsc_adapt``
      - reduced size, parts counted in the rows above
-     - 197.4
+     - 169.1
      - 0
-     - 698559
-     - 79976
-     - 23
+     - 504047
+     - 58569
+     - 25
      - 0
      - 0
-     - 3943
-     - 4.2
+     - 4798
+     - 2.7
    * - ``dsc_cpr_bps``
      - 8 of 80 symbols of one polarization
      - 362.6
@@ -694,9 +694,18 @@ the sideband through the decode of the rounding constant and one unbuffered
 gate into the final sums of all 60 gradients. The constant is now decoded
 one stage earlier and registered once per filter, four copies of 25 bits
 under a keep attribute, so each copy drives the sums of 15 gradients from a
-register. The words of the unit are unchanged. The ``dsc_adapt`` row above
-was measured before this change and before the start taps, and the unit has
-not been synthesized again since.
+register. The words of the unit are unchanged. Before this change and
+before the start taps the ``dsc_adapt`` row was 79,976 µm² (698,559 cells)
+with 197.4 ps of slack.
+
+The row now holds the unit with the 6-bit windows (``make synth-dsc_adapt``),
+with 169.1 ps of slack. Its worst path starts at an error register of one
+error unit and runs through the pre-added error ``er + ei`` of the gradient
+products, which synthesis shares between the gradients of that output, so
+one unbuffered gate drives 180 loads with a slew of 1.3 ns before the first
+product. Buffering in placement removes that slew. The unit was not
+synthesized with the 10-bit windows after the start taps, so the change of
+its own area is not measured here.
 
 Area
 ----
