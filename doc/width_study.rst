@@ -904,8 +904,11 @@ level. Six bits keep three bits above the narrowest width run, so an input
 up to 18 dB below the AGC target of 128 sees its windows no coarser than
 3-bit windows see the design level. The share of the adaptation, 0.05 dB, is
 held with every other adaptation word at its shipped width. The loop starts
-from preloaded taps, so these runs measure tracking and not the CMA start-up
-from reset.
+from preloaded taps, so these runs measure tracking. From reset, the
+acquisition model at 16/256 with the same study build
+(``scripts/targets_acq.py --seed 1``) locks QPSK and 16QAM with the CD
+provisioned at cycle 18,688 with 6-bit and with 10-bit windows, and enters
+every state of the sequencer at the same cycle. The full size was not run.
 
 Frequency estimator
 ~~~~~~~~~~~~~~~~~~~
