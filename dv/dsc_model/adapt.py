@@ -53,6 +53,7 @@ BANK_ONE = 1 << 22
 TAP_W = 12
 TAP_SHIFT = BANK_W - TAP_W
 CD_W = 10
+WINDOW_W = 6
 EQ_W = 10
 PH_W = 12
 ERROR_W = 12
@@ -97,6 +98,15 @@ def sincos_table():
 
 
 COS, SIN = sincos_table()
+
+
+def window_samples(value, window_w=WINDOW_W):
+    """The middle of the interval that the upper window_w bits of a CD sample leave, or the whole sample from CD_W bits on."""
+    value = fixed.as_int(value)
+    if window_w >= CD_W:
+        return value
+    drop = CD_W - window_w
+    return ((value >> drop) << drop) + (1 << (drop - 1))
 
 
 def clamp(value, low, high):
@@ -317,8 +327,9 @@ class Widths:
     A bank of ``bank_w`` bits and a tap word of ``tap_w`` bits keep two
     integer bits. ``error_w`` moves the LSB of the error, ``gradient_w`` keeps
     the upper bits of the gradient sum (all of them when None), ``groups`` is
-    G (``positions_per_word`` when None) and ``ph_w`` the phase bus, rounded
-    half up to that many bits. The step shift is corrected so that a setting
+    G (``positions_per_word`` when None), ``ph_w`` the phase bus, rounded
+    half up to that many bits, and ``window_w`` the bits kept of each window
+    sample (``window_samples``). The step shift is corrected so that a setting
     of ``mu`` gives the same step at every width.
     """
 
@@ -329,6 +340,7 @@ class Widths:
     rounding: str = fixed.ROUND_HALF_UP
     groups: int = None
     ph_w: int = PH_W
+    window_w: int = WINDOW_W
 
     @property
     def gradient_full(self):
@@ -463,14 +475,14 @@ class AdaptModel:
     def gradient(self, word):
         """Gradient (real, imaginary) of every tap, shape (4, 15)."""
         errors = self._errors(word)
+        w = self.widths
         g_re = np.zeros((FILTERS, NUM_TAPS), dtype=np.int64)
         g_im = np.zeros((FILTERS, NUM_TAPS), dtype=np.int64)
         for f in range(FILTERS):
             er, ei = errors[FILTER_OUTPUT[f]]
-            s_re, s_im = word.windows[FILTER_INPUT[f]]
+            s_re, s_im = (window_samples(part, w.window_w) for part in word.windows[FILTER_INPUT[f]])
             g_re[f] = (er[:, None] * s_re + ei[:, None] * s_im).sum(axis=0)
             g_im[f] = (ei[:, None] * s_re - er[:, None] * s_im).sum(axis=0)
-        w = self.widths
         if w.gradient_w is not None and w.gradient_w < w.gradient_full:
             drop = w.gradient_full - w.gradient_w
             g_re, g_im = g_re >> drop, g_im >> drop

@@ -83,8 +83,8 @@ class LoopWidths:
 
     ``tap_w`` is the tap word that the MIMO multiplies. Up to the 12-bit tap
     bus it takes the upper bits of the bus, and a wider word widens the bus.
-    ``bank_w``, ``error_w``, ``gradient_w``, ``rounding``, ``groups`` and
-    ``ph_w`` are those of ``adapt.Widths``, ``nco_w``, ``foe_est_w`` and ``foe_taps`` those of
+    ``bank_w``, ``error_w``, ``gradient_w``, ``rounding``, ``groups``,
+    ``ph_w`` and ``window_w`` are those of ``adapt.Widths``, ``nco_w``, ``foe_est_w`` and ``foe_taps`` those of
     ``foe.FoeModel`` and ``demap_in_w`` the symbol input of the demapper.
     """
 
@@ -95,6 +95,7 @@ class LoopWidths:
     rounding: str = adapt_unit.SHIPPED.rounding
     groups: int = None
     ph_w: int = adapt_unit.PH_W
+    window_w: int = adapt_unit.WINDOW_W
     nco_w: int = foe_unit.PHASE_W
     foe_est_w: int = foe_unit.ESTIMATOR_W
     foe_taps: int = None
@@ -114,6 +115,7 @@ class LoopWidths:
             rounding=self.rounding,
             groups=self.groups,
             ph_w=self.ph_w,
+            window_w=self.window_w,
         )
 
 

@@ -122,6 +122,34 @@ def test_adapt_dd16_error_range():
         assert ei.min() >= -726 and ei.max() <= 726
 
 
+def window_middle(part):
+    """16·floor(s/16) + 8 in floating point."""
+    return (16.0 * np.floor(np.asarray(part) / 16.0) + 8.0).astype(np.int64)
+
+
+def test_adapt_window_samples_are_interval_middles():
+    codes = np.arange(-512, 512)
+    kept = adapt.window_samples(codes)
+    assert np.array_equal(kept, window_middle(codes))
+    for code, value in zip(codes, kept):
+        upper = code // 16
+        assert upper * 16 <= code < (upper + 1) * 16
+        assert value == (upper * 16 + (upper + 1) * 16) / 2
+    assert kept.min() == -504 and kept.max() == 504
+    assert np.all(np.abs(kept) % 16 == 8)
+    assert len(set(kept.tolist())) == 64
+    assert np.array_equal(adapt.window_samples(codes, 10), codes)
+    assert 2048 * int(np.abs(kept).max()) < 1 << 20
+
+    # the conjugate as the unit forms it from the stored 6-bit parts
+    stored = np.arange(-32, 32)
+    qr, qi = np.meshgrid(stored, stored)
+    middle = (16 * qr + 8) + 1j * (16 * qi + 8)
+    unit = 8 * (2 * (qr + 1j * ~qi) + 1 + 1j)
+    assert np.array_equal(unit, np.conj(middle))
+    assert np.all((~qi >= -32) & (~qi <= 31))
+
+
 def test_adapt_gradient_is_error_times_conjugate_input():
     rng = np.random.default_rng(5)
     model = adapt.AdaptModel(P)
@@ -135,7 +163,7 @@ def test_adapt_gradient_is_error_times_conjugate_input():
     ey = adapt.cma_error(*entry.out_y, model.fields.radius)
     for f, (out, src) in enumerate(((ex, 0), (ex, 1), (ey, 0), (ey, 1))):
         e = out[0] + 1j * out[1]
-        s = windows[src][0] + 1j * windows[src][1]
+        s = window_middle(windows[src][0]) + 1j * window_middle(windows[src][1])
         expected = (e[:, None] * np.conj(s)).sum(axis=0)
         assert np.array_equal(g_re[f], expected.real.astype(np.int64))
         assert np.array_equal(g_im[f], expected.imag.astype(np.int64))

@@ -231,6 +231,7 @@ def test_phase_bus_of_eight_bits_is_exact(tiny_loop):
         {"groups": 4},
         {"nco_w": 12},
         {"demap_in_w": 8},
+        {"window_w": 10},
     ],
 )
 def test_loop_width_reaches_output(tiny_loop, changes):
