@@ -30,7 +30,8 @@ Reference models
      - ``AdaptModel``: the bank of 60 taps at 24 bits and its broadcast
        copy, the chosen positions and their input windows with 14 samples
        of history, the CMA, RDE and DD errors with the 256-entry table
-       computed from its formula, the exact gradient sums, the rounded step and the
+       computed from its formula, the exact gradient sums over the middles
+       of the 6-bit window samples, the rounded step and the
        saturating add, the delays from the CD, EQ and phase words to the
        update, the check counter, the metric of the bank six ticks old, the
        re-seed with its discard window and CMA forcing, the tap commands and
@@ -426,9 +427,15 @@ formulas, without simulation.
    * - ``test_adapt_rde_target_is_nearest_radius``
      - the RDE error equals the CMA form with the ring whose square is
        nearest to ``p``, for six levels, and a symbol on a ring has no error
+   * - ``test_adapt_window_samples_are_interval_middles``
+     - over all 1,024 codes the window sample equals ``16·⌊s/16⌋ + 8``
+       computed in floating point, the middle of its 16-code interval, 64
+       odd multiples of 8 from −504 to 504, and the conjugate formed from
+       the stored 6-bit parts and the complement of the imaginary part
+       equals the conjugate of the middle for all 4,096 pairs
    * - ``test_adapt_gradient_is_error_times_conjugate_input``
      - the gradient equals the complex sum of the error times the conjugate
-       window sample
+       of the window sample's middle, computed in floating point
    * - ``test_adapt_step_rounding``
      - rounding half up for shifts of 0, 1 and 24, and no update for 25 and
        more
