@@ -854,9 +854,10 @@ the floor ``4·(s >> 2)`` and rounding half up with saturation at 127. The
 loop is that of the Closed loop method with 10-bit MIMO taps, and each
 penalty is the rise of the threshold Es/N0 over the same loop with 10-bit
 windows on the same seed, so it shares every noise sample with it. These
-runs were made with the window width as a parameter of the adaptation model
-in a study build. The model of the repository has the shipped width only,
-so ``make width-study`` does not repeat them.
+runs were made with a study build of the adaptation model, before the model
+took the window width as a parameter (``window_w`` of ``adapt.Widths`` and
+``eqchain.LoopWidths``). ``make width-study`` does not sweep that width, so
+it does not repeat them.
 
 .. list-table::
    :header-rows: 1
