@@ -252,7 +252,8 @@ The table gives the last run of each test on the current RTL, seed 1.
        words, likewise, with the commit after the release at block 1.
    * - ``test_top_cd.py``
      - 160/2048
-     - Commits with random gaps: 400 words, 390 FE and 326 CD words exact
-       over the same commits, CD_VALUE within ±25,000 ps/nm, three
-       front-end status reads exact. Hardware reset: 125 and 189 words on
-       its two sides exact. Soft reset: 122 and 193 words exact.
+     - Seed 1, on e9497ed. Commits with random gaps: 570 words, 560 FE and
+       496 CD words exact over commits at blocks 2, 17, 32 and 47,
+       CD_VALUE within ±25,000 ps/nm, the front-end status reads exact.
+       Hardware reset: 125 and 189 words on its two sides, every FE and CD
+       word seen exact. Soft reset: 122 and 193 words, likewise.

@@ -290,6 +290,12 @@ had not compiled after 28 minutes on two jobs, when the build was stopped.
      - every matrix and estimate of ``u_tone`` equal to the model, each
        estimate within one bin of the floating-point centroid of its blocks
        and within three bins of the offset
+   * - ``test_top_cd.py::test_top_cd_full``
+     - ``commits_under_traffic``, ``hard_reset_under_traffic`` and
+       ``soft_reset_under_traffic`` of ``tb_top_cd.py``, seed 1
+     - every FE and CD word equal to the model across the commits and on
+       both sides of each reset, and the front-end status reads
+       (``verification_fe_cd.rst``)
    * - ``test_top_acq.py::test_top_clock_lock_full``
      - ``clock_lock`` at +20 and −20 ppm, 4,000 words
      - every step equal to ``ClockLoop``, lock declared and held, wander
@@ -304,6 +310,7 @@ had not compiled after 28 minutes on two jobs, when the build was stopped.
 
    python3 -m pytest -m slow dv/tests/test_top_llr.py::test_top_llr_full \
        dv/tests/test_top_16qam.py::test_top_16qam_full dv/tests/test_top_full.py
+   python3 -m pytest -m slow dv/tests/test_top_cd.py::test_top_cd_full
    python3 -m pytest -m slow dv/tests/test_top_acq.py -k full
 
 The sweep cases of ``tb_top_seq.py`` are not run at full size, because the
@@ -313,9 +320,80 @@ the 20,000 cycles of the match.
 Results
 ~~~~~~~
 
-The runs were made on two trees. The RTL modules of 19f0393 are those of
-the tree that lands with this document, which also binds the checker
-``dsc_adapt_err_chk.sv`` that these runs did not compile. 19f0393 was built
+The last runs were made on e9497ed, whose RTL has the matched-filter start
+taps, the carrier window field, the five-tap skew filter, the four-product
+twiddles and the wait states after the soft reset, each test alone under
+``nice``, against the models of the same tree. The wall times exclude the
+build. The machine was shared with other builds and
+layout runs (load average 24 to 30 on eight cores), so the times are
+wall-clock times well above those of an idle machine. The build took 105
+minutes: Verilator generated 551 MB of C++ in 5 minutes with a peak
+resident memory of 3.2 GB, and the C++ compiled in 100 minutes, on two jobs
+and on four for its last 28 minutes. A simulation held up to 5.6 GB, bench
+and models included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles
+     - Wall time
+     - Outcome
+   * - ``test_top_llr_full``
+     - 1,364
+     - 83 s
+     - pass
+   * - ``test_top_16qam_full``, ``qam16_reference_channel``
+     - 1,169
+     - 66 s
+     - pass
+   * - ``test_top_16qam_full``, ``qam16_grid_decisions``
+     - 1,170
+     - 82 s
+     - pass
+   * - ``test_top_tone_full``, −3 GHz
+     - 2,050
+     - 134 s
+     - every matrix and estimate equal to the model; estimates −96 and −95
+       bins against centroids of −94.63 and −94.17 (expected failure)
+   * - ``test_top_tone_full``, +3 GHz
+     - 2,050
+     - 139 s
+     - every matrix and estimate equal to the model; estimates 95 and 95
+       against centroids of 93.52 and 93.84 (expected failure)
+   * - ``test_top_tone_full``, 0 Hz, +25,000 ps/nm
+     - 2,050
+     - 132 s
+     - pass; estimates −1 and 0 against centroids of −0.74 and 0.11
+   * - ``test_top_tone_full``, 0 Hz, −25,000 ps/nm
+     - 2,050
+     - 131 s
+     - pass; estimates −1 and 0 against centroids of −0.55 and −0.38
+   * - ``test_top_cd_full``, ``commits_under_traffic``
+     - 1,215
+     - 63 s
+     - pass; 570 ADC words, 560 FE and 496 CD words exact over commits at
+       blocks 2, 17, 32 and 47
+   * - ``test_top_cd_full``, ``hard_reset_under_traffic``
+     - 515
+     - 37 s
+     - pass; 125 and 189 ADC words on the two sides of the reset, 112 and
+       179 FE words and 48 and 115 CD words exact
+   * - ``test_top_cd_full``, ``soft_reset_under_traffic``
+     - 646
+     - 29 s
+     - pass; 122 and 193 ADC words, 109 and 183 FE words and 45 and 119 CD
+       words exact, with the commit after the release at block 1
+
+The other full-size tests were not run on e9497ed for lack of time:
+``test_top_seq_full``, ``test_top_seq_targets_full``,
+``test_top_clock_lock_full`` and ``test_top_sweep_full``. Their last
+results are those of 19f0393 below. The adaptation windows of 6 bits
+(``adapt.rst``) came after e9497ed and have not been run at full size in
+the RTL.
+
+The earlier runs were made on two trees before those changes. The runs of
+19f0393 did not compile the checker ``dsc_adapt_err_chk.sv``. 19f0393 was built
 with ``-fno-inline`` in 20 minutes on two compile jobs and simulated at 30
 to 55 s per 1,000 cycles, bench and models included. The earlier RTL of
 c59dc4d, before the transform and multiplier folds, the phase-search and
@@ -460,10 +538,10 @@ cycles of the run whose lock cycle that target reports.
 
 The following full-size runs were not made:
 
-- ``test_top_seq_targets_full`` in QPSK, for lack of time.
-- ``test_top_sweep_full``, on either tree. A sweep takes about 70,000 cycles
+- ``test_top_seq_targets_full`` in QPSK, on any tree, for lack of time.
+- ``test_top_sweep_full``, on any tree. A sweep takes about 70,000 cycles
   at the bench's density of 0.7, an estimated hour of simulation without
-  inlining.
+  inlining on an idle machine.
 
 Targets on the model
 --------------------
@@ -728,6 +806,34 @@ With ``--track cma`` the bit-accurate BER is 2.063·10⁻², 1.208·10⁻²,
 floating-point chain. The bit-accurate chain counts 113,920 bits per point
 at full size, because the 122 words of its latency fall inside the last
 24,000 symbols of the record.
+
+With ``QAM_DD`` from block 500 and the 6-bit adaptation windows of
+``adapt.rst``, ``scripts/targets_16qam.py --size full --points 14 15 16
+--seed 1`` gives the results below. The penalty is 0.26 dB (99 % range 0.08
+to 0.45), against the earlier figure of 0.27 dB (0.09 to 0.45) on the same
+seed with 10-bit windows, which was not measured again on this tree. The
+narrower windows cost nothing measurable at full size. Each point took 15 to 19 minutes on the loaded machine. The slip run
+of the script was stopped before it ended, so no quadrant changes were
+counted with the 6-bit windows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0 (dB)
+     - BER bit-accurate (113,920 bits)
+     - BER float (192,000 bits)
+   * - 14.0
+     - 1.483·10⁻²
+     - 1.278·10⁻²
+   * - 15.0
+     - 8.014·10⁻³
+     - 5.979·10⁻³
+   * - 16.0
+     - 3.380·10⁻³
+     - 2.615·10⁻³
+   * - threshold
+     - 14.34 dB
+     - 14.08 dB
 
 Known issues
 ------------
