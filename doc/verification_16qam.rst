@@ -147,7 +147,10 @@ stimulus is 16QAM with Gaussian noise of 2 LSB per component.
 
 The tie symbols are found by an exhaustive search over every symbol value
 with the model's trial rotation and distance, so the stimulus itself is
-checked to tie before it is sent. ``dv/tests/test_cpr_bps.py`` runs the four
+checked to tie before it is sent. Every word of this bench carries the
+``s_foe_nco`` and ``s_foe_freq`` of a bench NCO that holds its frequency,
+because the slip track takes a change of ``s_foe_freq`` as a step of the
+NCO. ``dv/tests/test_cpr_bps.py`` runs the four
 cases at P = 16 with seeds 1 and 2 and at P = 32 with seed 1, and
 ``test_cpr_bps_160`` runs them at P = 160 (marked slow). P = 32 is not a
 shipped size, but it has the look-ahead of the full size (D = 1) and four

@@ -29,8 +29,12 @@ class BpsBench(CprBench):
                 self.epoch = (self.epoch + 1) % 4
             else:
                 cfg = None
-        nco = int(self.rng.integers(0, 1 << 20))
-        freq = int(self.rng.integers(0, 1 << 20))
+        # drawn for every word, so that each seed keeps its symbols
+        self.rng.integers(0, 1 << 20)
+        self.rng.integers(0, 1 << 20)
+        # the words sit on a carrier left by an NCO that holds its frequency
+        nco, freq = self.nco.ports()
+        self.nco.advance()
         await self.cycle(tick=1, valid=valid, first=first, x=x, y=y, nco=nco, freq=freq, cfg=cfg)
         if self.expected.valid:
             self.phases.append(self.expected.unwrapped)
