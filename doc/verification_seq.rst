@@ -680,9 +680,10 @@ model. Three cases of seed 1 ran in ``make targets-acq``, which was
 stopped during the fourth for the machine time. The other provisioned
 cases ran with the same script (``--seeds S --case M:provisioned``, and
 ``--trace`` for 16QAM with seed 3, which only records and does not change
-the run). The sweep cases of seeds 2 and 3 and 16QAM with the sweep on
-seed 1 were not run again after the feed-forward, and the second table
-gives their figures of the earlier tree.
+the run), and so did 16QAM with the sweep on seed 1 (``--seeds 1 --case
+16qam:sweep``). The sweep cases of seeds 2 and 3 were not run again after
+the feed-forward, and the second table gives their figures of the earlier
+tree.
 
 .. list-table::
    :header-rows: 1
@@ -727,6 +728,11 @@ gives their figures of the earlier tree.
      - 59,648
      - 200,000
      - ``SWEEP`` 244, ``CLOCK`` 41,504, ``CMA`` 42,074, ``DD`` 54,074, ``CARRIER`` 58,074, ``TRACK`` 59,644
+   * - 16QAM, blind sweep
+     - 1
+     - 64,768
+     - 200,000
+     - ``SWEEP`` 244, ``CLOCK`` 41,504, ``CMA`` 41,874, ``DD`` 53,874, ``CARRIER`` 57,874, ``TRACK`` 64,764
 
 .. list-table::
    :header-rows: 1
@@ -738,8 +744,8 @@ gives their figures of the earlier tree.
      - 2 and 3
      - 59,638 and 59,638
    * - 16QAM, blind sweep
-     - 1, 2 and 3
-     - 64,758, 59,638 and 63,738
+     - 2 and 3
+     - 59,638 and 63,738
 
 The cases that ran again enter ``TRACK`` ten words later than before the
 feed-forward. The QPSK sweep enters ``CLOCK`` ten words later as well,
