@@ -868,9 +868,9 @@ NCO, so they count such a slip at the same word. The feed-forward lowers the
 track's phase and slope by ``c = (P/2)·(F − F')`` at the word whose NCO
 frequency changed, and the model of ``dv/dsc_model/cpr.py`` contains it.
 With the feed-forward in the RTL and the model, ``test_cpr.py`` (seeds 1
-to 3, with the NCO step cases), ``test_cpr_bps.py::test_cpr_bps_16``
-(seeds 1 to 3) and ``test_cpr_smoke.py`` passed at P = 16, every output
-equal to the model. ``test_top_seq.py`` and ``test_top_acq.py`` have not
+to 3, with the NCO step cases), ``test_cpr_bps.py`` (P = 16 with seeds 1
+to 3, and P = 32) and ``test_cpr_smoke.py`` passed, every output equal to
+the model. ``test_top_seq.py`` and ``test_top_acq.py`` have not
 been run with it, because their ``dsc_top`` build did not finish in the
 machine time available.
 
