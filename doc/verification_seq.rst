@@ -681,9 +681,9 @@ stopped during the fourth for the machine time. The other provisioned
 cases ran with the same script (``--seeds S --case M:provisioned``, and
 ``--trace`` for 16QAM with seed 3, which only records and does not change
 the run), and so did 16QAM with the sweep on seed 1 (``--seeds 1 --case
-16qam:sweep``). The sweep cases of seeds 2 and 3 were not run again after
-the feed-forward, and the second table gives their figures of the earlier
-tree.
+16qam:sweep``) and QPSK with the sweep on seed 2. The other sweep cases
+were not run again after the feed-forward, and the second table gives
+their figures of the earlier tree.
 
 .. list-table::
    :header-rows: 1
@@ -728,6 +728,11 @@ tree.
      - 59,648
      - 200,000
      - ``SWEEP`` 244, ``CLOCK`` 41,504, ``CMA`` 42,074, ``DD`` 54,074, ``CARRIER`` 58,074, ``TRACK`` 59,644
+   * - QPSK, blind sweep
+     - 2
+     - 59,648
+     - 200,000
+     - ``SWEEP`` 244, ``CLOCK`` 41,504, ``CMA`` 42,514, ``DD`` 54,514, ``CARRIER`` 58,514, ``TRACK`` 59,644
    * - 16QAM, blind sweep
      - 1
      - 64,768
@@ -741,8 +746,8 @@ tree.
      - Seed
      - Carrier lock before the feed-forward, cycles
    * - QPSK, blind sweep
-     - 2 and 3
-     - 59,638 and 59,638
+     - 3
+     - 59,638
    * - 16QAM, blind sweep
      - 2 and 3
      - 59,638 and 63,738
