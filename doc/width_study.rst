@@ -856,8 +856,9 @@ penalty is the rise of the threshold Es/N0 over the same loop with 10-bit
 windows on the same seed, so it shares every noise sample with it. These
 runs were made with a study build of the adaptation model, before the model
 took the window width as a parameter (``window_w`` of ``adapt.Widths`` and
-``eqchain.LoopWidths``). ``make width-study`` does not sweep that width, so
-it does not repeat them.
+``eqchain.LoopWidths``). ``make width-study`` now sweeps that width at 4,
+6, 8 and 10 bits in its closed-loop case, but it has not been run since, so
+the table below is still the study build's.
 
 .. list-table::
    :header-rows: 1
