@@ -815,6 +815,11 @@ seed with 10-bit windows, which was not measured again on this tree. The
 narrower windows cost nothing measurable at full size. Each point took 15 to 19 minutes on the loaded machine. The slip run
 of the script was stopped before it ended, so no quadrant changes were
 counted with the 6-bit windows.
+On the same tree at 16/256, with the 6-bit windows in both the RTL and the
+model, ``python3 -m pytest -n 2 dv/tests/test_adapt.py
+dv/tests/test_top_llr.py dv/tests/test_top_16qam.py`` gave 42 passed and
+one unexpected pass (``slip_differential`` on seed 3, a non-strict expected
+failure).
 
 .. list-table::
    :header-rows: 1
