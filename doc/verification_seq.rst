@@ -340,6 +340,12 @@ The runs use the reduced size and the reference channel at 5,300 ps/nm,
 with random gaps at a density of 0.8. Seed 1 runs in ``make test`` and seed 2
 of the acquisition cases in ``make test-slow``. To keep the runs within reach
 of simulation ``SEQ_DWELL`` is 0x0040_0100 (CMA 256 and DD 64 step ticks).
+The front-end gains are 2.0, so ``EQ_STEP`` is 0x0403 to keep the step of
+the earlier reset value relative to the level, and ``FOE_CTRL`` is 0x4603,
+because the 512-word frequency window of the reset value settles over about
+8,000 words and the short dwells end long before. With the reset values of
+both fields these cases did not declare carrier lock within their runs.
+The acquisition from reset values alone is ``test_top_seq_reset_values``.
 The clock loop uses the reduced-size settings above, and ``SEQ_LOCK.SLIPS``
 is 255 because the carrier recovery slipped in every window at this size
 when these tests were written (see the acquisition targets). The jump tests

@@ -11,8 +11,10 @@ from pathlib import Path
 from cocotb_tools.check_results import get_results
 import cocotb_tools.runner
 
-# several builds run side by side under pytest-xdist
-cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
+# Several builds run side by side under pytest-xdist, but the dsc_top build is
+# the longest item of a run and the small builds are done before it gets far,
+# so every build may use each core that this process is allowed to run on.
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = max(2, len(os.sched_getaffinity(0)))
 
 # Verilator compiles the model's hot code with -Os. On dsc_top -O1 compiles
 # one such file four times faster and simulates as fast, so it is used instead.

@@ -28,6 +28,8 @@ TEST_CD = 25_000.0 if FULL_SIZE else float(int(ch.max_cd_for_overlap(OVL) // 100
 # an LLR word leaves one cycle after the unit tick, which is two cycles
 # after the ADC port
 PORT_TO_LLR_CYCLES = 3
+# register levels of the tick tree between the reset ports and the units
+TICK_TREE_DEPTH = 2
 
 STATUS_PENDING = 1
 STATUS_BUSY = 2
@@ -94,6 +96,7 @@ class LlrMonitor:
         self.previous = None
         self.reset_cycles = 0
         self.srst_cycles = 0
+        self.since_reset = 0
         self.error = None
         self.cycles = 0
         self.idle = 0
@@ -115,6 +118,7 @@ class LlrMonitor:
             srst = value_of(dut.u_ctrl.srst)
             self.reset_cycles = self.reset_cycles + 1 if rst else 0
             self.srst_cycles = self.srst_cycles + 1 if srst else 0
+            self.since_reset = 0 if rst or srst else self.since_reset + 1
             if rst or srst:
                 self.idle = 0
             if rst:
@@ -146,8 +150,12 @@ class LlrMonitor:
                 self.back_to_back += int(self.last_valid)
                 self.idle = 0
             else:
-                if self.previous is not None and (mode, data) != self.previous:
-                    self.fail("m_llr_data or m_llr_mode changed without m_llr_valid")
+                # a reset loads the tag, and reaches the demapper through the tick tree
+                in_reset = self.since_reset <= TICK_TREE_DEPTH + 2
+                if self.previous is not None and data != self.previous[1]:
+                    self.fail("m_llr_data changed without m_llr_valid")
+                if self.previous is not None and mode != self.previous[0] and not in_reset:
+                    self.fail("m_llr_mode changed without m_llr_valid outside a reset")
                 if env.adc.busy:
                     self.idle += 1
                 if self.idle > WATCHDOG_CYCLES and self.srst_cycles == 0:

@@ -254,6 +254,11 @@ def firmware(modulation, path):
         "SEQ_CD": int(TEST_CD) & 0x3_FFFF,
         "FE_GAIN_X": 0x2000,
         "FE_GAIN_Y": 0x2000,
+        # the doubled level quadruples the adaptation step, which the DD shift of 4 offsets
+        "EQ_STEP": 0x0403,
+        # the short dwells end before the 512-word frequency window of the reset value
+        # settles, so the case keeps the 64-word window
+        "FOE_CTRL": 0x4603,
         # shorter dwells than the full-size budget keep the run within reach of simulation
         "SEQ_DWELL": 0x0040_0100,
         # the carrier recovery slips several times in every window at the reduced size, so the
