@@ -37,10 +37,12 @@ or the sweep, and the enable. The top-level acquisition tests compare every
 clock step, sequencer and monitor status word and LLR word with the
 closed-loop acquisition model. The LLRs are zero from the block that enables
 the sequencer until carrier lock. The full-size figures come from the
-bit-accurate models. The full-size RTL matched them before the matched-filter
-start taps, the carrier window field, the five-tap skew filter and the
-four-product twiddles were added, and has not been run since (see the known
-issues).
+bit-accurate models. At the full size the RTL matched them word for word in
+the QPSK LLR case, both 16QAM cases, the three CD cases and the four tone
+cases, on a tree with the matched-filter start taps, the carrier window field,
+the five-tap skew filter and the four-product twiddles but before the slip
+track's frequency feed-forward, the tracked-window rule of the frequency
+recovery and the 6-bit adaptation windows (see the known issues).
 
 | Feature | State |
 | --- | --- |
@@ -49,9 +51,9 @@ issues).
 | Front end: DC removal, fractional skew FIR (five least-squares taps), Gram-Schmidt IQ correction, gain control, IQ statistics | in `dsc_top`, tested |
 | CD compensation: framer, FFT, H_CD from the CD in use and δ, IFFT, deframer, spectrum port | in `dsc_top`, tested |
 | MIMO equalizer (`dsc_mimo`): four complex 15-tap T/2 FIRs with 10-bit taps, 2:1 decimation | in `dsc_top`, unit and top-level tests against the model |
-| Adaptation (`dsc_adapt`): matched-filter start taps, CMA, DD-LMS (QPSK), RDE and grid decisions (16QAM), singularity re-seed, tap preload and snapshot | in `dsc_top`, unit and top-level tests against the model |
-| Frequency recovery (`dsc_foe`): fourth-power estimator, smoothed tracking, NCO with preload | in `dsc_top`, unit and top-level tests against the model |
-| Carrier recovery (`dsc_cpr`): 16QAM gain, Viterbi-Viterbi over 7, 15 or 29 groups, two-stage blind phase search, unwrapping across positions and words, slip track | in `dsc_top`, unit and top-level tests against the model |
+| Adaptation (`dsc_adapt`): matched-filter start taps, CMA, DD-LMS (QPSK), RDE and grid decisions (16QAM), gradient from 6-bit windows, singularity re-seed, tap preload and snapshot | in `dsc_top`, unit and top-level tests against the model |
+| Frequency recovery (`dsc_foe`): fourth-power estimator, smoothed tracking of estimates from tracked windows only, NCO with preload | in `dsc_top`, unit and top-level tests against the model |
+| Carrier recovery (`dsc_cpr`): 16QAM gain, Viterbi-Viterbi over 7, 15 or 29 groups, two-stage blind phase search, unwrapping across positions and words, slip track with the NCO frequency step fed forward | in `dsc_top`, unit and top-level tests against the model |
 | Demapper (`dsc_demap`): QPSK and 16QAM max-log Gray LLRs, differential decoding, mode tag | in `dsc_top`, unit and top-level tests against the model |
 | Tone (`dsc_tone`): clock-tone matrices, coarse offset from the power centroid | in `dsc_top`, unit and top-level tests against the model |
 | Clock recovery (`dsc_timing`): tone-matrix phase detector, second-order loop, step port, lock, hold | in `dsc_top`, closed-loop tests through the ADC clock model |
@@ -70,21 +72,21 @@ the RTL matches word for word at 16/256 in `make test`.
 | FFT against numpy.fft, worst error per component (stated bound) | forward 3.07 LSB (5.25), inverse 0.90 LSB (1.5) at N = 256 | `make test` |
 | FFT against numpy.fft at N = 2048 | forward 3.72 LSB (6.75), inverse 0.99 LSB (1.5) | `make test-slow` |
 | CD output against the floating-point overlap-save filter, peak / rms | 1.25 / 0.38 LSB (bound 2.5 / 0.5) | `make test` |
-| LLR words of `dsc_top` equal to the model, QPSK: reference channel, gaps, commits, resets, ±3 GHz, re-seed, slips (7 cases on seeds 1 to 3, seeds 4 and 5 in `make test-slow`) | every word equal | `make test` (`test_top_llr.py`) |
-| LLR words and mode tags equal to the model, 16QAM (radius error and grid decisions), QPSK to 16QAM round trips, gaps, resets (6 cases on seeds 1 to 3) | every word equal | `make test` (`test_top_16qam.py`) |
+| LLR words of `dsc_top` equal to the model, QPSK: reference channel, gaps, commits, resets, ±3 GHz, re-seed, slips (7 cases on seed 1 and `slip_differential` on seed 3; seeds 2 to 5 in `make test-slow`) | every word equal | `make test` (`test_top_llr.py`) |
+| LLR words and mode tags equal to the model, 16QAM (radius error and grid decisions), QPSK to 16QAM round trips, gaps, resets (6 cases on seed 1; seeds 2 to 5 in `make test-slow`) | every word equal | `make test` (`test_top_16qam.py`) |
 | Clock steps, sequencer and monitor status and LLR words equal to the acquisition model: acquisition from reset values in QPSK and 16QAM with firmware writing only format, CD and enable, QPSK and 16QAM at 150 MHz, QPSK at +3 GHz, loss of lock by signal drop, polarization and phase jumps with the interrupt, timeouts with retry and fallback to the sweep, soft reset in `CLOCK` and `TRACK` and the first read after it, an early `QAM_DD` commit with the sequencer off and on, firmware commit during acquisition | every word equal | `make test` (`test_top_seq.py`); seed 2 and the sweep cases in `make test-slow` |
 | Line and branch coverage of `rtl/`, merged over `make test`, and the test plan's 29 cover points | 99.6 % of lines, 99.6 % of branches, every cover point hit (exclusions in `doc/verification.rst`) | `make coverage` after `make test` |
 | Overlap-save framing neither loses nor duplicates a sample: framer and deframer with input gaps and epoch changes, at P/N = 8/128 and 10/128 | proved, unbounded (PDR) | `make formal` |
 | Sequencer leaves every state within its timeout, with the owned `QAM_DD` (unbounded proof at small parameters) | proved | `make formal` |
-| QPSK BER over AWGN through the carrier-path models, 636,800 bits per point | 29-group window: theory inside the 99 % interval at 9, 10 and 11 dB; 15-group reset window: inside at 10 and 11 dB, 1.08 times theory at 9 dB (expected failure) | `make test` (`test_ber_qpsk.py`) |
+| QPSK BER over AWGN through the carrier-path models, 636,800 bits per point, seeds 1 to 3 | 29-group reset window: theory inside the 99 % interval at every point (1.02 to 1.09 of theory at 9 and 11 dB); 15-group window: outside at 9 dB on seeds 1 and 2 and at 10 dB on seed 2 (expected failures) | `make test` (`test_ber_qpsk.py`) |
 | QPSK BER over pure AWGN through the whole chain model, seeds 1 to 3 at 9, 10 and 11 dB, 504,736 bits per point, floating-point chain with the same 15 taps beside it | theory outside the interval at 8 of 9 points with the 29-group window, 1.18 to 1.44 times theory (float chain 1.06 to 1.31); the 15-tap cut is most of the loss (missed, see the known issues) | `make test` (one point), `make test-slow` (`test_ber_chain.py`) |
-| Carrier-path QPSK BER per window, pooled over seeds 1 to 3 at 9 / 10 / 11 dB, and slips at 8.07 dB with 1 MHz residual offset | 7 groups 1.15 / 1.18 / 1.26 of theory, 6 slips in 10^7 symbols; 15 groups 1.08 / 1.08 / 1.14, 0 slips; 29 groups 1.04 / 1.04 / 1.11, 0 slips | `make vv-window`, `make targets-slips` |
-| Cycle slips of the carrier path at 1 dB above threshold: 16QAM (14.79 dB, 200 kHz linewidth, 1 MHz residual offset) and QPSK (8.07 dB) | 16QAM 0 in 10,000,640 symbols; QPSK 0 in 10,000,640 symbols with the 15- and the 29-group window (target at most 1 per 10^7) | `make targets-slips` |
+| Carrier-path QPSK BER per window, pooled over seeds 1 to 3 at 9 / 10 / 11 dB, and slips at 8.07 dB with 1 MHz residual offset | 7 groups 1.15 / 1.18 / 1.26 of theory, 6 slips in 10^7 symbols; 15 groups 1.08 / 1.08 / 1.14, 0 slips; 29 groups 1.04 / 1.01 / 1.03, 0 slips; the cost follows the variance of the Viterbi-Viterbi estimate (`doc/cpr.rst`) | `make vv-window`, `make targets-slips`, `test_ber_qpsk.py` |
+| Cycle slips of the carrier path at 1 dB above threshold: 16QAM (14.79 dB, 200 kHz linewidth, 1 MHz residual offset) and QPSK (8.07 dB) | 16QAM 0 in 10,000,640 symbols; QPSK 0 in 10,000,640 symbols with the 29-group reset window (and with the 15-group window) (target at most 1 per 10^7) | `make targets-slips` |
 | Cycle slips through the whole chain model at the full size under the reference channel, 1 dB above threshold, counted against the transmitted symbols | QPSK (8.07 dB, 29-group window) 0 in 10,004,480 symbols; 16QAM (15.08 dB) 2 in 10,004,480 symbols (missed) | `make targets-slips-chain` |
-| DP-16QAM penalty against the floating-point chain at BER 1.2e−2, whole reference channel at the full size, both chains deciding on the 16QAM grid, matched-filter start; bit-accurate model | 0.27 dB (99 % range 0.09 to 0.45) on seed 1 with the five-tap skew filter, 0.29 dB on seed 2 before it (target 0.5 dB) | `scripts/targets_16qam.py --size full --points 14 15 16` |
+| DP-16QAM penalty against the floating-point chain at BER 1.2e−2, whole reference channel at the full size, both chains deciding on the 16QAM grid, matched-filter start; bit-accurate model | 0.26 dB (99 % range 0.08 to 0.45) on seed 1 with the 6-bit adaptation windows, 0.27 dB before them, 0.29 dB on seed 2 before the skew filter (target 0.5 dB) | `scripts/targets_16qam.py --size full --points 14 15 16` |
 | The same at 16/256 (reference channel at 5,300 ps/nm), measured before the start taps and the skew filter | 0.05 dB (99 % range −0.11 to 0.21), seed 1 | `scripts/targets_16qam.py --points 13 14 15 16 17` |
-| Carrier lock from reset at 16/256, acquisition model, firmware writing only format, CD and enable, seeds 1 / 2 / 3 | CD provisioned (target 40,000): QPSK 18,678 / 18,678 / 18,678, 16QAM 18,678 / 18,678 / missed; blind sweep (target 200,000): QPSK 59,638 on every seed, 16QAM 64,758 / 59,638 / 63,738 | `make targets-acq` (fails while a case misses) |
-| Carrier lock from reset at the full size, the same firmware, CD provisioned (target 40,000 cycles) | 16QAM seeds 1 and 2 and QPSK seed 2 not declared within 40,000 (missed); the other seeds and the sweep cases not run | `scripts/targets_acq.py --size full --seed S --case M:provisioned` |
+| Carrier lock from reset at 16/256, acquisition model, reset values, firmware writing only format, CD and enable, seeds 1 / 2 / 3 | CD provisioned (target 40,000): QPSK 18,688 / 18,688 / 18,688, 16QAM 18,688 / 18,688 / 17,668 | `scripts/targets_acq.py --seeds 1 2 3 --case qpsk:provisioned --case 16qam:provisioned` (`make targets-acq` with the sweep cases not run whole) |
+| Carrier lock from reset at the full size, acquisition model, reset values, the same firmware, CD provisioned (target 40,000 cycles) | 19,711 in QPSK and 16QAM on seeds 1, 2 and 3; blind sweep (target 200,000) 68,861 in QPSK and 16QAM on seed 1 (before the 29-group reset window) | `scripts/targets_acq.py --size full --seed S --case M:provisioned --stop 26600`, `--case M:sweep --stop 200000` |
 | Blind CD sweep over ±25,000 ps/nm at the full size, model, from the entry into `SWEEP` to `CLOCK` | 49,470 cycles (budget 160,000); results −17 to +1 ps/nm from links at +25,000 (two seeds), −25,000, 0, +20,170 and −10,160 ps/nm (bound 125) | `scripts/sweep_time.py --size full` |
 | The same at 16/256 | 41,140 to 41,250 cycles; errors +3, −26, −79, +58 ps/nm, and +146 ps/nm at −5,300 ps/nm with seed 2 (missed) | `scripts/sweep_time.py --size reduced` |
 | Width study: front end and CD widths at the 16QAM threshold | 0.013 dB of a 0.10 dB share | `make width-study` |
@@ -92,10 +94,10 @@ the RTL matches word for word at 16/256 in `make test`.
 | Width study: 10-bit MIMO taps in the closed loop | 0.05 dB in 16QAM, 0.00 dB in QPSK, of a 0.10 dB share | `make width-study` |
 | Width study: carrier recovery against the floating-point search in 16QAM, full size | 0.12 dB of a 0.15 dB share (−0.02 dB when its output is decided by the nearest point) | `make width-study` |
 | Worst slack at the slow corner, 2.5 ns, every unit row of `syn/units.tsv` (37) | +218.7 ps in `dsc_fe_dc`, more in every other unit; re-run this time: `dsc_adapt` +613 ps, `dsc_cpr_vv` +803 ps, `dsc_fft` +1,006 ps, `dsc_ifft` +951 ps, `dsc_fft_row_stage` +1,192 ps, `dsc_fe_skew` +882 ps (table in `doc/synthesis.rst`) | `make synth`, `make synth-<unit>` |
-| Area of every unit, scaled to full size | 5.59 mm², of which the transforms 1.58 mm², the MIMO filters 1.39 mm² and the phase search 1.07 mm² | `make synth` |
-| Adaptation window flip-flops at the full size | 117,600 (70 % of `dsc_adapt`'s flip-flops), by formula and by a Yosys count | `yosys -c syn/flops.tcl` with `DSC_UNIT=dsc_adapt DSC_PARAMS="P=160 PH_DELAY=37"` |
-| Layout at 16/256 of the units that finished (14 of 38 runs): `dsc_adapt_sincos`, `dsc_foe_sin`, `dsc_cpr_slip`, `dsc_cpr_unwrap`, `dsc_ctrl_seq`, `dsc_fe_dc`, `dsc_foe_rotate`, `dsc_foe_angle`, `dsc_cpr_bps_rot`, `dsc_cpr_bps_min`, `dsc_cpr_bps_trial`, `dsc_fe_agc` (25,911 cells), `dsc_fe_window`, `dsc_demap_sym` | every net routed, 0 DRC, setup and hold met at WC and BC; least setup slack 305 ps (`dsc_ctrl_seq`, WC), least hold slack 8.5 ps (`dsc_fe_window`, BC) (table in `doc/layout.rst` for the first 11) | `make pnr` |
-| Gate-level reset from unknown state in Icarus, per unit | `dsc_ctrl` and `dsc_timing` leave reset with every output known; `dsc_top` not run (its synthesis exceeds 12 GB) | `make gate-synth gate-reset GATE_TOP=<unit>` |
+| Area of every unit, scaled to full size | 5.55 mm², and 5.60 mm² with the window line of `dsc_adapt` estimated at 0.048 mm²; the transforms 1.58 mm², the MIMO filters 1.39 mm², the phase search 1.07 mm² | `make synth` (the rows run again are named in `doc/synthesis.rst`) |
+| Adaptation window flip-flops at the full size | 70,560 with 6-bit samples (117,600 with 10 bits), 60 % of `dsc_adapt`'s flip-flops | `yosys -c syn/flops.tcl` with `DSC_UNIT=dsc_adapt DSC_PARAMS="P=160 PH_DELAY=37"` |
+| Layout at 16/256 of the runs that finished (16 runs of three batches; table per batch with its tree in `doc/layout.rst`) | every net routed, 0 DRC, 0 antenna, setup and hold met at WC and BC; least setup slack 305 ps (`dsc_ctrl_seq`, WC), least register hold slack 8.5 ps (`dsc_fe_window`, BC) | `make pnr` |
+| Gate-level reset from unknown state in Icarus, per unit | `dsc_ctrl`, `dsc_timing` and `dsc_demap` (134,746 cells) leave reset with every output known; `dsc_top` not run (its synthesis exceeds 12 GB) | `make gate-synth gate-reset GATE_TOP=<unit>` |
 | `.ci/run` on a clean clone on eight cores, empty HOME (target under 60 minutes on two cores, not measured) | 2,430 s: lint and elab 237 s, `make test` 1,256 s (401 passed, 5 expected failures, 1 unexpected pass, and `test_top_seq_loss_of_lock_jump[phase-1]` failed; it is an expected failure since, and was run again on its own), `make coverage` 12 s, `make formal` 197 s, `make mutants` 720 s (41 killed, 7 proved or argued equivalent) | `.ci/run` |
 
 ## Running the checks
@@ -109,9 +111,9 @@ and Python 3.11 with the packages in `dv/requirements.txt`.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on `dsc_top` at both sizes |
 | `make elab` | Yosys reads the whole design at the reduced size and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make test` | every cocotb and model test not marked slow, in parallel, with coverage data from every simulation; seeds 1 to 3 |
+| `make test` | every cocotb and model test not marked slow, in parallel, with coverage data from every simulation; seeds 1 to 3 for the unit benches, seed 1 for most top-level cases (`doc/verification.rst` lists the seeds) |
 | `make coverage` | merges the coverage data of the last `make test`, prints the per-file table and the cover points, and fails below 90 % of lines or branches, on a missing or unparsed data file or on a cover point not hit |
-| `make test-slow` | the full-size tests, the long acquisition and sweep cases and seeds 4 to 6 |
+| `make test-slow` | the full-size tests, the long acquisition and sweep cases, seeds 2 to 5 of the top-level LLR, 16QAM, CD and smoke cases and seeds 4 to 6 of the unit benches |
 | `make formal` | the sequencer's progress proof and the framing proof in SymbiYosys; an undecided proof fails |
 | `make mutants` | every mutant of `dv/mutants/table.tsv` against its test |
 | `make width-study` | the width sweeps of `doc/width_study.rst` |
@@ -150,43 +152,29 @@ with its reason.
 
 Targets and checks missed:
 
-- Carrier lock from reset values at the full size misses 40,000 cycles with
-  the CD provisioned: 16QAM on seeds 1 and 2 and QPSK on seed 2 (model,
-  firmware writing only format, CD and enable). The slip track of the
-  carrier recovery counts false slips after each step of the NCO frequency,
-  because a step changes the slope of the unwrapped phase by (P/2)·ΔF per
-  word at once and the track lags it (9 MHz passes the limit at P = 160).
-  No slip against the true carrier was found in the diagnosis runs. Feeding
-  the NCO step into the track (proposed in `doc/verification_seq.rst`, not
-  specified or built) made QPSK seed 2 lock at 19,711 cycles in the model.
-  16QAM seed 1 also loses the frequency offset in `CARRIER` at the reset
-  front-end gain of 1.0, whose cause is not isolated. The full-size QPSK
-  cases of seeds 1 and 3, 16QAM seed 3 and the full-size sweep cases were
-  not run.
-- At 16/256, 16QAM with the CD provisioned misses 40,000 cycles on seed 3
-  (slip counts in `CARRIER` only), so `make targets-acq` fails.
+- The slip track of the carrier recovery can hold a false slope for good.
+  Its error is taken modulo the four-turn range of the track, so a slope
+  that is off by 4/m of that range per word averages to no error. QPSK with
+  seed 5 at the full size misses carrier lock within 40,000 cycles from the
+  reset values because both tracks fell into that state in `CMA` and then
+  counted slips in six of eight `CARRIER` windows, and a track in it can
+  also miss a true slip (`test_cpr_track.py`, two expected failures).
+  Seeding the track again at every word that declares a slip removed both
+  in a diagnosis patch of the model, but it is not specified, because its
+  effect on the count of true slips spread over several words was not
+  measured (`doc/verification_seq.rst`).
 - QPSK BER over pure AWGN through the chain model lies 1.18 to 1.44 times
   above theory at 8 of 9 points (seeds 1 to 3, 9 to 11 dB, 504,736 bits
   each, measured with the 29-group window; `test_ber_chain.py` expected
   failures). The cut of the matched filter to the 15 equalizer taps is most
   of it (a least-squares 15-tap filter alone is 1.01 to 1.25 times theory)
   and the fixed-point loop adds about 6 %. Neither the DD step nor frequency
-  tracking changes it measurably. The figures were not re-measured with the
-  15-group reset window.
-- The carrier path alone at the 15-group reset window is 1.08 times theory at
-  9 dB, just above the interval (`test_ber_qpsk.py` expected failure); the
-  29-group window meets theory at 9, 10 and 11 dB. The reset is the shorter
-  window because the 29-group window lost the carrier after the singularity
-  re-seed in `cma_singular_reseed` on two seeds (`doc/verification_cpr.rst`).
+  tracking changes it measurably.
 - 16QAM through the whole chain model at the full size slips 2 times in
   10,004,480 symbols at 15.08 dB (`make targets-slips-chain`), over the limit
   of one per 10^7. Both were slips of the phase search with no re-seed and no
-  frequency change. The cause is not found. The QPSK chain figure was
-  measured with the 29-group window and not repeated with the reset window.
-- With the 29-group window the carrier-path slip count against a residual
-  frequency offset does not grow steadily: 0 at 30 MHz, 31 at 40 MHz
-  (2·10^6 symbols), 36 per 10^7 at 50 MHz. The cause is not found, and the
-  15-group window was not swept over the offset.
+  frequency change. The cause is not found, and the count was measured
+  before the present reset values.
 - At 16/256 the sweep of a −5,300 ps/nm link ends 146 ps/nm from it with seed
   2 (58 with seed 3), outside the 125 ps/nm of `doc/cd_est.rst`: the
   energies at that size are noisy and the cost is skewed towards zero near
@@ -198,26 +186,19 @@ Targets and checks missed:
   one bin. The top-level tone benches check each estimate against the
   floating-point centroid of its own blocks (one bin) and the true offset
   (three bins). In the full-size RTL runs the estimates were within one bin
-  of the true offset at −3, 0 and +3 GHz, but more than one bin from the
-  centroid at ±3 GHz (`test_top_tone_full`, expected failures).
-- `dsc_adapt` keeps its input windows for `PH_DELAY` + 12 words, 117,600
-  flip-flops at the full size (70 % of the unit's flip-flops). The samples are
-  already at the width the gradient multiplies and the depth is the least the
-  loop delay allows, so the line shrinks only through a change of arithmetic
-  (8-bit samples, not measured) or of the tap-bus timing
-  (`doc/synthesis.rst`).
+  of the true offset at −3, 0 and +3 GHz, but 1.2 to 1.5 bins from the
+  centroid at ±3 GHz (`test_top_tone_full`, expected failures, run again on
+  the present RTL but for the feed-forward, the tracked-window rule and the
+  6-bit windows).
 - The width-study trims of the adaptation (error 8 bits, gradient sum
   18 bits, bank 20 bits), the phase bus (8 bits), the phase-search distance
   clamp (127) and the front end (10-bit samples after the skew filter) are
   measured but not taken. The adaptation trims were measured with the radius
   error, and the grid error of `QAM_DD` needs more than 8 bits (±726).
-- The skew filter holds the front end's 0.03 dB share with a thin margin
-  (0.0235 dB at the worst code). No penalty run enables it, because the
-  reference channel has no lane skew; it is covered by the width study and
-  `test_top_channel`.
 - At the reset `DEMAP_SCALE` (0x040) a metric from −8 to 7 gives a zero LLR.
   In the width study's 16QAM carrier path this costs 0.13 dB against
-  nearest-point decisions, above the demapper's 0.05 dB share.
+  nearest-point decisions, above the demapper's 0.05 dB share. In `TRACK`
+  the sequencer's scale follows the monitor instead.
 - The floating-point 16QAM reference decides on the grid with the carrier
   phase of a first pass over the whole record, an ideal phase about 0.2 dB
   stronger than the earlier radius-error reference. The full-size penalty
@@ -226,50 +207,80 @@ Targets and checks missed:
 
 Runs not made:
 
-- The full-size RTL (`make test-slow`) has not run since the matched-filter
-  start taps, the carrier window field, the five-tap skew filter, the
-  four-product twiddles and the wait states after the soft reset were added.
-  Earlier it matched the models word for word in both formats and over the
-  first 20,048 cycles of the 16QAM target run. The full-size RTL sweep
-  (`test_top_sweep_full`, about an hour) has never run.
-- `make pnr` has finished 14 of its 38 runs, all passing. The others did not
-  run for lack of machine time (`dsc_tick` and `dsc_foe_est` need a run with
-  their corrected rows), and `doc/layout.rst` tabulates the first 11. `dsc_cd_coef` (70,854 cells) and `dsc_tone` are
-  listed whole and may exceed the memory cap. Slices stand for the MIMO
-  filter (4 of 15 taps), the phase search (three sub-blocks without the
-  window sums) and the transforms (16-point slices); broadcast fan-out and
-  the logic of the parent units are not laid out.
+- The top-level tests of `make test` ran on the present tree (see the CI
+  row), but the full-size RTL has not run with the slip track's
+  feed-forward, the tracked-window rule and the 6-bit adaptation windows. On
+  the tree before them the full-size RTL matched the model in every word of
+  `test_top_llr_full`, `test_top_16qam_full` (two cases), `test_top_cd_full`
+  (three cases) and `test_top_tone_full` (four cases). The full-size
+  acquisition cases (`test_top_seq_full`, `test_top_seq_targets_full`), the
+  clock-lock cases and the full-size RTL sweep (`test_top_sweep_full`, never
+  run) were not run for lack of machine time. The full-size build took 105
+  minutes on the loaded machine.
+- The full-size acquisition figures are model runs that stop at word 26,600
+  (`--stop`), after `TRACK` or after a `CARRIER` timeout, from which no case
+  can lock within 40,000 cycles. Lock after `TRACK` is not followed there.
+  The full-size sweep cases ran for seed 1 only, with `FOE_CTRL` 0x4903 and
+  `EQ_STEP` 0x0203 but the 15-group window, and the 16/256 sweep cases with
+  the present reset values are in `make targets-acq`, whose last whole run
+  is stated in `doc/verification_seq.rst`.
+- `make pnr` has finished 16 of its runs, all passing (`doc/layout.rst`).
+  `dsc_foe_est` is listed whole but holds 49,693 cells, past 40,000, and
+  needs a slice; its run was stopped in global routing. `dsc_ctrl_seq`,
+  `dsc_foe_rotate`, `dsc_cpr_bps_rot`, `dsc_cpr_slip`, `dsc_foe_est` and
+  `dsc_adapt_grad` changed after their runs or have none. The others did
+  not run for lack of machine time. Slices stand for the MIMO filter (4 of
+  15 taps), the phase search (three sub-blocks without the window sums), the
+  transforms (16-point slices), the front-end statistics, the coefficient
+  lanes and the tone pairs; broadcast fan-out and the logic of the parent
+  units are not laid out.
 - The synthesized `dsc_top` at 16/256 does not fit in 12 GB (Yosys's
-  technology mapping), so neither the gate-level reset check nor the LLR
-  case has run on it. Per unit, `dsc_ctrl` and `dsc_timing` leave reset with
-  every output known in Icarus. `dsc_demap` leaves `m_llr_mode` unknown
-  until its first LLR word, because its mode register has no reset (the
-  interface defines the tag only while `m_llr_valid` is high, and the tag
-  holds its value through a reset); this fails the release check of known
-  control outputs after reset. Unit benches do not run on cell
-  netlists within the machine (Verilator's build of `dsc_demap` passed
-  4.9 GB before writing any code).
-- The two-core time of `.ci/run` was not measured after coverage, more seeds
-  and the framing proof were added.
+  technology mapping), and Icarus takes about 14 KB per cell, so the
+  gate-level reset check and the LLR case have not run on it. Per unit,
+  `dsc_ctrl`, `dsc_timing` and `dsc_demap` leave reset with every output
+  known in Icarus.
+- The two-core time of `.ci/run` was not measured: a clean-clone run on two
+  cores could not finish on the loaded machine (lint and elab took 691 s,
+  and the `dsc_top` build had compiled 20 of 124 objects after 52 minutes).
+  The `dsc_top` coverage build (88 MB of C++ at `-O1` and 85 MB at `-O0`)
+  is the largest item. Seeds 2 and 3 of the top-level LLR, 16QAM, CD and
+  smoke cases moved to `make test-slow` to cut the time.
+- The adaptation-window study (6 bits) ran on a study build of the model.
+  `make width-study` now sweeps the window width but has not been run with
+  it, and the slip count of the full-size penalty run was stopped.
 
 Weaknesses:
 
-- The slip margin of the carrier recovery is thin: 5 slips per 10^7 symbols
-  at the 16QAM threshold itself, and 1 in 4·10^6 with a 20 MHz residual
-  offset. A quarter-turn phase excursion faster than the 36-symbol window is
-  not counted as a slip, and a constant residual offset of 80 MHz at the
-  full size counts one false slip in the model.
+- At the word of an NCO frequency step the feed-forward lowers the track by
+  the whole step while the early groups of the word move by only part of
+  it, so the group distances spread by up to (P/2 − 1.5)·ΔF/256 and reach
+  the slip limit at a step of about 50 MHz at the full size. With the reset
+  `FOE_CTRL` (`AVG` 9) the steps are a few megahertz.
+- At 16/256 the 29-group window spans 14.5 words, so it bends the phase
+  estimate before an NCO step, and a step of 2,000 (61 MHz) still counts a
+  slip with the feed-forward (`test_cpr_model.py::test_nco_steps_raise_no_slip[16-2000]`,
+  expected failure). At the full size the window spans 1.45 words.
+- The 29-group Viterbi-Viterbi window tolerates a residual offset of about
+  30 MHz at 1 dB above threshold (31 slips in 2·10^6 symbols at 40 MHz,
+  1,161 at 50 MHz), because the fourth power turns by 4·f·T per symbol and
+  the window sum vanishes at 69 MHz. `FOE_CTRL.SMOOTH` must stay set
+  whenever `TRACK` is. With the 15-group window the slip detector
+  under-counts above 40 MHz (real slips rise while the count falls), which
+  was not examined further.
+- `test_top_seq_loss_of_lock_jump[phase-1]`: a field jump of 3π/8 looks to
+  the fourth-power estimate like a step of −π/8, so loss of lock rests on
+  chance slips during the re-convergence (declared 3,544 words after the
+  jump with the 15-group window, none within 18,000 words with the
+  29-group window in the model; expected failure).
+- The slip margin of the 16QAM phase search is thin: 5 slips per 10^7
+  symbols at the 16QAM threshold itself, and 1 in 4·10^6 with a 20 MHz
+  residual offset.
 - `slip_differential` on seeds 3 to 5 counted one or two symbol errors more
   than 32 symbols from a carrier step at 20 dB with the 29-group window
-  (every LLR word equal to the model); they stay in as expected failures.
-  `frequency_offset_edge` on seed 5 reads `FOE_ESTIMATE` 4,480 from the
-  −3 GHz target where the case allows 4,000, and its LLR words are not
-  compared.
-- `test_top_seq_loss_of_lock_jump[phase-1]`: with the 15-group carrier
-  window the loss of lock after the phase jumps is declared at word 12,544,
-  3,544 words after the first jump where the case allows 3,000 (expected
-  failure; every word equals the model and carrier lock returns at word
-  17,664). With the 7-group window of the earlier tree it passed.
+  (every LLR word equal to the model); they stay in as non-strict expected
+  failures, and seed 3 passed in the last run. `frequency_offset_edge` on
+  seed 5 reads `FOE_ESTIMATE` 4,480 from the −3 GHz target where the case
+  allows 4,000, and its LLR words are not compared.
 - `back_to_back_slips` of the carrier recovery bench on seed 3 makes X and Y
   slip in the same word, so the bench sees one pair of slip events where it
   asks for two (expected failure; every output equal to the model).
@@ -284,25 +295,32 @@ Weaknesses:
   deframer's input timing from the inverse transform is checked only in
   simulation (`dsc_cd_chk`, `test_top_cd`). The register model has no wait
   states; they are checked by `tb_regs`, `test_top_seq` and `dsc_ctrl_chk`.
-- With `FOE_CTRL.TRACK` set and `SMOOTH` 0 a single frequency estimate at
-  16/256 can be more than 100 MHz off and the carrier recovery slips.
-  `SMOOTH` resets to 4. At the full size and 8.07 dB, `FE_GAIN` 0x2000 makes
-  the equalizer re-seed after the DD commit, and `FOE_CTRL` 0x4A01 lets the
-  frequency estimate drift by 25 to 63 MHz. The adaptation step grows with
-  the square of the input level, so `EQ_STEP` must follow `FE_GAIN`.
+- At the full size and 8.07 dB, `FE_GAIN` 0x2000 makes the equalizer re-seed
+  after the DD commit. The adaptation step grows with the square of the
+  input level, so `EQ_STEP` must follow `FE_GAIN`.
+- The worst slack of `dsc_adapt` fell to +169 ps with the 6-bit windows: one
+  shared pre-add drives 180 loads unbuffered before placement.
+- The skew filter holds the front end's 0.03 dB share with a thin margin
+  (0.0235 dB at the worst code). No penalty run enables it, because the
+  reference channel has no lane skew; it is covered by the width study and
+  `test_top_channel`.
 - Counter saturation is tested at the unit level only (65,535 events per
   run at the top level).
-- Broadcast fan-out is timed per slice only.
+- Broadcast fan-out is timed per slice only. `dsc_tick`'s hold slack of
+  0 ps at 16/256 is on port-to-port wires and says nothing about its
+  registers.
 - The CI time relies on ccache: without it every top-level mutant is a whole
   `dsc_top` build. Full-size Verilator builds are made without inlining
   (`-fno-inline`), because with inlining the generated C++ of the folded
   transforms and MIMO filters tripled and did not compile in the time
   available; simulation is about half as fast.
 - Equivalent mutants: M19 and M48 (Yosys `equiv_*`), M26, M32, M33 and M39
-  (eqy) are proved; M06 and M28 are waived by argument. M22, M36, M40, M46
-  and M08 left the table because their lines are gone or, for M40, its loop
-  never ends; M45, M43, M42, M48 and M44 replace them. M51 to M53 were drawn
-  from the soft-reset wait states and M49 and M50 from `dsc_adapt`.
+  (eqy) are proved; M06 and M28 are waived by argument. M22, M36, M40, M46,
+  M08 and M24 left the table because their lines are gone or, for M40, its
+  loop never ends; M45, M43, M42, M48, M44 and M56 replace them. M51 to M53
+  were drawn from the soft-reset wait states, M49 and M50 from `dsc_adapt`,
+  M54 from the slip track's feed-forward and M55 from the tracked-window
+  rule; M54 and M55 are caught by assertions of the bound checkers.
   `dsc_cpr_gain` has no mutant. M22 was labelled control and M23 datapath in
   draw order, and M47 is labelled control where its line is datapath.
 - Repeated code remains: the `duplicates` command lists about 300 pairs in
