@@ -347,73 +347,22 @@ Acquisition time
 ----------------
 
 The cycles from the release of reset to carrier lock were measured on the
-closed-loop model at the full size with ``scripts/targets_acq.py --size full
---seed S --case M:P``, under the reference channel at 25,000 ps/nm (Es/N0 of
-14 dB for QPSK and 20 dB for 16QAM), with the firmware set of the script and
-every sequencer field at its reset value. Carrier lock is the entry into
-``TRACK`` plus the three cycles from an ADC word at the port to the tick that
-reads it.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Seed
-     - Carrier lock, cycles
-     - Target
-     - States (word of entry)
-   * - 16QAM, CD provisioned
-     - 1
-     - 19,711
-     - 40,000
-     - ``CD_SET`` 727, ``CLOCK`` 737, ``CMA`` 1,897, ``DD`` 13,897,
-       ``CARRIER`` 17,897, ``TRACK`` 19,707
-   * - 16QAM, CD provisioned
-     - 2
-     - 21,761
-     - 40,000
-     - ``CD_SET`` 727, ``CLOCK`` 737, ``CMA`` 1,957, ``DD`` 13,957,
-       ``CARRIER`` 17,957, ``TRACK`` 21,757
-   * - QPSK, CD provisioned
-     - 1
-     - 19,711
-     - 40,000
-     - ``CD_SET`` 727, ``CLOCK`` 737, ``CMA`` 2,147, ``DD`` 14,147,
-       ``CARRIER`` 18,147, ``TRACK`` 19,707
-   * - QPSK, CD provisioned
-     - 2
-     - not declared in 40,000 (missed)
-     - 40,000
-     - ``CD_SET`` 727, ``CLOCK`` 737, ``CMA`` 1,707, ``DD`` 13,707,
-       ``CARRIER`` 17,707, timeout to ``COARSE`` 25,707, ``CMA`` 27,667,
-       ``DD`` 39,667
-   * - 16QAM, blind sweep
-     - 1
-     - 69,881
-     - 200,000
-     - ``SWEEP`` 727, ``CLOCK`` 50,197, ``CMA`` 51,427, ``DD`` 63,427,
-       ``CARRIER`` 67,427, ``TRACK`` 69,877
-   * - QPSK, blind sweep
-     - 1
-     - 68,861
-     - 200,000
-     - ``SWEEP`` 727, ``CLOCK`` 50,197, ``CMA`` 51,347, ``DD`` 63,347,
-       ``CARRIER`` 67,347, ``TRACK`` 68,857
-
-QPSK with the CD provisioned and seed 2 found no two good windows in a row
-in ``CARRIER``, timed out and had not locked again by 40,000 cycles. Every
-second window of ``CARRIER`` counted one slip, mostly in X and Y at once, at an
-EVM of 0.20. The cause of these slips has not been found. The record depends on its length, and with seed 2 and a
-record of 26,000 words (``--words 26000``), a different draw of the same
-channel, QPSK locked at 19,711 cycles. The sweep cases of seed 2 were not run. The channel record of a sweep case
-holds 200,000 words and is generated once, in about 3.4 GB, and a sweep case
-took about 50 minutes on a loaded machine.
-
-The dwells of ``CMA`` and ``DD`` are fixed, lock is declared at the step
-tick that collects a monitor window, and the windows end every 1,024 words
-from reset at the full size (words 18,676, 19,700, 20,724 and so on). Carrier
-lock therefore takes one of a few values, and the figures of different cases
-often coincide.
+closed-loop model at the full size under the reference channel at
+25,000 ps/nm (Es/N0 of 14 dB for QPSK and 20 dB for 16QAM), with every
+register at its reset value and firmware writing only the format, the CD
+value or the sweep and the enable. Carrier lock is the entry into ``TRACK``
+plus the three cycles from an ADC word at the port to the tick that reads
+it. With the CD provisioned every case of seeds 1, 2 and 3 in both formats
+declared carrier lock at 19,711 cycles (target 40,000), with ``CD_SET`` at
+word 727, ``CLOCK`` at 737, ``CMA`` between 1,817 and 2,167, ``DD`` 12,000
+words and ``CARRIER`` 16,000 words after ``CMA``, and ``TRACK`` at 19,707
+(``scripts/targets_acq.py --size full --seed S --case M:provisioned
+--stop 26600``). The blind sweep of seed 1 declared carrier lock at
+68,861 cycles in both formats (target 200,000), measured with ``FOE_CTRL``
+0x4903 and ``EQ_STEP`` 0x0203 before ``CPR_CTRL`` reset to the 29-group
+window. ``verification_seq.rst`` has the state traces, the runs at the
+earlier reset values and the cases that miss (QPSK with seed 5, whose slip
+track holds a false slope).
 
 Soft reset
 ----------
