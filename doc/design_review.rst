@@ -3,13 +3,20 @@ Design review
 
 The plan was reviewed before design work by working concrete cases through it.
 Each row gives the failing case, its severity, the fix, and the test or run
-that covers it. The status column says whether that test exists and passes.
-Tests named ``tb_regs`` run from ``test_regs.py``, at 16/256 in ``make test``
-and at 160/2048 in ``make test-slow``. The full-size RTL runs of ``make
-test-slow`` have not been repeated since the matched-filter start taps, the
-carrier window field, the five-tap skew filter, the four-product twiddles
-and the soft-reset wait states were added (a known issue of the README), so
-a status names the size at which it holds.
+that covers it. Tests named ``tb_regs`` run from ``test_regs.py``: on
+``dsc_ctrl`` (``test_regs_ctrl``) and on ``dsc_top`` (``test_regs_top``) at
+16/256 in ``make test``, and on ``dsc_top`` at 160/2048
+(``test_regs_top_full``) in ``make test-slow``.
+
+The status column names the target that runs each test and what is known of
+its result on the tree of this table (``09631fe``). A test is said to pass
+only where it was run on that tree and passed. A test marked not re-run is
+in the target named, but no result of it on that tree is recorded. The
+``dsc_top`` tests of ``make test`` were not re-run for this table. The
+full-size RTL runs of ``make test-slow`` were last made on ``e9497ed``
+(``verification_top.rst``), before the slip track's frequency feed-forward,
+the tracked-window rule of the frequency recovery and the 6-bit adaptation
+windows (a known issue of the README).
 
 .. list-table::
    :header-rows: 1
@@ -28,8 +35,8 @@ a status names the size at which it holds.
        exp(−jπDLλ²f²/c), and the channel generator and both models follow.
      - ``test_top_channel.py::test_cd_sign``: provisioned +D cancels a fibre
        of +D and −D doubles it
-     - passes at 16/256 (``make test``); the 160/2048 case
-       (``make test-slow``) was not run for this table
+     - not re-run, at 16/256 (``make test``) or 160/2048 (``make
+       test-slow``)
    * - At 25,000 ps/nm and 3 GHz offset the clock tone leaves a fixed bin
        range and the CD response shifts by about 38 samples, so clock lock
        and the sweep fail before the FOE runs.
@@ -41,9 +48,11 @@ a status names the size at which it holds.
        −3 GHz in ``make test-slow``); ``frequency_offset_edge`` of
        ``test_top_llr``; cover points ``c_offset_edge_positive`` and
        ``c_offset_edge_negative``
-     - passes in ``make test``; the −3 GHz case was not run for this
-       table, and the coarse offset is not shown to be within one bin at
-       the full size (known issue, ``test_top_tone_full`` expected failures)
+     - ``test_coef_reduced[1]`` and ``test_coef_full`` pass; the top-level
+       cases of ``make test`` and the −3 GHz case of ``make test-slow`` not
+       re-run. The coarse offset is not shown to be within one bin at the full
+       size (known issue, ``test_top_tone_full`` expected failures at
+       ±3 GHz)
    * - History (overlap, transform delay lines, FIR history, previous symbols)
        fed stale or unknown values into loop state after reset.
      - high
@@ -55,10 +64,11 @@ a status names the size at which it holds.
        model; cover points ``c_hard_reset_in_traffic`` and
        ``c_soft_reset_in_traffic``; gate-level reset from unknown state in
        Icarus (``make gate-reset``)
-     - simulation passes; at gate level ``dsc_ctrl`` and ``dsc_timing`` leave
-       reset with every output known, ``dsc_demap`` leaves ``m_llr_mode``
-       unknown until its first LLR word, and ``dsc_top`` has no netlist
-       within 12 GB (known issues; ``doc/layout.rst``)
+     - ``resets_in_mid_traffic`` passes on ``dsc_ctrl``
+       (``test_regs_ctrl[1]``); the ``dsc_top`` cases not re-run. At gate
+       level ``dsc_ctrl``, ``dsc_timing`` and ``dsc_demap`` leave reset with
+       every output known (``make gate-reset`` per unit, ``layout.rst``, not
+       re-run), and ``dsc_top`` has no netlist within 12 GB (known issue)
    * - A soft reset with a commit in flight left the tracker waiting for a
        block that no longer existed and units split between two
        configurations.
@@ -69,7 +79,8 @@ a status names the size at which it holds.
      - ``tb_regs`` (``soft_reset_commit_in_flight``): soft reset during a
        commit, then a commit in the first cycle after release; cover point
        ``c_commit_meets_soft_reset``
-     - passes
+     - passes on ``dsc_ctrl`` (``test_regs_ctrl[1]``); ``test_regs_top``
+       and the cover point not re-run
    * - Units loaded from live shadow registers up to several blocks after the
        commit, so a later shadow write leaked into downstream units, and a
        firmware commit during the sweep replaced the candidate CD.
@@ -82,7 +93,9 @@ a status names the size at which it holds.
        ``tb_regs`` (``owned_fields``) on ``dsc_ctrl``;
        ``test_top_seq_firmware_commit``; cover points
        ``c_shadow_write_meets_commit`` and ``c_shadow_write_at_latch``
-     - passes
+     - ``shadow_write_after_commit`` and ``owned_fields`` pass on
+       ``dsc_ctrl`` (``test_regs_ctrl[1]``); ``test_regs_top``,
+       ``test_top_seq_firmware_commit`` and the cover points not re-run
    * - Tap preload, snapshot, counter and commit accesses were accepted while
        their logic was held in soft reset.
      - medium
@@ -90,7 +103,8 @@ a status names the size at which it holds.
        registers stay writable.
      - ``tb_regs`` (``soft_reset_access_rules``): every datapath-backed access
        during the soft reset and in the first cycle after it
-     - passes
+     - passes on ``dsc_ctrl`` (``test_regs_ctrl[1]``); ``test_regs_top``
+       not re-run
    * - A commit latched after rows 0 and 1 of a block had left the framer
        split the block between two epochs.
      - medium
@@ -99,21 +113,23 @@ a status names the size at which it holds.
      - ``tb_regs`` (``commit_positions``, ``datapath_after_commits``) and
        ``test_top_cd.py``: commits at every word position of a hop at both
        sizes, datapath words exact against the model
-     - passes
+     - ``commit_positions`` passes on ``dsc_ctrl`` (``test_regs_ctrl[1]``);
+       the ``dsc_top`` cases not re-run at either size
    * - A row term shared by all lanes misses the cross term 16·β·m·r, which
        is 56° in lane 100 at 25,000 ps/nm.
      - medium
      - Per-lane base and slope, and a shared row term only for β·r².
      - ``test_coef.py``: every bin against the formula at both sizes, ±25,000
        ps/nm and δ ≠ 0
-     - passes
+     - ``test_coef_reduced[1]`` (``make test``) and ``test_coef_full``
+       (``make test-slow``) pass
    * - The LLR port was twice as wide as the chain's output.
      - medium
      - P symbols per word, P/2 per polarization, order fixed in
        ``interface.rst``.
      - every LLR word of ``test_top_llr`` and ``test_top_16qam``, symbol
        order included, against the model
-     - passes
+     - not re-run (``make test``)
    * - Rows of two blocks complete in the same word, so rows cannot leave as
        soon as complete; at the reduced size a row is exactly two words.
      - medium
@@ -122,20 +138,23 @@ a status names the size at which it holds.
        size where N/P is not an integer.
      - ``test_framer.py`` at 16/256 and 20/256 (``make test``) and 160/2048
        (``make test-slow``) with valid gaps; formal proof at a small size
-     - passes at 16/256 and 20/256, the 160/2048 case was not run for
-       this table; ``make formal`` proves the framing unbounded (PDR) at
-       P/N = 8/128 and 10/128 with the framer connected directly to the
-       deframer (known weakness)
-   * - The reduced size is several hundred thousand cells, which the flow
-       cannot route whole on this machine.
+     - ``test_framer`` passes on seed 1 at 16/256, 20/256 and 160/2048, and
+       ``make formal`` proves the framing unbounded (PDR) at P/N = 8/128 and
+       10/128. The proof connects the framer directly to the deframer
+       (known weakness).
+   * - The reduced size is several million cells (``layout.rst``), which
+       the flow cannot route whole on this machine.
      - high
      - ``make pnr`` lays out each unit at the reduced size; ``make synth``
        runs the full size unit by unit.
      - ``make synth``, ``make pnr``
-     - ``make synth`` meets 2.5 ns in every unit of ``syn/units.tsv``
-       (``doc/synthesis.rst``); ``make pnr`` has finished 14 of its 38 unit
-       runs, all passing, and the other 24 have not
-       run (known issue; ``doc/layout.rst``)
+     - not re-run. Every unit of ``syn/units.tsv`` has a row in
+       ``synthesis.rst`` that meets 2.5 ns, the least slack +169.1 ps in
+       ``dsc_adapt``, from runs on several trees. ``make pnr`` has
+       finished 16 of its 38 rows, all passing, four of them
+       (``dsc_ctrl_seq``, ``dsc_foe_rotate``, ``dsc_cpr_bps_rot`` and
+       ``dsc_cpr_slip``) on RTL that has changed since, and the other 22
+       rows have no complete run (known issue, ``layout.rst``)
    * - With fine BPS phases centred per group, the fine stage costs more than
        the MIMO datapath.
      - medium
@@ -143,14 +162,16 @@ a status names the size at which it holds.
      - area of the phase search in ``make synth`` (``doc/synthesis.rst``),
        penalty of the carrier recovery and of the trial entries in ``make
        width-study``
-     - measured: 1.07 mm² scaled to full size, 0.12 dB of a 0.15 dB share
+     - measured, not re-run: 1.07 mm² scaled to full size
+       (``synthesis.rst``), 0.12 dB of a 0.15 dB share (``width_study.rst``)
    * - A bounded proof of sequencer progress is impossible with timeouts of
        hundreds of blocks and unbounded ADC gaps.
      - medium
      - Timeouts are parameters set to a few blocks in the formal build, with
        a bounded-gap assumption.
      - ``make formal`` on the sequencer
-     - passes (unbounded, at three blocks and two idle cycles)
+     - passes (``make formal``, unbounded, at three blocks and two idle
+       cycles)
    * - The sweep time was added up wrongly (70 candidates at 2,000 cycles is
        140,000).
      - low
@@ -158,8 +179,9 @@ a status names the size at which it holds.
      - sweep time at full size on the model (``scripts/sweep_time.py --size
        full``, ``scripts/targets_acq.py --size full``); the full-size RTL
        sweep (``test_top_sweep_full``)
-     - model: 49,470 cycles against a budget of 160,000; the full-size RTL
-       sweep has not run (known issue)
+     - model, not re-run: 49,470 cycles against a budget of 160,000
+       (``verification_acq.rst``); the full-size RTL sweep has never run
+       (known issue)
    * - LLR valid and the clock-step command held high between ticks would
        deliver one word or step several times across an ADC gap.
      - high
@@ -170,7 +192,7 @@ a status names the size at which it holds.
        ``rtl/sva/dsc_timing_chk.sv`` and the event checks of
        ``rtl/sva/dsc_ctrl_chk.sv`` in every top-level test; every clock step
        of ``test_top_seq`` under random gaps against the model
-     - passes
+     - not re-run (``make test``)
    * - With the commit decided at the framer, a front end of more than lead
        stages has already processed word 10b with the old fields, which only
        the full size shows.
@@ -179,8 +201,8 @@ a status names the size at which it holds.
        epoch rides with the words and each front-end stage loads its fields
        when word 10b reaches it.
      - ``tb_regs`` (``frontend_commit_word``) at 160/2048 against the model
-     - in ``make test-slow`` only, which has not run in this revision
-       (known issue)
+     - in ``make test-slow`` only (``test_regs_top_full``); no run on the
+       present RTL is recorded (known issue)
    * - Firmware shadow writes made while a second commit waits leak into
        that commit, because there is only one committed set.
      - medium
@@ -188,4 +210,5 @@ a status names the size at which it holds.
        further ``COMMIT`` while it is occupied completes with PSLVERR.
      - ``tb_regs`` (``commit_pending_and_refused``): commits A, B and a
        partly written C, datapath exactly A then B
-     - passes
+     - passes on ``dsc_ctrl`` (``test_regs_ctrl[1]``); ``test_regs_top``
+       not re-run
