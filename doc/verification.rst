@@ -81,9 +81,12 @@ with a cover task: the progress of the acquisition sequencer
 loses nor duplicates a sample (``verification_fe_cd.rst``). An undecided or
 failed task fails the target.
 
-``make test`` runs every test not marked slow. ``make test-slow`` runs the
-full-size tests, which take 10 to 20 minutes each because of the Verilator
-build. Both print the 20 longest tests. The tests of ``dsc_top`` (every test
+``make test`` runs every test not marked slow (``pytest.ini`` deselects
+the ``slow`` marker). ``make test-slow`` runs only the tests marked slow:
+the full-size tests, which take 10 to 20 minutes each because of the
+Verilator build, the further seeds of the table below, and the longer
+acquisition, sweep and bit error rate runs. Both print the 20 longest
+tests. The tests of ``dsc_top`` (every test
 with "top" in its file or test name) share one build per size, so
 ``dv/tests/conftest.py`` runs the first of them before every other test and
 the rest after all the unit tests. One worker then compiles ``dsc_top`` while
@@ -119,41 +122,122 @@ seed. ``dv/dsc_tb/seeds.py`` holds the seeds.
    * - top level: ``test_top_seq`` (provisioned QPSK cases, loss of lock,
        timeouts, soft reset, firmware commit)
      - 1
-     - 2, and the sweep cases
+     - 2, the sweep cases, and the 0 Hz and −3 GHz cases of
+       ``test_top_seq_acquisition``
    * - acquisition and smoke benches: ``test_top_acq``, ``test_top_channel``,
        ``test_top_wiring``, ``test_acq_smoke``, ``test_cpr_smoke``
-     - the seed named in the case
-     - the full-size cases
+     - the seed named in the case; of ``test_top_acq`` one case each of
+       ``test_top_tone`` (``plus_3ghz``), ``test_top_clock_lock``
+       (``plus_20ppm_state1``) and ``test_top_sweep`` (``random``)
+     - the full-size cases, and the other tone, clock-lock and sweep cases
+       of ``test_top_acq``
 
 Seeds 2 and 3 of ``test_top_llr``, ``test_top_16qam``, ``test_top_cd`` and
 ``test_top_smoke`` run in ``make test-slow`` to keep ``.ci/run`` within
 60 minutes on two cores. They are 37 simulations of ``dsc_top`` (the
-nineteen of seed 3 took 132 s on two workers, 6 to 31 s each). A case that
+nineteen of seed 3, run together before the move, took 132 s on two
+workers, 6 to 31 s each). A case that
 is an expected failure on seed 2 or 3 stays in ``make test``. The longer
 top-level acquisition cases keep their second seed in ``make test-slow`` for
 the same reason. ``tb_regs`` keeps a stream per case, and a seed other than 1
 moves every stream by 1,000 times the seed less one.
 
-A seed on which a test fails stays in the list as an expected failure with
-its reason and is listed among the known issues of the README.
+Expected failures
+-----------------
+
+A test case that fails stays in as an expected failure (``xfail``) with its
+reason, and so does a seed on which a test fails. A strict expected failure
+fails the run when it passes. A non-strict one does not fail the run
+either way, and a pass of it is reported as an unexpected pass. Two tests
+call ``pytest.xfail`` at run time, and only when the known failure occurs.
+These are every expected failure of ``dv/tests``.
 
 .. list-table::
    :header-rows: 1
+   :widths: 34 12 10 44
 
-   * - Test and seed
+   * - Test
+     - Target
+     - Strict
      - Reason
    * - ``test_cpr_16_known[3-back_to_back_slips]``
+     - ``make test``
+     - yes
      - the stimulus of seed 3 makes the second staircase slip X and Y on the
        same word, so the bench sees one pair of slip events on consecutive
        ticks where it asks for two; every output equals the model
-   * - ``test_top_llr[slip_differential-3]``, ``-4`` and ``-5``
+   * - ``test_track_returns_after_one_wild_word[3]`` and ``[5]``
+       (``test_cpr_track.py``)
+     - ``make test``
+     - yes
+     - a track slope off by 4/m of the track's range averages to no error
+       modulo the range and is kept (false lock, ``cpr.rst``)
+   * - ``test_nco_steps_raise_no_slip[16-2000]`` (``test_cpr_model.py``)
+     - ``make test``
+     - yes
+     - at P = 16 the 29-group window spans 14.5 words and bends the
+       estimate before an NCO step of 2,000 (61 MHz), so the track counts a
+       slip that the feed-forward cannot remove
+   * - ``test_top_llr[slip_differential-3]``; ``-4`` and ``-5``
+     - ``make test``; ``make test-slow``
+     - no
      - one or two symbol errors lie more than 32 symbols from a carrier step
-       at 20 dB (symbols 3,364 and 5,124; 2,525 and 2,969; 4,079), where the
-       case allows none; every LLR word equals the model
-   * - ``test_top_llr[frequency_offset_edge-5]`` (``make test-slow``)
+       at 20 dB with the 29-group window (symbols 3,364 and 5,124; 2,525
+       and 2,969; 4,079), where the case allows none; every LLR word equals
+       the model
+   * - ``test_top_llr[frequency_offset_edge-5]``
+     - ``make test-slow``
+     - yes
      - ``FOE_ESTIMATE`` at −3 GHz is −102,784, which is 4,480 from −98,304
        where the case allows 4,000; the case stops at that check, so its LLR
        words are not compared with the model
+   * - ``test_top_seq_loss_of_lock_jump[phase-1]``; ``[phase-2]``
+     - ``make test``; ``make test-slow``
+     - no
+     - a field jump of 3π/8 reaches the fourth-power estimate as a step of
+       −π/8, which the slip detector does not count, so the loss of lock
+       rests on chance slips of the transient. With the 15-group window it
+       was declared 3,544 words after the first jump where the case allows
+       3,000, and with the 29-group window the model declares none in
+       18,000 words. Every word equals the model.
+   * - ``test_full_size_gains_hold_lock_reduced`` (``test_timing_loop.py``)
+     - ``make test``
+     - no
+     - the full-size loop gains slip on the detector scatter at 16/256 and
+       the loop runs off after about 2,400 words, so the reduced size resets
+       to gains of its own
+   * - ``test_viterbi_viterbi_qpsk_slip_rate_at_one_db_above_threshold[0]``
+       (``test_floatchain_eq.py``)
+     - ``make test``
+     - no
+     - the 28-symbol window of ``VV_WINDOW`` 0 slips about 8·10⁻⁷ per symbol
+       in QPSK at 1 dB above the threshold
+   * - ``test_carrier_path_qpsk_ber_matches_theory`` at ``9.0-15-seed1``,
+       ``9.0-15-seed2`` and ``10.0-15-seed2`` (``test_ber_qpsk.py``)
+     - ``make test``
+     - no
+     - the 15-group window costs about 7 % (``cpr.rst``), at the edge of
+       the 99 % interval: 1.08, 1.08 and 1.12 times theory
+   * - ``test_chain_qpsk_ber_matches_theory`` at 8 of its 9 points
+       (``test_ber_chain.py``), ``seed1-10dB`` of them in ``make test``
+     - ``make test``; ``make test-slow``
+     - no
+     - the chain model is 1.18 to 1.44 times theory. The cut of the matched
+       filter to 15 taps is most of it and the fixed-point loop adds about
+       6 % over the floating-point chain.
+   * - ``test_top_qpsk_ber_matches_theory`` (``test_ber_chain.py``)
+     - ``make test-slow``
+     - at run time
+     - the same loss at the LLR port of ``dsc_top``, whose LLRs must first
+       equal the chain model's; expected only when theory lies outside the
+       interval
+   * - ``test_top_tone_full[minus_3ghz]`` and ``[plus_3ghz]``
+       (``test_top_full.py``)
+     - ``make test-slow``
+     - at run time
+     - the tone estimate at ±3 GHz is more than one bin from the
+       floating-point centroid of its blocks; expected only on that check,
+       after every matrix and estimate has been compared with the model
 
 Coverage
 --------
@@ -244,9 +328,12 @@ for the ``dsc_top`` build and its runs was not measured.
 Results
 ~~~~~~~
 
-``make coverage`` after the ``make test`` of this revision merged 129 runs
-(the runs of ``make test`` and of the cases added to it while it ran) and
-passed, with every cover point hit.
+These figures are from ``make coverage`` after a ``make test`` of an
+earlier tree, before the slip track's frequency feed-forward, the 6-bit
+adaptation windows, the tracked-window rule of the frequency recovery and
+the present reset values. It merged 129 runs (the runs of ``make test`` and
+of the cases added to it while it ran) and passed, with every cover point
+hit. No coverage figure of the present RTL is recorded.
 
 .. list-table::
    :header-rows: 1
@@ -309,7 +396,8 @@ Cover points
 Every corner case of the test plan is a named ``cover property`` in a bound
 checker, and ``make coverage`` fails while one of them has no hit in
 ``make test``. A cover point is counted in every build that contains its
-checker, unit benches included.
+checker, unit benches included. The last column is from the coverage run
+of Results above.
 
 .. list-table::
    :header-rows: 1
@@ -452,8 +540,9 @@ each fault to a copy of ``rtl/`` under ``build/mutants`` and runs the named
 test there. A mutant that fails its test is killed. A mutant whose test passes
 has survived and needs a new test, or a waiver with its reason in
 ``dv/mutants/waivers.tsv``. A mutant whose Verilator build fails (the runner
-raises ``BuildError``) is no kill and leaves the table, as does one whose
-line is gone. A run that passes the 30-minute limit is no kill either.
+raises ``BuildError`` and leaves ``build_failed.txt``) is no kill, nor is
+one whose line is gone. Either fails ``make mutants`` and is then taken out
+of the table. A run that passes the 30-minute limit is no kill either.
 
 A mutant's test runs with the selection of ``make test``, so a test
 named without its parameters runs on the seeds and sizes of ``make test``
@@ -471,11 +560,14 @@ differs in every mutant copy, so it is compiled again. This is about a
 tenth of the C++ of the ``dsc_top`` build at 16/256. The ``dsc_top``
 mutants run one after the other in one worker, and the unit mutants share
 the other workers. With the builds of ``make test`` in the cache, the unit
-mutants M01, M04, M07, M23, M24 and M25 took 144 of their 194 objects from
+mutants M01, M04, M07, M23, M24 (since taken out of the table) and M25 took 144 of their 194 objects from
 it and were killed in 17 to 61 s each, two at a time on a machine under a
 load of about 28 on 8 cores. ``scripts/mutants.py run
 --scope unit`` or ``--scope top`` runs only one of the two kinds.
 
-The 30 mutants of the block are allocated across the units in
-``dv/mutants/allocation.tsv``, half in control logic. A unit's share is drawn
-when its own tests first pass.
+``dv/mutants/allocation.tsv`` gives each unit its share of mutants, 47 in
+all, 27 of them in control logic. A unit's share is drawn when its own
+tests first pass. The table holds 50 mutants, 27 of them in control logic,
+because the radius error of ``dsc_adapt`` has three for a share of one and
+the 16QAM demapper two for one. ``dv/mutants/waivers.tsv`` waives eight of
+them as equivalent (M06, M19, M26, M28, M32, M33, M39 and M48).
