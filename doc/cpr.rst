@@ -413,13 +413,15 @@ Slip detection
 The slip detector follows the unwrapped phase with a second-order track, so
 a constant residual frequency offset leaves no lag between the phase and the
 track. The track ``T`` is 22 bits modulo 2^22 (``Φ`` with 8 fraction bits),
-its slope ``S`` is 22 bits modulo 2^22 per word, and ``E`` holds the error of
-the previous valid word. All three are cleared by reset. With ``K`` =
-``CPR_CTRL.TRACK_SHIFT`` of the word and
+its slope ``S`` is a signed value per word held within −2^17 to 2^17 − 1 and
+kept as 22 bits modulo 2^22, and ``E`` holds the error of the previous valid
+word. All three are cleared by reset. With ``K`` = ``CPR_CTRL.TRACK_SHIFT``
+of the word and
 
 .. code-block:: text
 
    rsh(v, s) = (v + 2^(s−1)) >> s   for s ≥ 1,   v for s = 0
+   lim(v)    = min(max(v, −2^17), 2^17 − 1)
 
 every valid word ``k`` (counted from 0 after reset) forms, with ``T`` after
 the feed-forward below and before the word's update, ``e = signed22((256·Φ[NG−1] − T) mod 2^22)`` and updates
@@ -428,8 +430,10 @@ the track:
 .. code-block:: text
 
    k = 0:   T <- 256·Φ[NG−1],                 S <- 0,                E <- 0
-   k = 1:   T <- (256·Φ[NG−1] + e) mod 2^22,  S <- e mod 2^22,       E <- 0
-   k ≥ 2:   S <- (S + rsh(E, 2K+1)) mod 2^22
+   k = 1:   S <- lim(e) mod 2^22
+            T <- (256·Φ[NG−1] + S) mod 2^22   (with the new S)
+            E <- 0
+   k ≥ 2:   S <- lim(signed22((S + rsh(E, 2K+1)) mod 2^22)) mod 2^22
             T <- (T + S + rsh(E, K)) mod 2^22   (with the new S)
             E <- e
 
@@ -460,6 +464,17 @@ update of the track short enough for one clock cycle. ``K`` should be 2 to 4.
 With ``K`` = 1 the track is so fast that a slip spread over a few words can be
 counted twice, and with ``K`` = 0 the loop is unstable.
 
+The slope is limited to an eighth of a turn per word because ``e`` is taken
+modulo the four-turn range of the track. A slope that is off by 4/m turns per
+word (m = 3, 5 and so on) makes ``e`` cycle through m values whose mean is
+about zero, so without the limit the loop would keep that slope, declare
+slips at most words and pass true slips by. With ``K`` = 2 to 4 the loop
+pulls in every slope error below a third of a turn per word, and with the
+limit no slope error can reach that. An eighth of a turn per word is 50 MHz
+at full size, where the spread of the groups alone (below) already takes
+486 of the 512 of the slip limit, so the limit does not act on a carrier
+that the detector can follow.
+
 From valid word 2 on, group ``m`` has the distance ``dm = signed14((Φ[m] −
 (T >> 8)) mod 16384)`` from the track, with ``T`` after the feed-forward
 and before the word's update.
@@ -477,6 +492,25 @@ counted twice. Each slip increments the polarization's count in
 ``CPR_SLIP`` (event bit 3) for one clock cycle, in the cycle after the tick at
 which the word reaches the track, three ticks before the word reaches
 ``m_cpr_*``. The count changes at the same tick.
+
+A lost-track count ``W`` of 7 bits, cleared by reset, holds the number of
+consecutive valid words from word 2 on after which ``O`` was set. A word that
+leaves ``O`` clear clears ``W``, and a word that leaves ``O`` set increments
+it, but for a word that leaves ``O`` set while ``W`` holds 127. That word, the
+128th in a row, seeds the phase of the track again and clears ``W``: it keeps
+the update of ``S`` and sets
+
+.. code-block:: text
+
+   T <- (256·Φ[NG−1] + S) mod 2^22   (with the new S)
+   E <- 0
+
+in place of the updates of ``T`` and ``E`` above. A track that lies about
+half the range away from the phase can otherwise hold a two-word cycle in
+which ``e`` alternates between about ±2^22/(2 + 2^−K), every ``dm`` stays
+beyond the limit and ``O`` never clears, so no true slip is counted. A true
+quarter-turn slip leaves ``O`` set for far fewer words
+(``test_cpr_track.py``), so its count is not changed by the seed.
 
 The groups of a word lie up to (P/2 − 4)/(P/2) of a word before the last
 group that the track predicts, so a residual offset ``Δf`` spreads ``dm`` by

@@ -52,8 +52,9 @@ count changes and after which the event is raised.
      - ``r`` from ``Φ``, the rotation of ``foe.py``, ``a[k]`` rebuilt from the
        NCO state of the word and the total phase
    * - slip track
-     - the second-order track seeded by valid words 0 and 1, the outside
-       flag with its hysteresis, the slip count, ``CPR_PHASE`` and the event
+     - the second-order track seeded by valid words 0 and 1, the slope
+       limit, the outside flag with its hysteresis, the lost-track count and
+       the phase seed, the slip count, ``CPR_PHASE`` and the event
    * - fields
      - ``CPR_CTRL``, ``DEMAP_CTRL.FORMAT`` and ``DEMAP_LEVEL.D`` loaded on a
        valid first word with a new epoch and continuously in reset, and
@@ -170,6 +171,11 @@ Tests
        at 70 % of the first words, 400 ticks at 70 % with 10 % invalid
        words, so one window holds groups of words with different codes
      - every code loaded, at least 300 words compared
+   * - ``ramp_past_slope_limit``
+     - QPSK on a ramp of 26 degrees per group (52 degrees per word at
+       P = 16, above the slope limit of 45), 400 words at 80 %
+     - in each polarization the model's slope limit acts and the track is
+       seeded again at least once
 
 The 160-sample build (``test_cpr_160``) runs the same module with seed 1 and
 is marked ``slow``.
@@ -210,7 +216,8 @@ search.
        NCO frequencies of both signs changing at random words, given as
        20-bit words, give the slip of every word and the final ``T``, ``S``
        and ``E`` of a track written with plain integers from the slip
-       detection section, feed-forward included
+       detection section, feed-forward, slope limit and phase seed
+       included, and the slope limit acts
    * - ``test_nco_steps_raise_no_slip``
      - QPSK at a constant offset through an NCO whose frequency steps up
        and down (steps of 61 MHz at P = 16 and 12.8 MHz at P = 160, the
@@ -257,6 +264,34 @@ search.
    * - ``test_gain_saturates_and_holds``
      - a tiny input drives the accumulator to its top and a shift of 0 holds
        it there
+
+``dv/tests/test_cpr_track.py`` checks the slip track of one polarization
+alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Check
+   * - ``test_track_returns_after_one_wild_word``
+     - a word 4/3 or 4/5 of a turn away right after the seed word, then a
+       still phase: the slope limit acts, and over words 2000 to 2999 no slip
+       is counted and every ``dm`` is within 256
+   * - ``test_spread_slip_counted_once``
+     - a quarter turn spread over 1 to 120 groups (six words) at P = 160 and
+       over 1 to 20 groups at P = 16, in both directions, starting on the
+       first, a middle and the last group of a word, at 0, 150 and −200 per
+       word (up to 20 MHz at P = 160), with noise of 8, ``K`` = 3 and 4: one
+       slip, the slope limit never acts and ``O`` stays set for fewer than 64
+       words in a row
+   * - ``test_spread_slip_right_after_seed``
+     - the first group of 128 words a turn away keeps ``O`` set (one slip),
+       the 128th word seeds the phase again, and a quarter turn spread over
+       one, three or six words starts one, two or four words later: the
+       track equals the plain-integer track, which seeded at that word, and
+       the quarter turn is one more slip
+   * - ``test_outside_one_word_short_of_seed``
+     - 127 words in a row with ``O`` set seed nothing, 128 seed once
 
 Floating-point chain
 --------------------

@@ -11,6 +11,8 @@ EQ_W = 10
 PH_W = 12
 PHI_W = 14
 TRACK_W = 22
+SLOPE_W = 18
+LOST_WORDS = 128
 GROUP = 4
 # groups each side of the Viterbi-Viterbi window for VV_WINDOW codes 0 to 3
 VV_HALVES = (3, 7, 14, 14)
@@ -223,6 +225,10 @@ def rsh(value, shift):
     return value if shift == 0 else (value + (1 << (shift - 1))) >> shift
 
 
+def limit_slope(value):
+    return min(max(value, -(1 << (SLOPE_W - 1))), (1 << (SLOPE_W - 1)) - 1)
+
+
 def jumps(theta, previous):
     """Quadrant jumps j of a word; previous is the last theta before it, or None."""
     before = np.concatenate([[0 if previous is None else previous], theta[:-1]])
@@ -301,9 +307,12 @@ class Polarization:
         self.error = 0
         self.last_freq = 0
         self.outside = False
+        self.lost = 0
         self.words = 0
-        # largest |dm| of the last word, for diagnosis
+        # largest |dm| of the last word, phase seeds and limited slopes, for diagnosis
         self.distance = 0
+        self.seeds = 0
+        self.limited = 0
 
     def unwrap(self, theta):
         j = jumps(theta, self.last_theta)
@@ -311,6 +320,11 @@ class Polarization:
         self.quadrant = int(quadrant[-1])
         self.last_theta = int(theta[-1])
         return (theta + 1024 * quadrant) % (1 << PHI_W)
+
+    def _limit(self, slope):
+        limited = limit_slope(slope)
+        self.limited += limited != slope
+        return limited
 
     def follow(self, phi, shift, freq=0):
         """Track check and update for a valid word rotated with NCO frequency ``freq``; returns 1 on a slip."""
@@ -324,6 +338,7 @@ class Polarization:
         last = int(phi[-1]) << 8
         error = fixed.to_signed(last - self.track, TRACK_W)
         slip = 0
+        reseed = False
         if self.words >= 2:
             d = fixed.wrap(phi - (self.track >> 8), PHI_W)
             self.distance = int(np.abs(d).max())
@@ -332,14 +347,23 @@ class Polarization:
                 self.outside = True
             elif np.all((d >= -256) & (d <= 256)):
                 self.outside = False
+            self.lost = self.lost + 1 if self.outside else 0
+            reseed = self.lost == LOST_WORDS
+            if reseed:
+                self.lost = 0
+                self.seeds += 1
         if self.words == 0:
             self.track, self.slope, self.error = last, 0, 0
         elif self.words == 1:
-            self.track, self.slope, self.error = (last + error) % modulus, error % modulus, 0
+            self.slope = self._limit(error) % modulus
+            self.track, self.error = (last + self.slope) % modulus, 0
         else:
-            self.slope = (self.slope + rsh(self.error, 2 * shift + 1)) % modulus
-            self.track = (self.track + self.slope + rsh(self.error, shift)) % modulus
-            self.error = error
+            self.slope = self._limit(fixed.to_signed(self.slope + rsh(self.error, 2 * shift + 1), TRACK_W)) % modulus
+            if reseed:
+                self.track, self.error = (last + self.slope) % modulus, 0
+            else:
+                self.track = (self.track + self.slope + rsh(self.error, shift)) % modulus
+                self.error = error
         self.words += 1
         return slip
 

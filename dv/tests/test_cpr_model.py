@@ -421,11 +421,12 @@ def test_gain_saturates_and_holds():
     assert all(gain.acc == (1 << 24) - 1 for gain in model.gains)
 
 
-def track_from_text(words, shift, P, feed_forward=True):
+def track_from_text(words, shift, P, feed_forward=True, seeds=None):
     """Slip track of one polarization written from the slip detection section with plain integers.
 
     ``words`` holds (PHI of the groups, signed NCO frequency) per valid word.
-    Returns the slip of every word and the final T, S and E.
+    Returns the slip of every word and the final T, S and E; the words that seed
+    the phase again are appended to ``seeds``.
     """
     modulus = 1 << 22
 
@@ -436,7 +437,10 @@ def track_from_text(words, shift, P, feed_forward=True):
     def rsh(value, s):
         return value if s == 0 else (value + (1 << (s - 1))) >> s
 
-    T = S = E = 0
+    def lim(value):
+        return min(max(value, -(1 << 17)), (1 << 17) - 1)
+
+    T = S = E = W = 0
     previous = 0
     outside = False
     slips = []
@@ -449,6 +453,7 @@ def track_from_text(words, shift, P, feed_forward=True):
         last = 256 * int(phi[-1])
         e = signed(last - T, 22)
         slip = 0
+        seed = False
         if k >= 2:
             distances = [signed(int(p) - (T >> 8), 14) for p in phi]
             if any(d > 512 or d < -512 for d in distances):
@@ -456,15 +461,24 @@ def track_from_text(words, shift, P, feed_forward=True):
                 outside = True
             elif all(-256 <= d <= 256 for d in distances):
                 outside = False
+            W = W + 1 if outside else 0
+            if W == 128:
+                seed, W = True, 0
+                if seeds is not None:
+                    seeds.append(k)
         slips.append(slip)
         if k == 0:
             T, S, E = last % modulus, 0, 0
         elif k == 1:
-            T, S, E = (last + e) % modulus, e % modulus, 0
+            S = lim(e) % modulus
+            T, E = (last + S) % modulus, 0
         else:
-            S = (S + rsh(E, 2 * shift + 1)) % modulus
-            T = (T + S + rsh(E, shift)) % modulus
-            E = e
+            S = lim(signed(S + rsh(E, 2 * shift + 1), 22)) % modulus
+            if seed:
+                T, E = (last + S) % modulus, 0
+            else:
+                T = (T + S + rsh(E, shift)) % modulus
+                E = e
     return slips, (T, S, E)
 
 
@@ -487,6 +501,7 @@ def test_track_feed_forward_matches_text(P):
         assert seen == expected
         assert (track.track, track.slope, track.error) == state
         assert sum(expected) > 0
+        assert track.limited > 0
 
 
 def stepped_nco_words(rng, P, offset, frequencies, noise=3.0):
