@@ -18,6 +18,9 @@ module dsc_cpr_slip #(
 
   localparam signed [13:0] LIMIT = 14'sd512;
   localparam signed [13:0] RETURN = 14'sd256;
+  localparam [21:0] SLOPE_MAX = 22'h01_FFFF;
+  localparam [21:0] SLOPE_MIN = 22'h3E_0000;
+  localparam [6:0] LOST_LAST = 7'd127;
   localparam [1:0] SEED_PHASE = 2'd0;
   localparam [1:0] SEED_SLOPE = 2'd1;
   localparam [1:0] TRACKING = 2'd2;
@@ -29,6 +32,7 @@ module dsc_cpr_slip #(
   reg [21:0] slope_reg;
   reg [21:0] error_reg;
   reg outside_reg;
+  reg [6:0] lost_reg;
   reg [15:0] count_reg;
   reg [13:0] phase_reg;
   reg [19:0] freq_last_reg;
@@ -67,8 +71,23 @@ module dsc_cpr_slip #(
   wire slope_round = previous[slope_shift-5'd1];
   wire track_round = (s_shift != 4'd0) && previous[{1'b0, s_shift}-5'd1];
 
-  wire [21:0] slope_next = slope_lowered + slope_step[21:0] + {21'd0, slope_round};
-  wire [21:0] track_next = track_lowered + slope_next + track_step[21:0] + {21'd0, track_round};
+  // the slope is limited to an eighth of a turn per word; the three sums of
+  // the track are formed beside the limit so that only a select follows it
+  wire [21:0] slope_sum = slope_lowered + slope_step[21:0] + {21'd0, slope_round};
+  wire slope_high = !slope_sum[21] && slope_sum[20:17] != 4'd0;
+  wire slope_low = slope_sum[21] && slope_sum[20:17] != 4'hF;
+  wire [21:0] slope_next = slope_high ? SLOPE_MAX : slope_low ? SLOPE_MIN : slope_sum;
+
+  wire [21:0] track_base = track_lowered + track_step[21:0] + {21'd0, track_round};
+  wire [21:0] track_free = track_base + slope_sum;
+  wire [21:0] track_high = track_base + SLOPE_MAX;
+  wire [21:0] track_low = track_base + SLOPE_MIN;
+  wire [21:0] track_next = slope_high ? track_high : slope_low ? track_low : track_free;
+
+  // seed slope of the second word, limited like the update
+  wire seed_high = !error[21] && error[20:17] != 4'd0;
+  wire seed_low = error[21] && error[20:17] != 4'hF;
+  wire [21:0] seed_slope = seed_high ? SLOPE_MAX : seed_low ? SLOPE_MIN : error;
 
   // distance of each group from the track
   wire [NG-1:0] group_far;
@@ -87,6 +106,10 @@ module dsc_cpr_slip #(
   wire leave = tracking && &group_near;
   wire slip = tick && s_valid && enter && !outside_reg;
 
+  // 128th tracked word in a row that leaves the outside flag set
+  wire outside_next = enter || (outside_reg && !leave);
+  wire lost = tracking && outside_next && lost_reg == LOST_LAST;
+
   always @(posedge clk) begin
     if (rst) begin
       state_reg   <= SEED_PHASE;
@@ -94,6 +117,7 @@ module dsc_cpr_slip #(
       slope_reg   <= 22'd0;
       error_reg   <= 22'd0;
       outside_reg <= 1'b0;
+      lost_reg    <= 7'd0;
       count_reg   <= 16'd0;
       phase_reg   <= 14'd0;
     end else if (tick && s_valid) begin
@@ -105,20 +129,27 @@ module dsc_cpr_slip #(
           state_reg <= SEED_SLOPE;
         end
         SEED_SLOPE: begin
-          track_reg <= {last, 8'd0} + error;
-          slope_reg <= error;
+          track_reg <= {last, 8'd0} + seed_slope;
+          slope_reg <= seed_slope;
           error_reg <= 22'd0;
           state_reg <= TRACKING;
         end
         default: begin
-          track_reg <= track_next;
           slope_reg <= slope_next;
-          error_reg <= error;
+          if (lost) begin
+            track_reg <= {last, 8'd0} + slope_next;
+            error_reg <= 22'd0;
+          end else begin
+            track_reg <= track_next;
+            error_reg <= error;
+          end
         end
       endcase
 
       if (enter) outside_reg <= 1'b1;
       else if (leave) outside_reg <= 1'b0;
+
+      if (tracking) lost_reg <= outside_next && !lost ? lost_reg + 7'd1 : 7'd0;
 
       count_reg <= count_reg + {15'd0, slip};
       phase_reg <= last;

@@ -572,3 +572,17 @@ async def nco_steps_after_reset(dut):
         await bench.flush()
     assert {1, 2, 3} <= stepped, f"steps at valid words {sorted(stepped)} after a reset"
     assert bench.compared >= 200
+
+
+@cocotb.test()
+async def ramp_past_slope_limit(dut):
+    """A carrier ramp of 26 degrees per group, faster than the slope limit, so the track falls behind and is seeded again."""
+    bench = CprBench(dut, SEED + 160)
+    bench.carrier.rate = np.radians(26.0) / cpr.GROUP * (1 if SEED % 2 else -1)
+    await bench.start()
+    await bench.traffic(400, density=0.8, kind="carrier", invalid=0.0)
+    await bench.flush()
+    assert bench.compared >= 390
+    for track in bench.model.polarizations:
+        assert track.limited >= 1, "the slope limit never acted"
+        assert track.seeds >= 1, "the track was never seeded again"

@@ -20,6 +20,7 @@ CASES = [
     "window_switch_in_flight",
     "nco_steps",
     "nco_steps_after_reset",
+    "ramp_past_slope_limit",
 ]
 
 

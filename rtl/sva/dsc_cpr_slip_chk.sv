@@ -24,7 +24,11 @@ module dsc_cpr_slip_chk #(
     input [  21:0] track_reg,
     input [  21:0] slope_reg,
     input [  21:0] track_lowered,
-    input [  21:0] slope_lowered
+    input [  21:0] slope_lowered,
+    input [   6:0] lost_reg,
+    input          lost,
+    input          slope_high,
+    input          slope_low
 );
 
   /* verilator lint_off PROCASSINIT */
@@ -61,6 +65,27 @@ module dsc_cpr_slip_chk #(
   assert property (@(posedge clk) disable iff (rst || !reset_seen)
       state_reg != 2'd2 |-> track_lowered == track_reg && slope_lowered == slope_reg);
 
+  // slope limit and lost-track seed
+  slope_within_limit :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      slope_reg[21:17] == 5'd0 || slope_reg[21:17] == 5'h1F);
+
+  lost_count_only_on_valid_word :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      !$past(rst) && lost_reg != $past(lost_reg) |-> $past(tick && s_valid));
+
+  lost_count_needs_outside :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) lost_reg != 7'd0 |-> outside_reg);
+
+  no_slip_at_lost_seed :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) tick && s_valid && lost |-> !slip);
+
+  c_slope_limited :
+  cover property (@(posedge clk) disable iff (rst || !reset_seen) tick && s_valid && state_reg == 2'd2 && (slope_high || slope_low));
+
+  c_lost_seed :
+  cover property (@(posedge clk) disable iff (rst || !reset_seen) tick && s_valid && lost);
+
   // test plan cover points: a quarter-turn slip whose step lies between two
   // groups of one word, or between two words, and the word after it not counted again
   c_slip_inside_word :
@@ -95,7 +120,11 @@ bind dsc_cpr_slip dsc_cpr_slip_chk #(
     .track_reg    (track_reg),
     .slope_reg    (slope_reg),
     .track_lowered(track_lowered),
-    .slope_lowered(slope_lowered)
+    .slope_lowered(slope_lowered),
+    .lost_reg     (lost_reg),
+    .lost         (lost),
+    .slope_high   (slope_high),
+    .slope_low    (slope_low)
 );
 
 `endif
