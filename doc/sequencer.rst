@@ -361,8 +361,9 @@ words and ``CARRIER`` 16,000 words after ``CMA``, and ``TRACK`` at 19,707
 68,861 cycles in both formats (target 200,000), measured with ``FOE_CTRL``
 0x4903 and ``EQ_STEP`` 0x0203 before ``CPR_CTRL`` reset to the 29-group
 window. ``verification_seq.rst`` has the state traces, the runs at the
-earlier reset values and the cases that miss (QPSK with seed 5, whose slip
-track holds a false slope).
+earlier reset values and QPSK with seed 5, which missed while the slip
+track could hold a false slope and declared carrier lock at 19,711 cycles
+once ``cpr.rst`` limited the slope of the track.
 
 Soft reset
 ----------

@@ -1118,9 +1118,12 @@ earlier run of this case counted one slip in every second window.
 single word after the seed word carries a phase of 4/m of the range, and
 every later word a constant phase with noise. For m = 5 the track counts a
 slip every 5 words, and for m = 3 it stays more than 256 from the phase
-without counting at all, so it would also miss true slips. Both cases are
-expected failures against ``cpr.rst``. They pass when the track seeds
-itself again after a declared slip.
+without counting at all, so it would also miss true slips. Both cases were
+expected failures against the earlier rule of ``cpr.rst``, and they passed
+when the track seeded itself again after a declared slip. ``cpr.rst`` now
+limits the slope of the track to an eighth of a turn per word, well inside
+the slope error that the loop pulls in, and seeds the phase of the track
+again after 128 words in a row outside. Both cases pass with that rule.
 
 As a diagnosis the track was patched to seed itself again, as at words 0
 and 1, at every word that declares a slip. With that patch and the reset
@@ -1139,7 +1142,11 @@ Both tracks had fallen into the false lock of m = 3 by word 2,476 in
 rest of the run, and a slip was counted whenever the smallest of them
 dropped below 256 and the next one passed 512. With the track patched as
 above the same case declared carrier lock at 19,711 cycles (``CARRIER``
-18,107, ``TRACK`` 19,707).
+18,107, ``TRACK`` 19,707). With the slope limit and the lost-track seed of
+``cpr.rst`` and the reset values, QPSK with seed 5 declared carrier lock at
+19,711 cycles (``CMA`` 2,107, ``DD`` 14,107, ``CARRIER`` 18,107, ``TRACK``
+19,707; ``scripts/targets_acq.py --size full --seed 5 --case
+qpsk:provisioned --stop 40000``).
 
 Blind sweep at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~
