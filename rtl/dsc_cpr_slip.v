@@ -71,8 +71,8 @@ module dsc_cpr_slip #(
   wire slope_round = previous[slope_shift-5'd1];
   wire track_round = (s_shift != 4'd0) && previous[{1'b0, s_shift}-5'd1];
 
-  // the slope is limited to an eighth of a turn per word; the three sums of
-  // the track are formed beside the limit so that only a select follows it
+  // slope limit, with the track summed for the free and both limited slopes
+  // beside the check, so only a select follows it on the one-cycle loop
   wire [21:0] slope_sum = slope_lowered + slope_step[21:0] + {21'd0, slope_round};
   wire slope_high = !slope_sum[21] && slope_sum[20:17] != 4'd0;
   wire slope_low = slope_sum[21] && slope_sum[20:17] != 4'hF;
