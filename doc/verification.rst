@@ -345,6 +345,11 @@ checker, unit benches included.
      - a word still outside the band after a slip, not counted again
      - ``test_cpr_16``, ``test_cpr_bps_16`` and
        ``test_cpr_quarter_turn_counted_once``
+   * - ``c_slope_limited``, ``c_lost_seed``
+     - ``dsc_cpr_slip_chk.sv``
+     - a tracked word whose slope meets the limit, and the 128th word in a
+       row outside that seeds the phase of the track again
+     - ``test_cpr_16`` (seeds 1 to 3, ``ramp_past_slope_limit``)
    * - ``c_offset_edge_positive``, ``c_offset_edge_negative``
      - ``dsc_foe_chk.sv``
      - a frequency estimate within 4,096 of +98,304 or −98,304 (±3 GHz)
