@@ -106,9 +106,11 @@ the symbol input into the first square. The rows of
 and ``dsc_fe_skew`` (``make synth-dsc_fe_skew``) after the skew filter went to
 five taps of 9 bits. ``dsc_cpr_slip`` (``make synth-dsc_cpr_slip``) was run
 again after the frequency feed-forward was added to the track. It had
-756.7 ps of slack, 3,926 cells and 426 µm² before. Its worst path now runs
-from the track state through the lowered track and the group distances to
-the slip output. ``dsc_foe_est`` (``make synth-dsc_foe_est``) was run again
+756.7 ps of slack, 3,926 cells and 426 µm² before. It was run again after
+the slope limit and the lost-track seed were added, with 588.4 ps of slack,
+4,399 cells and 470 µm² before. Its worst path now runs from the seed state
+through the lowered track, the sums of the track and the select of the
+slope limit into ``track_reg``. ``dsc_foe_est`` (``make synth-dsc_foe_est``) was run again
 after ``TRACK`` of a window's last word was carried beside its estimate. It
 had 937.2 ps of slack and 16,790 µm² before, and its worst path is still the
 symbol input into the products.
@@ -430,14 +432,14 @@ The other rows were not run again.
      - 0.2
    * - ``dsc_cpr_slip``
      - full
-     - 588.4
+     - 406.3
      - 0
-     - 4399
-     - 470
-     - 11
+     - 5119
+     - 541
+     - 10
      - 2
-     - 941
-     - 74
+     - 1083
+     - 80
      - 0.2
    * - ``dsc_cpr_gain``
      - full
