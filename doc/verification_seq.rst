@@ -1146,7 +1146,9 @@ above the same case declared carrier lock at 19,711 cycles (``CARRIER``
 ``cpr.rst`` and the reset values, QPSK with seed 5 declared carrier lock at
 19,711 cycles (``CMA`` 2,107, ``DD`` 14,107, ``CARRIER`` 18,107, ``TRACK``
 19,707; ``scripts/targets_acq.py --size full --seed 5 --case
-qpsk:provisioned --stop 40000``).
+qpsk:provisioned --stop 40000``). With the same rule seed 1 in both formats
+and seed 2 in QPSK declared carrier lock at 19,711 cycles, as before it
+(``--stop 26600``). Seed 3 and seed 2 in 16QAM were not run again.
 
 Blind sweep at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~
