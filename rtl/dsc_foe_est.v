@@ -27,7 +27,6 @@ module dsc_foe_est #(
   localparam STRIDE = SYMS / E;
   localparam TERMS = 2 * E;
   localparam PARTS = (TERMS + 3) / 4;
-  localparam PROD_W = 2 * EW;
   localparam F_W = 24;
   localparam WORD_W = F_W + 4;
   localparam ACC_W = 40;
@@ -56,40 +55,25 @@ module dsc_foe_est #(
     end
   endgenerate
 
-  function signed [11:0] clamp_d;
-    input signed [PROD_W-7:0] value;
-    begin
-      if (value > 2047) clamp_d = 12'sd2047;
-      else if (value < -2047) clamp_d = -12'sd2047;
-      else clamp_d = value[11:0];
-    end
-  endfunction
+  // fourth power of each difference
+  wire signed [F_W-1:0] f_re[0:TERMS-1];
+  wire signed [F_W-1:0] f_im[0:TERMS-1];
 
-  function signed [11:0] clamp_q;
-    input signed [15:0] value;
-    begin
-      if (value > 16'sd2047) clamp_q = 12'sd2047;
-      else if (value < -16'sd2047) clamp_q = -12'sd2047;
-      else clamp_q = value[11:0];
+  generate
+    for (t = 0; t < TERMS; t = t + 1) begin : g_term
+      dsc_foe_power u_power (
+          .clk      (clk),
+          .tick     (tick),
+          .s_re     (a_re[t]),
+          .s_im     (a_im[t]),
+          .s_prev_re(b_re[t]),
+          .s_prev_im(b_im[t]),
+          .m_re     (f_re[t]),
+          .m_im     (f_im[t])
+      );
     end
-  endfunction
+  endgenerate
 
-  reg signed [PROD_W-1:0] p_rr_reg[0:TERMS-1];
-  reg signed [PROD_W-1:0] p_ii_reg[0:TERMS-1];
-  reg signed [PROD_W-1:0] p_ir_reg[0:TERMS-1];
-  reg signed [PROD_W-1:0] p_ri_reg[0:TERMS-1];
-  reg signed [11:0] d_re_reg[0:TERMS-1];
-  reg signed [11:0] d_im_reg[0:TERMS-1];
-  reg signed [23:0] d_rr_reg[0:TERMS-1];
-  reg signed [23:0] d_ii_reg[0:TERMS-1];
-  reg signed [23:0] d_ri_reg[0:TERMS-1];
-  reg signed [11:0] q_re_reg[0:TERMS-1];
-  reg signed [11:0] q_im_reg[0:TERMS-1];
-  reg signed [23:0] q_rr_reg[0:TERMS-1];
-  reg signed [23:0] q_ii_reg[0:TERMS-1];
-  reg signed [23:0] q_ri_reg[0:TERMS-1];
-  reg signed [F_W-1:0] f_re_reg[0:TERMS-1];
-  reg signed [F_W-1:0] f_im_reg[0:TERMS-1];
   reg signed [WORD_W-1:0] part_re_reg[0:PARTS-1];
   reg signed [WORD_W-1:0] part_im_reg[0:PARTS-1];
   reg signed [WORD_W-1:0] word_re_reg;
@@ -101,20 +85,6 @@ module dsc_foe_est #(
   reg [3:0] flag_reg[0:7];
   reg [ATAN_STAGES-1:0] done_reg;
   reg [ATAN_STAGES-1:0] tracked_reg;
-
-  wire signed [PROD_W:0] d_re_sum[0:TERMS-1];
-  wire signed [PROD_W:0] d_im_sum[0:TERMS-1];
-  wire signed [24:0] q_re_sum[0:TERMS-1];
-  wire signed [24:0] q_im_sum[0:TERMS-1];
-
-  generate
-    for (t = 0; t < TERMS; t = t + 1) begin : g_round
-      assign d_re_sum[t] = p_rr_reg[t] + p_ii_reg[t] + 64;
-      assign d_im_sum[t] = p_ir_reg[t] - p_ri_reg[t] + 64;
-      assign q_re_sum[t] = d_rr_reg[t] - d_ii_reg[t] + 256;
-      assign q_im_sum[t] = 2 * d_ri_reg[t] + 256;
-    end
-  endgenerate
 
   reg signed [WORD_W-1:0] part_re_next[0:PARTS-1];
   reg signed [WORD_W-1:0] part_im_next[0:PARTS-1];
@@ -129,8 +99,8 @@ module dsc_foe_est #(
       part_im_next[j] = 0;
       for (i = 4 * j; i < 4 * j + 4; i = i + 1) begin
         if (i < TERMS) begin
-          part_re_next[j] = part_re_next[j] + {{(WORD_W - F_W) {f_re_reg[i][F_W-1]}}, f_re_reg[i]};
-          part_im_next[j] = part_im_next[j] + {{(WORD_W - F_W) {f_im_reg[i][F_W-1]}}, f_im_reg[i]};
+          part_re_next[j] = part_re_next[j] + {{(WORD_W - F_W) {f_re[i][F_W-1]}}, f_re[i]};
+          part_im_next[j] = part_im_next[j] + {{(WORD_W - F_W) {f_im[i][F_W-1]}}, f_im[i]};
         end
       end
     end
@@ -144,32 +114,6 @@ module dsc_foe_est #(
 
   always @(posedge clk) begin
     if (tick) begin
-      for (i = 0; i < TERMS; i = i + 1) begin
-        // difference products
-        p_rr_reg[i] <= a_re[i] * b_re[i];
-        p_ii_reg[i] <= a_im[i] * b_im[i];
-        p_ir_reg[i] <= a_im[i] * b_re[i];
-        p_ri_reg[i] <= a_re[i] * b_im[i];
-
-        // difference, rounded to 12 bits
-        d_re_reg[i] <= clamp_d(d_re_sum[i][PROD_W:7]);
-        d_im_reg[i] <= clamp_d(d_im_sum[i][PROD_W:7]);
-
-        // square
-        d_rr_reg[i] <= d_re_reg[i] * d_re_reg[i];
-        d_ii_reg[i] <= d_im_reg[i] * d_im_reg[i];
-        d_ri_reg[i] <= d_re_reg[i] * d_im_reg[i];
-        q_re_reg[i] <= clamp_q(q_re_sum[i][24:9]);
-        q_im_reg[i] <= clamp_q(q_im_sum[i][24:9]);
-
-        // fourth power
-        q_rr_reg[i] <= q_re_reg[i] * q_re_reg[i];
-        q_ii_reg[i] <= q_im_reg[i] * q_im_reg[i];
-        q_ri_reg[i] <= q_re_reg[i] * q_im_reg[i];
-        f_re_reg[i] <= q_rr_reg[i] - q_ii_reg[i];
-        f_im_reg[i] <= 2 * q_ri_reg[i];
-      end
-
       // word sum
       for (j = 0; j < PARTS; j = j + 1) begin
         part_re_reg[j] <= part_re_next[j];
