@@ -34,6 +34,8 @@ LOSS_OF_LOCK = 1 << 7
 DP_WAITS_AFTER_SRST = 2
 # reads of SEQ_STATE in the first cycle after each soft reset of soft_reset_in_states
 FIRST_READS = []
+# what a user provisions before traffic: enable, CD or sweep, and the format with its 16QAM levels
+USER_FIELDS = {"SEQ_CTRL", "SEQ_CD", "DEMAP_CTRL", "EQ_CMA_RADIUS", "EQ_DD_LEVEL", "DEMAP_LEVEL"}
 
 
 def find(dut, *names):
@@ -293,12 +295,15 @@ async def acquisition_from_reset(dut):
     """Reset to carrier lock with the case's modulation, CD path and offset; everything equal to the model."""
     modulation, path, offset = CASE.split(":")
     words = int(os.environ.get("DSC_WORDS", "8000"))
-    if os.environ.get("DSC_FIRMWARE") == "targets":
+    targets_run = os.environ.get("DSC_FIRMWARE") == "targets"
+    if targets_run:
         # the run of make targets-acq: its firmware set and record length, words back to back
         targets = load_targets()
         reset = reset_values(N)
         regs = targets.firmware_set(N, modulation, path, TEST_CD)
         changes = {name: value for name, value in regs.items() if value != reset[name]}
+        beyond = sorted(set(changes) - USER_FIELDS)
+        assert not beyond, f"the targets set commits fields that a user does not provision: {beyond}"
         clock = make_clock(modulation, float(offset), targets.TARGET_CYCLES[path])
         top = TopSeq(dut, clock, words, GapPattern("none"))
     else:
@@ -309,12 +314,17 @@ async def acquisition_from_reset(dut):
     await top.start(changes)
     await top.run_until(words)
     result = top.compare(dut._log)
-    assert result.lock_word is not None, f"no carrier lock within {words} words: {result.states}"
+    if targets_run and path == "sweep":
+        # the sweep of the targets run outlasts the words compared, so the case must reach its candidates
+        cd_in_sweep = [status[4] for status in result.seq_status if status[0] & 0xF == SWEEP]
+        taken = sum(a != b for a, b in zip(cd_in_sweep, cd_in_sweep[1:]))
+        assert taken >= 2, f"{taken} sweep candidates taken within {words} words: {result.states}"
+    else:
+        assert result.lock_word is not None, f"no carrier lock within {words} words: {result.states}"
     # LLR words are zero from block 0, which the enabled sequencer owns, until the scale of TRACK takes effect
-    lock_block = (result.lock_word + 6) // 10 + 1
-    for w, (_, data) in enumerate(top.llr):
-        if w < 10 * lock_block:
-            assert not np.any(data), f"LLR word {w} is not zero before carrier lock"
+    zero_words = len(top.llr) if result.lock_word is None else 10 * ((result.lock_word + 6) // 10 + 1)
+    for w, (_, data) in enumerate(top.llr[:zero_words]):
+        assert not np.any(data), f"LLR word {w} is not zero before carrier lock"
 
 
 async def check_loss_of_lock(dut, top, result, start, length):

@@ -55,7 +55,7 @@ def test_top_seq_full(case, capfd):
 # the firmware set and channel record of scripts/targets_acq.py with words back to back, so
 # the first 20,000 cycles are those of the full-size run that gives the acquisition figures
 TARGET_WORDS = 20_000
-TARGET_CASES = ["16qam:provisioned:150e6", "qpsk:provisioned:150e6"]
+TARGET_CASES = ["16qam:provisioned:150e6", "qpsk:provisioned:150e6", "16qam:sweep:150e6", "qpsk:sweep:150e6"]
 
 
 @pytest.mark.slow
