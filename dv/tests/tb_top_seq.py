@@ -319,6 +319,7 @@ async def acquisition_from_reset(dut):
         cd_in_sweep = [status[4] for status in result.seq_status if status[0] & 0xF == SWEEP]
         taken = sum(a != b for a, b in zip(cd_in_sweep, cd_in_sweep[1:]))
         assert taken >= 2, f"{taken} sweep candidates taken within {words} words: {result.states}"
+        dut._log.info(f"{taken} sweep candidates taken within {words} words")
     else:
         assert result.lock_word is not None, f"no carrier lock within {words} words: {result.states}"
     # LLR words are zero from block 0, which the enabled sequencer owns, until the scale of TRACK takes effect
