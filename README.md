@@ -152,17 +152,6 @@ with its reason.
 
 Targets and checks missed:
 
-- The slip track of the carrier recovery can hold a false slope for good.
-  Its error is taken modulo the four-turn range of the track, so a slope
-  that is off by 4/m of that range per word averages to no error. QPSK with
-  seed 5 at the full size misses carrier lock within 40,000 cycles from the
-  reset values because both tracks fell into that state in `CMA` and then
-  counted slips in six of eight `CARRIER` windows, and a track in it can
-  also miss a true slip (`test_cpr_track.py`, two expected failures).
-  Seeding the track again at every word that declares a slip removed both
-  in a diagnosis patch of the model, but it is not specified, because its
-  effect on the count of true slips spread over several words was not
-  measured (`doc/verification_seq.rst`).
 - QPSK BER over pure AWGN through the chain model lies 1.18 to 1.44 times
   above theory at 8 of 9 points (seeds 1 to 3, 9 to 11 dB, 504,736 bits
   each, measured with the 29-group window; `test_ber_chain.py` expected
@@ -204,6 +193,31 @@ Targets and checks missed:
   stronger than the earlier radius-error reference. The full-size penalty
   rests on two seeds and three points (14 to 16 dB), and the seed 2 interval
   has no upper end within them.
+
+Weaknesses found:
+
+- A 16QAM format needs, besides `DEMAP_CTRL.FORMAT`, the 16QAM levels
+  `EQ_CMA_RADIUS`, `EQ_DD_LEVEL` and `DEMAP_LEVEL`, whose reset values are
+  those of QPSK. The acquisition figures of 16QAM commit all four with the
+  format. A user who commits the format alone gets QPSK levels.
+- With `CPR_CTRL.TRACK_SHIFT` 2, which `doc/cpr.rst` allows, the slip track
+  model counts some quarter-turn slips spread over one to six words twice
+  when the groups carry noise of 4 to 12 (in 1/4096 turn). The unit tests of
+  the slip track use 3 and 4, and the reset value is 3.
+- At a residual offset above about 26 MHz at the full size the spread of the
+  groups in a word alone passes the 256 return band of the slip detector,
+  so after a slip the outside flag never clears and later slips are not
+  counted. The track is then seeded again every 128 words.
+- With `VV_WINDOW` 0 (7 groups) the QPSK carrier path slips about 8 times
+  in 10^7 symbols at 1 dB above threshold, over the limit
+  (`test_floatchain_eq.py`, expected failure). With 15 groups the
+  carrier-path BER is 1.08 to 1.12 times theory at 9 dB (seeds 1 and 2)
+  and 10 dB (seed 2), outside the 99 % interval (`test_ber_qpsk.py`, three
+  expected failures). The reset window is 29 groups.
+- The clock-loop gains of the full size run off after about 2,400 words at
+  16/256, so the reset gains depend on the size
+  (`test_timing_loop.py::test_full_size_gains_hold_lock_reduced`, expected
+  failure).
 
 Runs not made:
 
