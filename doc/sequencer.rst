@@ -347,22 +347,84 @@ Acquisition time
 ----------------
 
 The cycles from the release of reset to carrier lock were measured on the
-closed-loop model at the full size under the reference channel at
-25,000 ps/nm (Es/N0 of 14 dB for QPSK and 20 dB for 16QAM), with every
-register at its reset value and firmware writing only the format, the CD
-value or the sweep and the enable. Carrier lock is the entry into ``TRACK``
-plus the three cycles from an ADC word at the port to the tick that reads
-it. With the CD provisioned every case of seeds 1, 2 and 3 in both formats
-declared carrier lock at 19,711 cycles (target 40,000), with ``CD_SET`` at
-word 727, ``CLOCK`` at 737, ``CMA`` between 1,817 and 2,167, ``DD`` 12,000
-words and ``CARRIER`` 16,000 words after ``CMA``, and ``TRACK`` at 19,707
-(``scripts/targets_acq.py --size full --seed S --case M:provisioned
---stop 26600``). The blind sweep of seed 1 declared carrier lock at
-68,861 cycles in both formats (target 200,000), measured with ``FOE_CTRL``
-0x4903 and ``EQ_STEP`` 0x0203 before ``CPR_CTRL`` reset to the 29-group
-window. ``verification_seq.rst`` has the state traces, the runs at the
-earlier reset values and the cases that miss (QPSK with seed 5, whose slip
-track holds a false slope).
+closed-loop model under the reference channel (Es/N0 of 14 dB for QPSK and
+20 dB for 16QAM, 25,000 ps/nm at the full size and 5,300 ps/nm at 16/256),
+with every register at its reset value and firmware writing only the
+format, the CD value or the sweep, and the enable. Carrier lock is the
+entry into ``TRACK`` plus the three cycles from an ADC word at the port to
+the tick that reads it. The runs were made on 09631fe, with the reset
+values above and the 6-bit adaptation windows of ``adapt.rst``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - Format, CD
+     - Carrier lock, cycles, seeds 1 / 2 / 3
+     - Target
+     - Measured by
+   * - 160/2048
+     - QPSK, provisioned
+     - 19,711 / 19,711 / 19,711
+     - 40,000
+     - ``scripts/targets_acq.py --size full --seed S --case qpsk:provisioned --stop 26600``
+   * - 160/2048
+     - 16QAM, provisioned
+     - 19,711 / 19,711 / 21,761
+     - 40,000
+     - ``scripts/targets_acq.py --size full --seed S --case 16qam:provisioned --stop 26600``
+   * - 160/2048
+     - QPSK, blind sweep
+     - 68,861 / 68,861 / not run
+     - 200,000
+     - ``scripts/targets_acq.py --size full --seed S --case qpsk:sweep --stop 200000``
+   * - 160/2048
+     - 16QAM, blind sweep
+     - 68,861 / not run / not run
+     - 200,000
+     - ``scripts/targets_acq.py --size full --seed S --case 16qam:sweep --stop 200000``
+   * - 16/256
+     - QPSK, provisioned
+     - 18,688 / 18,688 / 18,688
+     - 40,000
+     - ``make targets-acq``
+   * - 16/256
+     - 16QAM, provisioned
+     - 18,688 / 18,688 / 17,668
+     - 40,000
+     - ``make targets-acq``
+   * - 16/256
+     - QPSK, blind sweep
+     - 59,648 / 59,648 / 60,678
+     - 200,000
+     - ``make targets-acq``
+   * - 16/256
+     - 16QAM, blind sweep
+     - 61,698 / 59,648 / 59,648
+     - 200,000
+     - ``make targets-acq``
+
+The full-size provisioned runs stop at word 26,600 of the 40,000-word
+channel record. A case that has not entered ``TRACK`` by then has timed out
+of ``CARRIER`` and cannot lock within 40,000 cycles (``verification_seq.rst``),
+so the stop does not change the outcome against the target, but it makes
+the script exit with a failure whatever the result. The sweep runs at the full size stop at
+word 200,000, the whole record. The full-size sweep cases of QPSK with
+seed 3 and of 16QAM with seeds 2 and 3 were not run for the machine time.
+
+The dwells of ``CMA`` and ``DD`` are fixed and lock is declared at the step
+tick that collects a monitor window, so lock takes one of a few values and
+the figures of different cases coincide. With the CD provisioned every
+full-size case entered ``CD_SET`` at word 727, ``CLOCK`` at 737 and
+``CARRIER`` by 18,167, and every case but 16QAM with seed 3 entered
+``TRACK`` at 19,707. That case entered it at 21,757, 2,050 words later than
+on the tree before the 29-group window and the 6-bit adaptation windows.
+With the sweep every full-size case entered ``CLOCK`` at word 50,197 and
+``TRACK`` at 68,857.
+Its monitor windows were not traced, so the criterion that its first
+``CARRIER`` windows missed is not known. ``verification_seq.rst`` has the
+state traces, the runs at the earlier reset values and the cases that
+missed there.
 
 Soft reset
 ----------

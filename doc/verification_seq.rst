@@ -685,15 +685,100 @@ overlap.
 Results at the reduced size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The first table gives the runs with the slip track's feed-forward in the
-model. Three cases of seed 1 ran in ``make targets-acq``, which was
-stopped during the fourth for the machine time. The other provisioned
-cases ran with the same script (``--seeds S --case M:provisioned``, and
-``--trace`` for 16QAM with seed 3, which only records and does not change
-the run), and so did 16QAM with the sweep on seed 1 (``--seeds 1 --case
-16qam:sweep``) and QPSK with the sweep on seed 2. The other sweep cases
-were not run again after the feed-forward, and the second table gives
-their figures of the earlier tree.
+``make targets-acq`` was run whole on 09631fe, with the present reset
+values (``FOE_CTRL`` 0x4903, ``EQ_STEP`` 0x0203, ``CPR_CTRL`` 0x203) and
+the 6-bit adaptation windows of ``adapt.rst``. Every case locked within its
+target, and ``make targets-acq`` exited with success. It took 2 h 37 min of wall time on a loaded
+machine, 290 to 410 s of model time for a provisioned case and 1,070 to
+1,370 s for a sweep case, with a peak of 0.74 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Seed
+     - Carrier lock, cycles
+     - Target
+     - States (word of entry)
+   * - QPSK, CD provisioned
+     - 1
+     - 18,688
+     - 40,000
+     - ``CD_SET`` 244, ``CLOCK`` 254, ``CMA`` 1,324, ``DD`` 13,324, ``CARRIER`` 17,324, ``TRACK`` 18,684
+   * - QPSK, CD provisioned
+     - 2
+     - 18,688
+     - 40,000
+     - ``CD_SET`` 244, ``CLOCK`` 254, ``CMA`` 634, ``DD`` 12,634, ``CARRIER`` 16,634, ``TRACK`` 18,684
+   * - QPSK, CD provisioned
+     - 3
+     - 18,688
+     - 40,000
+     - ``CD_SET`` 244, ``CLOCK`` 254, ``CMA`` 774, ``DD`` 12,774, ``CARRIER`` 16,774, ``TRACK`` 18,684
+   * - 16QAM, CD provisioned
+     - 1
+     - 18,688
+     - 40,000
+     - ``CD_SET`` 244, ``CLOCK`` 254, ``CMA`` 894, ``DD`` 12,894, ``CARRIER`` 16,894, ``TRACK`` 18,684
+   * - 16QAM, CD provisioned
+     - 2
+     - 18,688
+     - 40,000
+     - ``CD_SET`` 244, ``CLOCK`` 254, ``CMA`` 664, ``DD`` 12,664, ``CARRIER`` 16,664, ``TRACK`` 18,684
+   * - 16QAM, CD provisioned
+     - 3
+     - 17,668
+     - 40,000
+     - ``CD_SET`` 244, ``CLOCK`` 254, ``CMA`` 484, ``DD`` 12,484, ``CARRIER`` 16,484, ``TRACK`` 17,664
+   * - QPSK, blind sweep
+     - 1
+     - 59,648
+     - 200,000
+     - ``SWEEP`` 244, ``CLOCK`` 41,504, ``CMA`` 42,074, ``DD`` 54,074, ``CARRIER`` 58,074, ``TRACK`` 59,644
+   * - QPSK, blind sweep
+     - 2
+     - 59,648
+     - 200,000
+     - ``SWEEP`` 244, ``CLOCK`` 41,504, ``CMA`` 42,514, ``DD`` 54,514, ``CARRIER`` 58,514, ``TRACK`` 59,644
+   * - QPSK, blind sweep
+     - 3
+     - 60,678
+     - 200,000
+     - ``SWEEP`` 244, ``CLOCK`` 41,504, ``CMA`` 42,844, ``DD`` 54,844, ``CARRIER`` 58,844, ``TRACK`` 60,674
+   * - 16QAM, blind sweep
+     - 1
+     - 61,698
+     - 200,000
+     - ``SWEEP`` 244, ``CLOCK`` 41,504, ``CMA`` 41,874, ``DD`` 53,874, ``CARRIER`` 57,874, ``TRACK`` 61,694
+   * - 16QAM, blind sweep
+     - 2
+     - 59,648
+     - 200,000
+     - ``SWEEP`` 244, ``CLOCK`` 41,504, ``CMA`` 42,204, ``DD`` 54,204, ``CARRIER`` 58,204, ``TRACK`` 59,644
+   * - 16QAM, blind sweep
+     - 3
+     - 59,648
+     - 200,000
+     - ``SWEEP`` 244, ``CLOCK`` 41,384, ``CMA`` 41,624, ``DD`` 53,624, ``CARRIER`` 57,624, ``TRACK`` 59,644
+
+Against the tables below, 16QAM with the CD provisioned and seed 3 now
+locks, at the 17,668 cycles that the proposed set gave it. Of the sweep
+cases, 16QAM locks 3,070 cycles earlier with seed 1 and 4,090 cycles
+earlier with seed 3 (against its run before the feed-forward), and QPSK
+with seed 3 locks 1,040 cycles later than before the feed-forward. The
+other cases lock at the same cycle as there, or ten cycles later than
+before the feed-forward.
+
+The tables below give the runs at the earlier reset values (``FOE_CTRL``
+0x4603, ``EQ_STEP`` 0x0403, ``CPR_CTRL`` 0x103), with the slip track's
+feed-forward in the model. Three cases of seed 1 ran in ``make
+targets-acq``, which was stopped during the fourth for the machine time.
+The other provisioned cases ran with the same script (``--seeds S --case
+M:provisioned``, and ``--trace`` for 16QAM with seed 3, which only records
+and does not change the run), and so did 16QAM with the sweep on seed 1
+(``--seeds 1 --case 16qam:sweep``) and QPSK with the sweep on seed 2. The
+other sweep cases were not run again after the feed-forward, and the second
+table gives their figures of the earlier tree.
 
 .. list-table::
    :header-rows: 1
@@ -770,9 +855,9 @@ The dwells of ``CMA`` and ``DD`` are fixed and lock is declared at the step
 tick that collects a monitor window, so carrier lock takes one of a few
 values and the figures of different cases coincide.
 
-16QAM with the CD provisioned and seed 3 still misses, so ``make
-targets-acq`` fails. ``CARRIER`` timed out after 800 step ticks and the
-retry had not locked by 40,000 cycles. Earlier diagnosis runs of this case
+At those reset values 16QAM with the CD provisioned and seed 3 missed, so
+``make targets-acq`` failed. ``CARRIER`` timed out after 800 step ticks
+and the retry had not locked by 40,000 cycles. Earlier diagnosis runs of this case
 on the tree before the feed-forward declared carrier lock at 17,658 cycles
 with ``--lock-slips 255`` and with ``--set FOE_CTRL=0x4903``, so the
 equalizer had converged and only the slip counts of ``CARRIER`` kept the
@@ -804,11 +889,11 @@ The cause is the scatter of the frequency estimate at the reduced size in
 (``foe.rst``), so the 64-word reset window holds a quarter of the
 differences that it holds at full size, and the fourth power of 16QAM adds
 self-noise. With ``SMOOTH`` 4 the NCO then wanders by about 100 MHz. Two
-fixes act at the cause, and neither is made here: a longer estimator
-window in 16QAM (``FOE_CTRL`` 0x4903, which locked this case at 17,658
-cycles before the feed-forward), which is a reset value or a field that
-firmware sets with the format, or more estimator positions per word at
-the reduced size, which is a change of ``dsc_foe``. A larger
+fixes act at the cause: a longer estimator window in 16QAM (``FOE_CTRL``
+0x4903, which locked this case at 17,658 cycles before the feed-forward),
+or more estimator positions per word at the reduced size, which is a
+change of ``dsc_foe``. The first is the present reset value, and the
+first table above gives the case with it. The second is not made. A larger
 ``SEQ_LOCK.SLIPS`` would hide real slips and is not proposed.
 
 Results at full size
@@ -827,9 +912,56 @@ has not entered ``TRACK`` when ``CARRIER`` times out, 8,000 words after
 its entry and by word 26,167 in every run here, cannot lock within 40,000
 cycles, because the retry passes ``COARSE``, ``CD_SET`` and ``CLOCK`` again
 and then dwells 16,000 words in ``CMA`` and ``DD`` (``SEQ_DWELL``). Such a
-case is counted as missed. Each run took 280 to 450 s of model time.
+case is counted as missed. The runs at the earlier reset values took 280
+to 450 s of model time each.
 
-With the reset values, four of the six cases declared carrier lock within
+On 09631fe, with the present reset values and the 6-bit adaptation windows
+of ``adapt.rst``, every case declared carrier lock within 40,000 cycles.
+Each run entered ``CD_SET`` at word 727 and ``CLOCK`` at word 737, and took
+530 to 620 s of model time and 660 to 760 s of wall time on a loaded
+machine, with a peak of 1.4 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Seed
+     - Carrier lock, cycles
+     - States (word of entry)
+   * - QPSK
+     - 1
+     - 19,711
+     - ``CMA`` 2,147, ``DD`` 14,147, ``CARRIER`` 18,147, ``TRACK`` 19,707
+   * - QPSK
+     - 2
+     - 19,711
+     - ``CMA`` 2,167, ``DD`` 14,167, ``CARRIER`` 18,167, ``TRACK`` 19,707
+   * - QPSK
+     - 3
+     - 19,711
+     - ``CMA`` 1,817, ``DD`` 13,817, ``CARRIER`` 17,817, ``TRACK`` 19,707
+   * - 16QAM
+     - 1
+     - 19,711
+     - ``CMA`` 1,897, ``DD`` 13,897, ``CARRIER`` 17,897, ``TRACK`` 19,707
+   * - 16QAM
+     - 2
+     - 19,711
+     - ``CMA`` 1,957, ``DD`` 13,957, ``CARRIER`` 17,957, ``TRACK`` 19,707
+   * - 16QAM
+     - 3
+     - 21,761
+     - ``CMA`` 2,117, ``DD`` 14,117, ``CARRIER`` 18,117, ``TRACK`` 21,757
+
+Up to ``CARRIER`` every case entered each state at the same word as in the
+runs below with ``FOE_CTRL`` 0x4903 and ``EQ_STEP`` 0x0203, made before the
+29-group window and the 6-bit windows, and all but 16QAM with seed 3
+locked at the same cycle. That case entered ``TRACK`` 2,050 words later.
+Its monitor windows were not traced, so the criterion that its first
+``CARRIER`` windows missed is not known.
+
+At the earlier reset values (``FOE_CTRL`` 0x4603, ``EQ_STEP`` 0x0403,
+``CPR_CTRL`` 0x103), four of the six cases declared carrier lock within
 40,000 cycles and two missed it.
 
 .. list-table::
@@ -866,8 +998,9 @@ With the reset values, four of the six cases declared carrier lock within
 
 Every run entered ``CD_SET`` at word 727 and ``CLOCK`` at word 737. With
 ``FOE_CTRL`` 0x4903 and ``EQ_STEP`` 0x0203 (``--set FOE_CTRL=0x4903 --set
-EQ_STEP=0x0203``), the set that is proposed below as reset values, every
-case of seeds 1 to 3 locked. Seeds 4 and 5 are reported with the false
+EQ_STEP=0x0203``), the set that is proposed below and became the reset
+values of both fields, and ``CPR_CTRL`` still 0x103, every case of seeds 1
+to 3 locked. Seeds 4 and 5 are reported with the false
 lock of the track below.
 
 .. list-table::
@@ -1144,27 +1277,58 @@ above the same case declared carrier lock at 19,711 cycles (``CARRIER``
 Blind sweep at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The QPSK sweep case with seed 1 was run whole from the reset values, on the
-record of the full 200,000 words, with
+The sweep cases were run whole, on the record of the full 200,000 words,
+with
 
 .. code-block:: text
 
-   scripts/targets_acq.py --size full --seed 1 --case qpsk:sweep --stop 200000
+   scripts/targets_acq.py --size full --seed S --case M:sweep --stop 200000
 
-It declared carrier lock at 73,981 cycles (target 200,000), with ``SWEEP``
-727, ``CLOCK`` 50,197, ``CMA`` 51,407, ``DD`` 63,407, ``CARRIER`` 67,407
-and ``TRACK`` 73,977. Four of the first five ``CARRIER`` windows counted one
+On 09631fe, with the present reset values and the 6-bit adaptation windows,
+every case that was run declared carrier lock within 200,000 cycles. Each
+run took 1,100 to 2,130 s of model time and 1,490 to 2,610 s of wall time
+on a loaded machine, with a peak of 3.4 GB. QPSK with seed 3 and 16QAM
+with seeds 2 and 3 were not run for the machine time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Seed
+     - Carrier lock, cycles
+     - States (word of entry)
+   * - QPSK
+     - 1
+     - 68,861
+     - ``SWEEP`` 727, ``CLOCK`` 50,197, ``CMA`` 51,407, ``DD`` 63,407, ``CARRIER`` 67,407, ``TRACK`` 68,857
+   * - QPSK
+     - 2
+     - 68,861
+     - ``SWEEP`` 727, ``CLOCK`` 50,197, ``CMA`` 51,657, ``DD`` 63,657, ``CARRIER`` 67,657, ``TRACK`` 68,857
+   * - 16QAM
+     - 1
+     - 68,861
+     - ``SWEEP`` 727, ``CLOCK`` 50,197, ``CMA`` 51,427, ``DD`` 63,427, ``CARRIER`` 67,427, ``TRACK`` 68,857
+
+The cases of seed 1 entered every state at the same word as with the
+proposed set below.
+
+At the earlier reset values the QPSK sweep case with seed 1 declared
+carrier lock at 73,981 cycles (target 200,000), with ``SWEEP`` 727,
+``CLOCK`` 50,197, ``CMA`` 51,407, ``DD`` 63,407, ``CARRIER`` 67,407 and
+``TRACK`` 73,977. Four of the first five ``CARRIER`` windows counted one
 to three slips at an SNR of 12.4 to 12.7 dB, against 13.7 to 14.0 dB in
-the same case with the proposed set below. The record peaked at 3.4 GB and the run took 1,126 s of
-model time.
+the same case with the proposed set below. The record peaked at 3.4 GB and
+the run took 1,126 s of model time.
 
-With the proposed set (``--set FOE_CTRL=0x4903 --set EQ_STEP=0x0203``) the
-QPSK and the 16QAM sweep cases with seed 1 both declared carrier lock at
-68,861 cycles, in the first two ``CARRIER`` windows, with ``SWEEP`` 727,
+With the proposed set (``--set FOE_CTRL=0x4903 --set EQ_STEP=0x0203``) and
+``CPR_CTRL`` still 0x103 the QPSK and the 16QAM sweep cases with seed 1
+both declared carrier lock at 68,861 cycles, in the first two ``CARRIER``
+windows, with ``SWEEP`` 727,
 ``CLOCK`` 50,197, ``CMA`` 51,407 (16QAM 51,427), ``DD`` 63,407 (63,427),
 ``CARRIER`` 67,407 (67,427) and ``TRACK`` 68,857. In 16QAM ``F`` was still
 14 to 28 MHz below the offset in ``DD`` and ``CARRIER``. The sweep cases of seeds 2 and 3 were not
-run at full size.
+run with that set.
 
 Slip counts at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1360,6 +1524,6 @@ Not covered
 - A change of ``SCALE_AUTO`` while in ``TRACK``.
 - Every top-level case at full size, the full-size RTL match of the
   acquisition model, and the sweep cases at full size run to carrier lock
-  apart from seed 1 on the model.
+  apart from seeds 1 and 2 of QPSK and seed 1 of 16QAM on the model.
 - Gaps other than random at a density of 0.8 at the top level, and seed 2 of
   the loss-of-lock, timeout and soft-reset tests.
