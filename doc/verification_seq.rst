@@ -1166,6 +1166,21 @@ QPSK and the 16QAM sweep cases with seed 1 both declared carrier lock at
 14 to 28 MHz below the offset in ``DD`` and ``CARRIER``. The sweep cases of seeds 2 and 3 were not
 run at full size.
 
+RTL match at full size
+~~~~~~~~~~~~~~~~~~~~~~
+
+``test_top_seq_targets_full`` (``verification_top.rst``) runs the full-size
+RTL on the first 20,000 cycles of the seed 1 runs of ``targets_acq.py``,
+with the channel record and the firmware set of the script. On 09631fe
+every clock step, sequencer and monitor status word and LLR word of all
+four cases equalled the model. With the CD provisioned both formats
+entered ``TRACK`` at word 19,707, which is carrier lock at 19,711 cycles
+by the count of ``targets_acq.py``, 16QAM after 68 clock steps and QPSK
+after 117. With the blind sweep both formats were still in ``SWEEP`` at
+cycle 20,000, with no clock step and every LLR word zero. The rest of the
+sweep, the clock lock and carrier lock after it and the other seeds were
+run on the model only.
+
 Slip counts at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1358,8 +1373,10 @@ Not covered
 - An event in the same cycle as the write that clears its bit of
   ``IRQ_STATUS``.
 - A change of ``SCALE_AUTO`` while in ``TRACK``.
-- Every top-level case at full size, the full-size RTL match of the
-  acquisition model, and the sweep cases at full size run to carrier lock
+- The top-level cases at full size other than those of
+  ``verification_top.rst``, the full-size RTL match of the acquisition
+  model beyond the first 20,000 cycles of the seed 1 runs of
+  ``targets_acq.py``, and the sweep cases at full size run to carrier lock
   apart from seed 1 on the model.
 - Gaps other than random at a density of 0.8 at the top level, and seed 2 of
   the loss-of-lock, timeout and soft-reset tests.

@@ -278,12 +278,18 @@ had not compiled after 28 minutes on two jobs, when the build was stopped.
        the ADC words presented; carrier lock declared; LLR words zero until
        the scale of ``TRACK`` takes effect
    * - ``test_top_full.py::test_top_seq_targets_full``
-     - ``acquisition_from_reset`` with the firmware set and the
-       40,000-word channel record of ``scripts/targets_acq.py`` (reset
-       dwells and lock criterion, and for 16QAM ``QAM_DD`` and
-       ``FOE_CTRL`` 0x4903), words back to back for 20,000 cycles, seed 1
+     - ``acquisition_from_reset`` with the firmware set and the channel
+       record of ``scripts/targets_acq.py``, QPSK and 16QAM, with the CD
+       provisioned (40,000-word record) and with the blind sweep
+       (200,000-word record), words back to back for 20,000 cycles, seed 1.
+       Firmware commits only ``SEQ_CTRL``, ``SEQ_CD`` and for 16QAM the
+       format with its levels, and the bench fails if the script's set
+       holds any other field.
      - as above, on the first 20,000 cycles of the run whose lock cycle
-       ``make targets-acq`` reports
+       ``make targets-acq`` reports. With the sweep, which lasts beyond
+       those cycles, carrier lock is not required, but the sequencer must
+       take at least two candidates in ``SWEEP`` and every LLR word must be
+       zero.
    * - ``test_top_full.py::test_top_tone_full``
      - ``tone_matches_model`` of ``tb_top_acq.py`` at −3, 0 and +3 GHz with
        +25,000 ps/nm, and at 0 Hz with −25,000 ps/nm
@@ -313,14 +319,93 @@ had not compiled after 28 minutes on two jobs, when the build was stopped.
    python3 -m pytest -m slow dv/tests/test_top_cd.py::test_top_cd_full
    python3 -m pytest -m slow dv/tests/test_top_acq.py -k full
 
-The sweep cases of ``tb_top_seq.py`` are not run at full size, because the
-sweep alone takes 49,450 words (``verification_seq.rst``), more than twice
-the 20,000 cycles of the match.
+The sweep alone takes about 49,500 words at full size
+(``verification_seq.rst``), so the sweep cases of
+``test_top_seq_targets_full`` compare the entry into ``SWEEP`` and its
+first candidates but not the end of the sweep, the clock lock after it or
+carrier lock. The bench generates the whole 200,000-word record of the
+targets run, because a shorter record would not give the same words.
 
 Results
 ~~~~~~~
 
-The last runs were made on e9497ed, whose RTL has the matched-filter start
+The last runs were made on the RTL and models of 09631fe, which has the
+reset values ``FOE_CTRL`` 0x4903, ``EQ_STEP`` 0x0203 and ``CPR_CTRL``
+0x203, the 6-bit adaptation windows, the slip track's feed-forward and the
+tracked-window rule of the frequency recovery, with the sweep cases added
+to ``test_top_seq_targets_full``. Each case ran on its own by the
+commands above (``pytest`` given the test's node), under ``nice``, at most
+two at a time, on a machine shared with synthesis and layout runs (load
+average 18 to 27 on eight cores). The build took 93 minutes on two compile
+jobs: Verilator generated 562 MB of C++ in 10 minutes with a peak resident
+memory of 3.1 GB, the two precompiled headers took 30 minutes, and the
+other 1,744 files compiled and linked in 53 minutes. The wall times below
+exclude the build and include the channel record, the model and the
+comparison. A simulation held 1.6 GB with the 40,000-word channel record
+and 3.6 GB with the 200,000-word record, bench and models included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles
+     - Wall time
+     - Outcome
+   * - ``test_top_llr_full``
+     - 1,364
+     - 119 s
+     - pass
+   * - ``test_top_16qam_full``, ``qam16_reference_channel``
+     - 1,169
+     - 75 s
+     - pass
+   * - ``test_top_16qam_full``, ``qam16_grid_decisions``
+     - 1,170
+     - 82 s
+     - pass
+   * - ``test_top_seq_targets_full``, 16QAM, CD provisioned
+     - 20,038
+     - 1,813 s
+     - pass; 68 clock steps, 19,878 LLR words; ``CD_SET`` at word 727,
+       ``CLOCK`` 737, ``CMA`` 1,897, ``DD`` 13,897, ``CARRIER`` 17,897,
+       ``TRACK`` 19,707, which is carrier lock at 19,711 cycles by the
+       count of ``targets_acq.py``
+   * - ``test_top_seq_targets_full``, QPSK, CD provisioned
+     - 20,030
+     - 1,737 s
+     - pass; 117 clock steps, 19,878 LLR words; ``CD_SET`` 727, ``CLOCK``
+       737, ``CMA`` 2,147, ``DD`` 14,147, ``CARRIER`` 18,147, ``TRACK``
+       19,707 (lock at cycle 19,711)
+   * - ``test_top_seq_targets_full``, QPSK, blind sweep
+     - 20,030
+     - 1,944 s
+     - pass; ``SWEEP`` at word 727 to the end, no clock step, 19,878 LLR
+       words, all zero
+   * - ``test_top_seq_targets_full``, 16QAM, blind sweep
+     - 20,038
+     - 1,953 s
+     - pass; ``SWEEP`` at word 727 to the end, no clock step, 19,878 LLR
+       words, all zero
+   * - ``test_top_seq_full``, QPSK
+     - 20,077
+     - 1,636 s
+     - pass; 110 clock steps, 15,878 LLR words; ``CD_SET`` 727, ``CLOCK``
+       737, ``CMA`` 2,087, ``DD`` 4,647, ``CARRIER`` 5,287, ``TRACK``
+       6,397
+   * - ``test_top_seq_full``, 16QAM
+     - 20,085
+     - 1,617 s
+     - pass; 43 clock steps, 15,878 LLR words; ``CD_SET`` 727, ``CLOCK``
+       737, ``CMA`` 1,397, ``DD`` 3,957, ``CARRIER`` 4,597, ``TRACK``
+       6,397
+
+The sweep cases checked that at least two candidates were taken, but their
+count was not logged in these runs. On 09631fe ``test_top_tone_full``,
+``test_top_cd_full``, ``test_top_clock_lock_full`` and
+``test_top_sweep_full`` were not run, for lack of time, and their last
+results are those below.
+
+Before that, the runs were made on e9497ed, whose RTL has the matched-filter start
 taps, the carrier window field, the five-tap skew filter, the four-product
 twiddles and the wait states after the soft reset, each test alone under
 ``nice``, against the models of the same tree. The wall times exclude the
@@ -388,9 +473,8 @@ and models included.
 The other full-size tests were not run on e9497ed for lack of time:
 ``test_top_seq_full``, ``test_top_seq_targets_full``,
 ``test_top_clock_lock_full`` and ``test_top_sweep_full``. Their last
-results are those of 19f0393 below. The adaptation windows of 6 bits
-(``adapt.rst``) came after e9497ed and have not been run at full size in
-the RTL.
+results before 09631fe are those of 19f0393 below. The adaptation windows
+of 6 bits (``adapt.rst``) came after e9497ed.
 
 The earlier runs were made on two trees before those changes. The runs of
 19f0393 did not compile the checker ``dsc_adapt_err_chk.sv``. 19f0393 was built
@@ -528,20 +612,23 @@ build.
      - pass; lock at word 1,283, 792 steps, wander 0.0132
 
 The model alone took 125 to 160 s of a ``test_top_seq_full`` case on
-c59dc4d. The firmware set of ``test_top_seq_full`` has shorter dwells
-(``SEQ_DWELL`` 0x0040_0100), accepts any slip count in a lock window
-(``SEQ_LOCK`` 0xFF02_6000), and in 16QAM leaves ``QAM_DD`` clear and
-``FOE_CTRL`` at reset, so its lock words are not the acquisition figures of
-``verification_seq.rst``. ``test_top_seq_targets_full`` runs the set and the
-channel record of ``make targets-acq``, so its match covers the first 20,000
-cycles of the run whose lock cycle that target reports.
+c59dc4d. The firmware set of ``test_top_seq_full`` has front-end gains of
+2.0 with an ``EQ_STEP`` to suit them, shorter dwells (``SEQ_DWELL``
+0x0040_0100), the 64-word frequency window (``FOE_CTRL`` 0x4603) and
+accepts any slip count in a lock window (``SEQ_LOCK`` 0xFF02_6000), so its
+lock words are not the acquisition figures of ``verification_seq.rst``.
+``test_top_seq_targets_full`` runs the set and the channel record of
+``make targets-acq``, so its match covers the first 20,000 cycles of the
+run whose lock cycle that target reports.
 
 The following full-size runs were not made:
 
-- ``test_top_seq_targets_full`` in QPSK, on any tree, for lack of time.
 - ``test_top_sweep_full``, on any tree. A sweep takes about 70,000 cycles
   at the bench's density of 0.7, an estimated hour of simulation without
   inlining on an idle machine.
+- The RTL beyond the first 20,000 cycles of a targets run. The end of the
+  sweep, the clock lock after it and carrier lock with the sweep rest on
+  the model alone, and so does every seed other than 1.
 
 Targets on the model
 --------------------
