@@ -38,11 +38,12 @@ clock step, sequencer and monitor status word and LLR word with the
 closed-loop acquisition model. The LLRs are zero from the block that enables
 the sequencer until carrier lock. The full-size figures come from the
 bit-accurate models. At the full size the RTL matched them word for word in
-the QPSK LLR case, both 16QAM cases, the three CD cases and the four tone
-cases, on a tree with the matched-filter start taps, the carrier window field,
-the five-tap skew filter and the four-product twiddles but before the slip
-track's frequency feed-forward, the tracked-window rule of the frequency
-recovery and the 6-bit adaptation windows (see the known issues).
+the QPSK LLR case, both 16QAM cases, both `test_top_seq_full` cases and the
+first 20,000 cycles of the four seed 1 runs of `scripts/targets_acq.py`
+(QPSK and 16QAM, CD provisioned and blind sweep), the provisioned runs
+through carrier lock at 19,711 cycles. These ran on the tree before the
+slope limit of the slip track. The CD and tone cases matched on an earlier
+tree (see the known issues).
 
 | Feature | State |
 | --- | --- |
@@ -221,16 +222,17 @@ Weaknesses found:
 
 Runs not made:
 
-- The top-level tests of `make test` ran on the present tree (see the CI
-  row), but the full-size RTL has not run with the slip track's
-  feed-forward, the tracked-window rule and the 6-bit adaptation windows. On
-  the tree before them the full-size RTL matched the model in every word of
-  `test_top_llr_full`, `test_top_16qam_full` (two cases), `test_top_cd_full`
-  (three cases) and `test_top_tone_full` (four cases). The full-size
-  acquisition cases (`test_top_seq_full`, `test_top_seq_targets_full`), the
-  clock-lock cases and the full-size RTL sweep (`test_top_sweep_full`, never
-  run) were not run for lack of machine time. The full-size build took 105
-  minutes on the loaded machine.
+- The full-size RTL ran `test_top_llr_full`, `test_top_16qam_full`,
+  `test_top_seq_full` and `test_top_seq_targets_full` (CD provisioned and
+  blind sweep, first 20,000 cycles) on the tree before the slope limit and
+  the lost-track seed of the slip track, all passing; with them it has not
+  run at the full size. `test_top_tone_full`, `test_top_cd_full` and the
+  clock-lock cases last ran on an earlier tree, before the slip track's
+  feed-forward, the tracked-window rule and the 6-bit adaptation windows.
+  The full-size RTL sweep (`test_top_sweep_full`) has never run, and the RTL
+  has not run past 20,000 cycles of a targets run, so the end of the sweep
+  and lock after it rest on the model. The full-size build took 93 minutes
+  on two jobs on the loaded machine.
 - The full-size acquisition figures are model runs. The provisioned runs
   stop at word 26,600 (`--stop`), after `TRACK` or after a `CARRIER`
   timeout, from which no case can lock within 40,000 cycles. Lock after
