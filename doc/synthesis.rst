@@ -84,38 +84,14 @@ fit in a few minutes each.
 Results
 -------
 
-Measured by ``make synth``. The slack is the worst setup slack at the slow
-corner, including the 500 ps input and output delays. The full-size column
-multiplies the slice's area by its copies. A unit that is not in the table
-has not completed a run, and ``make synth`` fails until every unit of
-``syn/units.tsv`` has. ``dsc_cd_coef``, ``dsc_tick``, ``dsc_ctrl``,
-``dsc_mimo_fir`` and ``dsc_cpr_gain`` were run again on their own
-(``make synth-<unit>``) after their last changes. The rows of
-``dsc_fft``, ``dsc_ifft``, ``dsc_fft_row_stage``, ``dsc_cd_hmul``,
-``dsc_foe_rotate``, ``dsc_tone``, ``dsc_timing``, ``dsc_cd_est`` and
-``dsc_ctrl`` were run again after their multiplies moved into ``dsc_cmul``
-and after the sweep refinement, and ``dsc_adapt``, ``dsc_adapt_err`` and
-``dsc_cpr_bps`` after the grid error and the phase-search changes.
-``dsc_cpr_vv`` was run again after its window sums became differences of
-running sums with a selectable length. It had 798.5 ps of slack and
-57,420 µm² with the fixed seven-group window, and its worst path is still
-the symbol input into the first square. The rows of
-``dsc_fft``, ``dsc_ifft`` and ``dsc_fft_row_stage`` were run again
-(``make synth-dsc_fft``, ``make synth-dsc_ifft`` and
-``make synth-dsc_fft_row_stage``) after the twiddles returned to four products,
-and ``dsc_fe_skew`` (``make synth-dsc_fe_skew``) after the skew filter went to
-five taps of 9 bits. ``dsc_cpr_slip`` (``make synth-dsc_cpr_slip``) was run
-again after the frequency feed-forward was added to the track. It had
-756.7 ps of slack, 3,926 cells and 426 µm² before. Its worst path now runs
-from the track state through the lowered track and the group distances to
-the slip output. ``dsc_foe_est`` (``make synth-dsc_foe_est``) was run again
-after ``TRACK`` of a window's last word was carried beside its estimate. It
-had 937.2 ps of slack and 16,790 µm² before, and its worst path is still the
-symbol input into the products.
-``dsc_adapt_grad`` and ``dsc_adapt``
-(``make synth-dsc_adapt_grad``, ``make synth-dsc_adapt``) were run again
-after the adaptation windows went to 6 bits (Adaptation windows, below).
-The other rows were not run again.
+Every row below comes from one ``make synth`` run (``SYNTH_JOBS=2``) on
+commit ``09631fe``, which completed all 37 units of ``syn/units.tsv`` in
+3 h 18 min of wall time on a shared machine. No row was run again on its
+own. The slack is the worst setup slack at the slow corner, including the
+500 ps input and output delays. The full-size column multiplies the slice's
+area by its copies. The synthesis time is that of the Yosys steps of the
+unit, and it grows with the load of the machine. ``make synth`` fails if a
+unit of ``syn/units.tsv`` has no complete run or a negative slack.
 
 .. list-table::
    :header-rows: 1
@@ -140,18 +116,18 @@ The other rows were not run again.
      - 51
      - 1
      - 7288
-     - 57
+     - 34
      - 0.2
    * - ``dsc_ctrl``
      - full
-     - 1079.9
+     - 1125.3
      - 0
-     - 19763
-     - 2916
+     - 19746
+     - 2928
      - 49
      - 1
-     - 2916
-     - 21
+     - 2928
+     - 39
      - 0.2
    * - ``dsc_fe_dc``
      - full
@@ -162,19 +138,19 @@ The other rows were not run again.
      - 28
      - 4
      - 11153
-     - 31
+     - 97
      - 0.2
    * - ``dsc_fe_stat``
      - full
-     - 893.9
+     - 848.8
      - 0
-     - 51477
-     - 5595
-     - 16
+     - 55060
+     - 5916
+     - 15
      - 2
-     - 11191
-     - 64
-     - 0.5
+     - 11832
+     - 204
+     - 0.4
    * - ``dsc_fe_window``
      - full
      - 1503.2
@@ -184,7 +160,7 @@ The other rows were not run again.
      - 19
      - 1
      - 1396
-     - 18
+     - 60
      - 0.2
    * - ``dsc_fe_skew``
      - 8 of 160 samples of one lane
@@ -195,7 +171,7 @@ The other rows were not run again.
      - 18
      - 80
      - 292251
-     - 73
+     - 160
      - 0.3
    * - ``dsc_fe_iq``
      - 8 of 160 samples of one polarization
@@ -206,7 +182,7 @@ The other rows were not run again.
      - 9
      - 40
      - 117268
-     - 34
+     - 140
      - 0.3
    * - ``dsc_fe_gain``
      - 8 of 160 samples of one polarization
@@ -217,7 +193,7 @@ The other rows were not run again.
      - 8
      - 40
      - 76402
-     - 30
+     - 95
      - 0.2
    * - ``dsc_fe_agc``
      - full
@@ -228,7 +204,7 @@ The other rows were not run again.
      - 17
      - 2
      - 5522
-     - 47
+     - 150
      - 0.3
    * - ``dsc_cd_framer``
      - full
@@ -239,7 +215,7 @@ The other rows were not run again.
      - 33
      - 2
      - 31161
-     - 93
+     - 347
      - 1.3
    * - ``dsc_cd_deframer``
      - full
@@ -250,7 +226,7 @@ The other rows were not run again.
      - 43
      - 2
      - 39918
-     - 104
+     - 258
      - 0.8
    * - ``dsc_fft``
      - 64-point transform (8 of 256 lanes)
@@ -261,7 +237,7 @@ The other rows were not run again.
      - 17
      - 64
      - 741589
-     - 586
+     - 554
      - 0.6
    * - ``dsc_ifft``
      - 64-point transform (8 of 256 lanes)
@@ -272,7 +248,7 @@ The other rows were not run again.
      - 17
      - 64
      - 835943
-     - 665
+     - 678
      - 0.7
    * - ``dsc_fft_row_stage``
      - one radix-4 stage of 32 lanes, part of dsc_fft
@@ -283,19 +259,19 @@ The other rows were not run again.
      - 16
      - 0
      - 0
-     - 344
+     - 585
      - 0.5
    * - ``dsc_cd_coef``
      - reduced size (N = 256)
-     - 1103.3
+     - 978.9
      - 0
-     - 70854
-     - 7855
-     - 21
+     - 75258
+     - 8301
+     - 20
      - 8
-     - 62841
-     - 380
-     - 0.6
+     - 66409
+     - 550
+     - 0.3
    * - ``dsc_cd_hmul``
      - 8 of 256 lanes
      - 473.3
@@ -305,18 +281,18 @@ The other rows were not run again.
      - 8
      - 64
      - 248090
-     - 122
+     - 193
      - 0.3
    * - ``dsc_mimo_fir``
      - one output of one of 80 symbol positions
-     - 926.2
+     - 903.9
      - 0
      - 83640
-     - 8694
+     - 8709
      - 12
      - 160
-     - 1390972
-     - 236
+     - 1393421
+     - 349
      - 0.7
    * - ``dsc_adapt_grad``
      - one of 60 tap gradients
@@ -327,7 +303,7 @@ The other rows were not run again.
      - 14
      - 60
      - 58698
-     - 64
+     - 44
      - 0.2
    * - ``dsc_adapt_err``
      - full
@@ -337,8 +313,8 @@ The other rows were not run again.
      - 1587
      - 17
      - 8
-     - 12699
-     - 48
+     - 12700
+     - 96
      - 0.2
    * - ``dsc_adapt_sing``
      - full
@@ -349,7 +325,7 @@ The other rows were not run again.
      - 16
      - 1
      - 1856
-     - 30
+     - 85
      - 0.2
    * - ``dsc_adapt_sincos``
      - full
@@ -360,7 +336,7 @@ The other rows were not run again.
      - 0
      - 1
      - 49
-     - 6
+     - 19
      - 0.2
    * - ``dsc_foe_est``
      - full
@@ -371,8 +347,8 @@ The other rows were not run again.
      - 13
      - 1
      - 16774
-     - 850
-     - 1.5
+     - 1040
+     - 1.4
    * - ``dsc_foe_angle``
      - full
      - 1057.2
@@ -382,7 +358,7 @@ The other rows were not run again.
      - 18
      - 2
      - 5832
-     - 66
+     - 121
      - 0.3
    * - ``dsc_foe_rotate``
      - one of 320 rotations (FOE and carrier recovery)
@@ -393,7 +369,7 @@ The other rows were not run again.
      - 15
      - 320
      - 117867
-     - 12
+     - 33
      - 0.2
    * - ``dsc_foe_sin``
      - one of 240 sines and cosines (FOE and carrier recovery)
@@ -404,7 +380,7 @@ The other rows were not run again.
      - 0
      - 240
      - 19589
-     - 7
+     - 22
      - 0.2
    * - ``dsc_cpr_vv``
      - full
@@ -415,7 +391,7 @@ The other rows were not run again.
      - 15
      - 2
      - 116817
-     - 2782
+     - 4132
      - 4.3
    * - ``dsc_cpr_unwrap``
      - full
@@ -426,7 +402,7 @@ The other rows were not run again.
      - 46
      - 2
      - 2156
-     - 11
+     - 48
      - 0.2
    * - ``dsc_cpr_slip``
      - full
@@ -437,7 +413,7 @@ The other rows were not run again.
      - 11
      - 2
      - 941
-     - 74
+     - 51
      - 0.2
    * - ``dsc_cpr_gain``
      - full
@@ -448,8 +424,8 @@ The other rows were not run again.
      - 3
      - 2
      - 27228
-     - 677
-     - 1.4
+     - 875
+     - 1.3
    * - ``dsc_demap_sym``
      - one of 160 symbols
      - 985.8
@@ -459,7 +435,7 @@ The other rows were not run again.
      - 12
      - 160
      - 136700
-     - 19
+     - 52
      - 0.2
    * - ``dsc_adapt``
      - reduced size, parts counted in the rows above
@@ -470,29 +446,29 @@ The other rows were not run again.
      - 25
      - 0
      - 0
-     - 4798
-     - 2.7
+     - 3722
+     - 2.8
    * - ``dsc_cpr_bps``
      - 8 of 80 symbols of one polarization
      - 362.6
      - 0
      - 509147
-     - 53532
+     - 53536
      - 12
      - 20
-     - 1070631
-     - 1328
+     - 1070712
+     - 3011
      - 3.6
    * - ``dsc_tone``
      - full
-     - 554.7
+     - 546.1
      - 0
-     - 660139
-     - 68852
+     - 674363
+     - 70235
      - 12
      - 1
-     - 68852
-     - 1224
+     - 70235
+     - 2198
      - 4.1
    * - ``dsc_timing``
      - full
@@ -503,7 +479,7 @@ The other rows were not run again.
      - 19
      - 1
      - 3624
-     - 70
+     - 116
      - 0.3
    * - ``dsc_cd_est``
      - full
@@ -514,18 +490,18 @@ The other rows were not run again.
      - 21
      - 1
      - 4267
-     - 72
+     - 132
      - 0.3
    * - ``dsc_ctrl_seq``
      - full
-     - 677.4
+     - 720.2
      - 0
-     - 3532
-     - 452
+     - 3539
+     - 453
      - 35
      - 1
-     - 452
-     - 7
+     - 453
+     - 12
      - 0.2
    * - ``dsc_monitor``
      - full
@@ -536,13 +512,48 @@ The other rows were not run again.
      - 21
      - 1
      - 13942
-     - 169
-     - 0.9
+     - 331
+     - 0.8
 
-The units above add up to 5.55 mm² at full size, and 5.60 mm² with the
-window line of ``dsc_adapt``, which is in none of the rows (0.048 mm²,
-estimated in Adaptation windows below). With the 10-bit windows the units
+The full-size area is the sum over the rows of the area times the copies,
+as ``scripts/syn_report.py`` prints it, and the rows of
+``dsc_fft_row_stage`` and ``dsc_adapt`` count no copies because their parts
+are in other rows. The units above add up to 5,563,011 µm², or 5.56 mm², at
+full size. The window line of ``dsc_adapt`` is in none of the rows, and with
+its estimate of 0.048 mm² (47,700 µm², Adaptation windows below) the total
+is 5.61 mm². That estimate comes from a separate synthesis of a register
+line, which this run did not repeat. With the 10-bit windows the units
 added up to 5.59 mm² and the line took 0.079 mm².
+
+Six rows differ from the earlier table, which had been put together from
+runs on several trees. ``dsc_cd_coef`` grew from 7,855 to 8,301 µm²
+(70,854 to 75,258 cells) and its slack fell from 1,103.3 to 978.9 ps, and
+``dsc_fe_stat`` grew from 5,595 to 5,916 µm² (51,477 to 55,060 cells) with
+893.9 ps of slack before and 848.8 ps now. Since their earlier runs, the
+files of both units changed only by the move of their lanes and sums of
+products into submodules (``dsc_cd_coef_lane``, ``dsc_fe_dot``), which the
+hierarchical mode keeps as netlists of their own. ``dsc_tone`` grew from
+68,852 to 70,235 µm² (554.7 to 546.1 ps) after the same move of its pairs
+into ``dsc_tone_pair`` and after changes of ``dsc_cmul``, and no run
+separates the two. ``dsc_ctrl`` (1,079.9 to 1,125.3 ps) and ``dsc_ctrl_seq``
+(677.4 to 720.2 ps) gained slack after the register-file and sequencer
+changes since their earlier runs (the ownership of ``EQ_CTRL.QAM_DD``, the
+wait states after the soft reset, new reset values), and ``dsc_mimo_fir``
+went from 926.2 to 903.9 ps and from 8,694 to 8,709 µm² after the changes
+of ``dsc_cmul`` since its earlier run. The other rows are
+unchanged in cells, area and slack, apart from 4 µm² of ``dsc_cpr_bps``.
+
+Earlier results of some units, before their last changes:
+``dsc_cpr_vv`` had 798.5 ps of slack and 57,420 µm² with the fixed
+seven-group window, before its window sums became differences of running
+sums with a selectable length. ``dsc_cpr_slip`` had 756.7 ps of slack,
+3,926 cells and 426 µm² before the frequency feed-forward was added to the
+track. ``dsc_foe_est`` had 937.2 ps of slack and 16,790 µm² before ``TRACK``
+of a window's last word was carried beside its estimate. The worst path of
+``dsc_cpr_vv`` is the symbol input into the first square and that of
+``dsc_foe_est`` the symbol input into the products. The worst path of
+``dsc_cpr_slip`` runs from the track state through the lowered track and
+the group distances to the slip output.
 
 ``dsc_cpr_bps`` missed by 201 ps on 1,586 endpoints while one register of
 the 16QAM level fed the slicing of every trial, 1,025 loads without buffers
@@ -552,7 +563,7 @@ trials of one symbol. A keep attribute on the copies stops synthesis from
 merging them back into one register. The copies add 256 µm² to the slice,
 and the worst path became the symbol input into a constant trial rotation,
 with 314.6 ps of slack. With the trial entries trimmed to ten bits (Width
-study, Trims) the slice takes 53,532 µm², and the same path has 362.6 ps of
+study, Trims) the slice takes 53,536 µm², and the same path has 362.6 ps of
 slack.
 
 ``dsc_cd_coef`` missed by 266 ps on 16 endpoints when the set select, the
@@ -560,7 +571,8 @@ slack.
 port. The set select, the row offset and its square are now registered in a
 stage of their own (C0), and the answer comes one tick later, which
 ``dsc_cd`` absorbs by issuing each request one tick earlier. The worst path is
-now the request port into that stage, with 1,103 ps of slack.
+now the request port into that stage, with 978.9 ps of slack since the lanes
+became submodules (1,103.3 ps before).
 
 ``dsc_tick`` registered the 5,120-bit ADC word three times on its way to the
 front end (64,882 cells, 10,315 µm²). With the unit tick three cycles after the
@@ -706,8 +718,8 @@ register. The words of the unit are unchanged. Before this change and
 before the start taps the ``dsc_adapt`` row was 79,976 µm² (698,559 cells)
 with 197.4 ps of slack.
 
-The row now holds the unit with the 6-bit windows (``make synth-dsc_adapt``),
-with 169.1 ps of slack. Its worst path starts at an error register of one
+The row holds the unit with the 6-bit windows, with 169.1 ps of slack, the
+least of every row. Its worst path starts at an error register of one
 error unit and runs through the pre-added error ``er + ei`` of the gradient
 products, which synthesis shares between the gradients of that output, so
 one unbuffered gate drives 180 loads with a slew of 1.3 ns before the first
@@ -718,8 +730,8 @@ its own area is not measured here.
 Area
 ----
 
-The 160 MIMO filters take 1.39 of the 5.55 mm² measured, and the two-stage
-phase search takes 1.07 mm² (20 slices of 8 symbols, 53,532 µm² each), about
+The 160 MIMO filters take 1.39 of the 5.56 mm² measured, and the two-stage
+phase search takes 1.07 mm² (20 slices of 8 symbols, 53,536 µm² each), about
 nine times the Viterbi-Viterbi estimators. With 12-bit taps
 they took 1.58 mm², 80% of it in their 30 complex multiplies each (263 µm² per
 ``dsc_cmul`` of 10 by 12 bits), and the filters now use the upper 10 bits. The
