@@ -94,8 +94,8 @@ the RTL matches word for word at 16/256 in `make test`.
 | Width study: skew filter against an exact delay over all 64 codes | five 9-bit least-squares taps 0.0235 dB at the worst code (0.0242 dB at the full size) of the front end's 0.03 dB share; the earlier seven 12-bit taps 0.0275 dB | `scripts/width_study.py --table skew --size reduced` |
 | Width study: 10-bit MIMO taps in the closed loop | 0.05 dB in 16QAM, 0.00 dB in QPSK, of a 0.10 dB share | `make width-study` |
 | Width study: carrier recovery against the floating-point search in 16QAM, full size | 0.12 dB of a 0.15 dB share (−0.02 dB when its output is decided by the nearest point) | `make width-study` |
-| Worst slack at the slow corner, 2.5 ns, every unit row of `syn/units.tsv` (37) | +218.7 ps in `dsc_fe_dc`, more in every other unit; re-run this time: `dsc_adapt` +613 ps, `dsc_cpr_vv` +803 ps, `dsc_fft` +1,006 ps, `dsc_ifft` +951 ps, `dsc_fft_row_stage` +1,192 ps, `dsc_fe_skew` +882 ps (table in `doc/synthesis.rst`) | `make synth`, `make synth-<unit>` |
-| Area of every unit, scaled to full size | 5.55 mm², and 5.60 mm² with the window line of `dsc_adapt` estimated at 0.048 mm²; the transforms 1.58 mm², the MIMO filters 1.39 mm², the phase search 1.07 mm² | `make synth` (the rows run again are named in `doc/synthesis.rst`) |
+| Worst slack at the slow corner, 2.5 ns, every unit row of `syn/units.tsv` (37), one `make synth` run on 09631fe, with `dsc_cpr_slip` and `dsc_foe_est` run again after their later changes | +169.1 ps in `dsc_adapt`, +218.7 ps in `dsc_fe_dc`, more in every other unit (`dsc_cpr_slip` +406.3 ps); no failing endpoint (table in `doc/synthesis.rst`) | `make synth`, `make synth-<unit>` |
+| Area of every unit, scaled to full size | 5.56 mm², and 5.61 mm² with the window line of `dsc_adapt` estimated at 0.048 mm²; the transforms 1.58 mm², the MIMO filters 1.39 mm², the phase search 1.07 mm² | `make synth` (one run of every unit, `doc/synthesis.rst`) |
 | Adaptation window flip-flops at the full size | 70,560 with 6-bit samples (117,600 with 10 bits), 60 % of `dsc_adapt`'s flip-flops | `yosys -c syn/flops.tcl` with `DSC_UNIT=dsc_adapt DSC_PARAMS="P=160 PH_DELAY=37"` |
 | Layout at 16/256 of the runs that finished (16 runs of three batches; table per batch with its tree in `doc/layout.rst`) | every net routed, 0 DRC, 0 antenna, setup and hold met at WC and BC; least setup slack 305 ps (`dsc_ctrl_seq`, WC), least register hold slack 8.5 ps (`dsc_fe_window`, BC) | `make pnr` |
 | Gate-level reset from unknown state in Icarus, per unit | `dsc_ctrl`, `dsc_timing` and `dsc_demap` (134,746 cells) leave reset with every output known; `dsc_top` not run (its synthesis exceeds 12 GB) | `make gate-synth gate-reset GATE_TOP=<unit>` |
