@@ -347,15 +347,15 @@ unit of ``syn/units.tsv`` has no complete run or a negative slack.
      - 0.2
    * - ``dsc_foe_est``
      - full
-     - 929.6
+     - 921.3
      - 0
-     - 162662
-     - 16774
+     - 163337
+     - 16915
      - 13
      - 1
-     - 16774
-     - 1040
-     - 1.4
+     - 16915
+     - 1832
+     - 1.2
    * - ``dsc_foe_angle``
      - full
      - 1057.2
@@ -525,7 +525,7 @@ unit of ``syn/units.tsv`` has no complete run or a negative slack.
 The full-size area is the sum over the rows of the area times the copies,
 as ``scripts/syn_report.py`` prints it, and the rows of
 ``dsc_fft_row_stage`` and ``dsc_adapt`` count no copies because their parts
-are in other rows. The units above add up to 5,563,011 µm², or 5.56 mm², at
+are in other rows. The units above add up to 5,563,294 µm², or 5.56 mm², at
 full size. The window line of ``dsc_adapt`` is in none of the rows, and with
 its estimate of 0.048 mm² (47,700 µm², Adaptation windows below) the total
 is 5.61 mm². That estimate comes from a separate synthesis of a register
