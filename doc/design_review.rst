@@ -9,13 +9,18 @@ that covers it. Tests named ``tb_regs`` run from ``test_regs.py``: on
 (``test_regs_top_full``) in ``make test-slow``.
 
 The status column names the target that runs each test and what is known of
-its result on the tree of this table (``09631fe``). A test is said to pass
-only where it was run on that tree and passed. A test marked not re-run is
-in the target named, but no result of it on that tree is recorded. The
-``dsc_top`` tests of ``make test`` were not re-run for this table. The
-full-size RTL runs of ``make test-slow`` were last made on ``e9497ed``
-(``verification_top.rst``), before the slip track's frequency feed-forward,
-the tracked-window rule of the frequency recovery and the 6-bit adaptation
+its result on ``09631fe``, the tree the table was checked against. A test is
+said to pass there only where it was run on that tree and passed, and a test
+marked not re-run had no recorded result on it when the table was written.
+After that, ``make test`` passed whole in ``.ci/run`` on ``09631fe`` and on
+the tree that adds the slope limit of the slip track, so every test of
+``make test`` named in a row passed on both, apart from the expected
+failures listed in ``verification.rst``. Of the full-size RTL runs of
+``make test-slow``, ``test_top_llr_full``, ``test_top_16qam_full``,
+``test_top_seq_full`` and ``test_top_seq_targets_full`` passed on
+``09631fe`` (``verification_top.rst``). The others were last made on
+``e9497ed``, before the slip track's frequency feed-forward, the
+tracked-window rule of the frequency recovery and the 6-bit adaptation
 windows (a known issue of the README).
 
 .. list-table::

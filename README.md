@@ -76,7 +76,7 @@ the RTL matches word for word at 16/256 in `make test`.
 | LLR words of `dsc_top` equal to the model, QPSK: reference channel, gaps, commits, resets, ±3 GHz, re-seed, slips (7 cases on seed 1 and `slip_differential` on seed 3; seeds 2 to 5 in `make test-slow`) | every word equal | `make test` (`test_top_llr.py`) |
 | LLR words and mode tags equal to the model, 16QAM (radius error and grid decisions), QPSK to 16QAM round trips, gaps, resets (6 cases on seed 1; seeds 2 to 5 in `make test-slow`) | every word equal | `make test` (`test_top_16qam.py`) |
 | Clock steps, sequencer and monitor status and LLR words equal to the acquisition model: acquisition from reset values in QPSK and 16QAM with firmware writing only format, CD and enable, QPSK and 16QAM at 150 MHz, QPSK at +3 GHz, loss of lock by signal drop, polarization and phase jumps with the interrupt, timeouts with retry and fallback to the sweep, soft reset in `CLOCK` and `TRACK` and the first read after it, an early `QAM_DD` commit with the sequencer off and on, firmware commit during acquisition | every word equal | `make test` (`test_top_seq.py`); seed 2 and the sweep cases in `make test-slow` |
-| Line and branch coverage of `rtl/`, merged over `make test`, and the test plan's 29 cover points | 99.6 % of lines, 99.6 % of branches, every cover point hit (exclusions in `doc/verification.rst`) | `make coverage` after `make test` |
+| Line and branch coverage of `rtl/`, merged over `make test`, and the test plan's cover points | 99.7 % of lines (4,175 of 4,189), 99.6 % of branches (1,468 of 1,474), every cover point hit, including those of the slope limit and the lost-track seed (exclusions in `doc/verification.rst`) | `make coverage` after `make test` |
 | Overlap-save framing neither loses nor duplicates a sample: framer and deframer with input gaps and epoch changes, at P/N = 8/128 and 10/128 | proved, unbounded (PDR) | `make formal` |
 | Sequencer leaves every state within its timeout, with the owned `QAM_DD` (unbounded proof at small parameters) | proved | `make formal` |
 | QPSK BER over AWGN through the carrier-path models, 636,800 bits per point, seeds 1 to 3 | 29-group reset window: theory inside the 99 % interval at every point (1.02 to 1.09 of theory at 9 and 11 dB); 15-group window: outside at 9 dB on seeds 1 and 2 and at 10 dB on seed 2 (expected failures) | `make test` (`test_ber_qpsk.py`) |
@@ -99,7 +99,7 @@ the RTL matches word for word at 16/256 in `make test`.
 | Adaptation window flip-flops at the full size | 70,560 with 6-bit samples (117,600 with 10 bits), 60 % of `dsc_adapt`'s flip-flops | `yosys -c syn/flops.tcl` with `DSC_UNIT=dsc_adapt DSC_PARAMS="P=160 PH_DELAY=37"` |
 | Layout at 16/256 of the runs that finished (16 runs of three batches; table per batch with its tree in `doc/layout.rst`) | every net routed, 0 DRC, 0 antenna, setup and hold met at WC and BC; least setup slack 305 ps (`dsc_ctrl_seq`, WC), least register hold slack 8.5 ps (`dsc_fe_window`, BC) | `make pnr` |
 | Gate-level reset from unknown state in Icarus, per unit | `dsc_ctrl`, `dsc_timing` and `dsc_demap` (134,746 cells) leave reset with every output known; `dsc_top` not run (its synthesis exceeds 12 GB) | `make gate-synth gate-reset GATE_TOP=<unit>` |
-| `.ci/run` on a clean clone on eight cores, empty HOME (target under 60 minutes on two cores, not measured) | 2,430 s: lint and elab 237 s, `make test` 1,256 s (401 passed, 5 expected failures, 1 unexpected pass, and `test_top_seq_loss_of_lock_jump[phase-1]` failed; it is an expected failure since, and was run again on its own), `make coverage` 12 s, `make formal` 197 s, `make mutants` 720 s (41 killed, 7 proved or argued equivalent) | `.ci/run` |
+| `.ci/run` on a clean clone, empty HOME (target under 60 minutes on two cores, not met as measured; an unloaded two-core run has not been made) | On the landing tree on six cores of a machine that also ran synthesis and full-size simulations: lint and elab 752 s, `make test` 4,182 s (406 passed, 9 expected failures, 1 unexpected pass), `make coverage` 12 s; `make formal` and `make mutants` were still running when this row was written. On 09631fe pinned to two cores while the other six cores ran synthesis, layout and full-size simulations (load 20 to 27): lint and elab 262 s, `make test` 5,885 s (393 passed, 11 expected failures, 1 unexpected pass), `make coverage` 12 s, `make formal` 280 s, `make mutants` 3,204 s and failed: the test of M47 (`test_cpr_160`) ran past the 1,800 s wall-clock limit, which counts as no kill; the other 49 rows passed | `.ci/run` |
 
 ## Running the checks
 
