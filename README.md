@@ -240,11 +240,11 @@ Runs not made:
   seed 3 and of 16QAM with seeds 2 and 3 were not run. `make targets-acq`
   passed whole at the present reset values (`doc/verification_seq.rst`).
 - `make pnr` has finished 16 of its runs, all passing (`doc/layout.rst`).
-  `dsc_foe_est` is listed whole but holds 49,693 cells, past 40,000, and
-  needs a slice; its run was stopped in global routing. `dsc_ctrl_seq`,
-  `dsc_foe_rotate`, `dsc_cpr_bps_rot`, `dsc_cpr_slip`, `dsc_foe_est` and
-  `dsc_adapt_grad` changed after their runs or have none. The others did
-  not run for lack of machine time. Slices stand for the MIMO filter (4 of
+  `dsc_foe_est` is now laid out as its fourth power (`dsc_foe_power`) and
+  its CORDIC, whose runs have not finished. `dsc_ctrl_seq`,
+  `dsc_foe_rotate`, `dsc_cpr_bps_rot`, `dsc_cpr_slip` and `dsc_adapt_grad`
+  changed after their runs or have none. The others did not run for lack of
+  machine time. Slices stand for the MIMO filter (4 of
   15 taps), the phase search (three sub-blocks without the window sums), the
   transforms (16-point slices), the front-end statistics, the coefficient
   lanes and the tone pairs; broadcast fan-out and the logic of the parent
