@@ -110,9 +110,11 @@ out as the part they repeat:
        ``dsc_adapt_grad`` as one of 60 tap gradients
      - windows, tap bank and tap update of ``dsc_adapt``
    * - ``dsc_foe``
-     - ``dsc_foe_est`` and ``dsc_foe_angle`` whole; ``dsc_foe_rotate`` and
-       ``dsc_foe_sin`` as one position
-     - NCO of ``dsc_foe``
+     - ``dsc_foe_angle`` whole; ``dsc_foe_rotate`` and ``dsc_foe_sin`` as
+       one position; ``dsc_foe_est`` as one of its 4 fourth powers
+       (``dsc_foe_power``) and its CORDIC (``dsc_cpr_atan``)
+     - NCO of ``dsc_foe``, and the position choice, word sum, window sum and
+       window flags of ``dsc_foe_est``
    * - ``dsc_cpr``
      - ``dsc_cpr_gain``, ``dsc_cpr_unwrap``, ``dsc_cpr_slip`` whole;
        ``dsc_cpr_vv`` as 4 of 8 symbols of one polarization; the phase
@@ -134,7 +136,7 @@ out as the part they repeat:
      - whole
      -
 
-Three units were past the limit whole and have no repeated part of their
+Four units were past the limit whole and have no repeated part of their
 own, so the part they repeat is a submodule. ``dsc_fe_stat`` (51,477 cells
 at 16/256 in ``make synth``) sums the products ii, qq and iq of 16 samples in
 three identical trees, now three instances of ``dsc_fe_dot``.
@@ -143,11 +145,13 @@ alike, now 32 instances of ``dsc_cd_coef_lane``. ``dsc_tone`` computes the
 products and masked sums of each pair of window lanes alike, now
 ``dsc_tone_pair``. Its power centroid is under the limit and is laid out
 whole: the synthesis step of the flow, run alone with the config of
-``make pnr``, gave 36,539 cells at 16/256.
-
-``dsc_foe_est`` is still listed whole, although the placement of its run in
-``make pnr`` holds 49,693 cells, past the limit. No slice has been chosen for
-it.
+``make pnr``, gave 36,539 cells at 16/256. ``dsc_foe_est`` (49,693 cells in
+the placement of its whole run in ``make pnr``) forms the fourth power of
+each of its 2·E chosen positions alike, now 2·E instances of
+``dsc_foe_power``, four at 16/256. Its CORDIC is laid out on its own at the
+parameters of the estimator, in the row ``dsc_foe_est_atan``, whose top is
+``dsc_cpr_atan``. The word sum, the window sum and the window flags are left
+out, and the choice of positions is only wiring.
 
 The paths inside a slice are those of every copy. A register that drives
 every copy (a broadcast tap, level or phase) drives one copy in the slice,
@@ -158,8 +162,9 @@ on each side instead of a routed wire.
 Results
 -------
 
-The runs were made by ``make pnr`` in three batches on a shared machine, each
-batch in its own copy of the tree, with the machine under a load of 20 to 45:
+The runs were made by ``make pnr`` in four batches on a shared machine, each
+batch in its own copy of the tree, with the machine under a load of 20 to 45
+(16 to 28 for most of batch 4):
 
 .. list-table::
    :header-rows: 1
@@ -183,6 +188,10 @@ batch in its own copy of the tree, with the machine under a load of 20 to 45:
      - ``34ad531``
      - one, two threads
      - the slices of ``dsc_fe_stat``, ``dsc_cd_coef`` and ``dsc_tone``
+   * - 4
+     - ``e8e2184``
+     - one, two threads
+     - the slices of ``dsc_foe_est``
 
 The slack columns are the worst setup and hold slack at each corner,
 including the 500 ps port delays, the DRC and antenna columns are counts
@@ -458,6 +467,56 @@ Batch 3
      - 16
      - 1.3
 
+Batch 4
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - scope
+     - cells
+     - area (um2)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - DRC
+     - antenna
+     - unrouted
+     - flow (min)
+     - peak memory (GB)
+   * - dsc_foe_power
+     - fourth power of one of 4 chosen positions (2 of each polarization)
+     - 9442
+     - 953
+     - 799.5
+     - 55.6
+     - 1460.0
+     - 32.1
+     - 0
+     - 0
+     - 0
+     - 120
+     - 3.6
+   * - dsc_foe_est_atan
+     - angle of the window sum in dsc_foe_est
+     - 10727
+     - 1174
+     - 845.2
+     - 40.5
+     - 1661.6
+     - 16.9
+     - 0
+     - 0
+     - 0
+     - 44
+     - 3.0
+
+Global routing of ``dsc_foe_power`` took 69 of its 120 minutes, with the
+router at 13 % of one core, because the run shared the machine with a load of
+about 23 at a lower priority.
+
 The hold slack of 0.0 ps of ``dsc_tick`` at both corners, and its setup
 slack of 1,500 ps at ``BC``, belong to ports that are wired straight through
 the unit (``root_first`` to ``m_adc_first`` and ``root_epoch`` to
@@ -510,10 +569,11 @@ Runs missing
      - stopped unfinished (the row of ``dsc_tick`` gave the tick tree two
        units instead of twelve, the other two were running when the batch
        was ended); run again in batch 2
-   * - ``dsc_foe_est`` (batch 2)
+   * - ``dsc_foe_est`` whole (batch 2)
      - failed: ``dsc_foe_est`` was terminated from outside the flow after 97
        minutes, in global routing at 1.0 GB; its placement holds 49,693 cells,
-       past the 40,000 cells of a whole run, so it needs a slice
+       past the 40,000 cells of a whole run; replaced by ``dsc_foe_power``
+       and ``dsc_foe_est_atan`` (batch 4)
    * - ``dsc_cpr_gain``, ``dsc_adapt_sing`` (batch 2)
      - running when this table was made
    * - ``dsc_adapt_err``, ``dsc_timing``, ``dsc_cd_est``, ``dsc_cpr_vv``,

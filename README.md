@@ -97,7 +97,7 @@ the RTL matches word for word at 16/256 in `make test`.
 | Worst slack at the slow corner, 2.5 ns, every unit row of `syn/units.tsv` (37), one `make synth` run on 09631fe, with `dsc_cpr_slip` and `dsc_foe_est` run again after their later changes | +169.1 ps in `dsc_adapt`, +218.7 ps in `dsc_fe_dc`, more in every other unit (`dsc_cpr_slip` +406.3 ps); no failing endpoint (table in `doc/synthesis.rst`) | `make synth`, `make synth-<unit>` |
 | Area of every unit, scaled to full size | 5.56 mm², and 5.61 mm² with the window line of `dsc_adapt` estimated at 0.048 mm²; the transforms 1.58 mm², the MIMO filters 1.39 mm², the phase search 1.07 mm² | `make synth` (one run of every unit, `doc/synthesis.rst`) |
 | Adaptation window flip-flops at the full size | 70,560 with 6-bit samples (117,600 with 10 bits), 60 % of `dsc_adapt`'s flip-flops | `yosys -c syn/flops.tcl` with `DSC_UNIT=dsc_adapt DSC_PARAMS="P=160 PH_DELAY=37"` |
-| Layout at 16/256 of the runs that finished (16 runs of three batches; table per batch with its tree in `doc/layout.rst`) | every net routed, 0 DRC, 0 antenna, setup and hold met at WC and BC; least setup slack 305 ps (`dsc_ctrl_seq`, WC), least register hold slack 8.5 ps (`dsc_fe_window`, BC) | `make pnr` |
+| Layout at 16/256 of the runs that finished (18 runs of four batches; table per batch with its tree in `doc/layout.rst`) | every net routed, 0 DRC, 0 antenna, setup and hold met at WC and BC; least setup slack 305 ps (`dsc_ctrl_seq`, WC), least register hold slack 8.5 ps (`dsc_fe_window`, BC) | `make pnr` |
 | Gate-level reset from unknown state in Icarus, per unit | `dsc_ctrl`, `dsc_timing` and `dsc_demap` (134,746 cells) leave reset with every output known; `dsc_top` not run (its synthesis exceeds 12 GB) | `make gate-synth gate-reset GATE_TOP=<unit>` |
 | `.ci/run` on a clean clone, empty HOME (target under 60 minutes on two cores, not met as measured; an unloaded two-core run has not been made) | On the landing tree on six cores of a machine that also ran synthesis and full-size simulations: lint and elab 752 s, `make test` 4,182 s (406 passed, 9 expected failures, 1 unexpected pass), `make coverage` 12 s; `make formal` and `make mutants` were still running when this row was written. On 09631fe pinned to two cores while the other six cores ran synthesis, layout and full-size simulations (load 20 to 27): lint and elab 262 s, `make test` 5,885 s (393 passed, 11 expected failures, 1 unexpected pass), `make coverage` 12 s, `make formal` 280 s, `make mutants` 3,204 s and failed: the test of M47 (`test_cpr_160`) ran past the 1,800 s wall-clock limit, which counts as no kill; the other 49 rows passed | `.ci/run` |
 
@@ -239,16 +239,15 @@ Runs not made:
   `TRACK` is not followed there. The full-size sweep cases of QPSK with
   seed 3 and of 16QAM with seeds 2 and 3 were not run. `make targets-acq`
   passed whole at the present reset values (`doc/verification_seq.rst`).
-- `make pnr` has finished 16 of its runs, all passing (`doc/layout.rst`).
-  `dsc_foe_est` is now laid out as its fourth power (`dsc_foe_power`) and
-  its CORDIC, whose runs have not finished. `dsc_ctrl_seq`,
-  `dsc_foe_rotate`, `dsc_cpr_bps_rot`, `dsc_cpr_slip` and `dsc_adapt_grad`
-  changed after their runs or have none. The others did not run for lack of
-  machine time. Slices stand for the MIMO filter (4 of
+- `make pnr` has finished 18 of its runs, all passing (`doc/layout.rst`).
+  `dsc_ctrl_seq`, `dsc_foe_rotate`, `dsc_cpr_bps_rot`, `dsc_cpr_slip` and
+  `dsc_adapt_grad` changed after their runs or have none. The others did
+  not run for lack of machine time. Slices stand for the MIMO filter (4 of
   15 taps), the phase search (three sub-blocks without the window sums), the
   transforms (16-point slices), the front-end statistics, the coefficient
-  lanes and the tone pairs; broadcast fan-out and the logic of the parent
-  units are not laid out.
+  lanes, the tone pairs and the FOE estimator (one fourth power and the
+  CORDIC, without the word and window sums); broadcast fan-out and the
+  logic of the parent units are not laid out.
 - The synthesized `dsc_top` at 16/256 does not fit in 12 GB (Yosys's
   technology mapping), and Icarus takes about 14 KB per cell, so the
   gate-level reset check and the LLR case have not run on it. Per unit,
