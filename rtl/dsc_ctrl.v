@@ -202,6 +202,22 @@ module dsc_ctrl #(
     end
   endfunction
 
+  function [31:0] level_default;
+    input integer index;
+    input format_16qam;
+    begin
+      case (index)
+        `DSC_CFG_EQ_CMA_RADIUS:
+        level_default = format_16qam ? `DSC_EQ_CMA_RADIUS_16QAM : `DSC_EQ_CMA_RADIUS_QPSK;
+        `DSC_CFG_EQ_DD_LEVEL:
+        level_default = format_16qam ? `DSC_EQ_DD_LEVEL_16QAM : `DSC_EQ_DD_LEVEL_QPSK;
+        `DSC_CFG_DEMAP_LEVEL:
+        level_default = format_16qam ? `DSC_DEMAP_LEVEL_16QAM : `DSC_DEMAP_LEVEL_QPSK;
+        default: level_default = 32'd0;
+      endcase
+    end
+  endfunction
+
   function stat_mapped;
     input integer index;
     begin
@@ -742,8 +758,34 @@ module dsc_ctrl #(
     end
   end
 
-  assign own_in_force  = ~own_differs_reg;
-  assign cfg_committed = (committed_words & ~own_select) | (own_overlay & own_select);
+  assign own_in_force = ~own_differs_reg;
+
+  // levels in use
+  // A level word of 0 takes the level of the format in the same committed set, so both change at
+  // one block boundary. The shadow register keeps the 0 that was written.
+  localparam FORMAT_BIT = 32 * `DSC_CFG_DEMAP_CTRL + `DSC_DEMAP_CTRL_FORMAT;
+
+  wire format_16qam = committed_words[FORMAT_BIT];
+  wire [32*NUM_CFG-1:0] unit_words = (committed_words & ~own_select) | (own_overlay & own_select);
+  wire [32*NUM_CFG-1:0] level_words;
+
+  genvar level;
+  generate
+    for (level = 0; level < NUM_CFG; level = level + 1) begin : g_level
+      localparam [31:0] LEVEL_QPSK = level_default(level, 1'b0);
+      localparam [31:0] LEVEL_16QAM = level_default(level, 1'b1);
+      wire [31:0] written = unit_words[32*level+:32];
+
+      if (LEVEL_QPSK != 32'd0) begin : g_format
+        wire [31:0] format_level = format_16qam ? LEVEL_16QAM : LEVEL_QPSK;
+        assign level_words[32*level+:32] = (written == 32'd0) ? format_level : written;
+      end else begin : g_written
+        assign level_words[32*level+:32] = written;
+      end
+    end
+  endgenerate
+
+  assign cfg_committed = level_words;
 
   genvar stat;
   generate

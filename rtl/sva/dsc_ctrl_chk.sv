@@ -44,6 +44,7 @@ module dsc_ctrl_chk #(
     input [    `DSC_NUM_CFG-1:0] cfg_mapped,
     input [   `DSC_NUM_STAT-1:0] stat_mapped_bits,
     input [ 32*`DSC_NUM_CFG-1:0] shadow_words,
+    input [ 32*`DSC_NUM_CFG-1:0] committed_words,
     input                        latch_take,
     input                        commit_accept,
     input                        commit_load,
@@ -410,6 +411,31 @@ module dsc_ctrl_chk #(
     end
   endgenerate
 
+  // levels in use
+  localparam integer FORMAT_BIT = 32 * `DSC_CFG_DEMAP_CTRL + `DSC_DEMAP_CTRL_FORMAT;
+  localparam integer RADIUS_AT = 32 * `DSC_CFG_EQ_CMA_RADIUS;
+  localparam integer DD_LEVEL_AT = 32 * `DSC_CFG_EQ_DD_LEVEL;
+  localparam integer DEMAP_LEVEL_AT = 32 * `DSC_CFG_DEMAP_LEVEL;
+
+  wire format_in_use = cfg_committed[FORMAT_BIT];
+  wire format_last = committed_last_reg[FORMAT_BIT];
+  wire [31:0] radius_written = committed_words[RADIUS_AT+:32];
+  wire [31:0] dd_level_written = committed_words[DD_LEVEL_AT+:32];
+  wire [31:0] demap_level_written = committed_words[DEMAP_LEVEL_AT+:32];
+  wire levels_default = radius_written == 0 && dd_level_written == 0 && demap_level_written == 0;
+
+  a_radius_in_use :
+  assert property (cfg_committed[RADIUS_AT+:32] == (radius_written != 0 ? radius_written :
+      format_in_use ? `DSC_EQ_CMA_RADIUS_16QAM : `DSC_EQ_CMA_RADIUS_QPSK));
+
+  a_dd_level_in_use :
+  assert property (cfg_committed[DD_LEVEL_AT+:32] == (dd_level_written != 0 ? dd_level_written :
+      format_in_use ? `DSC_EQ_DD_LEVEL_16QAM : `DSC_EQ_DD_LEVEL_QPSK));
+
+  a_demap_level_in_use :
+  assert property (cfg_committed[DEMAP_LEVEL_AT+:32] == (demap_level_written != 0 ?
+      demap_level_written : format_in_use ? `DSC_DEMAP_LEVEL_16QAM : `DSC_DEMAP_LEVEL_QPSK));
+
   // test plan cover points
 
   // root words arrived within the last 16 cycles; kept through a reset
@@ -444,6 +470,10 @@ module dsc_ctrl_chk #(
 
   c_shadow_write_at_latch :
   cover property (write_cfg && latch_take);
+
+  // a commit of the format alone that brings the 16QAM levels
+  c_level_default_16qam :
+  cover property (format_in_use && !format_last && levels_default);
 
   c_loss_of_lock_interrupt :
   cover property (irq && irq_status_reg[`DSC_EVT_LOSS_OF_LOCK] && irq_enable_reg[`DSC_EVT_LOSS_OF_LOCK]);
