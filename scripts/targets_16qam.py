@@ -15,7 +15,6 @@ from dsc_model.chain import reset_values  # noqa: E402
 
 SIZES = {"reduced": (16, 256), "full": (160, 2048)}
 OFFSET_HZ = 150e6
-LEVEL = 57
 DEMAP_SCALE = 512
 RDE_BLOCK = 500
 SETTLED_SYMBOLS = 24000
@@ -59,7 +58,7 @@ def start_commands():
 
 
 def chain_registers(N, cd, track="dd"):
-    # a level of 57 keeps the 16qam cma radius of 13.2 a^2 within EQ_CMA_RADIUS.
+    # the levels stay 0, so they are those of the 16qam format: 57, and 13.2 a^2 for the cma radius.
     # MU_CMA is one below reset, which had not converged 16qam by block 400, and
     # returns to reset for rde, whose ber at 15 db was lower than at the cma step.
     # the 16qam mode waits for block 500 because a singularity re-seed near block
@@ -79,10 +78,7 @@ def chain_registers(N, cd, track="dd"):
         "FOE_CTRL": 0x0602,
         "EQ_CTRL": 1,
         "EQ_STEP": 0x0402,
-        "EQ_CMA_RADIUS": int(13.2 * LEVEL * LEVEL),
-        "EQ_DD_LEVEL": LEVEL,
         "DEMAP_CTRL": 1,
-        "DEMAP_LEVEL": LEVEL,
         "DEMAP_SCALE": DEMAP_SCALE | DEMAP_SCALE << 16,
         "CPR_CTRL": 0x3 | gain_shift(N) << 4,
     })

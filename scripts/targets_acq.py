@@ -15,7 +15,7 @@ from dsc_model import channel  # noqa: E402
 from dsc_model import cpr as cpr_unit  # noqa: E402
 from dsc_model import foe as foe_unit  # noqa: E402
 from dsc_model import monitor as monitor_unit  # noqa: E402
-from dsc_model.acq import LEVEL_16QAM, AcqModel, acq_constant  # noqa: E402
+from dsc_model.acq import AcqModel, acq_constant  # noqa: E402
 from dsc_model.chain import reset_values  # noqa: E402
 from dsc_model.seq import CTRL_CD_PROV, CTRL_ENABLE, STATE_NAMES  # noqa: E402
 
@@ -33,15 +33,10 @@ def reference_cd(P):
 
 
 def format_fields(modulation):
-    """Fields that a user sets for the format: DEMAP_CTRL.FORMAT and the 16QAM levels of adapt.rst and demap.rst."""
+    """Fields that a user sets for the format: DEMAP_CTRL.FORMAT alone, the levels follow it."""
     if modulation == "qpsk":
         return {}
-    return {
-        "DEMAP_CTRL": 1,
-        "EQ_CMA_RADIUS": int(13.2 * LEVEL_16QAM * LEVEL_16QAM),
-        "EQ_DD_LEVEL": LEVEL_16QAM,
-        "DEMAP_LEVEL": LEVEL_16QAM,
-    }
+    return {"DEMAP_CTRL": 1}
 
 
 def firmware_set(N, modulation, path, cd, lock_slips=None, foe_smooth=None, changes=None):

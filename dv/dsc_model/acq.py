@@ -40,15 +40,11 @@ CHAIN_LATENCY = {(16, 256): 127, (160, 2048): 122}
 # root ticks between FE word w and the tick on which dsc_cd takes it
 FE_TO_CD = 10
 
-# 16QAM fields that firmware commits for acquisition with FE_GAIN 0x2000
-LEVEL_16QAM = 57
+# 16QAM fields that firmware commits for acquisition with FE_GAIN 0x2000; the levels follow the format
 FIRMWARE_16QAM = {
     "DEMAP_CTRL": 1,
     # the step grows with the square of the input level, so FE_GAIN 0x2000 takes two shifts more
     "EQ_STEP": 0x0404,
-    "EQ_CMA_RADIUS": int(13.2 * LEVEL_16QAM * LEVEL_16QAM),
-    "EQ_DD_LEVEL": LEVEL_16QAM,
-    "DEMAP_LEVEL": LEVEL_16QAM,
 }
 # added at the full size: grid decisions once the sequencer commits RDE, and a
 # 512-word FOE window, because 64-word fourth-power estimates of 16QAM move the

@@ -6,7 +6,7 @@ import numpy as np
 
 from . import cd as cd_unit
 from . import frontend as fe_unit
-from .regs import shadow_reset
+from .regs import levels_in_use, shadow_reset
 
 EPOCH_MOD = 4
 
@@ -49,7 +49,8 @@ class Schedule:
 
     Each entry b of `configs` is a commit that takes effect at block b, so it
     is latched on word 10b - lead. A set holds every register: names not
-    given take their reset values.
+    given take their reset values, and a level word of 0 the level of the
+    set's format.
     """
 
     def __init__(self, sizes, configs):
@@ -64,7 +65,7 @@ class Schedule:
             if unknown:
                 raise KeyError(f"unknown registers {sorted(unknown)}")
             regs.update(configs.get(b, {}))
-            self.sets[b] = regs
+            self.sets[b] = levels_in_use(regs)
         if self.blocks[0] < 0:
             raise ValueError("commit at a negative block")
 

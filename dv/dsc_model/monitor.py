@@ -16,6 +16,7 @@ INDEX_SLIP_COUNT = 47
 INDEX_LOL_COUNT = 56
 INDEX_TAP = 57
 
+# fields in use from reset, with the QPSK levels that level words of 0 give
 CFG_DEFAULTS = dict(
     mon_ctrl=0xA, mon_llr_gain=0x00CD_0100, cd_value=0, eq_dd_level=0x80, demap_ctrl=0, demap_level=0x40,
 )

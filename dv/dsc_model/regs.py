@@ -94,15 +94,15 @@ def register_table(p, n):
         (0x18C, "SEQ_LOL", 0x0002_8000, 0xFF_FFFF),
         (0x1A0, "EQ_CTRL", 0x1, 0x7),
         (0x1A4, "EQ_STEP", 0x0203, 0x1F1F),
-        (0x1A8, "EQ_CMA_RADIUS", 0x8000, 0xFFFF),
-        (0x1AC, "EQ_DD_LEVEL", 0x80, 0x1FF),
+        (0x1A8, "EQ_CMA_RADIUS", 0, 0xFFFF),
+        (0x1AC, "EQ_DD_LEVEL", 0, 0x1FF),
         (0x1B0, "EQ_SING", 0x0004_0400, 0xFF_FFFF),
         (0x1C0, "FOE_CTRL", 0x4903, 0xFF03),
         (0x1C4, "FOE_NCO", 0, 0xF_FFFF),
         (0x1D0, "CPR_CTRL", 0x203, 0x3FF),
         (0x1E0, "DEMAP_CTRL", 0, 0x3),
         (0x1E4, "DEMAP_SCALE", 0x0040_0040, 0x0FFF_0FFF),
-        (0x1E8, "DEMAP_LEVEL", 0x40, 0x1FF),
+        (0x1E8, "DEMAP_LEVEL", 0, 0x1FF),
     ]
     regs += [Reg(a, name, "RW", reset, mask, shadow=True) for a, name, reset, mask in shadow]
     status = [
@@ -189,9 +189,28 @@ def effective_own(committed, own_words, own_values):
     return own_words, list(own_values)
 
 
-def overlay(committed, own_words, own_values):
-    """Committed set as the units see it, with the owned bits taken from the owned copy."""
+# level of each format for a level word of 0 (interface.rst); any other value is used as written
+LEVEL_16QAM = 57
+FORMAT_LEVELS = {
+    "EQ_CMA_RADIUS": (0x8000, int(13.2 * LEVEL_16QAM * LEVEL_16QAM)),
+    "EQ_DD_LEVEL": (0x80, LEVEL_16QAM),
+    "DEMAP_LEVEL": (0x40, LEVEL_16QAM),
+}
+
+
+def levels_in_use(committed):
+    """Committed set with each level word of 0 replaced by the level of the committed format."""
     view = dict(committed)
+    qam = view["DEMAP_CTRL"] & 1
+    for name, levels in FORMAT_LEVELS.items():
+        if view[name] == 0:
+            view[name] = levels[qam]
+    return view
+
+
+def overlay(committed, own_words, own_values):
+    """Committed set as the units see it, with the owned bits taken from the owned copy and the levels in use."""
+    view = levels_in_use(committed)
     for index, (name, bits) in enumerate(OWNED):
         if own_words >> index & 1:
             view[name] = (view[name] & ~bits) | (own_values[index] & bits)

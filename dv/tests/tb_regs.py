@@ -681,6 +681,68 @@ async def read_held_across_reset(dut):
     bench.check()
 
 
+LEVEL_NAMES = tuple(regs.FORMAT_LEVELS)
+
+
+def levels_seen(bench):
+    """DEMAP_CTRL.FORMAT and the three level words on the committed bus."""
+    committed = bits(bench.ctrl.cfg_committed)
+    word = lambda name: (committed >> (32 * ((ADDR[name] - 0x100) // 4))) & 0xFFFF_FFFF
+    return (word("DEMAP_CTRL") & 1,) + tuple(word(name) for name in LEVEL_NAMES)
+
+
+@cocotb.test()
+async def format_levels(dut):
+    """Level words of 0 follow the committed format; a nonzero word is used as written in either format."""
+    bench = await make_bench(dut, 26)
+    changes = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if bits(dut.rst):
+                continue
+            seen = levels_seen(bench)
+            if not changes or changes[-1][1] != seen:
+                changes.append((now_cycle(), seen, len(bench.model.latches)))
+
+    await bench.run_words(15)
+    cocotb.start_soon(watch())
+    for name in LEVEL_NAMES:
+        assert await bench.read(name) == (0, False), f"{name} after reset"
+
+    qpsk = tuple(levels[0] for levels in regs.FORMAT_LEVELS.values())
+    qam16 = tuple(levels[1] for levels in regs.FORMAT_LEVELS.values())
+    override = 0x50
+    steps = [
+        ({"DEMAP_CTRL": 1}, (1,) + qam16),
+        ({"DEMAP_LEVEL": override}, (1,) + qam16[:2] + (override,)),
+        ({"DEMAP_CTRL": 0}, (0,) + qpsk[:2] + (override,)),
+        ({"DEMAP_LEVEL": 0, "EQ_DD_LEVEL": 0x1FF}, (0, qpsk[0], 0x1FF, qpsk[2])),
+        ({"DEMAP_CTRL": 1, "EQ_DD_LEVEL": 0}, (1,) + qam16),
+    ]
+    for values, expected in steps:
+        await write_shadow(bench, values)
+        latches = len(bench.model.latches) + 1
+        await bench.write("COMMIT", 1)
+        await wait_latch(bench, latches)
+        await bench.wait_idle_tracker()
+        await bench.settle()
+        view = bench.model.configs[bench.model.latches[-1][1]]
+        assert (view["DEMAP_CTRL"] & 1,) + tuple(view[name] for name in LEVEL_NAMES) == expected, view
+        assert levels_seen(bench) == expected, f"committed bus {levels_seen(bench)}, expected {expected}"
+        for name in LEVEL_NAMES:
+            assert (await bench.read(name)).data == bench.model.shadow[name], f"{name} reads back as written"
+
+    # each format and level change is one step of the committed bus, taken in the cycle of its latch
+    assert [seen for _, seen, _ in changes] == [(0,) + qpsk] + [expected for _, expected in steps], changes
+    assert [latches for _, _, latches in changes[1:]] == list(range(1, len(steps) + 1)), changes
+    await bench.run_words(20)
+    await bench.settle()
+    bench.check()
+
+
 async def hammer_w1c(bench, bit, cycles):
     for _ in range(cycles // 2):
         await bench.write("IRQ_STATUS", 1 << bit)
@@ -805,7 +867,8 @@ async def commit_pending_and_refused(dut):
 
     blocks = sorted(b for b in bench.model.configs if b >= 1)
     assert len(blocks) == 2
-    assert bench.model.configs[blocks[0]] == set_a and bench.model.configs[blocks[1]] == set_b
+    assert bench.model.configs[blocks[0]] == regs.levels_in_use(set_a)
+    assert bench.model.configs[blocks[1]] == regs.levels_in_use(set_b)
     for name, value in set_c.items():
         assert (await bench.read(name)).data == value
     bench.check()
@@ -826,7 +889,7 @@ async def shadow_write_after_commit(dut):
         bench.traffic = "random"
         await bench.wait_idle_tracker()
         last = max(bench.model.configs)
-        assert bench.model.configs[last] == set_a
+        assert bench.model.configs[last] == regs.levels_in_use(set_a)
     await bench.run_words(40)
     await bench.settle()
     bench.check()
@@ -881,7 +944,8 @@ async def soft_reset_access_rules(dut):
     await wait_latch(bench, 1)
     block = 1
     assert bench.model.latches[-1] == (regs.latch_word(block, P, N), block)
-    assert bench.model.configs[0] == pending_set and bench.model.configs[1] == later
+    assert bench.model.configs[0] == regs.levels_in_use(pending_set)
+    assert bench.model.configs[1] == regs.levels_in_use(later)
     await bench.wait_idle_tracker()
     await bench.run_words(30)
     await bench.settle()
@@ -993,7 +1057,8 @@ async def soft_reset_commit_in_flight(dut):
         assert await bench.read("EPOCH") == (0, False)
         await wait_latch(bench, 1)
         assert bench.model.latches[-1] == (regs.latch_word(1, P, N), 1)
-        assert bench.model.configs[0] == committed and bench.model.configs[1] == next_set
+        assert bench.model.configs[0] == regs.levels_in_use(committed)
+        assert bench.model.configs[1] == regs.levels_in_use(next_set)
         await bench.wait_idle_tracker()
         await bench.run_words(30)
         await bench.settle()

@@ -18,8 +18,6 @@ from tb_top_llr import (
     seen_llrs,
 )
 
-# inner grid level, small enough that 13.2 A^2 fits EQ_CMA_RADIUS
-LEVEL = 57
 ESN0_DB = 20.0
 MODE_QPSK = 0
 MODE_16QAM = 1
@@ -30,17 +28,13 @@ EQ_QAM_DD = 1 << 2
 COMMIT_SPACING = -(-(LEAD + TIMING.llr_offset + 4) // 10) + 1
 
 
+# the levels stay at 0, so each format commit brings its own levels
 def qam16_fields():
-    return {
-        "EQ_CMA_RADIUS": int(13.2 * LEVEL * LEVEL),
-        "EQ_DD_LEVEL": LEVEL,
-        "EQ_STEP": 0x0402,
-        "DEMAP_LEVEL": LEVEL,
-    }
+    return {"EQ_STEP": 0x0402}
 
 
 def qpsk_fields():
-    return {"EQ_CMA_RADIUS": 0x8000, "EQ_DD_LEVEL": 0x80, "EQ_STEP": 0x0403, "DEMAP_LEVEL": 0x40}
+    return {"EQ_STEP": 0x0403}
 
 
 def spliced_channel(parts, words, seed, **changes):

@@ -34,8 +34,8 @@ LOSS_OF_LOCK = 1 << 7
 DP_WAITS_AFTER_SRST = 2
 # reads of SEQ_STATE in the first cycle after each soft reset of soft_reset_in_states
 FIRST_READS = []
-# what a user provisions before traffic: enable, CD or sweep, and the format with its 16QAM levels
-USER_FIELDS = {"SEQ_CTRL", "SEQ_CD", "DEMAP_CTRL", "EQ_CMA_RADIUS", "EQ_DD_LEVEL", "DEMAP_LEVEL"}
+# what a user provisions before traffic: enable, CD or sweep, and the format
+USER_FIELDS = {"SEQ_CTRL", "SEQ_CD", "DEMAP_CTRL"}
 
 
 def find(dut, *names):

@@ -211,6 +211,7 @@ TESTS = [
     "read_held_across_reset",
     "soft_reset_wait_states",
     "id_register",
+    "format_levels",
 ]
 TOP_TESTS = TESTS + ["tap_snapshot_reset", "datapath_after_commits"]
 FULL_TESTS = ["reset_values", "commit_positions", "commit_pending_and_refused", "frontend_commit_word"]
