@@ -376,7 +376,9 @@ Fields and epochs
 -----------------
 
 The unit loads ``EQ_CTRL``, ``EQ_STEP``, ``EQ_CMA_RADIUS``, ``EQ_DD_LEVEL``
-and ``EQ_SING`` from the committed set when it takes an EQ word with
+and ``EQ_SING`` from the committed set, with ``R`` and ``A`` the levels in
+use of ``interface.rst`` (a register value of 0 gives the level of the
+committed format), when it takes an EQ word with
 ``s_eq_valid`` and ``s_eq_first`` whose epoch differs from its own, and while
 in reset. Each word carries the fields that were in force when it was taken
 through the whole pipeline, so the error, the step and the singularity check
@@ -545,12 +547,12 @@ Configuration (shadow, loaded at an epoch as above):
    * - 0x1A8
      - ``EQ_CMA_RADIUS``
      - RW sh
-     - 0x8000
+     - 0
      - [15:0] ``R``, CMA target of yr² + yi² in output LSB²
    * - 0x1AC
      - ``EQ_DD_LEVEL``
      - RW sh
-     - 0x80
+     - 0
      - [8:0] ``A``, QPSK decision level and inner 16QAM level (RDE) in
        output LSB
    * - 0x1B0
@@ -560,8 +562,10 @@ Configuration (shadow, loaded at an epoch as above):
      - [15:0] ``THRESHOLD``, metric units (1.0 = 4096); [23:16]
        ``PERIOD``, blocks between checks, 0 disables
 
-The reset radius 0x8000 places QPSK symbols near ±128 per component, which
-matches the reset decision level.
+A register value of 0, the reset value, gives the level of the committed
+format (``interface.rst``): in QPSK ``R`` is 0x8000 and ``A`` is 128, and in
+16QAM ``R`` is 42,886 (13.2·57²) and ``A`` is 57. The QPSK radius places
+symbols near ±128 per component, which matches the QPSK decision level.
 
 Status (read-only, *dp*):
 

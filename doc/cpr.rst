@@ -522,7 +522,9 @@ Fields
 
 ``CPR_CTRL``, ``DEMAP_CTRL.FORMAT`` and ``DEMAP_LEVEL.D`` are loaded when
 the unit takes a word with ``valid`` and ``first`` whose epoch differs from
-its own, and continuously in reset. The loaded fields travel with the word.
+its own, and continuously in reset. ``d`` is the level in use of
+``interface.rst``, so a ``DEMAP_LEVEL`` of 0 gives the level of the
+committed format. The loaded fields travel with the word.
 ``FORMAT``, ``d`` and ``S`` of the word are used at the input, where the word
 is scaled and its gain update formed. ``d`` is used again when the word's
 symbols are sliced in either BPS stage, ``VV_WINDOW`` when the word's groups

@@ -132,9 +132,13 @@ Registers
    * - 0x1E8
      - ``DEMAP_LEVEL``
      - RW sh
-     - 0x40
+     - 0
      - [8:0] ``D``, inner 16QAM level in symbol LSB, also the slicing level
        of the blind phase search (``cpr.rst``)
+
+The unit receives the level in use of ``interface.rst``: a ``DEMAP_LEVEL``
+of 0 gives 64 in QPSK and 57 in 16QAM, and any other value is used as
+written.
 
 The reset scale of 1/16 maps a QPSK component of 128 to an LLR of 8. A scale
 of 0 makes every LLR 0 in both formats and with differential decoding.

@@ -933,13 +933,13 @@ Equalizer configuration
    * - 0x1A8
      - ``EQ_CMA_RADIUS``
      - RW sh
-     - 0x8000
-     - [15:0] ``R``
+     - 0
+     - [15:0] ``R``, 0 for the level of the format
    * - 0x1AC
      - ``EQ_DD_LEVEL``
      - RW sh
-     - 0x80
-     - [8:0] ``A``
+     - 0
+     - [8:0] ``A``, 0 for the level of the format
    * - 0x1B0
      - ``EQ_SING``
      - RW sh
@@ -988,10 +988,40 @@ Carrier path configuration
    * - 0x1E8
      - ``DEMAP_LEVEL``
      - RW sh
-     - 0x40
-     - [8:0] ``D``, inner 16QAM level
+     - 0
+     - [8:0] ``D``, inner 16QAM level, 0 for the level of the format
 
 The fields are described in ``foe.rst``, ``cpr.rst`` and ``demap.rst``.
+
+Levels of the format
+~~~~~~~~~~~~~~~~~~~~
+
+A value of 0 in ``EQ_CMA_RADIUS``, ``EQ_DD_LEVEL`` or ``DEMAP_LEVEL``, which
+is the reset value, selects the level of the format in
+``DEMAP_CTRL.FORMAT``, so firmware sets the format alone. Any other value is
+used as written in either format. The selection is made in ``dsc_ctrl`` on
+the committed set, so every unit receives the level in use and it changes
+at exactly the block at which the format commit takes effect, never within
+a block. The register reads back the value written, 0 included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - QPSK
+     - 16QAM
+   * - ``EQ_CMA_RADIUS.R``
+     - 0x8000 (32,768)
+     - 0xA786 (42,886, the 13.2·57² of ``adapt.rst``)
+   * - ``EQ_DD_LEVEL.A``
+     - 0x80 (128)
+     - 0x39 (57)
+   * - ``DEMAP_LEVEL.D``
+     - 0x40 (64)
+     - 0x39 (57)
+
+The levels are named in ``rtl/include/dsc_regs.vh`` and
+``sw/include/dsc_regs.h`` (``DSC_EQ_CMA_RADIUS_QPSK`` and the like).
 
 Datapath status
 ~~~~~~~~~~~~~~~

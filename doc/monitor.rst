@@ -166,6 +166,8 @@ Fields
 ``MON_CTRL``, ``MON_LLR_GAIN``, ``CD_VALUE``, ``EQ_DD_LEVEL``, ``DEMAP_CTRL``
 and ``DEMAP_LEVEL`` are loaded when the unit takes a word with ``valid`` and
 ``first`` whose epoch differs from its own, and continuously in reset.
+``A`` and ``d`` are the levels in use of ``interface.rst``, so a register
+value of 0 gives the level of the committed format.
 
 Registers
 ---------

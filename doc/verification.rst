@@ -500,6 +500,12 @@ of Results above.
      - ``dsc_ctrl_chk.sv``
      - a shadow write in the cycle that latches a commit
      - ``test_regs_ctrl[2]`` only, once
+   * - ``c_level_default_16qam``
+     - ``dsc_ctrl_chk.sv``
+     - a commit that brings 16QAM with all three level words at 0, so the
+       units get the 16QAM levels from the format alone
+     - ``test_regs_ctrl`` and ``test_regs_top`` (``format_levels``),
+       ``test_top_seq_reset_values[16qam]``, ``test_top_16qam``
    * - ``c_mode_qpsk_to_16qam``, ``c_mode_16qam_to_qpsk``
      - ``dsc_demap_chk.sv``
      - the mode tag changes through a format commit, with a tick gap in the

@@ -24,6 +24,9 @@ bound checkers compiled in.
 16QAM runs use the reference channel of the requirements at Es/N0 = 20 dB,
 with the dispersion of the built size (5,300 ps/nm at 16/256, 25,000 ps/nm at
 160/2048). The configuration for 16QAM is the one of ``make targets-16qam``.
+The level registers are never written, so each format commit brings the
+levels of its format (``interface.rst``), which the table gives as they are
+in use.
 
 .. list-table::
    :header-rows: 1
@@ -31,10 +34,10 @@ with the dispersion of the built size (5,300 ps/nm at 16/256, 25,000 ps/nm at
    * - Register
      - 16QAM
      - QPSK
-   * - ``EQ_CMA_RADIUS``
+   * - ``EQ_CMA_RADIUS``, in use
      - 13.2·A² = 42,886
      - 0x8000
-   * - ``EQ_DD_LEVEL``, ``DEMAP_LEVEL``
+   * - ``EQ_DD_LEVEL``, ``DEMAP_LEVEL``, in use
      - A = 57
      - 0x80, 0x40
    * - ``EQ_STEP``

@@ -195,6 +195,16 @@ Tests
        deferred until the word is given back while the rest of its commit
        applies, the shared latch is one commit, and after the soft reset the
        units see the firmware's set
+   * - ``format_levels``
+     - five commits under random gaps: ``DEMAP_CTRL.FORMAT`` 1 alone, a
+       ``DEMAP_LEVEL`` of 0x50, ``FORMAT`` 0 alone, ``DEMAP_LEVEL`` 0 with an
+       ``EQ_DD_LEVEL`` of 0x1FF, then ``FORMAT`` 1 with ``EQ_DD_LEVEL`` 0
+     - the three level registers read 0 after reset and read back as
+       written; on the committed bus each level of 0 is the level of the
+       committed format and every other value is used as written, the model's
+       committed set agrees, and the format and the levels change together
+       as one step per commit, in the cycle of its latch, so no block sees
+       a new format with the old levels
    * - ``tap_snapshot_reset``
      - reads of ``EQ_TAP_RRE`` and ``EQ_TAP_RIM`` after the hardware reset
      - both read their reset value 0
@@ -218,7 +228,9 @@ low only during ``rst`` and in the wait states after the release, that no
 *dp* access completes with its read data taken in the first two cycles after
 the write that clears ``SRST``, and that an access set up in the first or the
 second of those cycles has exactly two or one wait states. It also checks
-that every read of ``ID`` returns ``DSC_ID_VALUE`` without an error.
+that every read of ``ID`` returns ``DSC_ID_VALUE`` without an error, and
+that each level word on ``cfg_committed`` is the committed value, or for a
+committed 0 the level of the committed format.
 
 Running
 -------

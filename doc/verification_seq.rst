@@ -412,9 +412,11 @@ committed set.
      - CD provisioned at 150 MHz, words back to back on the channel record
        of ``make targets-acq`` (20,000 and 26,000 words); firmware commits
        only ``SEQ_CTRL.ENABLE`` and ``CD_PROV``, ``SEQ_CD`` and, for 16QAM,
-       ``DEMAP_CTRL.FORMAT`` with the 16QAM levels; every other field, the
-       equalizer start taps included, is at its reset value; carrier lock
-       must be declared and the LLR words before it must be zero
+       ``DEMAP_CTRL.FORMAT``, and the bench fails if the targets set holds
+       any other field; the levels stay 0, so they follow the format;
+       every other field, the equalizer start taps included, is at its
+       reset value; carrier lock must be declared and the LLR words before
+       it must be zero
    * - ``test_top_seq_qam_dd_commit[off]``
      - 16QAM with the sequencer disabled, ``CD_VALUE`` provisioned and the
        reset ``EQ_CTRL`` (CMA), 4,000 words; with the stream held at word
@@ -661,12 +663,13 @@ which ``SEQ_STATE`` reads ``TRACK``, on ``AcqModel``, for QPSK and 16QAM with
 the CD provisioned (target 40,000 cycles) and with the blind sweep (target
 200,000 cycles). Firmware commits only what a user provisions before
 traffic: ``SEQ_CTRL.ENABLE``, ``SEQ_CTRL.CD_PROV`` and ``SEQ_CD`` for the
-provisioned path, and for 16QAM ``DEMAP_CTRL.FORMAT`` with the 16QAM levels
-of ``adapt.rst`` and ``demap.rst`` (``EQ_CMA_RADIUS`` 42,886,
-``EQ_DD_LEVEL`` and ``DEMAP_LEVEL`` 57). Every other field keeps its reset
-value, so the front-end gains are 1.0, the equalizer starts from the
-matched-filter start setting of the reset, the sequencer owns ``QAM_DD``
-and ``SCALE_AUTO`` is clear. Words arrive back to back, so a word is a
+provisioned path, and for 16QAM ``DEMAP_CTRL.FORMAT``. Every other field
+keeps its reset value. The level registers are therefore 0 and the units
+get the levels of the format from ``interface.rst`` (in 16QAM
+``EQ_CMA_RADIUS`` 42,886, ``EQ_DD_LEVEL`` and ``DEMAP_LEVEL`` 57). The
+front-end gains are 1.0, the equalizer starts from the matched-filter start
+setting of the reset, the sequencer owns ``QAM_DD`` and ``SCALE_AUTO`` is
+clear. Words arrive back to back, so a word is a
 cycle, and the three cycles from the ADC port to the unit tick are added.
 Each run stops at ``TRACK`` or at the target, and ``make targets-acq``
 fails while any case misses its target. ``--set NAME=VALUE``,

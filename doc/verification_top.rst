@@ -658,12 +658,14 @@ chain is provisioned and switched by commits as follows.
    * - 0
      - ``CD_VALUE`` 5,300, ``CD_DELTA`` and ``FOE_NCO`` for 150 MHz,
        ``FOE_CTRL`` 0x0602, ``EQ_CTRL`` 1 (CMA), ``EQ_STEP`` 0x0402,
-       ``EQ_CMA_RADIUS`` 13.2·A², ``EQ_DD_LEVEL`` and ``DEMAP_LEVEL`` 57,
-       ``DEMAP_CTRL`` 1, ``DEMAP_SCALE`` 0x0200_0200, ``CPR_CTRL`` 0x43
+       ``DEMAP_CTRL`` 1 with the levels left at 0, so ``EQ_CMA_RADIUS``
+       is 13.2·A² and ``EQ_DD_LEVEL`` and ``DEMAP_LEVEL`` are 57, the
+       16QAM levels of ``interface.rst``, ``DEMAP_SCALE`` 0x0200_0200,
+       ``CPR_CTRL`` 0x43
    * - 500
      - ``EQ_CTRL`` 3 (RDE), ``EQ_STEP`` 0x0403, other fields unchanged
 
-A level of 57 keeps 13.2·A² within ``EQ_CMA_RADIUS`` and puts the mean
+The 16QAM level of 57 keeps 13.2·A² within ``EQ_CMA_RADIUS`` and puts the mean
 16QAM power near that of QPSK at the reset level. ``MU_CMA`` is one below
 its reset value during CMA, because at reset the CMA had not converged
 16QAM by block 400, and returns to reset for RDE, where the smaller step

@@ -48,7 +48,7 @@ tree (see the known issues).
 | Feature | State |
 | --- | --- |
 | Tick root: registered ADC word, tick and datapath reset fanned out at equal depth | in `dsc_top`, tested |
-| Register file: APB3, shadow, pending and committed sets, commits at block boundaries, owned-field commits for the sequencer, soft reset with wait states for datapath reads after it, identification and version, interrupt, C header | in `dsc_top`, tested against the register model |
+| Register file: APB3, shadow, pending and committed sets, commits at block boundaries, owned-field commits for the sequencer, adaptation and demapper levels that follow the committed format unless written, soft reset with wait states for datapath reads after it, identification and version, interrupt, C header | in `dsc_top`, tested against the register model |
 | Front end: DC removal, fractional skew FIR (five least-squares taps), Gram-Schmidt IQ correction, gain control, IQ statistics | in `dsc_top`, tested |
 | CD compensation: framer, FFT, H_CD from the CD in use and δ, IFFT, deframer, spectrum port | in `dsc_top`, tested |
 | MIMO equalizer (`dsc_mimo`): four complex 15-tap T/2 FIRs with 10-bit taps, 2:1 decimation | in `dsc_top`, unit and top-level tests against the model |
@@ -197,10 +197,6 @@ Targets and checks missed:
 
 Weaknesses found:
 
-- A 16QAM format needs, besides `DEMAP_CTRL.FORMAT`, the 16QAM levels
-  `EQ_CMA_RADIUS`, `EQ_DD_LEVEL` and `DEMAP_LEVEL`, whose reset values are
-  those of QPSK. The acquisition figures of 16QAM commit all four with the
-  format. A user who commits the format alone gets QPSK levels.
 - With `CPR_CTRL.TRACK_SHIFT` 2, which `doc/cpr.rst` allows, the slip track
   model counts some quarter-turn slips spread over one to six words twice
   when the groups carry noise of 4 to 12 (in 1/4096 turn). The unit tests of
