@@ -196,6 +196,46 @@ def test_model_soft_reset():
     assert model.configs == {0: model.configs[0]} and model.configs[0]["CD_VALUE"] == 0x55
 
 
+# levels in use of interface.rst: (EQ_CMA_RADIUS, EQ_DD_LEVEL, DEMAP_LEVEL) by format
+LEVELS_QPSK = (0x8000, 0x80, 0x40)
+LEVELS_16QAM = (42_886, 57, 57)
+
+
+def _levels(view):
+    return tuple(view[name] for name in ("EQ_CMA_RADIUS", "EQ_DD_LEVEL", "DEMAP_LEVEL"))
+
+
+@pytest.mark.parametrize("n", [256, 2048])
+def test_model_levels_follow_format(n):
+    reset = regs.shadow_reset(n)
+    assert _levels(reset) == (0, 0, 0)
+    assert _levels(regs.levels_in_use(reset)) == LEVELS_QPSK
+    assert _levels(regs.levels_in_use({**reset, "DEMAP_CTRL": 1})) == LEVELS_16QAM
+    assert _levels(regs.levels_in_use({**reset, "DEMAP_CTRL": 3, "DEMAP_LEVEL": 80})) == LEVELS_16QAM[:2] + (80,)
+    assert _levels(regs.levels_in_use({**reset, "EQ_DD_LEVEL": 1})) == (0x8000, 1, 0x40)
+    # the sequencer's owned words leave the levels alone
+    assert _levels(regs.overlay({**reset, "DEMAP_CTRL": 1}, 0x3F, [1, 2, 3, 0, 4, 5])) == LEVELS_16QAM
+
+
+@pytest.mark.parametrize("n", [256, 2048])
+@pytest.mark.parametrize("modulation, levels", [("qpsk", LEVELS_QPSK), ("16qam", LEVELS_16QAM)])
+def test_targets_firmware_commits_format_alone(n, modulation, levels):
+    import importlib.util
+
+    from dsc_model.chain import Schedule, Sizes
+
+    script = Path(__file__).resolve().parents[2] / "scripts" / "targets_acq.py"
+    spec = importlib.util.spec_from_file_location("targets_acq", script)
+    targets = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(targets)
+    committed = targets.firmware_set(n, modulation, "provisioned", 5_300)
+    changed = {name for name, value in committed.items() if value != regs.shadow_reset(n)[name]}
+    assert changed <= {"SEQ_CTRL", "SEQ_CD", "DEMAP_CTRL"}, changed
+    words, values = regs.effective_own(committed, 0, [0] * len(regs.OWNED))
+    assert _levels(regs.overlay(committed, words, values)) == levels
+    assert _levels(Schedule(Sizes(16 if n == 256 else 160, n), {0: committed}).for_block(0)) == levels
+
+
 TESTS = [
     "reset_values",
     "access_types",
