@@ -239,7 +239,11 @@ Running
 bench on ``dsc_ctrl`` and on ``dsc_top`` at P = 16 and N = 256. The model
 checks include a comparison of the register table with the register map of
 ``interface.rst`` (address, name, access, reset and field bits) and with the
-addresses and reset values of ``sw/include/dsc_regs.h``. The
+addresses and reset values of ``sw/include/dsc_regs.h``, the levels in use
+of the model against the table of ``interface.rst`` for each format and for
+a written level, and a check that the set of ``make targets-acq`` changes no
+field but ``SEQ_CTRL``, ``SEQ_CD`` and ``DEMAP_CTRL`` and gives the units the
+levels of its format. The
 full-size run on ``dsc_top`` (``reset_values``, ``commit_positions``,
 ``commit_pending_and_refused`` and ``frontend_commit_word``) is marked slow
 and runs with ``-m slow``. With the whole chain built, neither size releases

@@ -772,6 +772,18 @@ with seed 3 locks 1,040 cycles later than before the feed-forward. The
 other cases lock at the same cycle as there, or ten cycles later than
 before the feed-forward.
 
+The runs above were made while firmware still wrote the 16QAM levels with
+the format. The level registers now reset to 0 and follow the format, so
+the targets set of 16QAM writes ``DEMAP_CTRL`` alone. The units get the
+same committed set as before in all four cases at both sizes, which
+``test_targets_firmware_commits_format_alone`` of ``test_regs.py`` checks
+for the levels, so the model runs are unchanged. With the model and script
+of 335fc6d the 16QAM cases were started with ``scripts/targets_acq.py --seeds 1 2 3 --case
+16qam:provisioned --case 16qam:sweep`` on a heavily loaded machine, and the
+provisioned case of seed 1 locked at 18,688 cycles with the states of the
+table. The run was stopped for the machine time before the other cases,
+and the QPSK cases were not run on that tree.
+
 The tables below give the runs at the earlier reset values (``FOE_CTRL``
 0x4603, ``EQ_STEP`` 0x0403, ``CPR_CTRL`` 0x103), with the slip track's
 feed-forward in the model. Three cases of seed 1 ran in ``make

@@ -86,8 +86,8 @@ the RTL matches word for word at 16/256 in `make test`.
 | Cycle slips through the whole chain model at the full size under the reference channel, 1 dB above threshold, counted against the transmitted symbols | QPSK (8.07 dB, 29-group window) 0 in 10,004,480 symbols; 16QAM (15.08 dB) 2 in 10,004,480 symbols (missed) | `make targets-slips-chain` |
 | DP-16QAM penalty against the floating-point chain at BER 1.2e−2, whole reference channel at the full size, both chains deciding on the 16QAM grid, matched-filter start; bit-accurate model | 0.26 dB (99 % range 0.08 to 0.45) on seed 1 with the 6-bit adaptation windows, 0.27 dB before them, 0.29 dB on seed 2 before the skew filter (target 0.5 dB) | `scripts/targets_16qam.py --size full --points 14 15 16` |
 | The same at 16/256 (reference channel at 5,300 ps/nm), measured before the start taps and the skew filter | 0.05 dB (99 % range −0.11 to 0.21), seed 1 | `scripts/targets_16qam.py --points 13 14 15 16 17` |
-| Carrier lock from reset at 16/256, acquisition model, reset values, firmware writing only format, CD (or sweep) and enable, seeds 1 / 2 / 3 | CD provisioned (target 40,000): QPSK 18,688 / 18,688 / 18,688, 16QAM 18,688 / 18,688 / 17,668; blind sweep (target 200,000): QPSK 59,648 / 59,648 / 60,678, 16QAM 61,698 / 59,648 / 59,648 | `make targets-acq` |
-| Carrier lock from reset at the full size, acquisition model, reset values, the same firmware, seeds 1 / 2 / 3 | CD provisioned (target 40,000): QPSK 19,711 / 19,711 / 19,711, 16QAM 19,711 / 19,711 / 21,761; blind sweep (target 200,000): QPSK 68,861 / 68,861 / not run, 16QAM 68,861 / not run / not run; measured before the slope limit of the slip track, with which QPSK seeds 1, 2 and 5 and 16QAM seed 1 (provisioned) gave 19,711 | `scripts/targets_acq.py --size full --seed S --case M:provisioned --stop 26600`, `--case M:sweep --stop 200000` |
+| Carrier lock from reset at 16/256, acquisition model, reset values, firmware writing only format, CD (or sweep) and enable, seeds 1 / 2 / 3 | CD provisioned (target 40,000): QPSK 18,688 / 18,688 / 18,688, 16QAM 18,688 / 18,688 / 17,668; blind sweep (target 200,000): QPSK 59,648 / 59,648 / 60,678, 16QAM 61,698 / 59,648 / 59,648; measured on 09631fe, where firmware also wrote the 16QAM levels that now follow the format and give the units the same set; on the present tree only 16QAM provisioned seed 1 ran again (18,688) | `make targets-acq` |
+| Carrier lock from reset at the full size, acquisition model, reset values, the same firmware (16QAM levels written, as on 09631fe), seeds 1 / 2 / 3 | CD provisioned (target 40,000): QPSK 19,711 / 19,711 / 19,711, 16QAM 19,711 / 19,711 / 21,761; blind sweep (target 200,000): QPSK 68,861 / 68,861 / not run, 16QAM 68,861 / not run / not run; measured before the slope limit of the slip track, with which QPSK seeds 1, 2 and 5 and 16QAM seed 1 (provisioned) gave 19,711 | `scripts/targets_acq.py --size full --seed S --case M:provisioned --stop 26600`, `--case M:sweep --stop 200000` |
 | Blind CD sweep over ±25,000 ps/nm at the full size, model, from the entry into `SWEEP` to `CLOCK` | 49,470 cycles (budget 160,000); results −17 to +1 ps/nm from links at +25,000 (two seeds), −25,000, 0, +20,170 and −10,160 ps/nm (bound 125) | `scripts/sweep_time.py --size full` |
 | The same at 16/256 | 41,140 to 41,250 cycles; errors +3, −26, −79, +58 ps/nm, and +146 ps/nm at −5,300 ps/nm with seed 2 (missed) | `scripts/sweep_time.py --size reduced` |
 | Width study: front end and CD widths at the 16QAM threshold | 0.013 dB of a 0.10 dB share | `make width-study` |
@@ -233,8 +233,10 @@ Runs not made:
   stop at word 26,600 (`--stop`), after `TRACK` or after a `CARRIER`
   timeout, from which no case can lock within 40,000 cycles. Lock after
   `TRACK` is not followed there. The full-size sweep cases of QPSK with
-  seed 3 and of 16QAM with seeds 2 and 3 were not run. `make targets-acq`
-  passed whole at the present reset values (`doc/verification_seq.rst`).
+  seed 3 and of 16QAM with seeds 2 and 3 were not run, and no full-size
+  case ran again since the levels follow the format. `make targets-acq`
+  passed whole on 09631fe, before the levels followed the format
+  (`doc/verification_seq.rst`).
 - `make pnr` has finished 18 of its runs, all passing (`doc/layout.rst`).
   `dsc_ctrl_seq`, `dsc_foe_rotate`, `dsc_cpr_bps_rot`, `dsc_cpr_slip` and
   `dsc_adapt_grad` changed after their runs or have none. The others did
