@@ -218,6 +218,12 @@ Weaknesses found:
 
 Runs not made:
 
+- On the tree where the levels follow the format, `make lint`, `make elab`
+  and `test_regs_ctrl` (seed 1, with the `format_levels` case) have run
+  and passed, but no test of `dsc_top` has. `test_regs_top`,
+  `test_top_seq_reset_values` and `test_top_16qam`, whose benches now
+  leave the levels at 0, and the rest of `make test` have not run on this
+  tree.
 - The full-size RTL ran `test_top_llr_full`, `test_top_16qam_full`,
   `test_top_seq_full` and `test_top_seq_targets_full` (CD provisioned and
   blind sweep, first 20,000 cycles) on the tree before the slope limit and
