@@ -72,16 +72,18 @@ coverage:
 # every proof must pass; sby exits nonzero on a failed or undecided proof
 FORMAL_PROOFS := dsc_ctrl_seq dsc_cd_framing
 
+# the proofs run side by side, and sby runs the tasks of each side by side too
 formal:
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal-%:
 	@mkdir -p $(BUILD)/formal
-	@set -e; for proof in $(FORMAL_PROOFS); do \
-	  echo "sby $$proof"; \
-	  rm -rf $(BUILD)/formal/$${proof}_*; \
-	  (cd formal && TMPDIR=/tmp sby -f --prefix ../$(BUILD)/formal/$$proof $$proof.sby > /dev/null) || \
-	    { tail -n 20 $(BUILD)/formal/$${proof}_*/logfile.txt; exit 1; }; \
-	  for log in $(BUILD)/formal/$${proof}_*/logfile.txt; do \
-	    grep -q "DONE (PASS" $$log || { echo "$$log: not passed"; exit 1; }; \
-	  done; \
+	@set -e; echo "sby $*"; \
+	rm -rf $(BUILD)/formal/$*_*; \
+	(cd formal && TMPDIR=/tmp sby -f --prefix ../$(BUILD)/formal/$* $*.sby > /dev/null) || \
+	  { tail -n 20 $(BUILD)/formal/$*_*/logfile.txt; exit 1; }; \
+	for log in $(BUILD)/formal/$*_*/logfile.txt; do \
+	  grep -q "DONE (PASS" $$log || { echo "$$log: not passed"; exit 1; }; \
 	done
 
 targets-16qam:
