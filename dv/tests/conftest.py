@@ -1,10 +1,16 @@
+import resource
 import sys
 from pathlib import Path
+
+import pytest
 
 HERE = Path(__file__).resolve().parent
 for path in (HERE.parent, HERE):
     if str(path) not in sys.path:
         sys.path.insert(0, str(path))
+
+# tests listed by CPU time at the end of a run
+CPU_REPORT_LENGTH = 40
 
 
 def pytest_collection_modifyitems(items):
@@ -18,3 +24,41 @@ def pytest_collection_modifyitems(items):
     top = [item for item in items if "top" in item.nodeid]
     rest = [item for item in items if "top" not in item.nodeid]
     items[:] = top[:1] + rest + top[1:]
+
+
+def cpu_seconds():
+    own = resource.getrusage(resource.RUSAGE_SELF)
+    children = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return own.ru_utime + own.ru_stime + children.ru_utime + children.ru_stime
+
+
+cpu_start = pytest.StashKey[float]()
+cpu_spent = []
+
+
+def pytest_runtest_setup(item):
+    item.stash[cpu_start] = cpu_seconds()
+
+
+# Builds and simulations run in child processes of the worker, which counts
+# them once they have exited, so the figure holds both.
+@pytest.hookimpl(hookwrapper=True)
+def pytest_runtest_makereport(item, call):
+    outcome = yield
+    if call.when == "call" and cpu_start in item.stash:
+        outcome.get_result().user_properties.append(("cpu_s", cpu_seconds() - item.stash[cpu_start]))
+
+
+def pytest_runtest_logreport(report):
+    for name, value in report.user_properties:
+        if name == "cpu_s" and report.when == "call":
+            cpu_spent.append((value, report.nodeid))
+
+
+def pytest_terminal_summary(terminalreporter):
+    if not cpu_spent:
+        return
+    cpu_spent.sort(reverse=True)
+    terminalreporter.section(f"most CPU time, {len(cpu_spent)} tests, {sum(s for s, _ in cpu_spent):.0f} s in all")
+    for seconds, nodeid in cpu_spent[:CPU_REPORT_LENGTH]:
+        terminalreporter.write_line(f"{seconds:8.1f}s cpu  {nodeid}")
