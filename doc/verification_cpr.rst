@@ -654,7 +654,7 @@ Mutants
      - ``test_cpr.py::test_cpr_16``
    * - ``dsc_cpr``
      - M47
-     - ``test_cpr.py::test_cpr_160``
+     - ``test_cpr.py::test_cpr_vv_128``
    * - ``dsc_foe``
      - M24
      - ``test_foe.py::test_foe_16``
@@ -671,8 +671,14 @@ a window difference, which can act only on words that are not valid. The
 mask was removed as redundant, so M46 left the table with its line, and M48
 replaces it. M48 widens a sign replication that is cut back to the same
 bits, and is proved equivalent. M47 is in the prefix levels across blocks of
-eight groups, which exist only where a word holds more than eight groups, so
-its test is the 160-sample build.
+eight groups, which exist only where a word holds more than eight groups.
+Its test is ``test_cpr_vv_128``, which runs ``dsc_cpr_vv`` alone at 64
+symbols a word (P = 128, 16 groups) and compares every group's estimate
+with the model's window sums and arctangent (``estimate`` of the carrier
+model) on full-range, edge, small and QPSK words, with every window code,
+gaps, invalid words and resets in traffic. The whole ``dsc_cpr`` at 160
+samples (``test_cpr_160``, in ``make test-slow``) took its place before and
+ran past the 30-minute limit of a mutant run on a loaded machine.
 
 Known issues
 ------------

@@ -1,6 +1,6 @@
 import pytest
 
-from dsc_tb.runner import run
+from dsc_tb.runner import RTL, run
 from dsc_tb.seeds import seeds
 
 CASES = [
@@ -60,3 +60,19 @@ def test_cpr_16_known(seed, case):
 @pytest.mark.slow
 def test_cpr_160():
     run_cpr(160)
+
+
+# The window sums take prefix levels across blocks of eight groups only above
+# 64 symbols a word, which test_cpr_16 never builds, so the Viterbi-Viterbi
+# estimator is run alone at P = 128.
+def test_cpr_vv_128():
+    run(
+        toplevel="dsc_cpr_vv",
+        filelist=None,
+        test_module="tb_cpr_vv",
+        build_name="cpr_vv_128",
+        parameters={"SYMS": 64},
+        sources=[RTL / name for name in ("dsc_cpr_atan_table.v", "dsc_cpr_atan.v", "dsc_cpr_vv.v")],
+        extra_env={"DSC_SYMS": "64", "DSC_SEED": "1"},
+        seed=1,
+    )
