@@ -2,8 +2,8 @@
 
 import pytest
 
-TEST = (1, 2, 3)
-SLOW = (4, 5, 6)
+TEST = (1, 2)
+SLOW = (3, 4, 5, 6)
 
 
 def seeds(test=TEST, slow=SLOW):
