@@ -86,7 +86,10 @@ the ``slow`` marker). ``make test-slow`` runs only the tests marked slow:
 the full-size tests, which take 10 to 20 minutes each because of the
 Verilator build, the further seeds of the table below, and the longer
 acquisition, sweep and bit error rate runs. Both print the 20 longest
-tests. The tests of ``dsc_top`` (every test
+tests and the 40 that took the most CPU time (user and system time of the
+pytest worker and its child processes, so a Verilator build counts in the
+test that ran it, and a test that waited for another worker's build shows
+only its own simulation). The tests of ``dsc_top`` (every test
 with "top" in its file or test name) share one build per size, so
 ``dv/tests/conftest.py`` runs the first of them before every other test and
 the rest after all the unit tests. One worker then compiles ``dsc_top`` while
@@ -110,8 +113,8 @@ seed. ``dv/dsc_tb/seeds.py`` holds the seeds.
        ``test_foe``, ``test_framer``, ``test_mimo``, ``test_mon``,
        ``test_seq``, ``test_seq_model``, ``test_mon_model``, ``test_timing``,
        ``test_tone``, ``test_regs_ctrl``
-     - 1, 2, 3
-     - 4, 5, 6
+     - 1, 2
+     - 3 to 6
    * - top level: ``test_top_llr``, ``test_top_16qam``, ``test_top_cd``,
        ``test_top_smoke``
      - 1, and the expected failure ``slip_differential`` on 3
@@ -139,8 +142,14 @@ nineteen of seed 3, run together before the move, took 132 s on two
 workers, 6 to 31 s each). A case that
 is an expected failure on seed 2 or 3 stays in ``make test``. The longer
 top-level acquisition cases keep their second seed in ``make test-slow`` for
-the same reason. ``tb_regs`` keeps a stream per case, and a seed other than 1
-moves every stream by 1,000 times the seed less one.
+the same reason. The unit benches of the table ran seeds 1 to 3 in
+``make test`` until their third seed moved to ``make test-slow``, also for
+the CI budget. Seed 3 is a further random stream through the same cases of
+each bench, and the cover points of those benches were hit by each of seeds
+1 to 3 in the coverage run of Results. The expected failure of
+``test_cpr_16`` on seed 3 stays in ``make test``. ``tb_regs`` keeps a
+stream per case, and a seed other than 1 moves every stream by 1,000 times
+the seed less one.
 
 Expected failures
 -----------------
@@ -411,13 +420,13 @@ of Results above.
      - ``dsc_adapt_chk.sv``
      - both outputs on one polarization, re-seeded by the determinant check
        in CMA
-     - ``test_adapt_16`` (seeds 1 to 3), ``test_adapt_16_default_delay``,
+     - ``test_adapt_16`` (seeds 1 and 2), ``test_adapt_16_default_delay``,
        ``test_top_llr[cma_singular_reseed-*]``
    * - ``c_reseed_recovered``
      - ``dsc_adapt_chk.sv``
      - a later determinant check after the re-seed finds the metric at or
        above the threshold, so both outputs are recovered
-     - ``test_adapt_16`` (seeds 1 to 3), ``test_adapt_16_default_delay``,
+     - ``test_adapt_16`` (seeds 1 and 2), ``test_adapt_16_default_delay``,
        ``test_top_llr[cma_singular_reseed-*]``
    * - ``c_slip_inside_word``
      - ``dsc_cpr_slip_chk.sv``
@@ -437,11 +446,11 @@ of Results above.
      - ``dsc_cpr_slip_chk.sv``
      - a tracked word whose slope meets the limit, and the 128th word in a
        row outside that seeds the phase of the track again
-     - ``test_cpr_16`` (seeds 1 to 3, ``ramp_past_slope_limit``)
+     - ``test_cpr_16`` (seeds 1 and 2, ``ramp_past_slope_limit``)
    * - ``c_offset_edge_positive``, ``c_offset_edge_negative``
      - ``dsc_foe_chk.sv``
      - a frequency estimate within 4,096 of +98,304 or −98,304 (±3 GHz)
-     - ``test_foe_16`` (seeds 1 to 3); the points also fire in top-level
+     - ``test_foe_16`` (seeds 1 and 2); the points also fire in top-level
        runs whose channel offset is 150 MHz, so the corner case itself is
        shown by ``frequency_offset_edge`` of ``test_top_llr``, which checks
        ``FOE_ESTIMATE`` within 4,000 of ±98,304 with the channel at ±3 GHz
@@ -450,7 +459,7 @@ of Results above.
        ``c_timeout_carrier``
      - ``dsc_ctrl_seq_chk.sv``
      - every timed state of the sequencer left by its timeout
-     - ``test_seq_16`` (seeds 1 to 3, ``timeout_in_every_state``),
+     - ``test_seq_16`` (seeds 1 and 2, ``timeout_in_every_state``),
        ``test_seq_160``, ``test_seq_model_16``; at the top level CLOCK and
        SWEEP in ``test_top_seq_timeouts``, CMA in
        ``test_top_seq_timeout_retry``
@@ -480,22 +489,22 @@ of Results above.
    * - ``c_hard_reset_in_traffic``, ``c_soft_reset_in_traffic``
      - ``dsc_ctrl_chk.sv``
      - ``rst`` or ``CTRL.SRST`` raised within 16 cycles of a root word
-     - ``test_regs_ctrl`` (seeds 1 to 3), the reset cases of
+     - ``test_regs_ctrl`` (seeds 1 and 2), the reset cases of
        ``test_top_llr``, ``test_top_16qam`` and ``test_top_cd``
    * - ``c_access_after_hard_reset``, ``c_access_after_soft_reset``
      - ``dsc_ctrl_chk.sv``
      - the setup cycle of an APB access in the first cycle after ``rst`` or
        ``CTRL.SRST`` falls
-     - ``test_regs_ctrl`` (seeds 1 to 3)
+     - ``test_regs_ctrl`` (seeds 1 and 2)
    * - ``c_commit_meets_soft_reset``
      - ``dsc_ctrl_chk.sv``
      - the write that sets ``CTRL.SRST`` while a commit is pending or in
        flight
-     - ``test_regs_ctrl`` (seeds 1 to 3)
+     - ``test_regs_ctrl`` (seeds 1 and 2)
    * - ``c_shadow_write_meets_commit``
      - ``dsc_ctrl_chk.sv``
      - a shadow write while a commit is pending or in flight
-     - ``test_regs_ctrl`` (seeds 1 to 3)
+     - ``test_regs_ctrl`` (seeds 1 and 2)
    * - ``c_shadow_write_at_latch``
      - ``dsc_ctrl_chk.sv``
      - a shadow write in the cycle that latches a commit
@@ -505,7 +514,7 @@ of Results above.
      - the mode tag changes through a format commit, with a tick gap in the
        block before; ``mode_changes_on_first_word`` asserts that the tag
        changes only on the first word of a block
-     - ``test_demap_16`` (seeds 1 to 3), ``qpsk_16qam_round_trip`` and
+     - ``test_demap_16`` (seeds 1 and 2), ``qpsk_16qam_round_trip`` and
        ``round_trip_differential`` of ``test_top_16qam``
 
 The top-level runs named in the table compare every LLR word with the model
@@ -552,8 +561,11 @@ of the table. A run that passes the 30-minute limit is no kill either.
 A mutant's test runs with the selection of ``make test``, so a test
 named without its parameters runs on the seeds and sizes of ``make test``
 only, and ``-x`` stops it at the first failing case. A test that is slow as
-a whole (``test_cpr_160`` of M47) selects nothing that way and then runs
-with every case.
+a whole selects nothing that way and then runs with every case, but no row
+names one. An equivalent mutant can only survive its test, so M26 and M48,
+which are proved equivalent, name seed 1 of their bench alone
+(``test_demap_16[1]``, ``test_cpr_16[1]``). Their run still shows that the
+fault applies and that the mutant copy builds.
 
 A mutant whose test is in a ``test_top_*.py`` file (M09 to M11 and M44)
 needs a build of ``dsc_top`` of its own. The mutant copy is built with the

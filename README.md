@@ -112,10 +112,10 @@ and Python 3.11 with the packages in `dv/requirements.txt`.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on `dsc_top` at both sizes |
 | `make elab` | Yosys reads the whole design at the reduced size and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make test` | every cocotb and model test not marked slow, in parallel, with coverage data from every simulation; seeds 1 to 3 for the unit benches, seed 1 for most top-level cases (`doc/verification.rst` lists the seeds) |
+| `make test` | every cocotb and model test not marked slow, in parallel, with coverage data from every simulation; seeds 1 and 2 for the unit benches, seed 1 for most top-level cases (`doc/verification.rst` lists the seeds) |
 | `make coverage` | merges the coverage data of the last `make test`, prints the per-file table and the cover points, and fails below 90 % of lines or branches, on a missing or unparsed data file or on a cover point not hit |
-| `make test-slow` | the full-size tests, the long acquisition and sweep cases, seeds 2 to 5 of the top-level LLR, 16QAM, CD and smoke cases and seeds 4 to 6 of the unit benches |
-| `make formal` | the sequencer's progress proof and the framing proof in SymbiYosys; an undecided proof fails |
+| `make test-slow` | the full-size tests, the long acquisition and sweep cases, seeds 2 to 5 of the top-level LLR, 16QAM, CD and smoke cases and seeds 3 to 6 of the unit benches |
+| `make formal` | the sequencer's progress proof and the framing proof in SymbiYosys, side by side; an undecided proof fails |
 | `make mutants` | every mutant of `dv/mutants/table.tsv` against its test |
 | `make width-study` | the width sweeps of `doc/width_study.rst` |
 | `make targets-16qam` | the 16QAM penalty on the bit-accurate and floating-point chains; fails while the target is missed |
