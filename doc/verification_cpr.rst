@@ -679,6 +679,10 @@ model) on full-range, edge, small and QPSK words, with every window code,
 gaps, invalid words and resets in traffic. The whole ``dsc_cpr`` at 160
 samples (``test_cpr_160``, in ``make test-slow``) took its place before and
 ran past the 30-minute limit of a mutant run on a loaded machine.
+``scripts/mutants.py run M47`` killed M47 in 40 s with the new test, whose
+first mismatch was on groups 5 to 11 of the first word (window code 0), and
+the unmutated bench passed with ``dsc_cpr_vv.v`` at 66 of 66 lines and 44
+of 44 branches from its own run.
 
 Known issues
 ------------
