@@ -817,7 +817,7 @@ full-size QPSK equalizer needed about 5,000 words at 8.07 dB before the BER
 of a 1,000-word span fell below 10⁻², because the bank takes one update per
 word from four of 80 positions.
 
-.. list-table:: Full size (160/2048), ``CPR_CTRL`` at reset, four records of 2,501,120 counted symbols per format
+.. list-table:: Full size (160/2048), ``CPR_CTRL.VV_WINDOW`` at reset, four records of 2,501,120 counted symbols per format
    :header-rows: 1
 
    * - Format
@@ -835,23 +835,153 @@ word from four of 80 positions.
    * - 16QAM
      - 15.08 dB
      - 2 in 10,004,480 symbols (seeds 1001 and 1002, one each)
-     - 4
+     - 3
      - 6.98·10⁻³
-     - 2,265 s
+     - 2,790 s
 
 QPSK meets the limit of one slip per 10⁷ symbols. 16QAM misses it with two
 slips, each seen by the slip track as well, while the carrier path alone
-(``make targets-slips``) counted none in 10⁷ symbols at 14.79 dB. Runs of
-the two records again, outside the target, placed the slips in Y at LLR
-word 16,137 of seed 1001 and in X at word 13,548 of seed 1002, with no
-re-seed of the equalizer and ``FOE_FREQ`` at the provisioned 4,915
-throughout, so they are slips of the phase search on the equalizer output.
-Their cause has not been found. The two
-formats ran as ``scripts/targets_slips_chain.py --format qpsk --jobs 4`` and
-``--format 16qam --jobs 4``, four records in parallel each, niced on a
-loaded machine, so the run times are wall-clock times well above the
-model's own speed (about 8 ms per full-size word). The QPSK BER is 1.68
-times theory at 8.07 dB under the reference channel.
+(``make targets-slips``) counted none in 10⁷ symbols at 14.79 dB. The QPSK
+row ran as ``scripts/targets_slips_chain.py --format qpsk --jobs 4`` on
+the tree before the present reset values and was not run again. The 16QAM
+row ran as ``scripts/targets_slips_chain.py --format 16qam --jobs 2`` on
+the tree with the present reset values, the 6-bit adaptation windows, the
+slope limit of the slip track and the feed-forward of the NCO frequency
+into it. The registers of the 16QAM set are written explicitly, so of
+these changes only the adaptation windows reach the equalizer output. The
+run on the earlier tree (``--jobs 4``, 2,265 s) gave the same two slips,
+the same BER and four ``CPR_SLIP`` events after word 6,000. Both runs were
+niced on a loaded machine, so the run times are wall-clock times well
+above the model's own speed (about 8 ms per full-size word). The QPSK BER
+is 1.68 times theory at 8.07 dB under the reference channel.
+
+Cause of the 16QAM slips
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``scripts/slips_chain_probe.py --seed S`` runs one 16QAM record of the
+target, keeps every word on the carrier input with the 16QAM gain of its
+polarization, and measures the phase of that input against the
+transmitted symbols over the nine groups of the search (the data-aided
+phase). A slip is a change of the quarter turn between the unwrapped
+estimate and the data-aided phase. For each slip it reports the SNR of the
+carrier input, the estimates, coarse winners and coarse window metrics of
+the groups around it and the gain. It then searches the same scaled input
+again with the vectorized search of ``targets_slips.py`` at other window
+lengths, and with ``floatchain.blind_phase_search`` over 28, 36 and 52
+symbols. These searches are open-loop, so the equalizer still sees the
+phase of the nine-group search. Seeds 1001 and 1002 were run again up to
+just past their slips (16,400 and 13,800 LLR words) on the tree that
+measured the earlier count, with the same channel and registers, and the
+analysis of the probe was applied to the carrier input kept from those
+runs. Both slips fell in the same polarization and within two words of
+the LLR words given before.
+
+.. list-table:: The two slips of the earlier count
+   :header-rows: 1
+
+   * - Record
+     - Slip
+     - Carrier input SNR: record, 1,000 words before, the word
+     - Estimates of the groups around it (1/4096 turn)
+     - Coarse winners
+     - Coarse window metric, least and next
+   * - 1002, X
+     - word 13,550, group 4
+     - 14.68, 14.65, 14.10 dB
+     - 448, −40, 480, 456, 448
+     - 7, 15, 8, 7, 7
+     - 3,310 and 3,637 at the group of −40
+   * - 1001, Y
+     - word 16,136, group 17
+     - 14.73, 14.73, 13.68 dB
+     - 504, 56, −312, −424, −424
+     - 8, 1, 11, 9, 9
+     - 3,178 and 3,277, then 3,111 and 3,139
+
+From word 6,000 on the estimate error of the slipping polarization is
+14/4096 turn rms, and it reaches 256 only in the groups of the slip. At
+each slip one or two groups took a coarse winner about 45° from the
+data-aided phase. The window metric at the trial 45° from the winner is
+2.9 times the least in the median group and 1.49 times at the 0.1 % point,
+and it fell to 1.10 (seed 1002) and 1.03 (seed 1001) at the slips. No more
+than two groups of either record came below 1.1. In seed 1002 the step
+into the outlier was −488 and the step out of it +520, so the unwrapping
+counted one jump and kept it. In seed 1001 the estimate walked from 504 to
+−424 in three steps of less than 512 each. The vectorized search, which
+has no word boundaries, gives the same estimates, so neither the window
+sums across words nor the carry of the quadrant between words plays a
+part.
+
+Nothing else moved at either slip. The 16QAM gain held 1,046 (seed 1002)
+and 1,049 (seed 1001). The largest change per tick of the 30 taps of the
+slipping output on the tap bus was 19 in the 60 ticks before each slip,
+against 27 and 28 anywhere after word 6,000, and the phase of the largest
+tap moved by 3 and 4/4096 turn in those ticks. ``FOE_FREQ`` held 4,915
+and no re-seed occurred. The data-aided phase moved by 40/4096 turn over
+the twelve groups around the seed 1001 slip, within the walk of the
+100 kHz lasers (28/4096 turn rms over 48 symbols). The SNR of the word of
+each slip was 0.6 and 1.0 dB below the record's, within the spread of an
+80-symbol measurement. The floating-point search over 36 symbols slipped
+at the same two words, and over 28 and 52 symbols it did not. The slips
+are therefore noise events of a search over 36 symbols, not an error of
+the fixed-point search, the unwrapping, the gain or the equalizer.
+
+The carrier path alone does not show them because its input is cleaner.
+The equalizer output of the chain has an SNR of 14.6 to 14.7 dB at 15.08 dB
+on the channel, with noise shaped by the equalizer, while ``make
+targets-slips`` feeds white noise at 14.79 dB. At its threshold of 13.79 dB
+the same search slipped four times in 10,000,640 symbols on this tree
+(five in the run that ``cpr.rst`` reports), so the rate falls steeply in
+the range where the chain runs, and two slips in 10⁷ symbols are within
+what the short window gives there.
+
+A longer window removes both slips in the open-loop search of the same
+input and lowers the BER, because the outliers it avoids outweigh its
+slower following of the laser phase. Both columns count the polarization
+that slipped, from word 6,000 to the end of the probe (3,339,520 bits for
+seed 1001 and 2,507,520 for seed 1002).
+
+.. list-table:: Window of the phase search on the captured carrier input
+   :header-rows: 1
+
+   * - BPS window
+     - Seed 1001 Y: slips, BER
+     - Seed 1002 X: slips, BER
+   * - 9 groups (shipped)
+     - 1, 6.849·10⁻³
+     - 1, 7.031·10⁻³
+   * - 11 groups
+     - 0, 6.753·10⁻³
+     - 0, 6.966·10⁻³
+   * - 13 groups
+     - 0, 6.657·10⁻³
+     - 0, 6.889·10⁻³
+   * - 17 groups
+     - 0, 6.592·10⁻³
+     - 0, 6.824·10⁻³
+
+In the closed loop the longer window held as well. ``segment`` of
+``scripts/targets_slips_chain.py``, called for seeds 1001 and 1002 with
+``cpr.BPS_HALF`` set to 6 in the model, ran both whole records on the
+present tree with no slip and no ``CPR_SLIP`` event after word 6,000. Over
+their 2,501,120 counted symbols each the BER was 6.77·10⁻³ (seed 1001) and
+7.14·10⁻³ (seed 1002), against 6.98·10⁻³ and 7.34·10⁻³ with nine groups
+in the 16QAM row above. Both records raised 41 ``CPR_SLIP`` events from
+reset, against 35 and 23 with nine groups, all of them before word 6,000.
+The other two records were not run with 13 groups, so no count over 10⁷
+symbols exists for it.
+
+On the carrier path alone at its threshold of 13.79 dB
+(``scripts/targets_slips.py --esn0 13.79`` with ``cpr.BPS_HALF`` set
+before the script loads), 13 groups counted no slip in 10,000,640 symbols
+at a BER of 1.193·10⁻², against four slips at 1.219·10⁻² for nine groups
+on the same seed. The window can
+grow to 29 groups at either size without a change of latency, because the
+lookahead ``D`` is already set by the 29-group Viterbi-Viterbi window. The
+coarse and fine window sums then add 13 terms in place of nine. The RTL
+and ``cpr.rst`` still use nine groups. A longer window has not been
+synthesized, and the 16QAM penalty and the 16/256 tests have not been run
+with it.
 
 Full size
 ~~~~~~~~~
@@ -943,7 +1073,10 @@ Known issues
   NCO at the provisioned offset. That run is not part of a make target.
 - Through the whole chain model at full size 16QAM slips twice in
   10,004,480 symbols at 1 dB above threshold (``make
-  targets-slips-chain``), above the limit of one per 10⁷ symbols.
+  targets-slips-chain``), above the limit of one per 10⁷ symbols. Both are
+  noise events of the nine-group phase search at the 14.7 dB SNR of the
+  equalizer output (Cause of the 16QAM slips). A 13-group window removed
+  both in the model, but the RTL keeps nine groups.
 - The ADC model does not move its sampling instant on a clock step. The LLR
   comparison does not depend on it, because the model takes the same ADC
   words.

@@ -161,10 +161,14 @@ Targets and checks missed:
   and the fixed-point loop adds about 6 %. Neither the DD step nor frequency
   tracking changes it measurably.
 - 16QAM through the whole chain model at the full size slips 2 times in
-  10,004,480 symbols at 15.08 dB (`make targets-slips-chain`), over the limit
-  of one per 10^7. Both were slips of the phase search with no re-seed and no
-  frequency change. The cause is not found, and the count was measured
-  before the present reset values.
+  10,004,480 symbols at 15.08 dB (`make targets-slips-chain`, measured
+  again with the present reset values), over the limit of one per 10^7.
+  Both are noise events of the nine-group (36-symbol) phase search at the
+  14.7 dB SNR of the equalizer output, and the floating-point search over
+  36 symbols slips at the same words. A 13-group window removed both slips
+  and lowered the BER of both records in the model
+  (`doc/verification_top.rst`, Cause of the 16QAM slips), but the RTL keeps
+  nine groups.
 - At 16/256 the sweep of a −5,300 ps/nm link ends 146 ps/nm from it with seed
   2 (58 with seed 3), outside the 125 ps/nm of `doc/cd_est.rst`: the
   energies at that size are noisy and the cost is skewed towards zero near
