@@ -868,12 +868,12 @@ carrier input, the estimates, coarse winners and coarse window metrics of
 the groups around it and the gain. It then searches the same scaled input
 again with the vectorized search of ``targets_slips.py`` at other window
 lengths, and with ``floatchain.blind_phase_search`` over 28, 36 and 52
-symbols. These searches are open-loop, so the equalizer still sees the
-phase of the nine-group search. Seeds 1001 and 1002 were run again up to
-just past their slips (16,400 and 13,800 LLR words) on the tree that
-measured the earlier count, with the same channel and registers, and the
-analysis of the probe was applied to the carrier input kept from those
-runs. Both slips fell in the same polarization and within two words of
+symbols on the 600 words before each slip. These searches are open-loop,
+so the equalizer still sees the phase of the nine-group search. Seeds 1001
+and 1002 were run again up to just past their slips (16,400 and 13,800
+LLR words) on the tree that measured the earlier count, with the same
+channel and registers, and the analysis of the probe was applied to the
+carrier input kept from those runs. Both slips fell in the same polarization and within two words of
 the LLR words given before.
 
 .. list-table:: The two slips of the earlier count
@@ -904,7 +904,9 @@ each slip one or two groups took a coarse winner about 45° from the
 data-aided phase. The window metric at the trial 45° from the winner is
 2.9 times the least in the median group and 1.49 times at the 0.1 % point,
 and it fell to 1.10 (seed 1002) and 1.03 (seed 1001) at the slips. No more
-than two groups of either record came below 1.1. In seed 1002 the step
+than two groups of either record came below 1.1. These ratios, and the
+taps and ``FOE_FREQ`` below, were read from the same runs outside the
+probe's report. In seed 1002 the step
 into the outlier was −488 and the step out of it +520, so the unwrapping
 counted one jump and kept it. In seed 1001 the estimate walked from 504 to
 −424 in three steps of less than 512 each. The vectorized search, which

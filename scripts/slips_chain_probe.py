@@ -20,7 +20,7 @@ P, N = slips_chain.SIZES["full"]
 SYMS = P // 2
 NG = cpr.groups_per_word(P)
 SEGMENT_GROUPS = 64
-FLOAT_PIECE = 20000
+FLOAT_PIECE = 60000
 FLOAT_MARGIN = 64
 
 
@@ -108,7 +108,12 @@ def bit_errors(re, im, phi, truth, s, level, first):
 
 
 def float_slips(z, truth, level, length, first):
-    """Slips of floatchain.blind_phase_search over ``length`` symbols, counted over segments of 256 symbols."""
+    """Slips of floatchain.blind_phase_search over ``length`` symbols, counted over segments of 256 symbols.
+
+    The search runs in pieces to bound its memory, and a slip within the
+    margin of a piece boundary is lost to the unwrapping across it, so the
+    default span before a slip fits one piece.
+    """
     z = z / (level * math.sqrt(10.0))
     pieces = []
     for begin in range(first, z.size, FLOAT_PIECE):
@@ -132,7 +137,7 @@ def main():
                         help="BPS half-windows to replay on the captured carrier input")
     parser.add_argument("--float-windows", type=int, nargs="*", default=[28, 36, 52],
                         help="windows in symbols of the floating-point search on the same input")
-    parser.add_argument("--float-words", type=int, default=2000, help="words before each slip searched in floating point")
+    parser.add_argument("--float-words", type=int, default=600, help="words before each slip searched in floating point")
     parser.add_argument("--first", type=int, default=slips_chain.SETTLED_WORDS["16qam"], help="first counted word")
     parser.add_argument("--out", default="build/slips_chain_probe.json")
     args = parser.parse_args()
