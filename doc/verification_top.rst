@@ -874,7 +874,13 @@ and 1002 were run again up to just past their slips (16,400 and 13,800
 LLR words) on the tree that measured the earlier count, with the same
 channel and registers, and the analysis of the probe was applied to the
 carrier input kept from those runs. Both slips fell in the same polarization and within two words of
-the LLR words given before.
+the LLR words given before. On the present tree ``scripts/slips_chain_probe.py
+--seed 1002`` placed the slip of that record at the same group, with the
+same outlier (−40 between 456 and 472, coarse winner 15) and the same
+window results, so the adaptation windows did not change it. That run
+searched in floating point with pieces that met at the slip word, before
+the probe kept the span in one piece, so its floating-point result does not
+count. Seed 1001 was not probed on the present tree.
 
 .. list-table:: The two slips of the earlier count
    :header-rows: 1
