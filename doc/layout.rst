@@ -162,9 +162,9 @@ on each side instead of a routed wire.
 Results
 -------
 
-The runs were made by ``make pnr`` in four batches on a shared machine, each
+The runs were made by ``make pnr`` in five batches on a shared machine, each
 batch in its own copy of the tree, with the machine under a load of 20 to 45
-(16 to 28 for most of batch 4):
+(16 to 28 for most of batch 4, 10 to 39 for batch 5):
 
 .. list-table::
    :header-rows: 1
@@ -192,6 +192,11 @@ batch in its own copy of the tree, with the machine under a load of 20 to 45
      - ``e8e2184``
      - one, two threads
      - the slices of ``dsc_foe_est``
+   * - 5
+     - ``1bb26f1``
+     - four, one thread each, on four cores of their own
+     - the four rows changed since batch 1, then the 21 rows with no
+       complete run
 
 The slack columns are the worst setup and hold slack at each corner,
 including the 500 ps port delays, the DRC and antenna columns are counts
@@ -524,31 +529,108 @@ the unit (``root_first`` to ``m_adc_first`` and ``root_epoch`` to
 minimum and 500 ps maximum on each side, so these figures say nothing about
 its registers.
 
-Changes since the runs
-~~~~~~~~~~~~~~~~~~~~~~
+Batch 5
+~~~~~~~
 
-The module files of each laid-out unit were compared between the tree of its
-batch and ``34ad531``. They differ for these units, which need a new run:
+The four rows whose RTL changed after batch 1 ran again, so their rows here
+replace those of batch 1.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Batch
-     - Change
-   * - ``dsc_ctrl_seq``
-     - 1
-     - ``dsc_ctrl_seq.v`` changed
-   * - ``dsc_foe_rotate``, ``dsc_cpr_bps_rot``
-     - 1
-     - ``dsc_cmul.v``, which both instantiate, was rewritten with a
-       four-product form beside the three-product form that they use.
-       Whether their netlists changed was not checked.
-   * - ``dsc_cpr_slip``
-     - 1
-     - the specification adds the feed-forward of the NCO frequency into the
-       slip track (``cpr.rst``, Slip detection), which the RTL of the run does
-       not have
+   * - unit
+     - scope
+     - cells
+     - area (um2)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - DRC
+     - antenna
+     - unrouted
+     - flow (min)
+     - peak memory (GB)
+   * - dsc_cpr_slip
+     - whole
+     - 2910
+     - 316
+     - 295.5
+     - 37.3
+     - 1174.7
+     - 17.7
+     - 0
+     - 0
+     - 0
+     - 22
+     - 1.2
+   * - dsc_ctrl_seq
+     - whole
+     - 4145
+     - 489
+     - 315.9
+     - 18.3
+     - 1253.7
+     - 8.1
+     - 0
+     - 0
+     - 0
+     - 26
+     - 1.5
+   * - dsc_foe_rotate
+     - one of 32 rotations (FOE and carrier recovery)
+     - 3723
+     - 382
+     - 1256.1
+     - 42.4
+     - 1731.4
+     - 24.2
+     - 0
+     - 0
+     - 0
+     - 28
+     - 3.4
+   * - dsc_cpr_bps_rot
+     - fine trial rotation of one of 8 symbols of one polarization
+     - 2795
+     - 274
+     - 627.7
+     - 54.7
+     - 1367.8
+     - 23.6
+     - 0
+     - 0
+     - 0
+     - 17
+     - 1.1
+   * - dsc_fe_gain
+     - 8 of 16 samples of one polarization
+     - 19911
+     - 1944
+     - 746.4
+     - 52.4
+     - 1391.2
+     - 21.5
+     - 0
+     - 0
+     - 0
+     - 97
+     - 4.2
+
+Batch 5 was still running when this table was made. ``dsc_timing`` was
+ended in detailed routing by the kernel's out-of-memory killer, when a
+simulation outside the batch took 9 GB, and was started again. The detailed
+routing of ``dsc_cd_est`` reached 7.9 GB, with 3,121 violations left at the
+end of its first pass after 45 minutes.
+
+Changes since the runs
+~~~~~~~~~~~~~~~~~~~~~~
+
+The module files of each laid-out unit were compared between the tree of its
+batch and the present tree. ``dsc_ctrl.v`` has changed since ``1bb26f1``
+(the levels that follow the committed format), so the row ``dsc_ctrl`` of
+batch 5 will not stand for the present RTL. The module files of the other
+laid-out rows are unchanged.
 
 Runs missing
 ~~~~~~~~~~~~
@@ -565,25 +647,19 @@ Runs missing
    * - ``dsc_cd_coef`` and ``dsc_tone`` whole
      - not run; replaced by ``dsc_cd_coef_lane``, ``dsc_tone_pair`` and
        ``dsc_tone_centroid``
-   * - ``dsc_tick``, ``dsc_cd_framer``, ``dsc_cpr_gain`` in batch 1
-     - stopped unfinished (the row of ``dsc_tick`` gave the tick tree two
-       units instead of twelve, the other two were running when the batch
-       was ended); run again in batch 2
    * - ``dsc_foe_est`` whole (batch 2)
-     - failed: ``dsc_foe_est`` was terminated from outside the flow after 97
-       minutes, in global routing at 1.0 GB; its placement holds 49,693 cells,
-       past the 40,000 cells of a whole run; replaced by ``dsc_foe_power``
-       and ``dsc_foe_est_atan`` (batch 4)
-   * - ``dsc_cpr_gain``, ``dsc_adapt_sing`` (batch 2)
+     - failed: terminated from outside the flow after 97 minutes, in global
+       routing at 1.0 GB; its placement holds 49,693 cells, past the 40,000
+       cells of a whole run; replaced by ``dsc_foe_power`` and
+       ``dsc_foe_est_atan`` (batch 4)
+   * - ``dsc_timing``, ``dsc_cd_est``, ``dsc_monitor``, ``dsc_fe_iq``,
+       ``dsc_fe_skew`` (batch 5)
      - running when this table was made
-   * - ``dsc_adapt_err``, ``dsc_timing``, ``dsc_cd_est``, ``dsc_cpr_vv``,
-       ``dsc_fe_gain``, ``dsc_fe_iq``, ``dsc_fe_skew``, ``dsc_adapt_grad``,
-       ``dsc_mimo_fir``, ``dsc_cd_framer``, ``dsc_cd_deframer``, ``dsc_fft``,
-       ``dsc_ifft``, ``dsc_cd_hmul``, ``dsc_ctrl``, ``dsc_monitor`` (batch 2)
-     - not started when this table was made
-   * - ``dsc_fe_dot`` (batch 3)
-     - running when this table was made
-   * - ``dsc_tone_pair``, ``dsc_tone_centroid`` (batch 3)
+   * - ``dsc_cpr_vv``, ``dsc_tone_pair``, ``dsc_fe_dot``, ``dsc_cd_framer``,
+       ``dsc_cd_deframer``, ``dsc_cd_hmul``, ``dsc_fft``, ``dsc_ifft``,
+       ``dsc_tone_centroid``, ``dsc_mimo_fir``, ``dsc_cpr_gain``,
+       ``dsc_adapt_sing``, ``dsc_adapt_err``, ``dsc_adapt_grad``,
+       ``dsc_ctrl`` (batch 5)
      - not started when this table was made
 
 ``make pnr`` fails until every row has a complete run.

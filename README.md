@@ -97,9 +97,9 @@ the RTL matches word for word at 16/256 in `make test`.
 | Worst slack at the slow corner, 2.5 ns, every unit row of `syn/units.tsv` (37), one `make synth` run on 09631fe, with `dsc_cpr_slip` and `dsc_foe_est` run again after their later changes | +169.1 ps in `dsc_adapt`, +218.7 ps in `dsc_fe_dc`, more in every other unit (`dsc_cpr_slip` +406.3 ps); no failing endpoint (table in `doc/synthesis.rst`) | `make synth`, `make synth-<unit>` |
 | Area of every unit, scaled to full size | 5.56 mm², and 5.61 mm² with the window line of `dsc_adapt` estimated at 0.048 mm²; the transforms 1.58 mm², the MIMO filters 1.39 mm², the phase search 1.07 mm² | `make synth` (one run of every unit, `doc/synthesis.rst`) |
 | Adaptation window flip-flops at the full size | 70,560 with 6-bit samples (117,600 with 10 bits), 60 % of `dsc_adapt`'s flip-flops | `yosys -c syn/flops.tcl` with `DSC_UNIT=dsc_adapt DSC_PARAMS="P=160 PH_DELAY=37"` |
-| Layout at 16/256 of the runs that finished (18 runs of four batches; table per batch with its tree in `doc/layout.rst`) | every net routed, 0 DRC, 0 antenna, setup and hold met at WC and BC; least setup slack 305 ps (`dsc_ctrl_seq`, WC), least register hold slack 8.5 ps (`dsc_fe_window`, BC) | `make pnr` |
+| Layout at 16/256 of the runs that finished (19 of the 39 rows of `syn/pnr_units.tsv` on their present RTL, from five batches; table per batch with its tree in `doc/layout.rst`) | every net routed, 0 DRC, 0 antenna, setup and hold met at WC and BC; least setup slack 295.5 ps (`dsc_cpr_slip`, WC), least register hold slack 8.1 ps (`dsc_ctrl_seq`, BC) | `make pnr` |
 | Gate-level reset from unknown state in Icarus, per unit | `dsc_ctrl`, `dsc_timing` and `dsc_demap` (134,746 cells) leave reset with every output known; `dsc_top` not run (its synthesis exceeds 12 GB) | `make gate-synth gate-reset GATE_TOP=<unit>` |
-| `.ci/run` on a clean clone, empty HOME (target under 60 minutes on two cores, not met as measured; an unloaded two-core run has not been made) | On the landing tree on six cores of a machine that also ran synthesis and full-size simulations: lint and elab 752 s, `make test` 4,182 s (406 passed, 9 expected failures, 1 unexpected pass), `make coverage` 12 s; `make formal` and `make mutants` were still running when this row was written. On 09631fe pinned to two cores while the other six cores ran synthesis, layout and full-size simulations (load 20 to 27): lint and elab 262 s, `make test` 5,885 s (393 passed, 11 expected failures, 1 unexpected pass), `make coverage` 12 s, `make formal` 280 s, `make mutants` 3,204 s and failed: the test of M47 (`test_cpr_160`) ran past the 1,800 s wall-clock limit, which counts as no kill; the other 49 rows passed | `.ci/run` |
+| `.ci/run` on a clean clone, empty HOME (target under 60 minutes on two cores; missed) | The CI run of 1bb26f1, the tree before the present cuts, took 4,226 s (70 minutes) in all. On 09631fe pinned to two cores of a shared machine under a load of 20 to 27: lint and elab 262 s, `make test` 5,885 s, `make coverage` 12 s, `make formal` 280 s, `make mutants` 3,204 s and failed on the wall-clock limit of M47. On the present tree pinned to two cores while the other six ran layout and full-size simulations (load about 10): lint and elab 299 s (503 s of CPU time); `make test` was stopped after 30 minutes, with 185 tests done and 16 of the 129 objects of the `dsc_top` coverage build compiled, so no two-core figure of the present tree exists | `.ci/run` |
 
 ## Running the checks
 
@@ -247,10 +247,11 @@ Runs not made:
   case ran again since the levels follow the format. `make targets-acq`
   passed whole on 09631fe, before the levels followed the format
   (`doc/verification_seq.rst`).
-- `make pnr` has finished 18 of its runs, all passing (`doc/layout.rst`).
-  `dsc_ctrl_seq`, `dsc_foe_rotate`, `dsc_cpr_bps_rot`, `dsc_cpr_slip` and
-  `dsc_adapt_grad` changed after their runs or have none. The others did
-  not run for lack of machine time. Slices stand for the MIMO filter (4 of
+- `make pnr` has a complete run of 19 of its 39 rows on their present RTL,
+  all passing (`doc/layout.rst`). Batch 5 ran the four rows changed since
+  batch 1 and `dsc_fe_gain`; five more rows were still in detailed routing
+  and fifteen not started when it was ended, and `dsc_ctrl` has changed
+  since its tree. Slices stand for the MIMO filter (4 of
   15 taps), the phase search (three sub-blocks without the window sums), the
   transforms (16-point slices), the front-end statistics, the coefficient
   lanes, the tone pairs and the FOE estimator (one fourth power and the
@@ -261,12 +262,19 @@ Runs not made:
   gate-level reset check and the LLR case have not run on it. Per unit,
   `dsc_ctrl`, `dsc_timing` and `dsc_demap` leave reset with every output
   known in Icarus.
-- The two-core time of `.ci/run` was not measured: a clean-clone run on two
-  cores could not finish on the loaded machine (lint and elab took 691 s,
-  and the `dsc_top` build had compiled 20 of 124 objects after 52 minutes).
-  The `dsc_top` coverage build (88 MB of C++ at `-O1` and 85 MB at `-O0`)
-  is the largest item. Seeds 2 and 3 of the top-level LLR, 16QAM, CD and
-  smoke cases moved to `make test-slow` to cut the time.
+- `.ci/run` misses its budget of 60 minutes on two cores. The CI run of
+  1bb26f1 took 70 minutes, and no two-core run of the present tree has
+  finished (Measured results). The largest item is the `dsc_top` coverage
+  build: 129 objects from 185 MB of C++, each compiled against an 11.7 MB
+  precompiled header, which ccache does not reuse. Since that run, the test
+  of M47 is a bench of `dsc_cpr_vv` alone at 64 symbols a word
+  (`test_cpr_vv_128`, killed in 40 s instead of a time-out on the whole
+  `dsc_cpr` at the full size), seed 3 of the unit benches moved to
+  `make test-slow` (seeds 1 and 2 stay in `make test`, below the three
+  seeds the test plan asks for where time allows), the two formal proofs
+  run side by side, and the equivalent mutants M26 and M48 run one seed.
+  Earlier, seeds 2 and 3 of the top-level LLR, 16QAM, CD and smoke cases
+  moved to `make test-slow` for the same reason.
 - The adaptation-window study (6 bits) ran on a study build of the model.
   `make width-study` now sweeps the window width but has not been run with
   it, and the slip count of the full-size penalty run was stopped.
