@@ -19,9 +19,12 @@ failures listed in ``verification.rst``. Of the full-size RTL runs of
 ``make test-slow``, ``test_top_llr_full``, ``test_top_16qam_full``,
 ``test_top_seq_full`` and ``test_top_seq_targets_full`` passed on
 ``09631fe`` (``verification_top.rst``). The others were last made on
-``e9497ed``, before the slip track's frequency feed-forward, the
-tracked-window rule of the frequency recovery and the 6-bit adaptation
-windows (a known issue of the README).
+``e9497ed`` (tone and CD cases) and ``19f0393`` (clock lock), before the
+slip track's frequency feed-forward, the tracked-window rule of the
+frequency recovery and the 6-bit adaptation windows (a known issue of the
+README). On ``1bb26f1``, which adds the slope limit, ``test_top_llr_full``,
+``test_top_16qam_full`` and ``test_top_seq_full`` passed, and the other
+full-size tests have not run.
 
 .. list-table::
    :header-rows: 1

@@ -228,9 +228,11 @@ Results
        every segment equals the model, the mode tag changes exactly at LLR
        words 280 and 560 in both round trips, and no checker assertion fails
    * - ``python3 -m pytest -q -m slow dv/tests/test_top_16qam.py::test_top_16qam_full``
-     - not run: the full-size Verilator build of ``dsc_top`` had compiled
-       33 of 433 MB of generated C++ after about 30 minutes on two compile
-       jobs of a loaded machine, and was stopped
+     - not run at the time: the full-size Verilator build of ``dsc_top``
+       had compiled 33 of 433 MB of generated C++ after about 30 minutes on
+       two compile jobs of a loaded machine, and was stopped. Both cases
+       passed later, last on 1bb26f1 (Top-level LLR verification,
+       Full-size runs)
    * - ``python3 scripts/mutants.py run`` with M31, M32 and M33, M39, M41
        and M42
      - M31, M41 and M42 killed; M32, M33 and M39 survived, and ``eqy``

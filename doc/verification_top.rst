@@ -329,7 +329,57 @@ targets run, because a shorter record would not give the same words.
 Results
 ~~~~~~~
 
-The last runs were made on the RTL and models of 09631fe, which has the
+The latest runs were made on 1bb26f1, which adds the slope limit and the
+lost-track seed of the slip track to 09631fe and moves the fourth power of
+the frequency estimator into ``dsc_foe_power``, with the same reset values.
+Each case ran on its own by the commands above, at most two at a time,
+under ``nice`` on two cores of a machine shared with layout, synthesis and
+other simulations (load average 10 to 41 on eight cores). The build took
+118 minutes on two compile jobs: Verilator generated the C++ in 9 minutes,
+the two precompiled headers took 55 minutes, and the 1,751 objects
+compiled and linked in 53 minutes. Its C++ differs from that of 09631fe in
+183 of 2,178 files, but the precompiled headers include the changed root
+and symbol headers, so none of the design's objects came from the compiler
+cache. The wall times exclude the build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles
+     - Wall time
+     - Outcome
+   * - ``test_top_llr_full``
+     - 1,364
+     - 80 s
+     - pass
+   * - ``test_top_16qam_full``, ``qam16_reference_channel``
+     - 1,169
+     - 73 s
+     - pass
+   * - ``test_top_16qam_full``, ``qam16_grid_decisions``
+     - 1,170
+     - 78 s
+     - pass
+   * - ``test_top_seq_full``, QPSK
+     - 20,077
+     - 1,432 s
+     - pass; 110 clock steps, 15,878 LLR words; ``CD_SET`` 727, ``CLOCK``
+       737, ``CMA`` 2,087, ``DD`` 4,647, ``CARRIER`` 5,287, ``TRACK``
+       6,397, the same words as on 09631fe
+   * - ``test_top_seq_full``, 16QAM
+     - 20,085
+     - 1,477 s
+     - pass; 43 clock steps, 15,878 LLR words; ``CD_SET`` 727, ``CLOCK``
+       737, ``CMA`` 1,397, ``DD`` 3,957, ``CARRIER`` 4,597, ``TRACK``
+       6,397, the same words as on 09631fe
+
+The four cases of ``test_top_seq_targets_full`` had not finished on
+1bb26f1 when this was written, and ``test_top_tone_full``,
+``test_top_cd_full``, ``test_top_clock_lock_full`` and
+``test_top_sweep_full`` were not run on it.
+
+The runs before them were made on the RTL and models of 09631fe, which has the
 reset values ``FOE_CTRL`` 0x4903, ``EQ_STEP`` 0x0203 and ``CPR_CTRL``
 0x203, the 6-bit adaptation windows, the slip track's feed-forward and the
 tracked-window rule of the frequency recovery, with the sweep cases added
@@ -623,9 +673,17 @@ run whose lock cycle that target reports.
 
 The following full-size runs were not made:
 
-- ``test_top_sweep_full``, on any tree. A sweep takes about 70,000 cycles
-  at the bench's density of 0.7, an estimated hour of simulation without
-  inlining on an idle machine.
+- On 1bb26f1, ``test_top_seq_targets_full`` (not finished when this was
+  written), ``test_top_tone_full``, ``test_top_cd_full`` and
+  ``test_top_clock_lock_full``.
+- ``test_top_sweep_full``, on any tree. Its sweep lasts about 49,500
+  words (``scripts/sweep_time.py --size full``), which is about 62,000
+  cycles at the bench's word density of 0.8. At 81 to 97 ms per cycle, the
+  rates of the ``test_top_seq_full`` and ``test_top_seq_targets_full`` runs
+  on 09631fe, each case would take an estimated 85 to 100 minutes once the
+  build exists, less the share of the whole-chain model, which this bench
+  does not run.
+  The estimate does not come from a start of the test itself.
 - The RTL beyond the first 20,000 cycles of a targets run. The end of the
   sweep, the clock lock after it and carrier lock with the sweep rest on
   the model alone, and so does every seed other than 1.

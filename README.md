@@ -37,13 +37,14 @@ or the sweep, and the enable. The top-level acquisition tests compare every
 clock step, sequencer and monitor status word and LLR word with the
 closed-loop acquisition model. The LLRs are zero from the block that enables
 the sequencer until carrier lock. The full-size figures come from the
-bit-accurate models. At the full size the RTL matched them word for word in
-the QPSK LLR case, both 16QAM cases, both `test_top_seq_full` cases and the
-first 20,000 cycles of the four seed 1 runs of `scripts/targets_acq.py`
-(QPSK and 16QAM, CD provisioned and blind sweep), the provisioned runs
-through carrier lock at 19,711 cycles. These ran on the tree before the
-slope limit of the slip track. The CD and tone cases matched on an earlier
-tree (see the known issues).
+bit-accurate models. At the full size the present RTL (1bb26f1) matched
+them word for word in the QPSK LLR case, both 16QAM cases and both
+`test_top_seq_full` cases. The first 20,000 cycles of the four seed 1 runs
+of `scripts/targets_acq.py` (QPSK and 16QAM, CD provisioned and blind
+sweep), the provisioned runs through carrier lock at 19,711 cycles, matched
+on 09631fe, before the slope limit and the lost-track seed of the slip
+track. The CD, tone and clock-lock cases matched on earlier trees still
+(see the known issues).
 
 | Feature | State |
 | --- | --- |
@@ -222,17 +223,21 @@ Weaknesses found:
 
 Runs not made:
 
-- The full-size RTL ran `test_top_llr_full`, `test_top_16qam_full`,
-  `test_top_seq_full` and `test_top_seq_targets_full` (CD provisioned and
-  blind sweep, first 20,000 cycles) on the tree before the slope limit and
-  the lost-track seed of the slip track, all passing; with them it has not
-  run at the full size. `test_top_tone_full`, `test_top_cd_full` and the
-  clock-lock cases last ran on an earlier tree, before the slip track's
-  feed-forward, the tracked-window rule and the 6-bit adaptation windows.
-  The full-size RTL sweep (`test_top_sweep_full`) has never run, and the RTL
-  has not run past 20,000 cycles of a targets run, so the end of the sweep
-  and lock after it rest on the model. The full-size build took 93 minutes
-  on two jobs on the loaded machine.
+- On 1bb26f1 the full-size RTL ran `test_top_llr_full`,
+  `test_top_16qam_full` and `test_top_seq_full`, all passing. The four
+  cases of `test_top_seq_targets_full` (CD provisioned and blind sweep,
+  first 20,000 cycles) last passed on 09631fe, before the slope limit and
+  the lost-track seed of the slip track, and had not finished on 1bb26f1
+  when this was written. `test_top_tone_full` and `test_top_cd_full` last
+  ran on e9497ed and the clock-lock cases on 19f0393, before the slip
+  track's feed-forward, the tracked-window rule and the 6-bit adaptation
+  windows. The full-size RTL sweep (`test_top_sweep_full`) has never run.
+  Each of its two cases simulates about 62,000 cycles at the bench's word
+  density of 0.8, an estimated 85 to 100 minutes per case at the rates of
+  the 09631fe runs once the build exists. The RTL has not run past 20,000
+  cycles of a targets run, so the end of the sweep and lock after it rest
+  on the model. The full-size build of 1bb26f1 took 118 minutes on two jobs
+  on the loaded machine.
 - The full-size acquisition figures are model runs. The provisioned runs
   stop at word 26,600 (`--stop`), after `TRACK` or after a `CARRIER`
   timeout, from which no case can lock within 40,000 cycles. Lock after
