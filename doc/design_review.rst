@@ -23,8 +23,9 @@ failures listed in ``verification.rst``. Of the full-size RTL runs of
 slip track's frequency feed-forward, the tracked-window rule of the
 frequency recovery and the 6-bit adaptation windows (a known issue of the
 README). On ``1bb26f1``, which adds the slope limit, ``test_top_llr_full``,
-``test_top_16qam_full`` and ``test_top_seq_full`` passed, and the other
-full-size tests have not run.
+``test_top_16qam_full``, ``test_top_seq_full`` and the CD-provisioned
+cases of ``test_top_seq_targets_full`` passed, and the other full-size
+tests have not run.
 
 .. list-table::
    :header-rows: 1

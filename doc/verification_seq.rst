@@ -1354,9 +1354,10 @@ cycle 20,000, with no clock step and every LLR word zero. The rest of the
 sweep, the clock lock and carrier lock after it and the other seeds were
 run on the model only. The slope limit and the lost-track seed of the
 slip track came after 09631fe. With them (1bb26f1) both cases of
-``test_top_seq_full`` matched the model over their 20,000 cycles, through
-``TRACK`` at word 6,397, but ``test_top_seq_targets_full`` had not
-finished when this was written.
+``test_top_seq_full`` matched the model over their 20,000 cycles, and so
+did the two CD-provisioned cases of ``test_top_seq_targets_full``, both
+entering ``TRACK`` at word 19,707 as before. Its blind-sweep cases had not
+finished on 1bb26f1 when this was written.
 
 Slip counts at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~

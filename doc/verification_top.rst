@@ -373,9 +373,21 @@ cache. The wall times exclude the build.
      - pass; 43 clock steps, 15,878 LLR words; ``CD_SET`` 727, ``CLOCK``
        737, ``CMA`` 1,397, ``DD`` 3,957, ``CARRIER`` 4,597, ``TRACK``
        6,397, the same words as on 09631fe
+   * - ``test_top_seq_targets_full``, 16QAM, CD provisioned
+     - 20,038
+     - 1,436 s
+     - pass; 68 clock steps, 19,878 LLR words; ``CD_SET`` 727, ``CLOCK``
+       737, ``CMA`` 1,897, ``DD`` 13,897, ``CARRIER`` 17,897, ``TRACK``
+       19,707 (lock at cycle 19,711)
+   * - ``test_top_seq_targets_full``, QPSK, CD provisioned
+     - 20,030
+     - 1,423 s
+     - pass; 117 clock steps, 19,878 LLR words; ``CD_SET`` 727, ``CLOCK``
+       737, ``CMA`` 2,147, ``DD`` 14,147, ``CARRIER`` 18,147, ``TRACK``
+       19,707 (lock at cycle 19,711)
 
-The four cases of ``test_top_seq_targets_full`` had not finished on
-1bb26f1 when this was written, and ``test_top_tone_full``,
+The two blind-sweep cases of ``test_top_seq_targets_full`` had not
+finished on 1bb26f1 when this was written, and ``test_top_tone_full``,
 ``test_top_cd_full``, ``test_top_clock_lock_full`` and
 ``test_top_sweep_full`` were not run on it.
 
@@ -673,8 +685,8 @@ run whose lock cycle that target reports.
 
 The following full-size runs were not made:
 
-- On 1bb26f1, ``test_top_seq_targets_full`` (not finished when this was
-  written), ``test_top_tone_full``, ``test_top_cd_full`` and
+- On 1bb26f1, the blind-sweep cases of ``test_top_seq_targets_full`` (not
+  finished when this was written), ``test_top_tone_full``, ``test_top_cd_full`` and
   ``test_top_clock_lock_full``.
 - ``test_top_sweep_full``, on any tree. Its sweep lasts about 49,500
   words (``scripts/sweep_time.py --size full``), which is about 62,000

@@ -38,13 +38,13 @@ clock step, sequencer and monitor status word and LLR word with the
 closed-loop acquisition model. The LLRs are zero from the block that enables
 the sequencer until carrier lock. The full-size figures come from the
 bit-accurate models. At the full size the present RTL (1bb26f1) matched
-them word for word in the QPSK LLR case, both 16QAM cases and both
-`test_top_seq_full` cases. The first 20,000 cycles of the four seed 1 runs
-of `scripts/targets_acq.py` (QPSK and 16QAM, CD provisioned and blind
-sweep), the provisioned runs through carrier lock at 19,711 cycles, matched
-on 09631fe, before the slope limit and the lost-track seed of the slip
-track. The CD, tone and clock-lock cases matched on earlier trees still
-(see the known issues).
+them word for word in the QPSK LLR case, both 16QAM cases, both
+`test_top_seq_full` cases and the first 20,000 cycles of the two seed 1
+runs of `scripts/targets_acq.py` with the CD provisioned (QPSK and 16QAM),
+through carrier lock at 19,711 cycles. The blind-sweep runs of that script
+matched over their first 20,000 cycles on 09631fe, before the slope limit
+and the lost-track seed of the slip track. The CD, tone and clock-lock
+cases matched on earlier trees still (see the known issues).
 
 | Feature | State |
 | --- | --- |
@@ -224,11 +224,11 @@ Weaknesses found:
 Runs not made:
 
 - On 1bb26f1 the full-size RTL ran `test_top_llr_full`,
-  `test_top_16qam_full` and `test_top_seq_full`, all passing. The four
-  cases of `test_top_seq_targets_full` (CD provisioned and blind sweep,
-  first 20,000 cycles) last passed on 09631fe, before the slope limit and
-  the lost-track seed of the slip track, and had not finished on 1bb26f1
-  when this was written. `test_top_tone_full` and `test_top_cd_full` last
+  `test_top_16qam_full`, `test_top_seq_full` and the two CD-provisioned
+  cases of `test_top_seq_targets_full`, all passing. Its two blind-sweep
+  cases (first 20,000 cycles) last passed on 09631fe, before the slope
+  limit and the lost-track seed of the slip track, and had not finished on
+  1bb26f1 when this was written. `test_top_tone_full` and `test_top_cd_full` last
   ran on e9497ed and the clock-lock cases on 19f0393, before the slip
   track's feed-forward, the tracked-window rule and the 6-bit adaptation
   windows. The full-size RTL sweep (`test_top_sweep_full`) has never run.
