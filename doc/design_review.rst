@@ -25,7 +25,11 @@ frequency recovery and the 6-bit adaptation windows (a known issue of the
 README). On ``1bb26f1``, which adds the slope limit, ``test_top_llr_full``,
 ``test_top_16qam_full``, ``test_top_seq_full`` and the CD-provisioned
 cases of ``test_top_seq_targets_full`` passed, and the other full-size
-tests have not run.
+tests have not run. The tree after it, on which the level registers follow
+the committed format, has passed ``make lint``, ``make elab`` and the tests
+of ``make test`` in ``test_regs.py``, ``test_top_seq.py``,
+``test_top_16qam.py``, ``test_seq.py``, ``test_seq_model.py`` and
+``test_cpr.py``; the rest of ``make test`` has not run whole on it.
 
 .. list-table::
    :header-rows: 1
@@ -160,10 +164,9 @@ tests have not run.
      - not re-run. Every unit of ``syn/units.tsv`` has a row in
        ``synthesis.rst`` that meets 2.5 ns, the least slack +169.1 ps in
        ``dsc_adapt``, from runs on several trees. ``make pnr`` has
-       finished 16 of its 38 rows, all passing, four of them
-       (``dsc_ctrl_seq``, ``dsc_foe_rotate``, ``dsc_cpr_bps_rot`` and
-       ``dsc_cpr_slip``) on RTL that has changed since, and the other 22
-       rows have no complete run (known issue, ``layout.rst``)
+       a complete run of 19 of its 39 rows on their present RTL, all
+       passing, and the other 20 rows have none (known issue,
+       ``layout.rst``)
    * - With fine BPS phases centred per group, the fine stage costs more than
        the MIMO datapath.
      - medium
