@@ -77,7 +77,7 @@ the RTL matches word for word at 16/256 in `make test`.
 | LLR words of `dsc_top` equal to the model, QPSK: reference channel, gaps, commits, resets, ±3 GHz, re-seed, slips (7 cases on seed 1 and `slip_differential` on seed 3; seeds 2 to 5 in `make test-slow`) | every word equal | `make test` (`test_top_llr.py`) |
 | LLR words and mode tags equal to the model, 16QAM (radius error and grid decisions), QPSK to 16QAM round trips, gaps, resets (6 cases on seed 1; seeds 2 to 5 in `make test-slow`) | every word equal | `make test` (`test_top_16qam.py`) |
 | Clock steps, sequencer and monitor status and LLR words equal to the acquisition model: acquisition from reset values in QPSK and 16QAM with firmware writing only format, CD and enable, QPSK and 16QAM at 150 MHz, QPSK at +3 GHz, loss of lock by signal drop, polarization and phase jumps with the interrupt, timeouts with retry and fallback to the sweep, soft reset in `CLOCK` and `TRACK` and the first read after it, an early `QAM_DD` commit with the sequencer off and on, firmware commit during acquisition | every word equal | `make test` (`test_top_seq.py`); seed 2 and the sweep cases in `make test-slow` |
-| Line and branch coverage of `rtl/`, merged over `make test`, and the test plan's cover points | 99.7 % of lines (4,175 of 4,189), 99.6 % of branches (1,468 of 1,474), every cover point hit, including those of the slope limit and the lost-track seed (exclusions in `doc/verification.rst`) | `make coverage` after `make test` |
+| Line and branch coverage of `rtl/`, merged over `make test`, and the test plan's cover points | 99.7 % of lines (4,175 of 4,189), 99.6 % of branches (1,468 of 1,474), every cover point hit, including those of the slope limit and the lost-track seed (exclusions in `doc/verification.rst`); measured on 1b2fc85, before seed 3 of the unit benches moved to `make test-slow` and before the cover point of the format levels was added | `make coverage` after `make test` |
 | Overlap-save framing neither loses nor duplicates a sample: framer and deframer with input gaps and epoch changes, at P/N = 8/128 and 10/128 | proved, unbounded (PDR) | `make formal` |
 | Sequencer leaves every state within its timeout, with the owned `QAM_DD` (unbounded proof at small parameters) | proved | `make formal` |
 | QPSK BER over AWGN through the carrier-path models, 636,800 bits per point, seeds 1 to 3 | 29-group reset window: theory inside the 99 % interval at every point (1.02 to 1.09 of theory at 9 and 11 dB); 15-group window: outside at 9 dB on seeds 1 and 2 and at 10 dB on seed 2 (expected failures) | `make test` (`test_ber_qpsk.py`) |
