@@ -229,7 +229,13 @@ Runs not made:
   (the tests of `make test` in those files) gave 49 passed and the 2
   listed expected failures, with `test_top_seq_reset_values` acquiring
   from reset in both formats with firmware writing only format, CD and
-  enable. The rest of `make test`, `make coverage`, `make formal` and
+  enable. The model tests of `test_acq_model.py`, `test_eqchain_model.py`,
+  `test_reseed_model.py`, `test_ber_16qam.py`, `test_cpr_model.py`,
+  `test_widths.py`, `test_channel.py`, `test_floatchain_eq.py` and
+  `test_eq_models.py` gave 207 passed and 2 expected failures, and the 19
+  mutants whose test lost its third seed or whose line is in `dsc_ctrl.v`,
+  with M47 on its new test, were killed but for the waived equivalents M26
+  and M48. The rest of `make test`, `make coverage`, `make formal` and
   `make mutants` have not run whole on it.
 - On 1bb26f1 the full-size RTL ran `test_top_llr_full`,
   `test_top_16qam_full`, `test_top_seq_full` and the two CD-provisioned
