@@ -37,7 +37,8 @@ or the sweep, and the enable. The top-level acquisition tests compare every
 clock step, sequencer and monitor status word and LLR word with the
 closed-loop acquisition model. The LLRs are zero from the block that enables
 the sequencer until carrier lock. The full-size figures come from the
-bit-accurate models. At the full size the present RTL (1bb26f1) matched
+bit-accurate models. At the full size the RTL of 1bb26f1 (the present RTL
+but for the level selection of `dsc_ctrl`, with the levels written) matched
 them word for word in the QPSK LLR case, both 16QAM cases, both
 `test_top_seq_full` cases and the first 20,000 cycles of the two seed 1
 runs of `scripts/targets_acq.py` with the CD provisioned (QPSK and 16QAM),
@@ -241,8 +242,8 @@ Runs not made:
   `test_top_16qam_full`, `test_top_seq_full` and the two CD-provisioned
   cases of `test_top_seq_targets_full`, all passing. Its two blind-sweep
   cases (first 20,000 cycles) last passed on 09631fe, before the slope
-  limit and the lost-track seed of the slip track, and had not finished on
-  1bb26f1 when this was written. `test_top_tone_full` and `test_top_cd_full` last
+  limit and the lost-track seed of the slip track, and did not run on
+  1bb26f1 for lack of memory on the machine. `test_top_tone_full` and `test_top_cd_full` last
   ran on e9497ed and the clock-lock cases on 19f0393, before the slip
   track's feed-forward, the tracked-window rule and the 6-bit adaptation
   windows. The full-size RTL sweep (`test_top_sweep_full`) has never run.
