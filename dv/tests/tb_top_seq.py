@@ -1,8 +1,6 @@
 """Acquisition from reset on dsc_top, every sequencer status word and LLR word against the closed-loop model."""
 
-import importlib.util
 import os
-from pathlib import Path
 
 import cocotb
 import numpy as np
@@ -17,6 +15,7 @@ from dsc_model.seq import (CD_SET, CLOCK, CMA, COARSE, CTRL_CD_PROV, CTRL_ENABLE
                            IDLE, STATE_NAMES, SWEEP, TRACK)
 from dsc_tb.apb import ApbMaster
 from dsc_tb.env import GapPattern, pack_adc, start_clock, value_of
+from dsc_tb.scripts import load_script
 from tb_top_llr import PORT_TO_LLR_CYCLES
 
 P = int(os.environ.get("DSC_P", "16"))
@@ -275,14 +274,6 @@ def firmware(modulation, path):
     return changes
 
 
-def load_targets():
-    script = Path(__file__).resolve().parents[2] / "scripts" / "targets_acq.py"
-    spec = importlib.util.spec_from_file_location("targets_acq", script)
-    module = importlib.util.module_from_spec(spec)
-    spec.loader.exec_module(module)
-    return module
-
-
 def make_clock(modulation, offset, words, **changes):
     esn0 = 14.0 if modulation == "qpsk" else 20.0
     config = ch.reference_channel(modulation, esn0_db=esn0, cd_ps_nm=TEST_CD, freq_offset_hz=offset, **changes)
@@ -298,7 +289,7 @@ async def acquisition_from_reset(dut):
     targets_run = os.environ.get("DSC_FIRMWARE") == "targets"
     if targets_run:
         # the run of make targets-acq: its firmware set and record length, words back to back
-        targets = load_targets()
+        targets = load_script("targets_acq")
         reset = reset_values(N)
         regs = targets.firmware_set(N, modulation, path, TEST_CD)
         changes = {name: value for name, value in regs.items() if value != reset[name]}

@@ -7,6 +7,7 @@ import pytest
 
 from dsc_model import regs
 from dsc_tb.runner import run
+from dsc_tb.scripts import load_script
 from dsc_tb.seeds import seeds
 
 
@@ -220,14 +221,9 @@ def test_model_levels_follow_format(n):
 @pytest.mark.parametrize("n", [256, 2048])
 @pytest.mark.parametrize("modulation, levels", [("qpsk", LEVELS_QPSK), ("16qam", LEVELS_16QAM)])
 def test_targets_firmware_commits_format_alone(n, modulation, levels):
-    import importlib.util
-
     from dsc_model.chain import Schedule, Sizes
 
-    script = Path(__file__).resolve().parents[2] / "scripts" / "targets_acq.py"
-    spec = importlib.util.spec_from_file_location("targets_acq", script)
-    targets = importlib.util.module_from_spec(spec)
-    spec.loader.exec_module(targets)
+    targets = load_script("targets_acq")
     committed = targets.firmware_set(n, modulation, "provisioned", 5_300)
     changed = {name for name, value in committed.items() if value != regs.shadow_reset(n)[name]}
     assert changed <= {"SEQ_CTRL", "SEQ_CD", "DEMAP_CTRL"}, changed
