@@ -32,73 +32,11 @@ the start setting.
 Start setting
 ~~~~~~~~~~~~~
 
-The start setting loads XX and YY with the receive matched filter, so the
-equalizer rejects the noise outside the signal band from the first word. The
-real parts of XX tap ``j`` and YY tap ``j`` are
-
-.. code-block:: text
-
-   h[j] = round(2^22 · r((j − 7)/2) / 2),   j = 0 .. 14
-
-and every other part of the bank is zero (the imaginary parts of XX and YY,
-and all of XY and YX). ``r(t)`` is the root-raised-cosine pulse with roll-off
-β = 0.1, ``t`` in symbol periods, scaled to unit energy per symbol period:
-
-.. code-block:: text
-
-   r(t)          = (sin(π·t·(1 − β)) + 4·β·t·cos(π·t·(1 + β)))
-                   / (π·t·(1 − (4·β·t)²))
-   r(0)          = 1 − β + 4·β/π
-   r(±1/(4·β))   = (β/√2)·((1 + 2/π)·sin(π/(4·β)) + (1 − 2/π)·cos(π/(4·β)))
-
-The third line is the limit of the first at ``t`` = ±2.5, which taps 2 and 12
-reach. The factor 1/2 gives the T/2 filter a gain of 0.993 on the symbol
-pulse at its peak. ``round`` is to the nearest integer with ties away from zero.
-No value of ``2^22·r/2`` is within 0.01 of a tie, so any double-precision
-evaluation of the formula gives the same integers.
-
-.. list-table::
-   :header-rows: 1
-
-   * - ``j``
-     - ``h[j]``
-     - 24-bit word
-     - ``h[j] >> 12``
-   * - 0, 14
-     - −157,632
-     - 0xFD_9840
-     - −39
-   * - 1, 13
-     - −52,430
-     - 0xFF_3332
-     - −13
-   * - 2, 12
-     - 242,696
-     - 0x03_B408
-     - 59
-   * - 3, 11
-     - 55,099
-     - 0x00_D73B
-     - 13
-   * - 4, 10
-     - −430,157
-     - 0xF9_6FB3
-     - −106
-   * - 5, 9
-     - −56,746
-     - 0xFF_2256
-     - −14
-   * - 6, 8
-     - 1,330,084
-     - 0x14_4BA4
-     - 324
-   * - 7
-     - 2,154,454
-     - 0x20_DFD6
-     - 525
-
-The values are a constant table in ``rtl/include/dsc_eq_start_table.vh``,
-which ``scripts/gen_eq_start.py`` generates from the formula. The re-seed
+The start setting is a centre spike. The real parts of XX tap 7 and YY tap 7
+are 2^22 (1.0), and every other part of the bank is zero. The receive matched
+filter is part of the H_CD coefficients (``cd.rst``), so the equalizer starts
+as a pass-through and spends its taps on DGD, polarization and residual
+filtering. The re-seed
 after a singularity (below) is independent of the start setting.
 
 Taps to the MIMO
@@ -299,6 +237,24 @@ and the radius error, ``EQ_STEP.MU_DD`` for both DD-LMS errors), each part of ea
 
 so the step is ``2^−mu`` with rounding half up. A shift of 25 or more gives
 no update. All 60 taps are updated in the same tick from the same word.
+
+Leak
+~~~~
+
+The matched filter leaves about 45 % of the band that reaches each T/2
+filter with rounding noise only, so some tap directions have almost no
+restoring force and would wander under the update's rounding over 10^7 words
+and more. Every update therefore also pulls each part of each tap towards
+zero. With ``L`` = ``EQ_STEP.LEAK``, the update above becomes
+
+.. code-block:: text
+
+   k  = (B + 2^(L−1)) >> L if L ≥ 1, else 0
+   B  = clamp(B + u − k, −2^23, 2^23 − 1)
+
+so each update removes ``B·2^−L`` rounded half up. ``LEAK`` = 0 turns the
+leak off. The leak is applied exactly when the update is, so a HOLD word, a
+word without an update and the start setting take none.
 
 Step and input level
 ~~~~~~~~~~~~~~~~~~~~
@@ -542,8 +498,9 @@ Configuration (shadow, loaded at an epoch as above):
    * - 0x1A4
      - ``EQ_STEP``
      - RW sh
-     - 0x0203
-     - [4:0] ``MU_CMA``, [12:8] ``MU_DD``, step shifts
+     - 0x0010_0203
+     - [4:0] ``MU_CMA``, [12:8] ``MU_DD``, step shifts; [20:16] ``LEAK``,
+       leak shift, 0 off
    * - 0x1A8
      - ``EQ_CMA_RADIUS``
      - RW sh

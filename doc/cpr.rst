@@ -8,7 +8,8 @@ the neighbouring words on each side. In QPSK the estimate is the
 Viterbi-Viterbi estimate over 7, 15 or 29 groups, as ``CPR_CTRL.VV_WINDOW``
 selects. In 16QAM the symbols are first
 scaled by a gain that holds their mean power at that of the grid, and the
-estimate is found by a two-stage blind phase search (BPS) over nine groups:
+estimate is found by a two-stage blind phase search (BPS) over 2·HB + 1
+groups, thirteen with HB = 6:
 16 coarse trial phases over a quarter turn, then 8 fine trial phases around
 the coarse winner of each group. The estimates of a
 word are unwrapped in parallel by a prefix sum of quarter-turn jumps, and the
@@ -25,29 +26,29 @@ Group size and window
 
 The group size is four symbols. The Viterbi-Viterbi window is 7, 15 or 29
 groups (28, 60 or 116 symbols), selected per word by ``VV_WINDOW``, and the BPS
-window is nine groups (36 symbols). Four divides P/2 at both sizes, leaves
+window is 2·HB + 1 groups, with HB = 6 (13 groups, 52 symbols) from the
+single parameter ``DSC_BPS_HALF`` of ``dsc_defs.vh``. Four divides P/2 at both sizes, leaves
 two groups per word at the reduced size so that the parallel unwrapping is
 exercised there, and keeps the phase walk inside a group negligible for
 100 kHz lasers. One estimate per four symbols cuts the angle computations to
 a quarter of one per symbol. A longer Viterbi-Viterbi window averages more
 noise but follows the laser phase more slowly and tolerates less residual
 frequency offset (see Window length).
-The BPS window is longer than seven groups because the 16QAM metric is
-noisier per symbol. On the carrier input of the bit-accurate chain
-near the 16QAM threshold, nine groups gave a lower BER and fewer quadrant
-changes than seven, and eleven groups would have raised D at the reduced
-size.
+The BPS window is longer than the shortest Viterbi-Viterbi window because the
+16QAM metric is noisier per symbol. Through the whole chain at 1 dB above the
+16QAM threshold the nine-group window slipped twice in 10^7 symbols on noise
+events of the search, and thirteen groups removed both.
 
 With NG = P/8 groups per word, group ``m`` of word ``w`` has the continuous
 index ``n = NG·w + m``, counted over the words the unit takes. The window of
-group ``n`` is groups ``n−H`` to ``n+H``. For BPS ``H`` is 4. For
+group ``n`` is groups ``n−H`` to ``n+H``. For BPS ``H`` is HB. For
 Viterbi-Viterbi ``H`` is 3, 7 or 14 for ``VV_WINDOW`` 0, 1, and 2 or 3, taken
 from the word that holds group ``n``, so the groups of one window may belong
 to words with different fields. The timing is set by the longest window,
 whatever the field: the unit reaches ``D = ceil(14/NG)`` words ahead (1 at
 full size, 7 at the reduced size), so the estimate of a word is formed when
 the word ``D`` words later arrives. The BPS window reaches ``DB =
-ceil(4/NG)`` words ahead (1 and 2).
+ceil(HB/NG)`` words ahead (1 and 3 with HB = 6).
 
 16QAM gain
 ----------
@@ -258,7 +259,7 @@ metric is
 
 .. code-block:: text
 
-   M[n][i] = C[n−4][i] + C[n−3][i] + ... + C[n+4][i]     0 .. 292,608
+   M[n][i] = C[n−HB][i] + C[n−HB+1][i] + ... + C[n+HB][i]     0 .. 422,656 (HB = 6)
 
 ``C`` of a word that is not valid is zero, and so is ``C`` of every word before
 the first valid word after reset. The coarse winner ``b[n]`` is the ``i`` with
@@ -316,12 +317,12 @@ that is not valid or before the first valid word after reset as for ``C``.
 The nominal fine phases around the 16 coarse winners tile the quarter turn
 without overlap, so two groups with the same coarse winner have evaluated the same
 eight phases and their metrics can be added. The fine window metric takes
-the groups of the nine-group window that share the coarse winner of group
+the groups of the 2·HB + 1 group window that share the coarse winner of group
 ``n``:
 
 .. code-block:: text
 
-   FS[n][j] = sum over m = n−4 .. n+4 with b[m] = b[n] of F[m][j]
+   FS[n][j] = sum over m = n−HB .. n+HB with b[m] = b[n] of F[m][j]
 
 The fine winner ``f[n]`` is the ``j`` with the least ``FS[n][j]``, and of
 several equal minima the least ``j``. The estimate is
@@ -344,7 +345,7 @@ constant fine rotations, 8·P/2 slicings and distances
 and 8·P/8 window metrics, because every symbol is evaluated once, at its own
 group's winner. At full size and for both polarizations this is 2,560 coarse
 trials against 1,280 fine trials (160 general and 1,120 constant rotations).
-A window shared this way still spans up to nine groups, where a fine window
+A window shared this way still spans up to 2·HB + 1 groups, where a fine window
 bounded to one neighbour on each side would cost the same per symbol but
 average over at most 12 symbols. The gain adds one 10 by 13-bit product per
 symbol and NG squares per polarization and word. Synthesized alone at

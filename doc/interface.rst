@@ -928,8 +928,8 @@ Equalizer configuration
    * - 0x1A4
      - ``EQ_STEP``
      - RW sh
-     - 0x0203
-     - [4:0] ``MU_CMA``, [12:8] ``MU_DD``
+     - 0x0010_0203
+     - [4:0] ``MU_CMA``, [12:8] ``MU_DD``, [20:16] ``LEAK`` (0 off)
    * - 0x1A8
      - ``EQ_CMA_RADIUS``
      - RW sh

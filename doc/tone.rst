@@ -1,11 +1,14 @@
 Spectral tone
 =============
 
-``dsc_tone`` works on the spectra of both polarizations after the H_CD
-multiply. Per block it forms two 2x2 clock-tone matrices, one over a narrow
-and one over a wide range of roll-off bins, and over a window of blocks it
-estimates the coarse frequency offset δ from the centroid of the power
-spectrum. The wide matrix drives the clock recovery (``timing.rst``), and the
+``dsc_tone`` works on the spectra of both polarizations. Per block it forms
+two 2x2 clock-tone matrices from the output of the H_CD multiply, one over a
+narrow and one over a wide range of roll-off bins, and over a window of
+blocks it estimates the coarse frequency offset δ from the centroid of the
+power spectrum of the forward transform's output, before the multiply. The
+multiply carries the receive matched filter centred on the present δ
+(``cd.rst``), which would pull a centroid taken after it halfway back towards
+δ (48 bins instead of 96 at +3 GHz from δ = 0 at full size). The wide matrix drives the clock recovery (``timing.rst``), and the
 CD estimator (``cd_est.rst``) scores candidates with the narrow matrix in its
 coarse pass and the wide one in its fine pass.
 
@@ -141,7 +144,8 @@ i = 0 to ROW/4 − 1 are taken, so that four consecutive blocks cover every bin
 once. For each such lane, with m_i = i for i < ROW/8 and m_i = i − ROW/4
 otherwise:
 
-- e_p = sat(rnd(X_p(k), 4), 10) per component,
+- e_p = sat(rnd(F_p(k), 4), 10) per component, where F_p(k) is the forward
+  transform's output at bin k, before the H multiply,
 - P = e_x,re² + e_x,im² + e_y,re² + e_y,im², and P' = floor(P/64),
 - f = k1 + 8·s + 32·m_i, which is the centred index f_k of the lane.
 
