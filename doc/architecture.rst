@@ -36,14 +36,15 @@ clock.
        IQ statistics
    * - CD compensation
      - ``dsc_cd``
-     - per polarization framer, FFT, H_CD multiply, IFFT and deframer; one
-       coefficient generator
+     - per polarization framer, FFT, H_CD multiply with the receive matched
+       filter, IFFT and deframer; one coefficient generator
    * - MIMO equalizer
      - ``dsc_mimo``
      - four complex 15-tap T/2 FIRs, 2:1 decimation
    * - Adaptation
      - ``dsc_adapt``
-     - tap bank, CMA and DD-LMS, singularity check and re-seed
+     - tap bank from a centre spike, CMA and DD-LMS with a tap leak,
+       singularity check and re-seed
    * - Frequency recovery
      - ``dsc_foe``
      - fourth-power estimator and NCO
@@ -573,7 +574,10 @@ connects them as follows.
      - Signals
    * - ``dsc_cd`` ``m_spec_*``
      - ``dsc_tone``
-     - spectrum rows after the H_CD multiply
+     - spectrum rows after the H_CD multiply, for the tone matrices
+   * - ``dsc_cd`` ``m_fwd_*``
+     - ``dsc_tone``
+     - forward-transform rows before the multiply, for the power centroid
    * - ``dsc_tone`` ``m_tone_*``
      - ``dsc_timing``, ``dsc_cd_est``
      - tone matrices with the block index and epoch
