@@ -483,6 +483,48 @@ With SF + SI = log2 N the pair of transforms has unity gain, so the CD output
 has the scale of the FE input. The tag of both transforms carries the block
 epoch in bits 1:0, bits 3:2 are zero.
 
+Forward rows
+------------
+
+``dsc_cd`` also presents the forward output rows of both polarizations, the
+rows that the H multiply takes, for the power centroid of the coarse offset
+estimate (``tone.rst``). The rows have the widths and the element order of
+the spectrum port ``m_spec_*``, and they come before the H multiply, so they
+carry neither the dispersion phase nor the matched filter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``m_fwd_valid``
+     - out
+     - 1
+     - a forward row is on ``m_fwd_x`` and ``m_fwd_y``
+   * - ``m_fwd_row``
+     - out
+     - 3
+     - bin row k1, in the emission order of the forward transform
+   * - ``m_fwd_epoch``
+     - out
+     - 2
+     - epoch of the row's block
+   * - ``m_fwd_x``, ``m_fwd_y``
+     - out
+     - 2·ROW·14 each
+     - element k2 is bin k = k1 + 8·k2 of the forward output, 14 bits per
+       component
+
+The port is the output register of the forward transform. A row is on
+``m_fwd_*`` during the tick on which the H multiply takes it, two ticks
+before the multiplied row of the same bins is on ``m_spec_*``. A consumer
+that registers it takes bin row q of block b on tick T + L_F, where T is the
+tick on which the forward transform took input row 8b + 7 + q.
+``m_spec_valid`` repeats ``m_fwd_valid`` two ticks later, and the
+transform drops rows in flight on a reset as stated in ``fft.rst``.
+
 Deframer
 --------
 

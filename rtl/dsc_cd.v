@@ -24,7 +24,12 @@ module dsc_cd #(
     output [                      2:0] m_spec_row,
     output [         `DSC_EPOCH_W-1:0] m_spec_epoch,
     output [2*(N/8)*(`DSC_FE_W+4)-1:0] m_spec_x,
-    output [2*(N/8)*(`DSC_FE_W+4)-1:0] m_spec_y
+    output [2*(N/8)*(`DSC_FE_W+4)-1:0] m_spec_y,
+    output                             m_fwd_valid,
+    output [                      2:0] m_fwd_row,
+    output [         `DSC_EPOCH_W-1:0] m_fwd_epoch,
+    output [2*(N/8)*(`DSC_FE_W+4)-1:0] m_fwd_x,
+    output [2*(N/8)*(`DSC_FE_W+4)-1:0] m_fwd_y
 );
 
   // shared size header, not every size is used here
@@ -120,9 +125,10 @@ module dsc_cd #(
   wire [2*ROW*SPEC_W-1:0] spec_x;
   wire [2*ROW*SPEC_W-1:0] spec_y;
 
-  // bin rows and the y sideband are compared with the coefficients in the checker
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [             2:0] spec_row;
+
+  // the y sideband is compared with x in the checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                    spec_valid_y;
   wire [             2:0] spec_row_y;
   wire [       TAG_W-1:0] spec_tag_y;
@@ -163,6 +169,13 @@ module dsc_cd #(
       .m_tag  (spec_tag_y),
       .m_data (spec_y)
   );
+
+  // forward rows, as the H multiply takes them
+  assign m_fwd_valid = spec_valid;
+  assign m_fwd_row   = spec_row;
+  assign m_fwd_epoch = spec_tag[EPOCH_W-1:0];
+  assign m_fwd_x     = spec_x;
+  assign m_fwd_y     = spec_y;
 
   // coefficient requests follow the framer rows by the forward latency
   reg [REQ_DELAY-1:0] req_valid_line;
