@@ -46,7 +46,7 @@ module dsc_cd #(
   // forward transform latency, 7 + 3 per radix-4 row stage
   localparam ROW_STAGES = (LOG2ROW + 1) / 2;
   localparam FFT_LATENCY = 7 + 3 * ROW_STAGES;
-  localparam COEF_LATENCY = 4;
+  localparam COEF_LATENCY = 5;
   localparam REQ_DELAY = FFT_LATENCY - COEF_LATENCY;
 
   localparam [31:0] LATCH_PHASE = LATCH_POS;

@@ -10,12 +10,9 @@ module dsc_cd_coef_chk #(
     input [       1:0] set_ready,
     input [       1:0] set_epoch_0,
     input [       1:0] set_epoch_1,
-    input              c0_valid,
-    input              c0_sel,
-    input [       1:0] c0_epoch,
-    input              c1_valid,
-    input              c1_sel,
-    input [       1:0] c1_epoch,
+    input [       2:0] stage_valid,
+    input [       2:0] stage_sel,
+    input [       5:0] stage_epoch,
     input              seed,
     input [STAGES-1:0] stage
 );
@@ -37,17 +34,19 @@ module dsc_cd_coef_chk #(
   assert property (@(posedge clk) disable iff (unchecked)
       (tick && s_req_valid) |-> (set_ready[sel] && sel_epoch == s_req_epoch));
 
-  // the set stays ready and keeps its epoch while the answer reads it
-  wire [1:0] c0_set_epoch = c0_sel ? set_epoch_1 : set_epoch_0;
-  wire [1:0] c1_set_epoch = c1_sel ? set_epoch_1 : set_epoch_0;
+  // the set stays ready and keeps its epoch while the answer reads it, up to the
+  // base terms of the inner lanes two ticks after the request stage
+  genvar s;
+  generate
+    for (s = 0; s < 3; s = s + 1) begin : g_held
+      wire [1:0] held_epoch = stage_sel[s] ? set_epoch_1 : set_epoch_0;
 
-  set_held_for_row_terms :
-  assert property (@(posedge clk) disable iff (unchecked)
-      (tick && c0_valid) |-> (set_ready[c0_sel] && c0_set_epoch == c0_epoch));
-
-  set_held_for_base_terms :
-  assert property (@(posedge clk) disable iff (unchecked)
-      (tick && c1_valid) |-> (set_ready[c1_sel] && c1_set_epoch == c1_epoch));
+      set_held_while_read :
+      assert property (@(posedge clk) disable iff (unchecked)
+          (tick && stage_valid[s])
+          |-> (set_ready[stage_sel[s]] && held_epoch == stage_epoch[2*s+:2]));
+    end
+  endgenerate
 
   // a new preparation seeds only after the previous one has written its last lanes
   preparations_do_not_overlap :
@@ -67,12 +66,9 @@ bind dsc_cd_coef dsc_cd_coef_chk #(
     .set_ready  (set_ready_reg),
     .set_epoch_0(set_epoch_reg[0]),
     .set_epoch_1(set_epoch_reg[1]),
-    .c0_valid   (c0_valid_reg),
-    .c0_sel     (c0_sel_reg),
-    .c0_epoch   (c0_epoch_reg),
-    .c1_valid   (c1_valid_reg),
-    .c1_sel     (c1_sel_reg),
-    .c1_epoch   (c1_epoch_reg),
+    .stage_valid(req_valid_reg[2:0]),
+    .stage_sel  (req_sel_reg),
+    .stage_epoch(req_epoch_reg[5:0]),
     .seed       (seed),
     .stage      (stage_reg)
 );
