@@ -24,7 +24,6 @@ import numpy as np
 
 from . import cd as cd_unit
 from . import demap as demap_unit
-from . import fft
 from . import frontend as fe_unit
 from . import regs as regs_unit
 from .cd_est import CdEstModel
@@ -182,18 +181,13 @@ class AcqModel:
             if b in cd_words:
                 return cd_words[b]
             regs = sched.for_block(b)
-            out, spectra = [], []
+            out, forward, spectra = [], [], []
             for pol in range(2):
-                samples = block_samples(pol, b)
-                xr = np.real(samples).astype(np.int64).reshape(8, cdc.row)
-                xi = np.imag(samples).astype(np.int64).reshape(8, cdc.row)
-                fr, fi = fft.forward(xr, xi, N, cd_unit.FE_W, cd_unit.SPEC_W)
-                hr, hi = cdc.coefficients(regs)
-                yr, yi = cd_unit.hmul(fr, fi, hr, hi)
-                spectra.append(yr + 1j * yi)
-                tr, ti = fft.inverse(yr, yi, N, cd_unit.SPEC_W, cd_unit.CD_W)
-                out.append(cdc.kept((tr + 1j * ti).reshape(N)).reshape(10, P))
-            cd_words[b] = (out, spectra, sched.block_epoch(b))
+                rows, multiplied = cdc.rows(block_samples(pol, b), regs)
+                forward.append(rows)
+                spectra.append(multiplied)
+                out.append(cdc.kept(cdc.inverse(multiplied)).reshape(10, P))
+            cd_words[b] = (out, (forward, spectra), sched.block_epoch(b))
             return cd_words[b]
 
         # units
@@ -264,9 +258,9 @@ class AcqModel:
             # spectra of a block reach the tone on the tick of its last row
             b_tone, rem = divmod(n - FE_TO_CD - self.t7_offset, 10)
             if rem == 0 and b_tone >= 0 and 10 * b_tone + 9 < ticks:
-                _, spectra, epoch = cd_block(b_tone)
+                _, (forward, spectra), epoch = cd_block(b_tone)
                 regs = sched.for_block(b_tone)
-                record = tone.block(spectra[0], spectra[1], epoch, regs["TONE_CTRL"], regs["CD_DELTA"])
+                record = tone.block(spectra[0], spectra[1], epoch, regs["TONE_CTRL"], regs["CD_DELTA"], forward=forward)
                 tone_matrix[n + 5] = (record["block"], record["narrow"], record["wide"], record["epoch"])
                 if record["delta"] is not None:
                     tone_delta[n + delta_delay] = record["delta"]

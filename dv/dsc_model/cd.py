@@ -53,8 +53,8 @@ def coef_phase(N, regs):
     return theta >> 5
 
 
-def coef_rows(N, regs):
-    """Coefficients h (re, im) of every bin in the row layout (8, N/8), 1.0 = 1024."""
+def coef_phase_term(N, regs):
+    """Phase term e = (cos, -sin) of every bin in the row layout (8, N/8), 1.0 = 1024."""
     psi = coef_phase(N, regs)
     o = psi >> 8
     f = psi & 0xFF
@@ -64,6 +64,74 @@ def coef_rows(N, regs):
     cos = np.select([o == 0, o == 1, o == 2, o == 3, o == 4, o == 5, o == 6], [c, s, -s, -c, -c, -s, s], c)
     sin = np.select([o == 0, o == 1, o == 2, o == 3, o == 4, o == 5, o == 6], [s, c, c, s, -s, -c, -c], -s)
     return cos, -sin
+
+
+# receive matched filter
+
+
+def rrc_amplitude(u):
+    """Root-raised-cosine magnitude A at u, the distance from the centre in units of the symbol rate."""
+    u = np.asarray(u, dtype=float)
+    taper = np.cos(5 * np.pi * (np.clip(u, 0.45, 0.55) - 0.45))
+    return np.where(u <= 0.45, 1.0, np.where(u >= 0.55, 0.0, taper))
+
+
+def rrc_table(N):
+    """T(a) = round(1024·A(2a/N)) for a = 0 to N/2, round half away from zero."""
+    scaled = 1024.0 * rrc_amplitude(2.0 * np.arange(N // 2 + 1) / N)
+    table = np.floor(scaled + 0.5).astype(np.int64)
+    if np.any(np.abs(scaled - np.floor(scaled) - 0.5) < 1e-9):
+        raise ValueError(f"T has a tie at N = {N}")
+    return table
+
+
+def rrc_band(N):
+    """BS and BE, the first and last distance with 0 < T(a) < 1024."""
+    table = rrc_table(N)
+    inside = np.flatnonzero((table > 0) & (table < 1024))
+    return int(inside[0]), int(inside[-1])
+
+
+def delta_margin(N):
+    """DM, the largest |δ| for which the edge lanes hold the whole roll-off band."""
+    return 3 * N // 64
+
+
+def centred_bins(N):
+    """f_k of every bin in the row layout (8, N/8)."""
+    k = np.arange(N)
+    return fft.bins_to_rows(np.where(k < N // 2, k, k - N))
+
+
+LANE_INNER = 0
+LANE_EDGE = 1
+LANE_OUTER = 2
+
+
+def lane_classes(N):
+    """Class of every lane k2 from the bins it holds and the reach of δ."""
+    start, end = rrc_band(N)
+    margin = delta_margin(N)
+    distance = np.abs(centred_bins(N))
+    edge = np.any((distance >= start - margin) & (distance <= end + margin), axis=0)
+    inner = np.all(distance < start - margin, axis=0)
+    return np.where(edge, LANE_EDGE, np.where(inner, LANE_INNER, LANE_OUTER))
+
+
+def coef_magnitude(N, regs):
+    """T of every bin in the row layout: T(|f_k - δ|) in edge lanes, 1024 or 0 elsewhere."""
+    _, _, d = cd_fields(regs)
+    table = rrc_table(N)
+    distance = np.minimum(np.abs(centred_bins(N) - d), N // 2)
+    classes = lane_classes(N)[None, :]
+    return np.where(classes == LANE_EDGE, table[distance], np.where(classes == LANE_INNER, 1024, 0))
+
+
+def coef_rows(N, regs):
+    """Coefficients h (re, im) of every bin in the row layout (8, N/8), 1.0 = 1024."""
+    er, ei = coef_phase_term(N, regs)
+    magnitude = coef_magnitude(N, regs)
+    return fft.rnd(magnitude * er, 10), fft.rnd(magnitude * ei, 10)
 
 
 def coef_exact(N, regs):
@@ -111,15 +179,24 @@ class CdComp:
             self._coef[key] = coef_rows(self.N, regs)
         return self._coef[key]
 
-    def process_block(self, samples, regs):
-        """One block of N complex samples (FE scale) to N output samples (CD scale)."""
+    def rows(self, samples, regs):
+        """Forward output and H multiply output of one block, complex (8, N/8) in the row layout."""
         xr = np.real(samples).astype(np.int64).reshape(8, self.row)
         xi = np.imag(samples).astype(np.int64).reshape(8, self.row)
         fr, fi = fft.forward(xr, xi, self.N, FE_W, SPEC_W)
         hr, hi = self.coefficients(regs)
         yr, yi = hmul(fr, fi, hr, hi)
+        return fr + 1j * fi, yr + 1j * yi
+
+    def inverse(self, spectrum):
+        yr = np.real(spectrum).astype(np.int64)
+        yi = np.imag(spectrum).astype(np.int64)
         tr, ti = fft.inverse(yr, yi, self.N, SPEC_W, CD_W)
         return (tr + 1j * ti).reshape(self.N)
+
+    def process_block(self, samples, regs):
+        """One block of N complex samples (FE scale) to N output samples (CD scale)."""
+        return self.inverse(self.rows(samples, regs)[1])
 
     def run(self, fe_x, fe_y, sets):
         """CD words for every complete block: (10·blocks, P) complex per polarization."""

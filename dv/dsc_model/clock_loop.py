@@ -3,7 +3,6 @@
 import numpy as np
 
 from . import cd as cd_unit
-from . import fft
 from . import timing as timing_model
 from . import tone as tone_model
 from .chain import Schedule, Sizes
@@ -58,25 +57,17 @@ class ClockLoop:
         return adc
 
     def spectra(self, block):
-        hr, hi = self.comp.coefficients(self.regs)
-        row = self.N // 8
-        pair = []
-        for stream in self.fe:
-            samples = self.comp.block(stream, block)
-            xr = np.real(samples).astype(np.int64).reshape(8, row)
-            xi = np.imag(samples).astype(np.int64).reshape(8, row)
-            fr, fi = fft.forward(xr, xi, self.N, cd_unit.FE_W, cd_unit.SPEC_W)
-            yr, yi = cd_unit.hmul(fr, fi, hr, hi)
-            pair.append(yr + 1j * yi)
-        return pair
+        """Forward and H multiply output rows of a block, each a pair (x, y)."""
+        pairs = [self.comp.rows(self.comp.block(stream, block), self.regs) for stream in self.fe]
+        return (pairs[0][0], pairs[1][0]), (pairs[0][1], pairs[1][1])
 
     def tick(self, r, hold=0, enable=0):
         block, offset = divmod(r - T7[self.N] - 6, 10)
         valid = block >= 0 and offset == 0
         parts = None
         if valid:
-            x, y = self.spectra(block)
-            record = self.tone.block(x, y, 0, self.regs["TONE_CTRL"], self.regs["CD_DELTA"])
+            forward, (x, y) = self.spectra(block)
+            record = self.tone.block(x, y, 0, self.regs["TONE_CTRL"], self.regs["CD_DELTA"], forward=forward)
             parts = record["wide"]
             self.matrices.append((r, block, parts))
         result = self.timing.tick(valid, 0, parts, hold, self.regs["TIMING_CTRL"], self.regs["TIMING_LOCK"], enable)

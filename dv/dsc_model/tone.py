@@ -83,7 +83,10 @@ def wide_matrix_float(sizes, fields, x, y):
 
 
 def centroid_float(sizes, x, y, block):
-    """Σ |X|² and Σ f·|X|² over the block's quarter of the lanes, in double precision."""
+    """Σ |F|² and Σ f·|F|² over the block's quarter of the lanes, in double precision.
+
+    x and y are the forward transform's output rows of the block.
+    """
     s = block % 4
     i = np.arange(sizes.row // 4)
     m = np.where(i < sizes.row // 8, i, i - sizes.row // 4)
@@ -95,6 +98,7 @@ def centroid_float(sizes, x, y, block):
 def centroid_sums(sizes, x, y, block, power_w=10):
     """Σ P' and Σ f·P' of one block over its rotating quarter of the lanes.
 
+    x and y are the forward transform's output rows, before the H multiply.
     power_w is the width of the rounded components, 10 in the design, and
     P' keeps the headroom of the sums at other widths.
     """
@@ -131,8 +135,10 @@ class ToneModel:
 
     ``block`` takes the spectra of one block with the epoch it carries and the
     committed words in force when its row 0 is taken, which are loaded when
-    the epoch differs from the unit's own. It returns the matrices
-    and, when the block closes a centroid window, the estimate record.
+    the epoch differs from the unit's own. x and y are the H multiply output
+    rows and ``forward`` the pair of forward output rows of the same block.
+    It returns the matrices and, when the block closes a centroid window, the
+    estimate record.
     """
 
     def __init__(self, P, N, tone_ctrl=None, cd_delta=0):
@@ -150,7 +156,7 @@ class ToneModel:
         self.status_delta = 0
         self.status_power = 0
 
-    def block(self, x, y, epoch, tone_ctrl, cd_delta):
+    def block(self, x, y, epoch, tone_ctrl, cd_delta, *, forward):
         if self.fields is None or epoch != self.epoch:
             self.fields = Fields(self.sizes, tone_ctrl, cd_delta)
             self.epoch = epoch
@@ -158,7 +164,7 @@ class ToneModel:
             self.window_moment = 0
             self.window_count = 0
         narrow, wide = matrices(self.sizes, self.fields, x, y)
-        power, moment = centroid_sums(self.sizes, x, y, self.blocks)
+        power, moment = centroid_sums(self.sizes, forward[0], forward[1], self.blocks)
         self.window_power += power
         self.window_moment += moment
         self.window_count += 1
@@ -184,24 +190,22 @@ class ToneModel:
         return record
 
 
-def block_spectra(P, N, fe_x, fe_y, schedule, blocks):
-    """H multiply output of every block in the row layout, by the CD model's own steps.
+def block_rows(P, N, fe_x, fe_y, schedule, blocks):
+    """Forward and H multiply output of every block, by the CD model's own steps.
 
     fe_x and fe_y are the FE words of the CD model, and schedule gives the
-    committed set of each block.
+    committed set of each block. Each entry is ((forward x, forward y),
+    (multiplied x, multiplied y)), complex integer arrays in the row layout.
     """
     comp = cd_unit.CdComp(P, N)
-    row = N // 8
     result = []
     for b in range(blocks):
-        hr, hi = comp.coefficients(schedule.for_block(b))
-        pair = []
-        for stream in (fe_x, fe_y):
-            samples = comp.block(np.asarray(stream).reshape(-1), b)
-            xr = np.real(samples).astype(np.int64).reshape(8, row)
-            xi = np.imag(samples).astype(np.int64).reshape(8, row)
-            fr, fi = fft.forward(xr, xi, N, cd_unit.FE_W, cd_unit.SPEC_W)
-            yr, yi = cd_unit.hmul(fr, fi, hr, hi)
-            pair.append(yr + 1j * yi)
-        result.append(pair)
+        regs = schedule.for_block(b)
+        pairs = [comp.rows(comp.block(np.asarray(stream).reshape(-1), b), regs) for stream in (fe_x, fe_y)]
+        result.append(((pairs[0][0], pairs[1][0]), (pairs[0][1], pairs[1][1])))
     return result
+
+
+def block_spectra(P, N, fe_x, fe_y, schedule, blocks):
+    """H multiply output of every block in the row layout, as pairs (x, y)."""
+    return [multiplied for _, multiplied in block_rows(P, N, fe_x, fe_y, schedule, blocks)]

@@ -127,11 +127,11 @@ def tone_expected(adc_words, configs, blocks):
     matrices = []
     deltas = []
     power = moment = 0.0
-    for b, (x, y) in enumerate(tone_model.block_spectra(P, N, out.fe_x, out.fe_y, schedule, blocks)):
+    for b, (forward, (x, y)) in enumerate(tone_model.block_rows(P, N, out.fe_x, out.fe_y, schedule, blocks)):
         regs = schedule.for_block(b)
-        record = tone.block(x, y, schedule.block_epoch(b), regs["TONE_CTRL"], regs["CD_DELTA"])
+        record = tone.block(x, y, schedule.block_epoch(b), regs["TONE_CTRL"], regs["CD_DELTA"], forward=forward)
         matrices.append((10 * b + MATRIX_TAKEN, b, record["epoch"], record["narrow"], record["wide"]))
-        block_power, block_moment = tone_model.centroid_float(tone.sizes, x, y, b)
+        block_power, block_moment = tone_model.centroid_float(tone.sizes, *forward, b)
         power += block_power
         moment += block_moment
         if record["delta"] is not None:

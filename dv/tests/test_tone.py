@@ -57,13 +57,13 @@ def window_estimates(P, N, offset_hz, esn0_db, windows, seed):
     estimates, references = [], []
     power = moment = 0.0
     # block 0 starts before the record and is left out of every window
-    spectra = tone_model.block_spectra(P, N, fe_x, fe_y, schedule, blocks + 1)
-    for b, (x, y) in enumerate(spectra):
-        record = tone.block(x, y, 0, regs["TONE_CTRL"], regs["CD_DELTA"])
+    rows = tone_model.block_rows(P, N, fe_x, fe_y, schedule, blocks + 1)
+    for b, (forward, (x, y)) in enumerate(rows):
+        record = tone.block(x, y, 0, regs["TONE_CTRL"], regs["CD_DELTA"], forward=forward)
         if b == 0:
             tone.reset(regs["TONE_CTRL"], regs["CD_DELTA"])
             continue
-        p, m = tone_model.centroid_float(tone.sizes, x, y, b - 1)
+        p, m = tone_model.centroid_float(tone.sizes, *forward, b - 1)
         power += p
         moment += m
         if record["delta"] is not None:
