@@ -38,10 +38,10 @@ TEST_CD = 25_000.0 if FULL_SIZE else float(int(ch.max_cd_for_overlap(OVL) // 100
 # the transform pair has unity gain, so CD words are in FE LSB
 CD_GAIN = 1.0
 
-# +D against the undispersed signal within |f| <= 18 GHz: the float chain on
-# the same ADC words reaches -34.6 dB at 5,300 ps/nm and N = 256 and -40.8 dB
-# at 25,000 ps/nm and N = 2048 (overlap-save floor and ADC quantization); the
-# fixed-point CD adds -47 dB in band; about 4.5 dB of margin
+# +D against the undispersed signal through the matched filter within
+# |f| <= 18 GHz: the bit-accurate model on the same ADC words reaches -36.9 dB
+# at 5,300 ps/nm and N = 256 and -41.5 dB at 25,000 ps/nm and N = 2048
+# (overlap-save floor and ADC quantization), 5.5 dB or more inside the bound
 CD_SIGN_BOUND_DB = -36.0 if FULL_SIZE else -30.0
 
 # CD words against the float overlap-save filter on the same FE samples, per
@@ -231,6 +231,17 @@ def cd_blocks(env):
     return words.reshape(2, count // 10, 10 * P)
 
 
+def matched_response(freqs):
+    """Root-raised-cosine magnitude of the receive matched filter at frequencies in Hz."""
+    return np.sqrt(ch.raised_cosine(freqs, 32e9, 0.1))
+
+
+def matched(signal):
+    """The record filtered by the receive matched filter centred on zero, periodically."""
+    freqs = np.fft.fftfreq(signal.shape[-1], 1.0 / 64e9)
+    return np.fft.ifft(np.fft.fft(signal, axis=-1) * matched_response(freqs), axis=-1)
+
+
 def reference_blocks(signal, blocks):
     """Reference (2, M) delayed by overlap/2 and cut into blocks of 10 P samples."""
     delayed = np.concatenate([np.zeros((2, OVL // 2), dtype=complex), signal], axis=1)
@@ -269,7 +280,8 @@ async def cd_sign(dut):
     measured = cd_blocks(env)
     have = measured.shape[1]
     assert have >= blocks, f"only {have} CD blocks"
-    reference = CD_GAIN * 2.0 * out.lsb_per_unit * reference_blocks(out.undispersed, have)
+    # the CD unit carries the matched filter at δ = 0, so the reference does too
+    reference = CD_GAIN * 2.0 * out.lsb_per_unit * reference_blocks(matched(out.undispersed), have)
 
     def error(block_range):
         chosen = [b for b in block_range if 1 <= b < have]
@@ -315,10 +327,12 @@ async def cd_against_float(dut):
     assert np.all(epochs == epochs[:, :1]), "epoch changes inside a block"
     assert epochs[cd_block - 1, 0] != epochs[cd_block, 0], "epoch does not change at the commit block"
 
+    delta = RESET["CD_DELTA"]
+    bins = np.fft.fftfreq(N, 1.0 / N)
     expected = np.empty_like(measured)
     for b in range(have):
         beta = (TEST_CD if b >= cd_block else 0.0) * scale * 2.0**-52
-        response = fc.cd_compensator(N, beta=beta)
+        response = fc.cd_compensator(N, beta=beta, delta_bins=delta) * matched_response((bins - delta) * 64e9 / N)
         start_sample = b * HOP - OVL
         frame = np.zeros((2, N), dtype=complex)
         low = max(start_sample, 0)
