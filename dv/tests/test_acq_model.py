@@ -1,13 +1,14 @@
 """Checks of the closed-loop acquisition model against the chain model and the sequencer rules."""
 
 import numpy as np
+import pytest
 
 from dsc_model import channel as ch
 from dsc_model.acq import AcqModel
 from dsc_model.chain import reset_values
 from dsc_model.eqchain import ChainModel
 from dsc_model.regs import overlay
-from dsc_model.seq import CARRIER, CMA, CTRL_CD_PROV, CTRL_ENABLE, DD, IDLE, TRACK, SeqInputs, SeqModel
+from dsc_model.seq import CARRIER, CD_SET, CMA, COARSE, CTRL_CD_PROV, CTRL_ENABLE, DD, IDLE, TRACK, SeqInputs, SeqModel
 
 P, N = 16, 256
 CD = 5_300.0
@@ -127,3 +128,54 @@ def test_sequencer_owns_grid_decisions_in_16qam():
                 assert eq_ctrl == 0x1
             else:
                 assert eq_ctrl == 0x0
+
+
+# coarse offset from δ = 0 at the edge of the capture range
+
+COARSE_ESN0_DB = 20.0
+
+
+def coarse_estimate(p, n, offset_hz, seed):
+    """CD_DELTA that the sequencer commits when it leaves COARSE, from a reset with δ = 0."""
+    cd = 25_000.0 if n == 2048 else CD
+    regs = reset_values(n)
+    regs.update({"CD_VALUE": 0, "SEQ_CTRL": CTRL_ENABLE | CTRL_CD_PROV, "SEQ_CD": int(cd)})
+    assert regs["CD_DELTA"] == 0
+    window = 1 << ((regs["TONE_CTRL"] >> 16) & 0xF)
+    words = 10 * (window + 12)
+    config = ch.reference_channel("qpsk", esn0_db=COARSE_ESN0_DB, cd_ps_nm=cd, freq_offset_hz=offset_hz)
+    adc = ch.generate(config, words, p, seed=seed).adc
+    acq = AcqModel(p, n, regs).run(adc, words, stop_at_track=False)
+    left = [(word, state) for word, state in acq.states if word > 0 and state != COARSE]
+    assert left and left[0][1] == CD_SET, f"COARSE not left for CD_SET within {words} words: {acq.states}"
+    deltas = [r["CD_DELTA"] for _, r in sorted(acq.configs.items()) if r["CD_DELTA"]]
+    assert len(deltas) == 1, deltas
+    return deltas[0] - 4096 if deltas[0] >> 11 else deltas[0]
+
+
+# one window of the reset length scatters by 0.9 bin rms at the reduced size
+# and 1.3 bin at full size (tone.rst), and these two land two bins short
+COARSE_SCATTER = {(256, 3e9, 2), (2048, -3e9, 2)}
+
+
+def coarse_params():
+    params = []
+    for p, n in ((16, 256), (160, 2048)):
+        for offset in (3e9, -3e9):
+            for seed in (1, 2):
+                marks = []
+                if (n, offset, seed) in COARSE_SCATTER:
+                    marks.append(pytest.mark.xfail(
+                        strict=True, raises=AssertionError,
+                        reason="one window of the reset length scatters by about a bin rms, two bins short here"))
+                params.append(pytest.param(p, n, offset, seed, marks=marks, id=f"{p}_{n}_{offset / 1e9:+.0f}GHz_seed{seed}"))
+    return params
+
+
+@pytest.mark.parametrize("p, n, offset, seed", coarse_params())
+def test_coarse_offset_within_one_bin_at_capture_edge(p, n, offset, seed):
+    """The estimate is taken before the matched filter, so it is not pulled back towards δ = 0."""
+    true_bins = offset * n / 64e9
+    estimate = coarse_estimate(p, n, offset, seed)
+    print(f"{p}/{n} {offset / 1e9:+.0f} GHz seed {seed}: δ {estimate} bins, offset {true_bins:.2f}")
+    assert abs(estimate - true_bins) <= 1.0, (estimate, true_bins)
