@@ -17,9 +17,23 @@ ROW = N // 8
 CTRL_RESET = 0x0006_3308 if N == 2048 else 0x0004_0601
 LOG2_N = N.bit_length() - 1
 
-# rows 0 to 7 of a block take ticks 2 to 9 of its ten, as at the top level
+# rows 0 to 7 of a block take ticks 2 to 9 of its ten, as at the top level, and
+# the forward rows of the same bins come two ticks earlier
 ROW_TICKS = range(2, 10)
-IDLE = {"tick": 0, "s_spec_valid": 0, "s_spec_row": 0, "s_spec_epoch": 0, "s_spec_x": 0, "s_spec_y": 0}
+FORWARD_AHEAD = 2
+IDLE = {
+    "tick": 0,
+    "s_spec_valid": 0,
+    "s_spec_row": 0,
+    "s_spec_epoch": 0,
+    "s_spec_x": 0,
+    "s_spec_y": 0,
+    "s_fwd_valid": 0,
+    "s_fwd_row": 0,
+    "s_fwd_epoch": 0,
+    "s_fwd_x": 0,
+    "s_fwd_y": 0,
+}
 
 
 def spectrum(rng, amplitude, centre, width):
@@ -88,43 +102,54 @@ class ToneBench:
         if delta_valid:
             self.seen_deltas.append((self.ticks, fixed.to_signed(delta, 12), freq, stat & 0xFFFF_FFFF, stat >> 32))
 
-    async def cycle(self, tick, row=None):
+    def drive_row(self, port, row):
         dut = self.dut
-        await FallingEdge(dut.clk)
+        getattr(dut, f"s_{port}_valid").value = int(row is not None)
+        if row is None:
+            return
+        index, epoch, x, y = row
+        getattr(dut, f"s_{port}_row").value = index
+        getattr(dut, f"s_{port}_epoch").value = epoch
+        for name, rows in (("x", x), ("y", y)):
+            values = fixed.pack_complex(np.real(rows[index]).astype(np.int64), np.imag(rows[index]).astype(np.int64), 14)
+            getattr(dut, f"s_{port}_{name}").value = values
+
+    async def cycle(self, tick, row=None, forward=None):
+        await FallingEdge(self.dut.clk)
         self.sample()
-        dut.tick.value = int(tick)
-        dut.s_spec_valid.value = 0
-        if row is not None:
-            index, epoch, x, y = row
-            dut.s_spec_valid.value = 1
-            dut.s_spec_row.value = index
-            dut.s_spec_epoch.value = epoch
-            dut.s_spec_x.value = fixed.pack_complex(np.real(x[index]).astype(np.int64), np.imag(x[index]).astype(np.int64), 14)
-            dut.s_spec_y.value = fixed.pack_complex(np.real(y[index]).astype(np.int64), np.imag(y[index]).astype(np.int64), 14)
+        self.dut.tick.value = int(tick)
+        self.drive_row("spec", row)
+        self.drive_row("fwd", forward)
         self.ticks += int(tick)
         self.previous_tick = int(tick)
 
-    async def next_tick(self, row=None):
+    async def next_tick(self, row=None, forward=None):
         while self.rng.random() >= self.density:
             await self.cycle(False)
-        await self.cycle(True, row)
+        await self.cycle(True, row, forward)
 
-    async def block(self, x, y, epoch, rows=8):
-        """Drive one block, or its first `rows` rows, and record the model's outputs."""
+    async def block(self, x, y, forward, epoch, rows=8):
+        """Drive one block, or its first `rows` rows, and record the model's outputs.
+
+        x and y are the multiplied rows and forward the pair of forward rows.
+        """
         last = None
         for position in range(10):
-            if position in ROW_TICKS and position - 2 < rows:
-                index = model.ORDER[position - 2]
-                await self.next_tick((index, epoch, x, y))
-                if position == 2:
+            spec_row = fwd_row = None
+            if position in ROW_TICKS and position - ROW_TICKS[0] < rows:
+                index = model.ORDER[position - ROW_TICKS[0]]
+                spec_row = (index, epoch, x, y)
+                if position == ROW_TICKS[0]:
                     ctrl, delta = self.cfg_tone_ctrl, self.cfg_cd_delta
                 if index == 7:
-                    last = self.ticks
-            else:
-                await self.next_tick()
+                    last = self.ticks + 1
+            ahead = position + FORWARD_AHEAD
+            if ahead in ROW_TICKS and ahead - ROW_TICKS[0] < rows:
+                fwd_row = (model.ORDER[ahead - ROW_TICKS[0]], epoch, *forward)
+            await self.next_tick(spec_row, fwd_row)
         if rows < 8:
             return
-        record = self.model.block(x, y, epoch, ctrl, delta)
+        record = self.model.block(x, y, epoch, ctrl, delta, forward=forward)
         self.expected_matrices.append(
             (last + model.MATRIX_TICKS, record["block"], record["epoch"], record["narrow"], record["wide"])
         )
@@ -148,7 +173,7 @@ class ToneBench:
         await FallingEdge(dut.clk)
         self.sample()
         self.previous_tick = 1
-        await hold_reset(dut, {"tick": 0, "s_spec_valid": 0}, cycles)
+        await hold_reset(dut, {"tick": 0, "s_spec_valid": 0, "s_fwd_valid": 0}, cycles)
         self.previous_outputs = None
         self.model.reset(self.cfg_tone_ctrl, self.cfg_cd_delta)
         # results still in the pipeline are dropped with it
@@ -163,12 +188,15 @@ class ToneBench:
             await self.next_tick()
 
     def random_block(self, strength=None):
-        amplitude = strength or self.rng.choice([30, 200, 900])
-        centre = self.rng.uniform(-N / 4, N / 4)
-        width = self.rng.uniform(N / 16, N / 3)
-        x = spectrum(self.nrng, amplitude, centre, width)
-        y = spectrum(self.nrng, amplitude, centre, width)
-        return x, y
+        """Multiplied and forward rows with bands of their own, so either use of the wrong rows shows."""
+        rows = []
+        for _ in range(2):
+            amplitude = strength or self.rng.choice([30, 200, 900])
+            centre = self.rng.uniform(-N / 4, N / 4)
+            width = self.rng.uniform(N / 16, N / 3)
+            rows.append((spectrum(self.nrng, amplitude, centre, width), spectrum(self.nrng, amplitude, centre, width)))
+        (x, y), forward = rows
+        return x, y, forward
 
     def compare(self):
         assert len(self.seen_matrices) == len(self.expected_matrices), (
@@ -223,23 +251,33 @@ async def clamps_saturation_and_silence(dut):
     epoch = 0
     for _ in range(4):
         x = spectrum(bench.nrng, 1500, N / 2 - N / 16, N / 32)
-        await bench.block(x, x.copy(), epoch)
+        await bench.block(x, x.copy(), (x, x.copy()), epoch)
     epoch = 1
     await bench.set_config(2 | (5 << 8) | (1 << 16), -(N // 4) - 7)
     for _ in range(2):
         x = spectrum(bench.nrng, 50, -N / 2 + N / 16, N / 32)
-        await bench.block(x, x, epoch)
+        await bench.block(x, x, (x, x), epoch)
     epoch = 2
     await bench.set_config(7 | (40 << 8) | (1 << 16), N // 4 + 9)
     zero = np.zeros((8, ROW), dtype=complex)
     for _ in range(2):
-        await bench.block(zero, zero, epoch)
+        await bench.block(zero, zero, (zero, zero), epoch)
     for _ in range(2):
         await bench.block(*bench.random_block(2000), epoch)
+
+    # the centroid follows the forward rows alone: loud multiplied rows over
+    # silent forward rows, then the reverse with a band past the upper limit
+    loud = spectrum(bench.nrng, 900, -N / 8, N / 8)
+    for _ in range(2):
+        await bench.block(loud, loud.copy(), (zero, zero), epoch)
+    far = spectrum(bench.nrng, 1500, N / 2 - N / 16, N / 32)
+    for _ in range(2):
+        await bench.block(zero, zero, (far, far.copy()), epoch)
     await bench.drain()
     bench.compare()
     limits = [d[1] for d in bench.expected_deltas]
     assert N // 8 - 1 in limits and -(N // 8 - 1) in limits and 0 in limits, limits
+    assert limits[-2:] == [0, N // 8 - 1], limits
 
 
 @cocotb.test()
