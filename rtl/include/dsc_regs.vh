@@ -186,8 +186,9 @@
 `define DSC_CD_DELTA_RESET        32'h0000_0000
 `define DSC_EQ_CTRL_MASK          32'h0000_0007
 `define DSC_EQ_CTRL_RESET         32'h0000_0001
-`define DSC_EQ_STEP_MASK          32'h0000_1F1F
-`define DSC_EQ_STEP_RESET         32'h0000_0203
+`define DSC_EQ_STEP_MASK          32'h001F_1F1F
+`define DSC_EQ_STEP_LEAK_RESET    16
+`define DSC_EQ_STEP_RESET         (32'h0000_0203 | (`DSC_EQ_STEP_LEAK_RESET << 16))
 `define DSC_EQ_CMA_RADIUS_MASK    32'h0000_FFFF
 `define DSC_EQ_CMA_RADIUS_RESET   32'h0000_0000
 `define DSC_EQ_CMA_RADIUS_QPSK    32'h0000_8000
@@ -271,6 +272,7 @@
 `define DSC_EQ_CTRL_QAM_DD     2
 `define DSC_EQ_STEP_MU_CMA     4:0
 `define DSC_EQ_STEP_MU_DD      12:8
+`define DSC_EQ_STEP_LEAK       20:16
 `define DSC_EQ_CMA_RADIUS_R    15:0
 `define DSC_EQ_DD_LEVEL_A      8:0
 `define DSC_EQ_SING_THRESHOLD  15:0
