@@ -61,7 +61,7 @@ module dsc_adapt #(
   localparam WIN_DEPTH = PH_DELAY + 12;
   localparam HOLDOFF = PH_DELAY + 17;
   localparam HOLD_W = $clog2(HOLDOFF + 1);
-  localparam FIELD_W = 62;
+  localparam FIELD_W = 67;
   localparam SIDE_STAGES = 9;
 
   localparam integer ROT_LAST_INT = S - 1;
@@ -77,15 +77,17 @@ module dsc_adapt #(
   localparam [2:0] OP_SNAP = 3'b010;
   localparam [2:0] OP_INIT = 3'b100;
 
-`include "dsc_eq_start_table.vh"
-
+  localparam CENTRE = TAPS / 2;
+  localparam signed [BW-1:0] UNIT = 24'sh40_0000;
+  localparam [TW-1:0] UNIT_TAP = UNIT[BW-1-:TW];
   localparam signed [BW-1:0] BANK_MAX = 24'sh7f_ffff;
   localparam signed [BW-1:0] BANK_MIN = -24'sh80_0000;
   localparam signed [SUM_W-1:0] SUM_MAX = 27'sh07f_ffff;
   localparam signed [SUM_W-1:0] SUM_MIN = -27'sh080_0000;
 
-  // field bundle: mode, mu_cma, mu_dd, radius, level, threshold, period, qam_dd
+  // field bundle: mode, mu_cma, mu_dd, radius, level, threshold, period, qam_dd, leak
   wire [FIELD_W-1:0] cfg_fields = {
+    cfg_eq_step[20:16],
     cfg_eq_ctrl[2],
     cfg_eq_sing[23:16],
     cfg_eq_sing[15:0],
@@ -233,6 +235,7 @@ module dsc_adapt #(
   wire [          8:0] line_level = line_fields[36:28];
   wire [         23:0] line_sing = line_fields[60:37];
   wire                 line_qam_dd = line_fields[61];
+  wire [          4:0] line_leak = line_fields[66:62];
 
   // phases of the chosen positions
   reg  [   G*2*PW-1:0] phase_select;
@@ -283,7 +286,7 @@ module dsc_adapt #(
   end
 
   // sideband of the error and gradient pipeline, index 0 is the capture stage
-  localparam SIDE_W = 2 + 5 + 24;
+  localparam SIDE_W = 2 + 5 + 24 + 5;
 
   reg [SIDE_STAGES-1:0] side_valid_reg;
   reg [SIDE_W-1:0] side_reg[0:SIDE_STAGES-1];
@@ -300,7 +303,7 @@ module dsc_adapt #(
   always @(posedge clk) begin : side_loop
     integer i;
     if (tick) begin
-      side_reg[0] <= {line_sing, entry_mu, entry_mode};
+      side_reg[0] <= {line_leak, line_sing, entry_mu, entry_mode};
       for (i = 1; i < SIDE_STAGES; i = i + 1) side_reg[i] <= side_reg[i-1];
     end
   end
@@ -437,6 +440,8 @@ module dsc_adapt #(
   wire [4:0] upd_mu_clamped = (upd_mu > 5'd25) ? 5'd25 : upd_mu;
   wire [15:0] upd_threshold = side_reg[8][22:7];
   wire [7:0] upd_period = side_reg[8][30:23];
+  wire [4:0] upd_leak = side_reg[8][35:31];
+  wire [4:0] upd_leak_clamped = (upd_leak > 5'd24) ? 5'd24 : upd_leak;
 
   reg [HOLD_W-1:0] holdoff_reg;
   reg [11:0] check_count_reg;
@@ -507,12 +512,11 @@ module dsc_adapt #(
   reg signed [SUM_W-1:0] sum_re;
   reg signed [SUM_W-1:0] sum_im;
 
-  // matched-filter start in the real parts of xx and yy
+  // centre spike in the real parts of xx and yy
   function signed [BW-1:0] start_re;
     input integer index;
     begin
-      if (index < TAPS) start_re = EQ_START_TAPS[index*BW+:BW];
-      else if (index >= 3 * TAPS) start_re = EQ_START_TAPS[(index-3*TAPS)*BW+:BW];
+      if (index == CENTRE || index == 3 * TAPS + CENTRE) start_re = UNIT;
       else start_re = {BW{1'b0}};
     end
   endfunction
@@ -520,9 +524,30 @@ module dsc_adapt #(
   function [TW-1:0] start_tap;
     input integer index;
     begin
-      if (index < TAPS) start_tap = EQ_START_TAPS[index*BW+BW-TW+:TW];
-      else if (index >= 3 * TAPS) start_tap = EQ_START_TAPS[(index-3*TAPS)*BW+BW-TW+:TW];
+      if (index == CENTRE || index == 3 * TAPS + CENTRE) start_tap = UNIT_TAP;
       else start_tap = {TW{1'b0}};
+    end
+  endfunction
+
+  // B - ((B + 2^(L-1)) >> L) is B + ~(B >> L) + ~B[L-1], and B + ~0 + 1 for
+  // L = 0, so the leak adds one operand and a carry to the update sum
+  function signed [SUM_W-1:0] leak_term;
+    input signed [BW-1:0] value;
+    input [4:0] shift;
+    reg signed [BW-1:0] scaled;
+    begin
+      scaled = value >>> shift;
+      leak_term = {{(SUM_W - BW) {~scaled[BW-1]}}, ~scaled};
+      if (shift == 5'd0) leak_term = {SUM_W{1'b1}};
+    end
+  endfunction
+
+  function leak_carry;
+    input signed [BW-1:0] value;
+    input [4:0] shift;
+    begin
+      if (shift == 5'd0) leak_carry = 1'b1;
+      else leak_carry = ~value[shift-5'd1];
     end
   endfunction
 
@@ -562,8 +587,12 @@ module dsc_adapt #(
     for (i = 0; i < NT; i = i + 1) begin
       step_re = $signed(grad[i][SUM_W-1:0]) >>> upd_mu_clamped;
       step_im = $signed(grad[i][2*SUM_W-1:SUM_W]) >>> upd_mu_clamped;
-      sum_re = {{(SUM_W - BW) {bank_re_reg[i][BW-1]}}, bank_re_reg[i]} + step_re;
-      sum_im = {{(SUM_W - BW) {bank_im_reg[i][BW-1]}}, bank_im_reg[i]} + step_im;
+      sum_re = {{(SUM_W - BW) {bank_re_reg[i][BW-1]}}, bank_re_reg[i]} + step_re
+          + leak_term(bank_re_reg[i], upd_leak_clamped)
+          + {{(SUM_W - 1) {1'b0}}, leak_carry(bank_re_reg[i], upd_leak_clamped)};
+      sum_im = {{(SUM_W - BW) {bank_im_reg[i][BW-1]}}, bank_im_reg[i]} + step_im
+          + leak_term(bank_im_reg[i], upd_leak_clamped)
+          + {{(SUM_W - 1) {1'b0}}, leak_carry(bank_im_reg[i], upd_leak_clamped)};
 
       bank_re_next[i] = bank_re_reg[i];
       bank_im_next[i] = bank_im_reg[i];
