@@ -14,6 +14,14 @@ module dsc_tone #(
     input  [         `DSC_EPOCH_W-1:0] s_spec_epoch,
     input  [2*(N/8)*(`DSC_FE_W+4)-1:0] s_spec_x,
     input  [2*(N/8)*(`DSC_FE_W+4)-1:0] s_spec_y,
+    input                              s_fwd_valid,
+    input  [                      2:0] s_fwd_row,
+    // the forward epoch equals that of the multiplied row and is only checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  [         `DSC_EPOCH_W-1:0] s_fwd_epoch,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  [2*(N/8)*(`DSC_FE_W+4)-1:0] s_fwd_x,
+    input  [2*(N/8)*(`DSC_FE_W+4)-1:0] s_fwd_y,
     input  [                     31:0] cfg_tone_ctrl,
     input  [                     31:0] cfg_cd_delta,
     output                             m_tone_valid,
@@ -43,12 +51,11 @@ module dsc_tone #(
   localparam WIDTH_MAX = 4 * LANES - 8;
   localparam BASE_MAX = HALF - LANES;
   localparam PAIRS = LANES / 2;
-  localparam GROUPS = (PAIRS + 3) / 4;
   localparam A_W = 12;
   localparam PROD_W = 2 * A_W;
   localparam PAIR_W = PROD_W + 2;
-  localparam GROUP_W = PAIR_W + 2;
   localparam PARTS = 8;
+  localparam STAGES = 5;
 
   wire take = tick & s_spec_valid;
 
@@ -184,8 +191,7 @@ module dsc_tone #(
   wire [HALF_W-1:0] use_base = load ? prep_base_final_reg : field_base_reg;
   wire [3:0] use_avg = load ? prep_avg_final_reg : field_avg_reg;
 
-  // block count and centroid window position
-  reg [BLOCK_W-1:0] block_reg;
+  // centroid window position
   reg [7:0] window_pos_reg;
   reg window_fresh_reg;
 
@@ -196,15 +202,11 @@ module dsc_tone #(
 
   always @(posedge clk) begin
     if (rst) begin
-      block_reg <= {BLOCK_W{1'b0}};
-      window_pos_reg <= 8'd0;
+      window_pos_reg   <= 8'd0;
       window_fresh_reg <= 1'b1;
-    end else if (take) begin
-      if (row_last) block_reg <= block_reg + 1'b1;
-      if (row_first) begin
-        window_pos_reg   <= window_pos_new;
-        window_fresh_reg <= 1'b0;
-      end
+    end else if (take && row_first) begin
+      window_pos_reg   <= window_pos_new;
+      window_fresh_reg <= 1'b0;
     end
   end
 
@@ -221,10 +223,6 @@ module dsc_tone #(
     end
   endfunction
 
-  reg stage_a_valid_reg;
-  reg stage_a_first_reg;
-  reg stage_a_last_reg;
-  reg [EPOCH_W-1:0] stage_a_epoch_reg;
   reg [LANES*8*A_W-1:0] window_reg;
   reg [LANES-1:0] mask_wide_reg;
   reg [LANES-1:0] mask_narrow_reg;
@@ -303,18 +301,29 @@ module dsc_tone #(
     end
   endgenerate
 
-  always @(posedge clk) begin
-    if (rst) stage_a_valid_reg <= 1'b0;
-    else if (tick) stage_a_valid_reg <= s_spec_valid;
-  end
+  // row flags along the matrix path: valid, first, last and epoch
+  localparam FLAG_W = 2 + EPOCH_W;
+
+  reg [STAGES-1:0] valid_line_reg;
+  reg [FLAG_W-1:0] flag_line_reg[0:STAGES-1];
 
   always @(posedge clk) begin
+    if (rst) valid_line_reg <= {STAGES{1'b0}};
+    else if (tick) valid_line_reg <= {valid_line_reg[STAGES-2:0], s_spec_valid};
+  end
+
+  always @(posedge clk) begin : flag_line_loop
+    integer stage;
     if (tick) begin
-      stage_a_first_reg <= row_first;
-      stage_a_last_reg  <= row_last;
-      stage_a_epoch_reg <= s_spec_epoch;
+      flag_line_reg[0] <= {s_spec_epoch, row_last, row_first};
+      for (stage = 1; stage < STAGES; stage = stage + 1) flag_line_reg[stage] <= flag_line_reg[stage-1];
     end
   end
+
+  wire line_valid = valid_line_reg[STAGES-1];
+  wire line_first = flag_line_reg[STAGES-1][0];
+  wire line_last = flag_line_reg[STAGES-1][1];
+  wire [EPOCH_W-1:0] line_epoch = flag_line_reg[STAGES-1][2+:EPOCH_W];
 
   // products, masks and lane pairs
   wire [PAIRS*PARTS*PAIR_W-1:0] pair_wide;
@@ -337,52 +346,12 @@ module dsc_tone #(
     end
   endgenerate
 
-  reg stage_b_valid_reg;
-  reg stage_b_first_reg;
-  reg stage_b_last_reg;
-  reg [EPOCH_W-1:0] stage_b_epoch_reg;
+  // lane sums over the pairs, two levels
+  wire [2*PARTS*TONE_W-1:0] row_total;
 
-  always @(posedge clk) begin
-    if (rst) stage_b_valid_reg <= 1'b0;
-    else if (tick) stage_b_valid_reg <= stage_a_valid_reg;
-  end
-
-  always @(posedge clk) begin
-    if (tick) begin
-      stage_b_first_reg <= stage_a_first_reg;
-      stage_b_last_reg  <= stage_a_last_reg;
-      stage_b_epoch_reg <= stage_a_epoch_reg;
-    end
-  end
-
-  reg stage_c_valid_reg;
-  reg stage_c_first_reg;
-  reg stage_c_last_reg;
-  reg [EPOCH_W-1:0] stage_c_epoch_reg;
-
-  always @(posedge clk) begin
-    if (rst) stage_c_valid_reg <= 1'b0;
-    else if (tick) stage_c_valid_reg <= stage_b_valid_reg;
-  end
-
-  always @(posedge clk) begin
-    if (tick) begin
-      stage_c_first_reg <= stage_b_first_reg;
-      stage_c_last_reg  <= stage_b_last_reg;
-      stage_c_epoch_reg <= stage_b_epoch_reg;
-    end
-  end
-
-  // lane sums in groups of four pairs, then across groups
-  reg [2*GROUPS*PARTS*GROUP_W-1:0] group_reg;
-  reg [2*PARTS*TONE_W-1:0] row_sum_reg;
-
-  genvar g;
   generate
     for (e = 0; e < 2 * PARTS; e = e + 1) begin : g_part_sum
       wire [PAIRS*PAIR_W-1:0] pairs;
-      wire [GROUPS*GROUP_W-1:0] groups;
-      wire [TONE_W-1:0] total;
 
       for (q = 0; q < PAIRS; q = q + 1) begin : g_gather
         if (e < PARTS) begin : g_narrow
@@ -392,70 +361,19 @@ module dsc_tone #(
         end
       end
 
-      for (g = 0; g < GROUPS; g = g + 1) begin : g_group
-        localparam COUNT = (PAIRS - 4 * g < 4) ? PAIRS - 4 * g : 4;
-        wire [GROUP_W-1:0] group_sum;
-
-        dsc_tone_tree #(
-            .COUNT(COUNT),
-            .IN_W (PAIR_W),
-            .OUT_W(GROUP_W)
-        ) u_group (
-            .s_data(pairs[4*g*PAIR_W+:COUNT*PAIR_W]),
-            .m_sum (group_sum)
-        );
-
-        always @(posedge clk) begin
-          if (tick) group_reg[(e*GROUPS+g)*GROUP_W+:GROUP_W] <= group_sum;
-        end
-
-        assign groups[g*GROUP_W+:GROUP_W] = group_reg[(e*GROUPS+g)*GROUP_W+:GROUP_W];
-      end
-
       dsc_tone_tree #(
-          .COUNT(GROUPS),
-          .IN_W (GROUP_W),
-          .OUT_W(TONE_W)
+          .COUNT (PAIRS),
+          .IN_W  (PAIR_W),
+          .OUT_W (TONE_W),
+          .LEVELS(2)
       ) u_total (
-          .s_data(groups),
-          .m_sum (total)
+          .clk   (clk),
+          .tick  (tick),
+          .s_data(pairs),
+          .m_sum (row_total[e*TONE_W+:TONE_W])
       );
-
-      always @(posedge clk) begin
-        if (tick) row_sum_reg[e*TONE_W+:TONE_W] <= total;
-      end
     end
   endgenerate
-
-  reg stage_d_valid_reg;
-  reg stage_d_first_reg;
-  reg stage_d_last_reg;
-  reg [EPOCH_W-1:0] stage_d_epoch_reg;
-  reg stage_e_valid_reg;
-  reg stage_e_first_reg;
-  reg stage_e_last_reg;
-  reg [EPOCH_W-1:0] stage_e_epoch_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      stage_d_valid_reg <= 1'b0;
-      stage_e_valid_reg <= 1'b0;
-    end else if (tick) begin
-      stage_d_valid_reg <= stage_c_valid_reg;
-      stage_e_valid_reg <= stage_d_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (tick) begin
-      stage_d_first_reg <= stage_c_first_reg;
-      stage_d_last_reg  <= stage_c_last_reg;
-      stage_d_epoch_reg <= stage_c_epoch_reg;
-      stage_e_first_reg <= stage_d_first_reg;
-      stage_e_last_reg  <= stage_d_last_reg;
-      stage_e_epoch_reg <= stage_d_epoch_reg;
-    end
-  end
 
   // block sums and output
   reg [2*PARTS*TONE_W-1:0] block_sum_reg;
@@ -467,13 +385,13 @@ module dsc_tone #(
 
   generate
     for (e = 0; e < 2 * PARTS; e = e + 1) begin : g_block
-      wire [TONE_W-1:0] row_sum = row_sum_reg[e*TONE_W+:TONE_W];
-      wire [TONE_W-1:0] block_next = stage_e_first_reg ? row_sum : block_sum_reg[e*TONE_W+:TONE_W] + row_sum;
+      wire [TONE_W-1:0] row_sum = row_total[e*TONE_W+:TONE_W];
+      wire [TONE_W-1:0] block_next = line_first ? row_sum : block_sum_reg[e*TONE_W+:TONE_W] + row_sum;
 
       always @(posedge clk) begin
-        if (tick & stage_e_valid_reg) begin
+        if (tick & line_valid) begin
           block_sum_reg[e*TONE_W+:TONE_W] <= block_next;
-          if (stage_e_last_reg) tone_reg[e*TONE_W+:TONE_W] <= block_next;
+          if (line_last) tone_reg[e*TONE_W+:TONE_W] <= block_next;
         end
       end
     end
@@ -484,14 +402,14 @@ module dsc_tone #(
       tone_valid_reg <= 1'b0;
       tone_count_reg <= {BLOCK_W{1'b0}};
     end else if (tick) begin
-      tone_valid_reg <= stage_e_valid_reg & stage_e_last_reg;
-      if (stage_e_valid_reg & stage_e_last_reg) tone_count_reg <= tone_count_reg + 1'b1;
+      tone_valid_reg <= line_valid & line_last;
+      if (line_valid & line_last) tone_count_reg <= tone_count_reg + 1'b1;
     end
   end
 
   always @(posedge clk) begin
-    if (tick & stage_e_valid_reg & stage_e_last_reg) begin
-      tone_epoch_reg <= stage_e_epoch_reg;
+    if (tick & line_valid & line_last) begin
+      tone_epoch_reg <= line_epoch;
       tone_block_reg <= tone_count_reg;
     end
   end
@@ -510,13 +428,13 @@ module dsc_tone #(
       .clk           (clk),
       .rst           (rst),
       .tick          (tick),
+      .s_fwd_valid   (s_fwd_valid),
+      .s_fwd_row     (s_fwd_row),
+      .s_fwd_x       (s_fwd_x),
+      .s_fwd_y       (s_fwd_y),
       .s_valid       (s_spec_valid),
-      .s_row         (s_spec_row),
-      .s_block       (block_reg[1:0]),
       .s_window_first(row_first & (window_pos == 8'd0)),
       .s_window_last (row_last & (window_pos == window_last)),
-      .s_x           (s_spec_x),
-      .s_y           (s_spec_y),
       .m_delta_valid (m_delta_valid),
       .m_delta       (m_delta),
       .m_delta_freq  (m_delta_freq),

@@ -7,13 +7,13 @@ module dsc_tone_centroid #(
     input                              clk,
     input                              rst,
     input                              tick,
+    input                              s_fwd_valid,
+    input  [                      2:0] s_fwd_row,
+    input  [2*(N/8)*(`DSC_FE_W+4)-1:0] s_fwd_x,
+    input  [2*(N/8)*(`DSC_FE_W+4)-1:0] s_fwd_y,
     input                              s_valid,
-    input  [                      2:0] s_row,
-    input  [                      1:0] s_block,
     input                              s_window_first,
     input                              s_window_last,
-    input  [2*(N/8)*(`DSC_FE_W+4)-1:0] s_x,
-    input  [2*(N/8)*(`DSC_FE_W+4)-1:0] s_y,
     output                             m_delta_valid,
     output [                     11:0] m_delta,
     output [                     19:0] m_delta_freq,
@@ -37,11 +37,6 @@ module dsc_tone_centroid #(
   localparam WEIGHTED_W = POWER_W + WEIGHT_W + 1;
   localparam R0_W = POWER_W + WEIGHT_W;
   localparam R1_W = WEIGHTED_W + WEIGHT_W;
-  localparam R0_A = (LANES + 3) / 4;
-  localparam R0_B = (R0_A + 3) / 4;
-  localparam R1_A = LANES / 2;
-  localparam R1_B = (R1_A + 3) / 4;
-  localparam R1_C = (R1_B + 3) / 4;
   localparam S0_W = 32;
   localparam T_W = 44;
   localparam QUOTIENT = LOG2N;
@@ -65,15 +60,23 @@ module dsc_tone_centroid #(
     end
   endfunction
 
+  // block count of the forward rows, for the lane subset
+  reg [1:0] block_reg;
+
+  always @(posedge clk) begin
+    if (rst) block_reg <= 2'd0;
+    else if (tick && s_fwd_valid && s_fwd_row == 3'd7) block_reg <= block_reg + 2'd1;
+  end
+
   reg [LANES*4*E_W-1:0] sample_reg;
 
   genvar j;
   generate
     for (j = 0; j < LANES; j = j + 1) begin : g_sample
       localparam [31:0] GROUP_WORD = j;
-      wire [LANE_SEL_W-1:0] lane = {GROUP_WORD[LANE_SEL_W-3:0], s_block[1:0]};
-      wire [    LANE_W-1:0] x = s_x[lane*LANE_W+:LANE_W];
-      wire [    LANE_W-1:0] y = s_y[lane*LANE_W+:LANE_W];
+      wire [LANE_SEL_W-1:0] lane = {GROUP_WORD[LANE_SEL_W-3:0], block_reg};
+      wire [    LANE_W-1:0] x = s_fwd_x[lane*LANE_W+:LANE_W];
+      wire [    LANE_W-1:0] y = s_fwd_y[lane*LANE_W+:LANE_W];
 
       always @(posedge clk) begin
         if (tick) begin
@@ -86,11 +89,13 @@ module dsc_tone_centroid #(
     end
   endgenerate
 
-  // valid, window flags and row weight k1 + 8 s along the stages
+  // The forward row is taken two ticks ahead of the multiplied row of the
+  // same bins, whose valid and window flags enter the lines below. The row
+  // weight k1 + 8 s follows the forward row, so it always matches its lanes.
   reg [7:0] valid_line;
   reg [6:0] first_line;
   reg [7:0] last_line;
-  reg [5*6-1:0] weight_line;
+  reg [5*8-1:0] weight_line;
 
   always @(posedge clk) begin
     if (rst) valid_line <= 8'd0;
@@ -101,11 +106,11 @@ module dsc_tone_centroid #(
     if (tick) begin
       first_line  <= {first_line[5:0], s_window_first};
       last_line   <= {last_line[6:0], s_window_last};
-      weight_line <= {weight_line[5*5-1:0], s_block[1:0], s_row};
+      weight_line <= {weight_line[5*7-1:0], block_reg, s_fwd_row};
     end
   end
 
-  wire [4:0] weight = weight_line[5*5+:5];
+  wire [4:0] weight = weight_line[5*7+:5];
 
   // squares
   reg [LANES*4*SQ_W-1:0] square_reg;
@@ -139,154 +144,73 @@ module dsc_tone_centroid #(
     end
   endgenerate
 
-  // sums of P' and of m_j P', two levels per stage
-  reg [R0_A*R0_W-1:0] power_a_reg;
-  reg [R0_B*R0_W-1:0] power_b_reg;
-  reg [R0_W-1:0] power_row_reg;
-  reg [R1_A*WEIGHTED_W-1:0] weighted_a_reg;
-  reg [R1_B*R1_W-1:0] weighted_b_reg;
-  reg [R1_C*R1_W-1:0] weighted_c_reg;
+  // lane sums of P' and of m_j P', delayed to meet the window flags of the spectrum rows
+  wire [R0_W-1:0] power_row;
+  wire [R1_W-1:0] weighted_row;
+  wire [LANES*WEIGHTED_W-1:0] weighted;
 
   generate
-    for (j = 0; j < R0_A; j = j + 1) begin : g_power_a
-      localparam COUNT = (LANES - 4 * j < 4) ? LANES - 4 * j : 4;
-      wire [R0_W-1:0] sum;
+    for (j = 0; j < LANES; j = j + 1) begin : g_weighted
+      localparam integer M = (j < LANES / 2) ? j : j - LANES;
+      localparam [31:0] M_WORD = M;
+      localparam signed [WEIGHT_W:0] WEIGHT = M_WORD[WEIGHT_W:0];
+      wire signed [POWER_W:0] power = power_reg[j*(POWER_W+1)+:POWER_W+1];
+      wire signed [WEIGHTED_W-1:0] product = power * WEIGHT;
 
-      dsc_tone_tree #(
-          .COUNT(COUNT),
-          .IN_W (POWER_W + 1),
-          .OUT_W(R0_W)
-      ) u_tree (
-          .s_data(power_reg[4*j*(POWER_W+1)+:COUNT*(POWER_W+1)]),
-          .m_sum (sum)
-      );
-
-      always @(posedge clk) begin
-        if (tick) power_a_reg[j*R0_W+:R0_W] <= sum;
-      end
-    end
-
-    for (j = 0; j < R0_B; j = j + 1) begin : g_power_b
-      localparam COUNT = (R0_A - 4 * j < 4) ? R0_A - 4 * j : 4;
-      wire [R0_W-1:0] sum;
-
-      dsc_tone_tree #(
-          .COUNT(COUNT),
-          .IN_W (R0_W),
-          .OUT_W(R0_W)
-      ) u_tree (
-          .s_data(power_a_reg[4*j*R0_W+:COUNT*R0_W]),
-          .m_sum (sum)
-      );
-
-      always @(posedge clk) begin
-        if (tick) power_b_reg[j*R0_W+:R0_W] <= sum;
-      end
-    end
-
-    for (j = 0; j < R1_A; j = j + 1) begin : g_weighted_a
-      localparam integer M0 = (2 * j < LANES / 2) ? 2 * j : 2 * j - LANES;
-      localparam integer M1 = (2 * j + 1 < LANES / 2) ? 2 * j + 1 : 2 * j + 1 - LANES;
-      localparam [31:0] M0_WORD = M0;
-      localparam [31:0] M1_WORD = M1;
-      localparam signed [WEIGHT_W:0] WEIGHT0 = M0_WORD[WEIGHT_W:0];
-      localparam signed [WEIGHT_W:0] WEIGHT1 = M1_WORD[WEIGHT_W:0];
-      wire signed [POWER_W:0] power0 = power_reg[(2*j)*(POWER_W+1)+:POWER_W+1];
-      wire signed [POWER_W:0] power1 = power_reg[(2*j+1)*(POWER_W+1)+:POWER_W+1];
-      wire signed [WEIGHTED_W-1:0] sum = power0 * WEIGHT0 + power1 * WEIGHT1;
-
-      always @(posedge clk) begin
-        if (tick) weighted_a_reg[j*WEIGHTED_W+:WEIGHTED_W] <= sum;
-      end
-    end
-
-    for (j = 0; j < R1_B; j = j + 1) begin : g_weighted_b
-      localparam COUNT = (R1_A - 4 * j < 4) ? R1_A - 4 * j : 4;
-      wire [R1_W-1:0] sum;
-
-      dsc_tone_tree #(
-          .COUNT(COUNT),
-          .IN_W (WEIGHTED_W),
-          .OUT_W(R1_W)
-      ) u_tree (
-          .s_data(weighted_a_reg[4*j*WEIGHTED_W+:COUNT*WEIGHTED_W]),
-          .m_sum (sum)
-      );
-
-      always @(posedge clk) begin
-        if (tick) weighted_b_reg[j*R1_W+:R1_W] <= sum;
-      end
-    end
-
-    for (j = 0; j < R1_C; j = j + 1) begin : g_weighted_c
-      localparam COUNT = (R1_B - 4 * j < 4) ? R1_B - 4 * j : 4;
-      wire [R1_W-1:0] sum;
-
-      dsc_tone_tree #(
-          .COUNT(COUNT),
-          .IN_W (R1_W),
-          .OUT_W(R1_W)
-      ) u_tree (
-          .s_data(weighted_b_reg[4*j*R1_W+:COUNT*R1_W]),
-          .m_sum (sum)
-      );
-
-      always @(posedge clk) begin
-        if (tick) weighted_c_reg[j*R1_W+:R1_W] <= sum;
-      end
+      assign weighted[j*WEIGHTED_W+:WEIGHTED_W] = product;
     end
   endgenerate
 
-  wire [R0_W-1:0] power_row;
-  wire [R1_W-1:0] weighted_row;
-
   dsc_tone_tree #(
-      .COUNT(R0_B),
-      .IN_W (R0_W),
-      .OUT_W(R0_W)
+      .COUNT (LANES),
+      .IN_W  (POWER_W + 1),
+      .OUT_W (R0_W),
+      .LEVELS(5)
   ) u_power_row (
-      .s_data(power_b_reg),
+      .clk   (clk),
+      .tick  (tick),
+      .s_data(power_reg),
       .m_sum (power_row)
   );
 
   dsc_tone_tree #(
-      .COUNT(R1_C),
-      .IN_W (R1_W),
-      .OUT_W(R1_W)
+      .COUNT (LANES),
+      .IN_W  (WEIGHTED_W),
+      .OUT_W (R1_W),
+      .LEVELS(6)
   ) u_weighted_row (
-      .s_data(weighted_c_reg),
+      .clk   (clk),
+      .tick  (tick),
+      .s_data(weighted),
       .m_sum (weighted_row)
   );
 
   // row product and window sums
-  reg [R0_W-1:0] power_row_f_reg;
+  reg [R0_W-1:0] power_row_reg;
   reg [R0_W+4:0] weighted_power_reg;
-  reg signed [R1_W-1:0] weighted_row_reg;
   reg [S0_W-1:0] window_power_reg;
   reg signed [T_W-1:0] window_moment_reg;
 
   always @(posedge clk) begin
     if (tick) begin
       power_row_reg <= power_row;
-      power_row_f_reg <= power_row_reg;
-      weighted_power_reg <= power_row_reg * weight;
-      weighted_row_reg <= weighted_row;
+      weighted_power_reg <= power_row * weight;
     end
   end
 
   wire signed [T_W-1:0] row_moment = $signed(
       {{(T_W - R0_W - 5) {1'b0}}, weighted_power_reg}
   ) + ($signed(
-      {{(T_W - R1_W) {weighted_row_reg[R1_W-1]}}, weighted_row_reg}
+      {{(T_W - R1_W) {weighted_row[R1_W-1]}}, weighted_row}
   ) <<< 5);
 
   always @(posedge clk) begin
     if (tick & valid_line[6]) begin
       if (first_line[6]) begin
-        window_power_reg  <= {{(S0_W - R0_W) {1'b0}}, power_row_f_reg};
+        window_power_reg  <= {{(S0_W - R0_W) {1'b0}}, power_row_reg};
         window_moment_reg <= row_moment;
       end else begin
-        window_power_reg  <= window_power_reg + {{(S0_W - R0_W) {1'b0}}, power_row_f_reg};
+        window_power_reg  <= window_power_reg + {{(S0_W - R0_W) {1'b0}}, power_row_reg};
         window_moment_reg <= window_moment_reg + row_moment;
       end
     end

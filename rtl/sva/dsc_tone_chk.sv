@@ -12,6 +12,10 @@ module dsc_tone_chk #(
     input tick,
     input s_spec_valid,
     input [2:0] s_spec_row,
+    input [`DSC_EPOCH_W-1:0] s_spec_epoch,
+    input s_fwd_valid,
+    input [2:0] s_fwd_row,
+    input [`DSC_EPOCH_W-1:0] s_fwd_epoch,
     input m_tone_valid,
     input [`DSC_BLOCK_W-1:0] m_tone_block,
     input [`DSC_EPOCH_W-1:0] m_tone_epoch,
@@ -63,6 +67,26 @@ module dsc_tone_chk #(
       if (m_tone_valid) blocks_out <= blocks_out + 1'b1;
     end
   end
+
+  // forward rows of the last two ticks, kept through resets because a row
+  // taken before a reset of this unit alone can still lead one taken after it
+  localparam FWD_W = 4 + `DSC_EPOCH_W;
+
+  logic [FWD_W-1:0] fwd_line[0:1];
+  logic [1:0] fwd_filled;
+
+  always_ff @(posedge clk) begin
+    if (!reset_seen) fwd_filled <= 2'b00;
+    else if (tick) fwd_filled <= {fwd_filled[0], 1'b1};
+    if (tick) begin
+      fwd_line[0] <= {s_fwd_valid, s_fwd_row, s_fwd_epoch};
+      fwd_line[1] <= fwd_line[0];
+    end
+  end
+
+  forward_row_leads_by_two_ticks :
+  assert property (@(posedge clk) disable iff (!reset_seen || !fwd_filled[1])
+      tick && s_spec_valid |-> fwd_line[1] == {1'b1, s_spec_row, s_spec_epoch});
 
   rows_in_order :
   assert property (@(posedge clk) disable iff (rst || !reset_seen)
@@ -124,6 +148,10 @@ bind dsc_tone dsc_tone_chk #(
     .tick         (tick),
     .s_spec_valid (s_spec_valid),
     .s_spec_row   (s_spec_row),
+    .s_spec_epoch (s_spec_epoch),
+    .s_fwd_valid  (s_fwd_valid),
+    .s_fwd_row    (s_fwd_row),
+    .s_fwd_epoch  (s_fwd_epoch),
     .m_tone_valid (m_tone_valid),
     .m_tone_block (m_tone_block),
     .m_tone_epoch (m_tone_epoch),
