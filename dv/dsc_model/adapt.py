@@ -40,7 +40,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from dsc_model import channel, fixed
+from dsc_model import fixed
 
 NUM_TAPS = 15
 FILTERS = 4
@@ -60,7 +60,6 @@ ERROR_W = 12
 METRIC_W = 27
 COUNT_W = 16
 CENTER = 7
-START_ROLLOFF = 0.1
 
 FILTER_OUTPUT = (0, 0, 1, 1)
 FILTER_INPUT = (0, 1, 0, 1)
@@ -75,7 +74,7 @@ CMD_WRITE = 1
 CMD_SNAP = 2
 CMD_INIT = 4
 
-CFG_RESET = (0x1, 0x0203, 0x8000, 0x80, 0x0004_0400)
+CFG_RESET = (0x1, 0x0010_0203, 0x8000, 0x80, 0x0004_0400)
 CFG_NAMES = ("EQ_CTRL", "EQ_STEP", "EQ_CMA_RADIUS", "EQ_DD_LEVEL", "EQ_SING")
 
 # ticks from the capture of the phase to the update of the bank
@@ -216,21 +215,16 @@ def center_spike(one=BANK_ONE):
     return re, im
 
 
-def start_response():
-    """Receive matched filter at T/2 around the centre tap, 1.0 at the bank's unit."""
-    return channel.rrc_impulse((np.arange(NUM_TAPS) - CENTER) / 2.0, START_ROLLOFF) / 2.0
-
-
 def start_taps(one=BANK_ONE):
-    """Bank at reset and after INIT: the matched filter in XX and YY, real only."""
-    re = np.zeros((FILTERS, NUM_TAPS), dtype=np.int64)
-    im = np.zeros((FILTERS, NUM_TAPS), dtype=np.int64)
-    scaled = start_response() * one
-    # nearest, ties away from zero
-    taps = (np.sign(scaled) * np.floor(np.abs(scaled) + 0.5)).astype(np.int64)
-    re[0] = taps
-    re[3] = taps
-    return re, im
+    """Bank at reset and after INIT: the centre spike."""
+    return center_spike(one)
+
+
+def leak(bank, shift):
+    """Pull of one update towards zero, B·2^-shift rounded half up; none for a shift of 0."""
+    if shift <= 0:
+        return np.zeros_like(bank)
+    return (bank + (1 << (shift - 1))) >> shift
 
 
 def negate(value, high=BANK_MAX):
@@ -260,6 +254,7 @@ class Fields:
     qam_dd: int
     mu_cma: int
     mu_dd: int
+    leak: int
     radius: int
     level: int
     threshold: int
@@ -273,6 +268,7 @@ class Fields:
             qam_dd=fixed.field(ctrl, 2, 1),
             mu_cma=fixed.field(step, 0, 5),
             mu_dd=fixed.field(step, 8, 5),
+            leak=fixed.field(step, 16, 5),
             radius=fixed.field(radius, 0, 16),
             level=fixed.field(level, 0, 9),
             threshold=fixed.field(sing, 0, 16),
@@ -493,8 +489,9 @@ class AdaptModel:
         g_re, g_im = self.gradient(word)
         shift = self.widths.shift(mu)
         rounding = self.widths.rounding
-        sum_re = self.bank[0] + step_update(g_re, mu, shift, rounding)
-        sum_im = self.bank[1] + step_update(g_im, mu, shift, rounding)
+        pull = word.entry.fields.leak
+        sum_re = self.bank[0] + step_update(g_re, mu, shift, rounding) - leak(self.bank[0], pull)
+        sum_im = self.bank[1] + step_update(g_im, mu, shift, rounding) - leak(self.bank[1], pull)
         low, high = self.bank_min, self.bank_max
         saturated = bool(np.any((sum_re > high) | (sum_re < low) | (sum_im > high) | (sum_im < low)))
         self.bank = (clamp(sum_re, low, high), clamp(sum_im, low, high))

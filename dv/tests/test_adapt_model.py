@@ -1,4 +1,8 @@
+import math
+from fractions import Fraction
+
 import numpy as np
+import pytest
 
 from dsc_model import adapt, mimo
 
@@ -240,21 +244,16 @@ def test_adapt_rde_target_is_nearest_radius():
     assert not np.any(er) and not np.any(ei)
 
 
-def test_adapt_start_taps_at_reset_and_init():
-    # centre and first tap from the closed rrc form at roll-off 0.1, t = 0 and t = -3.5
-    beta = 0.1
-    center = (1 - beta + 4 * beta / np.pi) / 2
-    t = -3.5
-    edge = (np.sin(np.pi * t * (1 - beta)) + 4 * beta * t * np.cos(np.pi * t * (1 + beta))) / (
-        np.pi * t * (1 - (4 * beta * t) ** 2)) / 2
+def test_adapt_start_setting_is_centre_spike():
     model = adapt.AdaptModel(P)
     re, im = model.bank
-    assert re[0, adapt.CENTER] == round(center * adapt.BANK_ONE) == 2_154_454
-    assert re[0, 0] == re[0, 14] == round(edge * adapt.BANK_ONE)
-    assert np.array_equal(re[0], re[3]) and np.array_equal(re[0], re[0][::-1])
-    assert not np.any(re[1]) and not np.any(re[2]) and not np.any(im)
-    assert np.array_equal(model.tap_next[0], adapt.broadcast(re, im, adapt.TAP_SHIFT)[0])
-    assert adapt.metric(re, im) == 3600
+    assert re[0, adapt.CENTER] == re[3, adapt.CENTER] == 1 << 22
+    re_rest = re.copy()
+    re_rest[0, adapt.CENTER] = re_rest[3, adapt.CENTER] = 0
+    assert not np.any(re_rest) and not np.any(im)
+    assert model.tap_next[0][0, adapt.CENTER] == 1024 and np.count_nonzero(model.tap_next[0]) == 2
+    # tap sums of 1024 >> 4 = 64 give a determinant of 64^2
+    assert adapt.metric(re, im) == 4096
 
     # a write, then INIT brings the start bank back
     model.step((0, (np.zeros(P), np.zeros(P)), (np.zeros(P), np.zeros(P))), (0, 0, 0, (ZERO, ZERO), (ZERO, ZERO)), (0, ZERO, ZERO), None,
@@ -263,3 +262,114 @@ def test_adapt_start_taps_at_reset_and_init():
     model.step((0, (np.zeros(P), np.zeros(P)), (np.zeros(P), np.zeros(P))), (0, 0, 0, (ZERO, ZERO), (ZERO, ZERO)), (0, ZERO, ZERO), None,
                (adapt.CMD_INIT, 0, 0))
     assert np.array_equal(model.bank[0], re) and np.array_equal(model.bank[1], im)
+
+
+def half_up(value, shift):
+    """value·2^-shift rounded half up, from exact fractions."""
+    return math.floor(Fraction(int(value), 1 << shift) + Fraction(1, 2))
+
+
+def test_adapt_leak_rounds_half_up():
+    rng = np.random.default_rng(11)
+    edges = [adapt.BANK_MIN, adapt.BANK_MIN + 1, -(1 << 15) - 1, -3, -2, -1, 0, 1, 2, 3, 1 << 15, adapt.BANK_MAX]
+    bank = np.array(edges + rng.integers(adapt.BANK_MIN, adapt.BANK_MAX + 1, 400).tolist(), dtype=np.int64)
+    assert not np.any(adapt.leak(bank, 0))
+    for shift in range(1, 32):
+        got = adapt.leak(bank, shift)
+        assert got.tolist() == [half_up(b, shift) for b in bank], shift
+
+
+def test_adapt_leak_field_and_reset():
+    fields = adapt.Fields.from_words(adapt.CFG_RESET)
+    assert (fields.mu_cma, fields.mu_dd, fields.leak) == (3, 2, 16)
+    assert adapt.Fields.from_words((1, 0x001F_0000, 0, 0, 0)).leak == 31
+    assert adapt.Fields.from_words((1, 0xFFE0_FFFF, 0, 0, 0)).leak == 0
+
+
+def idle_loop(mode, step_word, ticks, preload, ph_valid=0):
+    """Zero EQ outputs give a zero error in every mode, so only the leak moves the taps."""
+    model = adapt.AdaptModel(P, cfg=(mode, step_word, 0x8000, 0x80, 0))
+    writes = {t: (adapt.CMD_WRITE, addr, word) for t, (addr, word) in enumerate(preload)}
+    zero_cd = (np.zeros(P, dtype=np.int64), np.zeros(P, dtype=np.int64))
+    banks, updates = [], 0
+    for t in range(ticks):
+        valid = int(t >= len(preload) + mimo.LATENCY)
+        result = model.step((1, zero_cd, zero_cd), (valid, 0, 0, (ZERO, ZERO), (ZERO, ZERO)),
+                            (valid & ph_valid, ZERO, ZERO), None, writes.get(t))
+        updates += result.updated
+        banks.append((model.bank[0].copy(), model.bank[1].copy()))
+    return model, banks, updates
+
+
+def packed(re, im):
+    return (re & 0xFF_FFFF) | (im & 0xFF_FFFF) << 24
+
+
+@pytest.mark.parametrize("shift", [1, 4, 16, 24])
+def test_adapt_leak_applied_with_each_update(shift):
+    rng = np.random.default_rng(12 + shift)
+    values = [(int(a), int(b)) for a, b in rng.integers(adapt.BANK_MIN, adapt.BANK_MAX + 1, (4, 2))]
+    values[0] = (adapt.BANK_MIN, adapt.BANK_MAX)
+    addresses = [0, 22, 37, 59]
+    preload = [(a, packed(*v)) for a, v in zip(addresses, values)]
+    ticks = 120
+    model, banks, updates = idle_loop(adapt.MODE_CMA, shift << 16 | 0x0203, ticks, preload)
+    assert updates > 60
+    expected = {a: v for a, v in zip(addresses, values)}
+    expected.update({7: (adapt.BANK_ONE, 0), 52: (adapt.BANK_ONE, 0)})
+    for _ in range(updates):
+        expected = {a: tuple(p - half_up(p, shift) for p in v) for a, v in expected.items()}
+    re, im = model.bank
+    for a, (want_re, want_im) in expected.items():
+        assert (re.flat[a], im.flat[a]) == (want_re, want_im), a
+    others = np.ones(adapt.TAP_COUNT, dtype=bool)
+    others[list(expected)] = False
+    assert not np.any(re.ravel()[others]) and not np.any(im.ravel()[others])
+
+
+@pytest.mark.parametrize("mode, step_word, ph_valid", [
+    (adapt.MODE_HOLD, 0x0004_0203, 1),
+    (adapt.MODE_DD, 0x0004_0203, 0),
+    (adapt.MODE_CMA, 0x0000_0203, 1),
+])
+def test_adapt_no_leak_without_update_or_with_leak_off(mode, step_word, ph_valid):
+    """HOLD, DD without a phase word and LEAK 0 leave a preloaded bank as written."""
+    preload = [(3, packed(123_457, -98_765)), (40, packed(adapt.BANK_MAX, adapt.BANK_MIN))]
+    model, banks, updates = idle_loop(mode, step_word, 100, preload, ph_valid)
+    re, im = model.bank
+    assert (re.flat[3], im.flat[3], re.flat[40], im.flat[40]) == (123_457, -98_765, adapt.BANK_MAX, adapt.BANK_MIN)
+    assert re[0, adapt.CENTER] == re[3, adapt.CENTER] == adapt.BANK_ONE
+    assert (updates > 0) == (mode == adapt.MODE_CMA)
+
+
+def test_adapt_leak_with_zero_step_and_clamp_after_sum():
+    """A step shift of 25 or more still leaks, and the clamp takes the sum of update and leak."""
+    rng = np.random.default_rng(13)
+    model = adapt.AdaptModel(P, cfg=(adapt.MODE_CMA, 20 << 16 | 0x0203, 0x8000, 0x80, 0))
+    entry = adapt.EqEntry(True, False, model.fields,
+                          (rng.integers(-512, 512, 2), rng.integers(-512, 512, 2)),
+                          (rng.integers(-512, 512, 2), rng.integers(-512, 512, 2)), np.array([0, 4]))
+    windows = tuple((rng.integers(-512, 512, (2, 15)), rng.integers(-512, 512, (2, 15))) for _ in range(2))
+    word = adapt.Captured(entry, adapt.MODE_CMA, np.zeros(2, dtype=np.int64), np.zeros(2, dtype=np.int64), windows)
+    g_re, g_im = model.gradient(word)
+    start_re = np.where(g_re > 0, adapt.BANK_MAX, adapt.BANK_MIN)
+    start_im = np.where(g_im > 0, adapt.BANK_MAX - 3, adapt.BANK_MIN + 3)
+    model.bank = (start_re.copy(), start_im.copy())
+    model._apply(word)
+    clamped = 0
+    for part, start, g in ((0, start_re, g_re), (1, start_im, g_im)):
+        for b, grad, got in zip(start.ravel(), g.ravel(), model.bank[part].ravel()):
+            u = half_up(grad, 3)
+            want = min(max(int(b) + u - half_up(b, 20), adapt.BANK_MIN), adapt.BANK_MAX)
+            assert got == want
+            clamped += want != min(max(int(b) + u, adapt.BANK_MIN), adapt.BANK_MAX) - half_up(b, 20)
+    assert clamped > 20
+
+    frozen = adapt.Fields.from_words((adapt.MODE_CMA, 20 << 16 | 0x1F1F, 0x8000, 0x80, 0))
+    word = adapt.Captured(adapt.EqEntry(True, False, frozen, entry.out_x, entry.out_y, entry.positions),
+                          adapt.MODE_CMA, word.phi_x, word.phi_y, windows)
+    bank = rng.integers(adapt.BANK_MIN, adapt.BANK_MAX + 1, (2, 4, 15))
+    model.bank = (bank[0].copy(), bank[1].copy())
+    model._apply(word)
+    for part in range(2):
+        assert model.bank[part].ravel().tolist() == [int(b) - half_up(b, 20) for b in bank[part].ravel()]
