@@ -19,7 +19,8 @@ VV_HALVES = (3, 7, 14, 14)
 VV_WINDOW_RESET = 2
 # a set value replaces the half-window of the field (width study only)
 WINDOW_HALF = None
-BPS_HALF = 4
+# groups each side of the phase-search window, HB
+BPS_HALF = 6
 CORDIC_Z = 14
 CORDIC_ITERATIONS = 10
 CTRL_RESET = 0x203
@@ -59,6 +60,11 @@ def lookahead(P):
     """Words D that the widest window of any VV_WINDOW code reaches ahead of a word."""
     widest = max(VV_HALVES) if WINDOW_HALF is None else WINDOW_HALF
     return -(-max(widest, BPS_HALF) // groups_per_word(P))
+
+
+def bps_lookahead(P):
+    """Words DB that the phase-search window reaches ahead of a word."""
+    return -(-BPS_HALF // groups_per_word(P))
 
 
 def latency(P):
