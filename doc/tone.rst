@@ -8,9 +8,10 @@ blocks it estimates the coarse frequency offset δ from the centroid of the
 power spectrum of the forward transform's output, before the multiply. The
 multiply carries the receive matched filter centred on the present δ
 (``cd.rst``), which would pull a centroid taken after it halfway back towards
-δ (48 bins instead of 96 at +3 GHz from δ = 0 at full size). The wide matrix drives the clock recovery (``timing.rst``), and the
-CD estimator (``cd_est.rst``) scores candidates with the narrow matrix in its
-coarse pass and the wide one in its fine pass.
+δ (48 bins instead of 96 at +3 GHz from δ = 0 at full size). The wide matrix
+drives the clock recovery (``timing.rst``), and the CD estimator
+(``cd_est.rst``) scores candidates with the narrow matrix in its coarse pass
+and the wide one in its fine pass.
 
 All values are integers. ``rnd`` and ``sat`` are those of ``fft.rst``,
 ``>>`` is an arithmetic shift, ``floor`` rounds towards minus infinity and
@@ -66,6 +67,19 @@ tone takes it on tick T + L_F + 2. For the last row of block b this tick is
 
 ``m_spec_valid`` is high on exactly the eight ticks that carry the rows of a
 block that started after the last reset.
+
+Forward-row port of the CD unit
+-------------------------------
+
+``dsc_cd`` presents the output rows of its forward transform on ``m_fwd_*``
+(``cd.rst``, Forward rows), with the widths and the element order of
+``m_spec_*``. Element k2 of ``m_fwd_x`` and ``m_fwd_y`` is F_x(k) and F_y(k),
+the forward output at bin k = k1 + 8·k2. A forward row leads the multiplied
+row of the same bins by two ticks: the tone takes bin row q of block b from
+the forward port on tick T + L_F and from the spectrum port on tick
+T + L_F + 2, with the same row number and epoch on both. ``m_fwd_valid``
+is high on the ticks that carry the forward rows of a block that started
+after the last reset.
 
 Fields
 ------
@@ -139,7 +153,8 @@ Centroid and offset estimate
 ----------------------------
 
 The centroid uses a rotating quarter of the lanes. In block b (counted from 0
-after the last reset) let s = b mod 4. In every row the lanes k2 = 4·i + s for
+after the last reset on the forward rows, so that a block counts once its
+forward row 7 is taken) let s = b mod 4. In every row the lanes k2 = 4·i + s for
 i = 0 to ROW/4 − 1 are taken, so that four consecutive blocks cover every bin
 once. For each such lane, with m_i = i for i < ROW/8 and m_i = i − ROW/4
 otherwise:
@@ -207,27 +222,33 @@ Timing
    * - Tick
      - Matrix path
      - Centroid path
-   * - t (row taken)
-     - window lanes, rounding to 12 bits
+   * - t − 2 (forward row taken)
+     -
      - subset lanes, rounding to 10 bits
+   * - t − 1
+     -
+     - squares
+   * - t (multiplied row taken)
+     - window lanes, rounding to 12 bits
+     - P, P'
    * - t + 1
      - products
-     - squares
+     - lane sums of P' and m_i·P', level 1
    * - t + 2
-     - complex sums, range masks
-     - P, P'
+     - complex sums, range masks, sums of lane pairs
+     - lane sums, level 2
    * - t + 3
-     - lane sums, first levels
-     - lane sums of P' and m_i·P', first levels
+     - lane sums, level 1
+     - lane sums, level 3
    * - t + 4
-     - lane sums, last levels
-     - lane sums, middle levels
+     - lane sums, level 2
+     - lane sums, level 4
    * - t + 5
      - block sums, output register on the last row
-     - lane sums, last levels
+     - lane sums, level 5
    * - t + 6
      -
-     - (k1 + 8·s)·Σ P'
+     - (k1 + 8·s)·Σ P', lane sums of m_i·P', level 6
    * - t + 7
      -
      - window sums
@@ -240,6 +261,15 @@ Timing
    * - t + 10 + Q
      -
      - limit and sign, ``m_delta``, status
+
+Every lane sum is a pipelined reduction (``dsc_tone_tree``) whose levels add
+groups of four and whose count of register levels is a parameter. A level
+past the one that completes the sum holds it. At full size the matrix sums
+are complete at level 2 and the centroid sums at level 3, so the centroid
+holds its two lane sums for the two ticks by which the forward row leads and
+its row meets the window flags of the multiplied row at tick t + 7. Delaying the two sums costs
+about a hundred flip-flops at full size, where a delay of the rounded subset
+lanes would cost 5,120.
 
 The matrices of block b are on ``m_tone_*`` after tick t7(b) + 5 and are taken
 by the clock recovery and the CD estimator on tick t7(b) + 6 (10b + 46 at full
@@ -297,6 +327,11 @@ Ports
      input  [1:0]            s_spec_epoch,
      input  [2*ROW*14-1:0]   s_spec_x,
      input  [2*ROW*14-1:0]   s_spec_y,
+     input                   s_fwd_valid,
+     input  [2:0]            s_fwd_row,
+     input  [1:0]            s_fwd_epoch,
+     input  [2*ROW*14-1:0]   s_fwd_x,
+     input  [2*ROW*14-1:0]   s_fwd_y,
      input  [31:0]           cfg_tone_ctrl,
      input  [31:0]           cfg_cd_delta,
      output                  m_tone_valid,
@@ -317,6 +352,9 @@ Ports
      - Description
    * - ``s_spec_*``
      - the spectrum port of ``dsc_cd``
+   * - ``s_fwd_*``
+     - the forward-row port of ``dsc_cd``, two ticks ahead of ``s_spec_*``;
+       ``s_fwd_epoch`` is checked only
    * - ``cfg_*``
      - committed words 0x130 and 0x188
    * - ``m_tone_block``
@@ -335,15 +373,17 @@ Ports
 Reset
 -----
 
-``rst`` clears the valid bits, the block count, the partial block and window
-sums, the divider and both status words. Rows in the pipeline at a reset are
+``rst`` clears the valid bits, both block counts, the centroid window
+position, the divider and both status words. The partial block and window
+sums restart at the first row of a block and of a window. Rows in the pipeline at a reset are
 dropped, so the first matrices after a reset belong to block 0.
 
 Assertions
 ----------
 
 ``rtl/sva/dsc_tone_chk.sv`` checks that rows arrive in the order 0, 4, 2, 6,
-1, 5, 3, 7, that ``m_tone_valid`` follows every row 7 by five ticks and
+1, 5, 3, 7, that every multiplied row was taken as a forward row with the
+same row number and epoch two ticks earlier, that ``m_tone_valid`` follows every row 7 by five ticks and
 ``m_tone_block`` counts by one, that the outputs change only on ticks, and that
 ``m_delta_valid`` is a single tick interval with ``m_delta`` within
 ±(N/8 − 1).
