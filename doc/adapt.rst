@@ -36,8 +36,8 @@ The start setting is a centre spike. The real parts of XX tap 7 and YY tap 7
 are 2^22 (1.0), and every other part of the bank is zero. The receive matched
 filter is part of the H_CD coefficients (``cd.rst``), so the equalizer starts
 as a pass-through and spends its taps on DGD, polarization and residual
-filtering. The re-seed
-after a singularity (below) is independent of the start setting.
+filtering. On ``m_tap`` the spike is 1,024 (1.0 = 2^10). The re-seed after a
+singularity (below) is independent of the start setting.
 
 Taps to the MIMO
 ~~~~~~~~~~~~~~~~
@@ -253,8 +253,18 @@ zero. With ``L`` = ``EQ_STEP.LEAK``, the update above becomes
    B  = clamp(B + u − k, −2^23, 2^23 − 1)
 
 so each update removes ``B·2^−L`` rounded half up. ``LEAK`` = 0 turns the
-leak off. The leak is applied exactly when the update is, so a HOLD word, a
-word without an update and the start setting take none.
+leak off, and a shift of 24 or more removes nothing from a 24-bit part. The
+leak is applied exactly when the update is, so a HOLD word, a word without an
+update and the start setting take none.
+
+A part from ``−2^(L−1)`` to ``2^(L−1) − 1`` is left as it is. At the reset
+value of 16 the leak halves a larger part that no gradient drives in about
+45,000 updates (``ln 2·2^16``) and stops within 2^15 of zero, which is 8 on
+``m_tap``.
+
+Because ``k = (B >> L) + B[L−1]``, the unit forms ``B − k`` as
+``B + ~(B >> L) + ~B[L−1]`` (``B + ~0 + 1`` for ``L`` = 0), so the leak adds
+one operand and a carry to the update sum of the same tick and no stage.
 
 Step and input level
 ~~~~~~~~~~~~~~~~~~~~
@@ -358,7 +368,7 @@ delayed outputs, angle rounding and squares, table lookup and modulus error,
 products, decision signs and 16QAM levels with the rounded candidates and
 the clamped CMA error, error select with the 16QAM point, gradient products (60·G complex products in
 ``dsc_cmul``, three real products each), sums of two positions, the final sum with the rounding constant, and the shift
-with the saturating add into the bank.
+with the leak and the saturating add into the bank.
 
 The conjugate of a window sample is ``8·(2·(qr + j·q̄i) + 1 + j)``, with
 ``qr`` and ``qi`` the stored 6-bit parts and ``q̄i`` the bitwise complement
@@ -412,7 +422,7 @@ The tap sums of the broadcast taps form a 2x2 matrix, scaled to 1.0 = 64:
    m   = |Re det| + |Im det|                        1.0 = 4096
 
 The check metric at tick ``n`` is ``m`` computed from ``B[n−6]``.
-The start setting gives ``a_XX`` = ``a_YY`` = 60 and ``m`` = 3,600.
+The start setting gives ``a_XX`` = ``a_YY`` = 64 and ``m`` = 4,096.
 Because the taps scale inversely with the input level, the metric of a
 healthy bank scales with the inverse square of it, and ``EQ_SING.THRESHOLD``
 must be chosen for the input level that the front-end gain sets.
@@ -468,8 +478,7 @@ pattern with several bits set executes the highest one only.
      - ``B[n]`` is the start setting, whatever the update or re-seed
 
 Firmware that needs another start filter loads it with one WRITE per tap
-before traffic. The taps that the start setting gives to the MIMO and the
-monitor are ``h[j] >> 12`` in the table above.
+before traffic.
 
 The snapshot is read through ``EQ_TAP_RRE`` and ``EQ_TAP_RIM`` at the tap
 selected by ``EQ_TAP_ADDR``. ``tap_rdata`` is a combinational select of the

@@ -262,7 +262,7 @@ only at LLR word 10b of a block b at which a commit took effect
 
 The first LLR words after a reset are computed with history that counts as
 zero, as stated under Resets, and with the start taps of the equalizer (the
-receive matched filter of ``adapt.rst``). The delays of the adaptation loop,
+centre spike of ``adapt.rst``). The delays of the adaptation loop,
 in words at each size, are listed in ``architecture.rst``.
 
 APB3 slave
@@ -1305,8 +1305,8 @@ words arrive ``TAP_BUSY`` stays set, so every further write of
      - WO dp
      - 0
      - [0] ``WRITE``, [1] ``SNAP``, [2] ``INIT``; INIT loads the start
-       taps of ``adapt.rst`` (the matched filter in XX and YY, zero in XY and
-       YX) into the whole bank
+       taps of ``adapt.rst`` (a centre spike in XX and YY, zero elsewhere)
+       into the whole bank
    * - 0x310
      - ``EQ_TAP_RRE``
      - RO dp
