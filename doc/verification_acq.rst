@@ -25,12 +25,14 @@ Reference models
    * - ``dsc_model/tone.py``
      - ``ToneModel``: the window base and the narrow and wide ranges around
        c = N/4 + δ, the rounding of each component to 12 bits, the exact
-       matrices, the rotating quarter of the lanes for the centroid with its
-       10-bit rounding and P' = floor(P/64), the windows of 2^A blocks that
-       restart at a field load, the rounded and limited quotient, and the
-       status words. ``block_spectra`` forms the H multiply output of each
+       matrices from the H multiply output, the rotating quarter of the
+       lanes for the centroid with its 10-bit rounding and P' = floor(P/64)
+       from the forward output, the windows of 2^A blocks that restart at a
+       field load, the rounded and limited quotient, and the status words.
+       ``block_rows`` forms the forward and the H multiply output of each
        block from the CD model's own framer, forward transform and
-       coefficients.
+       coefficients, and the chain, acquisition and clock-loop models hand
+       the tone both.
    * - ``dsc_model/timing.py``
      - ``TimingModel``: the block scaling, the exact determinant, its
        scaling to 16 bits and the vectoring CORDIC of ``foe.rst``, θ on
@@ -90,7 +92,10 @@ changes in a cycle without a tick.
      - Checks
    * - ``test_tone.py`` (``tb_tone.py``)
      - spectrum rows in the order 0, 4, 2, 6, 1, 5, 3, 7 on ticks 2 to 9 of
-       each block, noise with a band of extra power at a random offset;
+       each block and the forward rows of the same bins on ``s_fwd_*`` two
+       ticks earlier, each noise with a band of extra power at an offset of
+       its own; blocks with silent forward rows under loud multiplied rows
+       and the reverse;
        random ``TONE_CTRL`` and δ loaded at new epochs, including half-widths
        past W_max, δ that clamps the window at both ends and ``AVG`` of 0
        and 9; a changed word without a new epoch; full-scale rows, a band
@@ -129,9 +134,9 @@ changes in a cycle without a tick.
        the last candidate kept where the fit window is incomplete; the first
        candidate kept on ties
    * - ``test_tone.py``, estimate tests
-     - the tone model on the reference channel, 16 windows of the reset
-       length at ±3 GHz at 16/256 and Es/N0 = 20 dB, and 12 windows at full
-       size and 14 dB (slow)
+     - the tone model on the forward rows of the reference channel, 16
+       windows of the reset length at ±3 GHz at 16/256 and Es/N0 = 20 dB,
+       and 12 windows at full size and 14 dB (slow)
      - every estimate of the sign of the offset and between the
        floating-point centroid of its blocks and that centroid divided by
        S/(S + N), within 0.6 bin; the mean within one bin below the noise
@@ -152,6 +157,16 @@ changes in a cycle without a tick.
        sampling phase within the lock threshold (as time) of its mean in
        that half; the net steps equal to the clock drift within the same
        bound; at most one step per word
+
+``test_acq_model.py`` also checks the coarse offset of acquisition.
+``AcqModel`` runs from a reset with δ = 0 and the sequencer enabled with the
+CD provisioned, on the reference channel with QPSK at Es/N0 = 20 dB (the CD
+reach of each size, 5,300 and 25,000 ps/nm) and the carrier at +3 GHz and
+−3 GHz (±12 and ±96 bins), seeds 1 and 2. The ``CD_DELTA`` that the
+sequencer commits on leaving ``COARSE`` must be within one bin of the
+offset. One window of the reset length scatters by 0.9 bin rms at the
+reduced size and 1.3 bin at full size (``tone.rst``), and two of the eight
+cases land two bins short. They stay in as strict expected failures.
 
 At the reduced size a block holds 80 symbols, and the detector scatters by
 about 5,500 units of θ per block (1,000 to 1,500 at full size, measured on

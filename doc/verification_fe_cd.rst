@@ -37,8 +37,9 @@ statistics windows and gains.
      - forward and inverse transforms step by step as ``fft.rst`` states them,
        in the row layout of the hardware
    * - ``cd.py``
-     - block framing, coefficient generator, H multiply, deframing, and the
-       row schedule C_j and E_j
+     - block framing, coefficient generator with the magnitude T of the
+       receive matched filter computed from its formula and the lane
+       classes, H multiply, deframing, and the row schedule C_j and E_j
    * - ``chain.py``
      - the commit schedule (epoch of every word, set of every word and block)
        and the chain of units
@@ -50,6 +51,18 @@ of ``frontend.rst``.
 Evaluated alone, the transform model stays within the bounds of ``fft.rst``
 against ``numpy.fft`` and the coefficient model within the stated
 quantization of the formula.
+
+The model tests of ``test_coef.py`` compare the model's T(a) with the
+root-raised-cosine formula (within half an LSB at every a) and with the band
+start, band end, entry count and edge-lane count of ``cd.rst`` (Receive
+matched filter). They compare every bin of the coefficient model at both
+sizes with 1024·A·exp(−j·2π·β·(f_k − δ)²) written out bin by bin, for CD of
++25,000, −25,000 and 0 ps/nm and δ of 0, ±DM, −5, 2·DM + 3 and −2·DM − 5.
+``cd.rst`` gives the error of the phase term and half an LSB for T, and the
+product is rounded once more, so the bound per component is the phase-term
+bound plus 1.5 LSB, and h equals the phase term exactly where A is 1 and
+is 0 where A is 0. Beyond DM the outer lanes must be 0 and the inner lanes
+the phase term.
 
 Testbench
 ---------
@@ -114,9 +127,9 @@ runs carry ``pytest.mark.slow`` and are left out of the default target.
    * - ``test_coef.py``
      - ``dsc_cd_coef`` alone: sets loaded, prepared and requested in turn
        while the other set serves, with random tick gaps. Every answer on
-       the third tick after its request, with its row and epoch, exact
-       against the model, and every bin within the stated quantization of
-       exp(−j·2π·β·(f_k − δ)²). Full size uses CD = ±25,000 ps/nm with
+       the tick that ``cd.rst`` gives after its request, with its row and
+       epoch, exact against the model, and every bin within the stated
+       quantization of A·exp(−j·2π·β·(f_k − δ)²) with the lane rule. Full size uses CD = ±25,000 ps/nm with
        δ = 0, 37 and −300 bins. The reduced size uses the largest values
        the fields hold (CD_VALUE −131,072 and 131,071, CD_DELTA −2048 and
        2047, CD_SCALE 0xFFFF_FFFF). Both add random sets.

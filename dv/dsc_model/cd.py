@@ -143,6 +143,14 @@ def coef_exact(N, regs):
     return fft.bins_to_rows(np.exp(-2j * np.pi * beta * (fk - d) ** 2.0))
 
 
+def magnitude_exact(N, regs):
+    """A(2·|f_k - δ|/N) in the edge lanes, 1 in the inner and 0 in the outer lanes, in the row layout."""
+    _, _, d = cd_fields(regs)
+    classes = lane_classes(N)[None, :]
+    edge = rrc_amplitude(2.0 * np.abs(centred_bins(N) - d) / N)
+    return np.where(classes == LANE_EDGE, edge, np.where(classes == LANE_INNER, 1.0, 0.0))
+
+
 def hmul(xr, xi, hr, hi):
     yr = fft.sat(fft.rnd(xr * hr - xi * hi, 10), SPEC_W)
     yi = fft.sat(fft.rnd(xr * hi + xi * hr, 10), SPEC_W)

@@ -48,16 +48,18 @@ def config_list(rng):
     return cases
 
 
-def formula_bound():
-    """Allowed error per component of h at every bin, in LSB of 1024, for δ."""
+def formula_bound(delta, magnitude):
+    """Allowed error per component of h at every bin, in LSB of 1024.
 
-    def bound(delta):
-        k = np.arange(N)
-        fk = np.where(k < N // 2, k, k - N)
-        turns = 2.0**-32 * (fk - delta) ** 2.0 + 9 * 2.0**-16 + 2.0**-12
-        return fft.bins_to_rows(0.5 + 2 * np.pi * 1024 * turns)
-
-    return bound
+    The phase term keeps the bound of its phase error and table. T adds half
+    an LSB and the product one rounding, except where A is 1 (h is the phase
+    term) or 0 (h is 0).
+    """
+    k = np.arange(N)
+    fk = np.where(k < N // 2, k, k - N)
+    turns = 2.0**-32 * (fk - delta) ** 2.0 + 9 * 2.0**-16 + 2.0**-12
+    phase = fft.bins_to_rows(0.5 + 2 * np.pi * 1024 * turns)
+    return np.where(magnitude == 0.0, 0.0, np.where(magnitude == 1.0, phase, phase + 1.0))
 
 
 class CoefBench:
@@ -190,7 +192,6 @@ async def coefficient_sets(dut):
         f"{len(answer_ticks)} answers, {len(want_ticks)} expected; "
         f"first answers on ticks {answer_ticks[:6]}, expected {want_ticks[:6]}"
     )
-    bound_of = formula_bound()
     cache = {}
     checked = 0
     worst = 0.0
@@ -202,9 +203,10 @@ async def coefficient_sets(dut):
         key = id(regs)
         if key not in cache:
             hr, hi = cd.coef_rows(N, regs)
-            exact = cd.coef_exact(N, regs) * 1024
+            magnitude = cd.magnitude_exact(N, regs)
+            exact = 1024 * magnitude * cd.coef_exact(N, regs)
             delta = fixed.field(regs["CD_DELTA"], 0, 12, signed=True)
-            cache[key] = (hr, hi, exact, bound_of(delta))
+            cache[key] = (hr, hi, exact, formula_bound(delta, magnitude))
         hr, hi, exact, bound = cache[key]
         bad = np.flatnonzero((re != hr[row]) | (im != hi[row]))
         if bad.size:
@@ -215,7 +217,7 @@ async def coefficient_sets(dut):
                 f"expected ({hr[row][k2]}, {hi[row][k2]})"
             )
         err = np.maximum(np.abs(re - exact[row].real), np.abs(im - exact[row].imag))
-        ratio = float((err / bound[row]).max())
+        ratio = float((err / np.maximum(bound[row], 1e-9)).max())
         worst = max(worst, ratio)
         assert ratio <= 1.0, f"row {row} epoch {epoch}: error against the formula beyond the stated bound"
         checked += 1
