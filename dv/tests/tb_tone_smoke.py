@@ -15,6 +15,7 @@ ROW = N // 8
 SPEC_W = 14
 TONE_W = 32
 ORDER = [0, 4, 2, 6, 1, 5, 3, 7]
+FORWARD_AHEAD = 2
 
 # one lower bin in the wide range but outside the narrow one, and its partner
 NARROW, WIDE, AVG = 1, 6, 4
@@ -43,7 +44,9 @@ def parts(word):
 async def single_pair(dut):
     """One bin pair gives C_xx = a conj(b) in the wide matrix only, and the centroid limit."""
     rng = random.Random(SEED)
-    idle = {"tick": 0, "s_spec_valid": 0, "s_spec_row": 0, "s_spec_epoch": 0, "s_spec_x": 0, "s_spec_y": 0}
+    idle = {"tick": 0}
+    for port in ("spec", "fwd"):
+        idle.update({f"s_{port}_valid": 0, f"s_{port}_row": 0, f"s_{port}_epoch": 0, f"s_{port}_x": 0, f"s_{port}_y": 0})
     await start_unit(dut, {**idle, "cfg_tone_ctrl": NARROW | (WIDE << 8) | (AVG << 16), "cfg_cd_delta": 0}, 6)
 
     k1 = LOW_BIN % 8
@@ -66,23 +69,29 @@ async def single_pair(dut):
             delta_ticks.append(ticks)
             deltas.append((fixed.to_signed(value_of(dut.m_delta), 12), value_of(dut.stat_tone) >> 32))
 
-    for block in range(20):
-        for row in ORDER:
-            while True:
-                await FallingEdge(dut.clk)
-                sample()
-                tick = rng.random() < 0.7
-                previous_tick = tick
-                ticks += int(tick)
-                dut.tick.value = int(tick)
-                dut.s_spec_valid.value = 0
-                if tick:
-                    break
-            dut.s_spec_valid.value = 1
-            dut.s_spec_row.value = row
+    # the forward rows carry the same bins two ticks ahead of the multiplied rows
+    rows = [row for _ in range(20) for row in ORDER]
+    for position in range(len(rows) + FORWARD_AHEAD):
+        while True:
+            await FallingEdge(dut.clk)
+            sample()
+            tick = rng.random() < 0.7
+            previous_tick = tick
+            ticks += int(tick)
+            dut.tick.value = int(tick)
+            dut.s_spec_valid.value = 0
+            dut.s_fwd_valid.value = 0
+            if tick:
+                break
+        for port, index in (("spec", position - FORWARD_AHEAD), ("fwd", position)):
+            if not 0 <= index < len(rows):
+                continue
+            row = rows[index]
             data = {lane: X_LOW, lane + ROW // 2: X_HIGH} if row == k1 else {}
-            dut.s_spec_x.value = row_word(data)
-            dut.s_spec_y.value = row_word({Y_BIN // 8: Y_VALUE} if row == Y_BIN % 8 else {})
+            getattr(dut, f"s_{port}_valid").value = 1
+            getattr(dut, f"s_{port}_row").value = row
+            getattr(dut, f"s_{port}_x").value = row_word(data)
+            getattr(dut, f"s_{port}_y").value = row_word({Y_BIN // 8: Y_VALUE} if row == Y_BIN % 8 else {})
     for _ in range(60):
         await FallingEdge(dut.clk)
         sample()
@@ -90,6 +99,7 @@ async def single_pair(dut):
         ticks += 1
         dut.tick.value = 1
         dut.s_spec_valid.value = 0
+        dut.s_fwd_valid.value = 0
 
     # a = (100, -75) and b = (50, 25) after rounding to 12 bits, a conj(b) = 3125 - 6250j
     assert len(matrices) == 20, len(matrices)
