@@ -11,8 +11,9 @@ CD model. The ADC clock synthesizer is a testbench model that moves the
 sampling instant of the channel by the steps that leave the block. No
 expected value is taken from the design, and every run starts from random
 initial state with the bound checkers compiled in. The smoke benches
-``tb_tone_smoke.py``, ``tb_timing_smoke.py`` and ``tb_cd_est_smoke.py`` stay
-as they are.
+``tb_tone_smoke.py``, ``tb_timing_smoke.py`` and ``tb_cd_est_smoke.py`` keep
+their cases, and the tone smoke bench drives the same bins on the forward
+and the spectrum port.
 
 Reference models
 ----------------
