@@ -15,7 +15,7 @@ SEED = int(os.environ.get("DSC_SEED", "1"))
 ROW = N // 8
 LV = int(round(np.log2(ROW // 8)))
 READY = 9 + LV
-ANSWER = 4
+ANSWER = 5
 COEF_W = 12
 
 

@@ -1,4 +1,6 @@
 import math
+import re
+from pathlib import Path
 
 import numpy as np
 import pytest
@@ -127,3 +129,37 @@ def test_coefficient_model_within_formula_bound(N, value, delta_case):
         classes = np.repeat(cd.lane_classes(N), 8)
         assert np.all(model[classes == cd.LANE_OUTER] == 0)
         assert np.array_equal(model[classes == cd.LANE_INNER], phase_term[classes == cd.LANE_INNER])
+
+
+RRC_TABLE = Path(__file__).resolve().parents[2] / "rtl" / "include" / "dsc_cd_rrc_table.vh"
+
+
+def rtl_rrc_table():
+    """Band limits and entries per size as the include states them; every line is accounted for."""
+    text = RRC_TABLE.read_text()
+    limits = {}
+    for name in ("RRC_BS", "RRC_BE"):
+        match = re.search(rf"localparam integer {name} = \(N == 2048\) \? (\d+) : (\d+);", text)
+        assert match, f"{name} not found in {RRC_TABLE.name}"
+        limits[name] = {2048: int(match.group(1)), 256: int(match.group(2))}
+    entries = {}
+    size = None
+    for line in text.splitlines():
+        if re.match(r"\s*if \(N == 2048\) begin", line):
+            size = 2048
+        elif re.match(r"\s*end else begin", line):
+            size = 256
+        match = re.match(r"\s*7'd(\d+): dsc_cd_rrc = 10'd(\d+);", line)
+        if match:
+            assert size is not None, line
+            entries.setdefault(size, {})[int(match.group(1))] = int(match.group(2))
+    return limits, entries
+
+
+@pytest.mark.parametrize("N", [256, 2048])
+def test_rrc_include_equals_model_formula(N):
+    limits, entries = rtl_rrc_table()
+    start, end = cd.rrc_band(N)
+    assert (limits["RRC_BS"][N], limits["RRC_BE"][N]) == (start, end)
+    table = cd.rrc_table(N)
+    assert entries.get(N) == {i: int(table[start + i]) for i in range(end - start + 1)}
