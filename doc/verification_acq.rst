@@ -308,6 +308,64 @@ size, at 16/256 unless stated.
    * - ``scripts/mutants.py run M34 M35 M43``
      - all three killed by their tests
 
+The runs below were made with the matched filter in the coefficients, the
+centroid on the forward rows and the tone unit's ``s_fwd_*`` port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Outcome
+   * - ``pytest -n 2 test_tone.py``
+     - every tone output equal to the model on seeds 1 and 2; the estimate
+       tests give means of −11.50 and 11.81 bins against ±12 and a scatter
+       of 1.22 and 0.95 bins (bound 1.35)
+   * - ``pytest -m slow test_tone.py``
+     - every tone output equal to the model at 160/2048; the estimate tests
+       give means of −89.75 and 90.50 bins against ±96 (88.92 after the
+       noise share) and a scatter of 1.79 and 1.71 bins (bound 1.90)
+   * - ``pytest test_acq_smoke.py -k tone_smoke``
+     - the reduced-size smoke case passes; the full size was not run
+   * - ``pytest -n 2 test_acq_model.py``
+     - 12 passed, and the two scatter cases fail as expected (table below)
+   * - ``pytest test_timing_loop.py``
+     - 10 passed; ``test_full_size_gains_hold_lock_reduced`` now passes
+       where it is expected to fail, with the tone matrices taken after the
+       matched filter, and it stays marked until the reduced size's gains
+       are measured again
+
+.. list-table:: Coarse offset from δ = 0, Es/N0 = 20 dB
+   :header-rows: 1
+
+   * - Size
+     - Offset
+     - Seed 1
+     - Seed 2
+   * - 16/256
+     - +3 GHz (12 bins)
+     - 13
+     - 10 (expected failure)
+   * - 16/256
+     - −3 GHz (−12 bins)
+     - −11
+     - −13
+   * - 160/2048
+     - +3 GHz (96 bins)
+     - 95
+     - 96
+   * - 160/2048
+     - −3 GHz (−96 bins)
+     - −95
+     - −94 (expected failure)
+
+At lower Es/N0 the noise share pulls the full-size estimate further towards
+zero. On the same model with seed 1 it reads ±90 bins at 14 dB and ±92 at
+16 dB, six and four bins short of the offset, while the reduced size stays
+within a bin. These runs are not part of a test.
+
+The top-level tone and acquisition cases of ``test_top_acq.py`` were not run
+with the matched filter.
+
 ``scripts/sweep_time.py`` runs the sweep on the closed-loop model of the
 whole chain, from the entry into ``SWEEP`` to the entry into ``CLOCK``, on
 the reference channel with QPSK at Es/N0 = 14 dB.
