@@ -250,12 +250,18 @@ The table gives the last run of each test on the current RTL, seed 1.
        out exact
    * - ``test_coef.py``
      - N = 256
-     - 363 coefficient rows over 8 sets exact; largest error 0.76 of the
-       formula bound
+     - with the matched filter, answers on the fourth tick after the
+       request: 363 coefficient rows over 8 sets exact, seeds 1 and 2;
+       largest error 0.76 of the formula bound
    * - ``test_coef.py``
      - N = 2048
-     - 332 coefficient rows over 7 sets exact; largest error 0.88 of the
-       formula bound
+     - with the matched filter: 332 coefficient rows over 7 sets exact;
+       largest error 0.79 of the formula bound
+   * - ``test_coef.py``, model tests
+     - N = 256 and 2048
+     - T, the band limits, the entry and edge-lane counts and the table of
+       ``rtl/include/dsc_cd_rrc_table.vh`` equal to the formula; every bin
+       of the 36 coefficient cases within the bound
    * - ``test_top_cd.py``
      - 16/256
      - Seed 1. Commits with random gaps and without gaps: 400 words, 390 FE
