@@ -113,6 +113,11 @@ module dsc_top #(
   wire [    `DSC_EPOCH_W-1:0] spec_epoch;
   wire [       SPEC_BITS-1:0] spec_x;
   wire [       SPEC_BITS-1:0] spec_y;
+  wire                        fwd_valid;
+  wire [                 2:0] fwd_row;
+  wire [    `DSC_EPOCH_W-1:0] fwd_epoch;
+  wire [       SPEC_BITS-1:0] fwd_x;
+  wire [       SPEC_BITS-1:0] fwd_y;
 
   // tone and clock recovery
   wire                        tone_valid;
@@ -319,7 +324,12 @@ module dsc_top #(
       .m_spec_row  (spec_row),
       .m_spec_epoch(spec_epoch),
       .m_spec_x    (spec_x),
-      .m_spec_y    (spec_y)
+      .m_spec_y    (spec_y),
+      .m_fwd_valid (fwd_valid),
+      .m_fwd_row   (fwd_row),
+      .m_fwd_epoch (fwd_epoch),
+      .m_fwd_x     (fwd_x),
+      .m_fwd_y     (fwd_y)
   );
 
   dsc_tone #(
@@ -334,6 +344,11 @@ module dsc_top #(
       .s_spec_epoch (spec_epoch),
       .s_spec_x     (spec_x),
       .s_spec_y     (spec_y),
+      .s_fwd_valid  (fwd_valid),
+      .s_fwd_row    (fwd_row),
+      .s_fwd_epoch  (fwd_epoch),
+      .s_fwd_x      (fwd_x),
+      .s_fwd_y      (fwd_y),
       .cfg_tone_ctrl(cfg_committed[32*`DSC_CFG_TONE_CTRL+:32]),
       .cfg_cd_delta (cfg_committed[32*`DSC_CFG_CD_DELTA+:32]),
       .m_tone_valid (tone_valid),
