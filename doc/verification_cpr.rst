@@ -14,11 +14,17 @@ Reference model
 
 ``dv/dsc_model/cpr.py`` holds ``CprModel``, driven once per tick with the
 values on the input ports. ``D`` is set by the longest Viterbi-Viterbi
-window, ``ceil(14/NG)``, whatever ``VV_WINDOW`` holds. The model keeps the
-last ``3·D + 1`` words, so that the
-coarse winners of a word are formed when the word ``D`` words later arrives
-and both estimates of a word when the word ``2·D`` words later arrives, as
-``cpr.rst`` times them. The result of a word then passes through a line of
+window, ``ceil(14/NG)``, whatever ``VV_WINDOW`` holds. The phase-search
+half-window HB is the one constant ``BPS_HALF`` (6), and its reach
+``DB = ceil(HB/NG)`` is 1 word at full size and 3 at the reduced size. The
+model keeps the last ``3·D + 1`` words, so that the coarse winners of a word
+are formed when the word ``D`` words later arrives and both estimates of a
+word when the word ``2·D`` words later arrives. The unit forms its coarse
+winners ``DB`` words later and delays the BPS estimate by ``2·(D − DB)``
+stages to the slot (``cpr.rst``), so both reach the slot with the same
+word. The output does not depend on the internal stage at which the model
+forms them, as long as ``DB`` is not above ``D``, which holds for any HB up
+to 14. The result of a word then passes through a line of
 27 words to the output and of 24 words to the slip track. The output
 registers take the word taken at tick ``t`` at tick ``t + 2·D + 27``, so it
 is on ``m_cpr_*`` during tick ``t + 2·D + 28``, and the slip track takes it
@@ -38,7 +44,8 @@ count changes and after which the event is raised.
    * - blind phase search
      - coarse and fine tables computed from their formulas, the trial
        rotation without clamp, the clamped distance to the nearest 16QAM
-       point with the level of the word, the nine-group coarse window metric,
+       point with the level of the word, the coarse window metric over
+       2·HB + 1 groups with HB = ``BPS_HALF`` (6),
        the fine metric at the winner of each group, the window shared by the
        groups with the same coarse winner, the least index on ties and ``θ``
    * - 16QAM gain
@@ -139,9 +146,9 @@ Tests
      - more than two turns
    * - ``bps_ties``
      - noiseless 16QAM at phases of 0, 32, 36, 4 and −28 (1/4096 turn), runs
-       of six all-zero words (longer than the nine-group window at the
-       reduced size), then random and edge symbols at levels 0, 1, 255 and
-       511
+       of all-zero words longer than the 13-group window (eight words at the
+       reduced size, six at full size), then random and edge symbols at
+       levels 0, 1, 255 and 511
      - at least ten coarse and ten fine minima that are not unique
    * - ``qam16_gain``
      - 16QAM at a grid of 72 with ``d`` = 80 and ``GAIN_SHIFT`` = 2, 300
@@ -179,6 +186,38 @@ Tests
 
 The 160-sample build (``test_cpr_160``) runs the same module with seed 1 and
 is marked ``slow``.
+
+``dv/tests/test_cpr_bps.py`` runs ``tb_cpr_bps``, the same bench with words
+built for the phase search, on ``dsc_cpr`` at P = 16 with seeds 1 and 2, at
+P = 32 (four groups per word) with seed 1, and at P = 160 with seed 1 as a
+``slow`` test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks beyond the model comparison
+   * - ``bps_window_edges``
+     - 16QAM whose phase steps by 25 to 45 degrees every second word, runs
+       of one to ``D`` + 1 valid words between invalid ones with new levels
+       at first words, and a lone word after each of three resets
+     - the estimate moves by half a coarse step at 15 or more word
+       boundaries
+   * - ``bps_trial_ties``
+     - words filled with symbols whose coarse or fine distances tie with
+       the least index not zero, at levels 90 and 64, each held for
+       ``2·D`` + 2 words
+     - at least 20 coarse and 20 fine ties
+   * - ``bps_ramp_across_quadrants``
+     - 16QAM on a ramp of 4 degrees per group, then ramps of 14 to 38
+       degrees per group after resets
+     - no quarter turn lost on the first ramp and a quadrant change inside
+       a word, two quadrant changes in one word on the fast ramps
+   * - ``slip_counted_once``
+     - a quarter turn in three 30 degree steps inside a group, on a group
+       boundary and on a word boundary, in QPSK and 16QAM
+     - one slip per polarization
 
 Model checks
 ------------
@@ -250,7 +289,22 @@ search.
    * - ``test_bps_ties_take_the_least_index``
      - zero words give coarse and fine index 0
    * - ``test_bps_ramp_unwrapped_continuously``
-     - 16QAM ramps at both sizes are decided without a symbol error
+     - 16QAM ramps of 4 degrees per group at both sizes are decided without
+       a symbol error. The ramps of 6 degrees per group (133 MHz at
+       32 GBd), which the nine-group window followed, are strict expected
+       failures, because the 13-group window then reaches 36 degrees from
+       its centre
+   * - ``test_bps_window_against_formulas``
+     - at both sizes with HB = 6, at P = 16 with HB = 4 and at P = 160 with
+       HB = 9, on noisy 16QAM with a random-walk phase, 20 % invalid words
+       and a change of ``d`` at a block boundary, every BPS ``θ`` equals an
+       estimate written with plain integers from the formulas of ``cpr.rst``
+       (tables, rotation, distance, ``C``, ``M``, ``F``, the shared ``FS``)
+       over the whole group stream, and some words hold groups with
+       different coarse winners
+   * - ``test_bps_window_constants``
+     - HB = 6, DB of 3 and 1, D of 7 and 1, the latencies of 42 and 30
+       words at the two sizes, and the largest window metric of 422,656
    * - ``test_bps_matches_float_search_on_clean_phase``
      - the fixed-point and floating-point searches agree within 0.03 rad
    * - ``test_gain_leaves_qpsk_unscaled``

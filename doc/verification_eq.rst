@@ -31,8 +31,9 @@ Reference models
        copy, the chosen positions and their input windows with 14 samples
        of history, the CMA, RDE and DD errors with the 256-entry table
        computed from its formula, the exact gradient sums over the middles
-       of the 6-bit window samples, the rounded step and the
-       saturating add, the delays from the CD, EQ and phase words to the
+       of the 6-bit window samples, the rounded step, the leak of
+       ``EQ_STEP.LEAK`` and the saturating add, the centre-spike start
+       setting, the delays from the CD, EQ and phase words to the
        update, the check counter, the metric of the bank six ticks old, the
        re-seed with its discard window and CMA forcing, the tap commands and
        the snapshot, and the loading of the five ``EQ_*`` fields. It is
@@ -230,7 +231,7 @@ Adaptation tests
 ----------------
 
 ``dv/tests/test_adapt.py`` runs ``tb_adapt`` on ``dsc_adapt`` at P = 16
-(G = 2) with seeds 1 and 2 and the ``PH_DELAY`` of 35 that ``dsc_top`` uses
+(G = 2) with seeds 1 and 2 and the ``PH_DELAY`` of 49 that ``dsc_top`` uses
 at this size, and with seed 3 and the module default of 12. Unlike the other
 testbenches it compares every output in every cycle, including cycles
 without a tick, with the model state after the ticks taken so far:
@@ -328,10 +329,25 @@ first and epoch input is random, and ``tap_addr``, ``tap_wdata`` and
        phase of 0.9 rad, a carrier drift reported on the phase bus and
        noise of 4 LSB, 1400 ticks of CMA and then 800 of DD
      - DD words updated, no re-seed, and a final metric above 3000
+   * - ``start_setting``
+     - SNAP at the first tick after reset and after INIT, with and without
+       a tick, following WRITE commands over random taps, and a read of
+       all 64 addresses after each
+     - the reset bank is the centre spike
+   * - ``leak_shifts``
+     - 150 ticks at the reset ``EQ_STEP`` (``LEAK`` 16), then zero EQ
+       outputs, whose CMA and RDE errors are zero, over ten taps preloaded
+       with random values and the limits, 400 ticks each under CMA with
+       ``LEAK`` 4, CMA with ``LEAK`` 0, HOLD with ``LEAK`` 4 and RDE with
+       ``LEAK`` 1, then QPSK-like words with ``LEAK`` 31, 12, 2, 16, 0 and
+       24 and the reset word at new epochs
+     - with a leak every part ends within ``2^(L−1)`` of zero after 300
+       updates, and without one (``LEAK`` 0 or HOLD) the bank is unchanged
 
 ``test_adapt_160`` runs ``modes_by_epoch``, ``tap_commands``,
-``forced_singularity``, ``rde_levels`` and ``reset_in_traffic`` on a P = 160
-build (G = 4) with ``PH_DELAY`` = 34 and seed 1 and is marked ``slow``.
+``start_setting``, ``leak_shifts``, ``forced_singularity``, ``rde_levels``,
+``qam_dd_levels`` and ``reset_in_traffic`` on a P = 160
+build (G = 4) with ``PH_DELAY`` = 37 and seed 1 and is marked ``slow``.
 
 The mutants of the adaptation and the MIMO equalizer (``dv/mutants/table.tsv``)
 were run with ``scripts/mutants.py run``.
@@ -448,6 +464,26 @@ formulas, without simulation.
    * - ``test_adapt_singular_preload_is_reseeded``
      - a singular preload re-seeds at the first check, at tick 36 after
        reset with ``PERIOD`` = 1
+   * - ``test_adapt_start_setting_is_centre_spike``
+     - reset and INIT give real parts of 2^22 at XX and YY tap 7 and zero
+       elsewhere, 1024 on ``m_tap``, and a singularity metric of 4,096
+   * - ``test_adapt_leak_rounds_half_up``
+     - the leak of every shift from 1 to 31 equals ``B·2^−L`` rounded half
+       up with exact fractions, at both bank limits and 400 random values,
+       and a shift of 0 gives none
+   * - ``test_adapt_leak_field_and_reset``
+     - ``LEAK`` is bits 20 to 16, 16 in the reset word 0x0010_0203
+   * - ``test_adapt_leak_applied_with_each_update``
+     - with zero errors, preloaded taps (the limits among them) follow
+       ``B ← B − round(B·2^−L)`` once per update, for shifts of 1, 4, 16
+       and 24, and the other taps stay zero
+   * - ``test_adapt_no_leak_without_update_or_with_leak_off``
+     - HOLD words, DD words without a phase word and ``LEAK`` 0 leave a
+       preloaded bank as written
+   * - ``test_adapt_leak_with_zero_step_and_clamp_after_sum``
+     - the clamp takes ``B + u − k`` (not the clamped ``B + u`` less ``k``),
+       which differs in more than 20 parts, and a step shift of 25 or more
+       still leaks
 
 Bit error rate through the chain
 --------------------------------
@@ -477,9 +513,11 @@ sets before traffic:
      - ``EQ_CTRL`` 2 (DD-LMS) and ``FOE_CTRL`` 0x4A01 (tracking over
        windows of 1024 words with ``SMOOTH`` = 4)
 
-The start filter is the receive matched filter at T/2, cut to 15 taps, and
-is the value to which the tap bank resets (``adapt.rst``). The writes are
-kept so that the test does not depend on the reset value of the bank:
+The start filter is the receive matched filter at T/2, cut to 15 taps. The
+figures of this section were measured while the bank reset to it. The
+matched filter has since moved into the H_CD coefficients and the bank
+resets to the centre spike (``adapt.rst``), and the section has not been
+run since. The filter is
 
 .. code-block:: text
 
@@ -755,8 +793,8 @@ Not yet tested
 
 - The carrier recovery has no unit test here.
 - The adaptation bench drives no tap command during a reset, because the
-  register file refuses them there. It runs ``PH_DELAY`` values of 12, 34
-  and 35 only.
+  register file refuses them there. It runs ``PH_DELAY`` values of 12, 37
+  and 49 only.
 - The units are not yet tested in the chain. The check that the demapper
   loads the fields at the first LLR word of a block after a commit through
   the register file waits for the top level.

@@ -472,13 +472,13 @@ class AdaptModel:
         """Gradient (real, imaginary) of every tap, shape (4, 15)."""
         errors = self._errors(word)
         w = self.widths
-        g_re = np.zeros((FILTERS, NUM_TAPS), dtype=np.int64)
-        g_im = np.zeros((FILTERS, NUM_TAPS), dtype=np.int64)
-        for f in range(FILTERS):
-            er, ei = errors[FILTER_OUTPUT[f]]
-            s_re, s_im = (window_samples(part, w.window_w) for part in word.windows[FILTER_INPUT[f]])
-            g_re[f] = (er[:, None] * s_re + ei[:, None] * s_im).sum(axis=0)
-            g_im[f] = (ei[:, None] * s_re - er[:, None] * s_im).sum(axis=0)
+        # rows: errors of the outputs X and Y; columns: windows of the inputs X and Y
+        er = np.stack([fixed.as_int(e[0]) for e in errors])
+        ei = np.stack([fixed.as_int(e[1]) for e in errors])
+        s_re = np.stack([window_samples(win[0], w.window_w) for win in word.windows])
+        s_im = np.stack([window_samples(win[1], w.window_w) for win in word.windows])
+        g_re = (np.einsum("pg,qgj->pqj", er, s_re) + np.einsum("pg,qgj->pqj", ei, s_im)).reshape(FILTERS, NUM_TAPS)
+        g_im = (np.einsum("pg,qgj->pqj", ei, s_re) - np.einsum("pg,qgj->pqj", er, s_im)).reshape(FILTERS, NUM_TAPS)
         if w.gradient_w is not None and w.gradient_w < w.gradient_full:
             drop = w.gradient_full - w.gradient_w
             g_re, g_im = g_re >> drop, g_im >> drop

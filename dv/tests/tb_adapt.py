@@ -18,8 +18,9 @@ PH_W = adapt.PH_W
 ZERO_EQ = (np.zeros(SYMS, dtype=np.int64), np.zeros(SYMS, dtype=np.int64))
 
 
-def cfg_words(mode=adapt.MODE_CMA, mu_cma=4, mu_dd=3, radius=0x8000, level=0x80, threshold=0x400, period=4, qam_dd=0):
-    return (mode | qam_dd << 2, mu_cma | (mu_dd << 8), radius, level, threshold | (period << 16))
+def cfg_words(mode=adapt.MODE_CMA, mu_cma=4, mu_dd=3, radius=0x8000, level=0x80, threshold=0x400, period=4, qam_dd=0,
+              leak=0):
+    return (mode | qam_dd << 2, mu_cma | (mu_dd << 8) | (leak << 16), radius, level, threshold | (period << 16))
 
 
 def tap_word(re, im):
@@ -155,6 +156,8 @@ class AdaptBench:
             return tuple(self.rng.choice([-512, 511], (2, SYMS)))
         if kind == "small":
             return tuple(self.rng.integers(-24, 25, (2, SYMS)))
+        if kind == "zero":
+            return ZERO_EQ
         return tuple(self.rng.integers(-512, 512, (2, SYMS)))
 
     def cd_data(self):
@@ -391,9 +394,10 @@ def random_fields(rng, modes=(0, 1, 2, 3), junk=True):
         threshold=int(rng.choice([0x400, int(rng.integers(0, 1 << 16))])),
         period=int(rng.choice([0, 1, 1, 2, 3])),
         qam_dd=int(rng.integers(0, 2)),
+        leak=int(rng.choice([0, 0, 4, 12, 16, int(rng.integers(0, 32))])),
     )
     if junk and rng.random() < 0.33:
-        masks = (0x7, 0x1F1F, 0xFFFF, 0x1FF, 0xFF_FFFF)
+        masks = (0x7, 0x1F_1F1F, 0xFFFF, 0x1FF, 0xFF_FFFF)
         words = tuple(w | (int(rng.integers(0, 1 << 32, dtype=np.uint64)) & ~m & 0xFFFF_FFFF)
                       for w, m in zip(words, masks))
     return words
@@ -522,7 +526,7 @@ async def tap_commands(dut):
 
 @cocotb.test()
 async def start_setting(dut):
-    """Reset and INIT load the start taps: snapshots read back before traffic, after writes and under traffic."""
+    """Reset and INIT load the centre spike: snapshots read back before traffic, after writes and under traffic."""
     bench = AdaptBench(dut, SEED + 100, cfg_words(mu_cma=6, period=1))
     await bench.start()
     bench.kind = "qpsk"
@@ -534,8 +538,9 @@ async def start_setting(dut):
     # snapshot of the reset bank, taken at the first tick
     await bench.command(adapt.CMD_SNAP, tick=1)
     await read_all()
+    spike_re, spike_im = adapt.center_spike()
     start = bench.model.snapshot
-    assert int(start[0][0, 7]) != 0 and int(start[0][0, 6]) != 0, "reset bank has no start taps"
+    assert np.array_equal(start[0], spike_re) and np.array_equal(start[1], spike_im), "reset bank is not the centre spike"
 
     # writes over the start taps, then INIT with and without traffic
     for index in range(3):
@@ -548,7 +553,62 @@ async def start_setting(dut):
         await bench.traffic(40 + PH_DELAY, density=0.8)
     await bench.flush()
     assert bench.stats["commands"][adapt.CMD_INIT] == 3
-    assert bench.stats["nonzero_reads"] >= 4 * 28
+    assert bench.stats["nonzero_reads"] >= 4 * 2
+
+
+@cocotb.test()
+async def leak_shifts(dut):
+    """The leak from the reset field on, a shift of 4 that empties preloaded taps in a few hundred words, LEAK 0 and HOLD."""
+    bench = AdaptBench(dut, SEED + 110, adapt.CFG_RESET)
+    await bench.start()
+    bench.kind = "qpsk"
+    await bench.traffic(150, density=0.8, invalid=0.05)
+    assert bench.model.fields.leak == 16 and bench.stats["updates"] >= 80
+
+    def preload():
+        values = {}
+        for addr in bench.rng.choice(60, 10, replace=False):
+            value = (int(bench.rng.choice([adapt.BANK_MAX, adapt.BANK_MIN, int(bench.rng.integers(-(1 << 23), 1 << 23))])),
+                     int(bench.rng.integers(-(1 << 23), 1 << 23)))
+            values[int(addr)] = value
+        return values
+
+    async def load(fields):
+        bench.next_load = fields
+        while bench.next_load is not None or bench.model.fields != adapt.Fields.from_words(fields):
+            await bench.traffic(1, density=1.0, invalid=0.0)
+
+    # zero outputs give a zero CMA error, so only the leak moves the taps
+    bench.kind = "zero"
+    for fields, leak in ((cfg_words(leak=4, period=0), 4), (cfg_words(leak=0, period=0), 0),
+                         (cfg_words(mode=adapt.MODE_HOLD, leak=4, period=0), 0),
+                         (cfg_words(mode=adapt.MODE_RDE, leak=1, period=0), 1)):
+        await load(fields)
+        await bench.traffic(PH_DELAY + 20, density=1.0, invalid=0.0)
+        values = preload()
+        for addr, (re, im) in values.items():
+            await bench.command(adapt.CMD_WRITE, addr, tap_word(re, im))
+        before = (bench.model.bank[0].copy(), bench.model.bank[1].copy())
+        updates = bench.stats["updates"]
+        await bench.traffic(400, density=0.8, invalid=0.05)
+        re, im = bench.model.bank
+        if leak:
+            # rounding half up leaves every part within 2^(L-1) of zero
+            assert bench.stats["updates"] - updates >= 300
+            dead = 1 << (leak - 1)
+            assert np.all((re >= -dead) & (re < dead) & (im >= -dead) & (im < dead)), "taps left after 300 leaking updates"
+        else:
+            assert np.array_equal(re, before[0]) and np.array_equal(im, before[1]), "taps moved without a leak"
+
+    # data with leaks of every size and the reset word at new epochs
+    bench.kind = "qpsk"
+    for leak in (31, 12, 2, 16, 0, 24):
+        await load(cfg_words(mode=int(bench.rng.choice([1, 2, 3])), mu_cma=int(bench.rng.integers(3, 9)),
+                             mu_dd=int(bench.rng.integers(3, 9)), period=0, leak=leak))
+        await bench.traffic(60, density=0.7, invalid=0.05)
+    await load(adapt.CFG_RESET)
+    await bench.traffic(60, density=0.7, invalid=0.05)
+    await bench.flush()
 
 
 @cocotb.test()
@@ -566,7 +626,7 @@ async def forced_singularity(dut):
         (0 * 15 + 3, tap_word(-(one // 3), adapt.BANK_MIN)),
         (2 * 15 + 3, tap_word(-(one // 3), adapt.BANK_MIN)),
     ]
-    # clear the start taps of XX and YY so that the rows above are all the bank holds
+    # clear the rest of XX and YY so that the rows above are all the bank holds
     stuck = [(f * 15 + j, 0) for f in (0, 3) for j in range(15) if j not in (3, 7)] + stuck
     for addr, value in stuck:
         await bench.command(adapt.CMD_WRITE, addr, value)

@@ -382,8 +382,9 @@ async def bps_ties(dut):
         bench.carrier = Carrier(bench.rng, noise=0.0, level=64)
         bench.carrier.phase = 2 * np.pi * phase / 4096
         await bench.traffic(12, density=0.8, kind="carrier", invalid=0.0)
-        # zero runs longer than the nine-group window at the reduced size
-        await bench.traffic(6, density=0.8, kind="zero", invalid=0.0)
+        # zero runs longer than the phase-search window at the reduced size
+        await bench.traffic(max(6, -(-(2 * cpr.BPS_HALF + 1) // cpr.groups_per_word(P)) + 1), density=0.8, kind="zero",
+                            invalid=0.0)
     for level in (0, 1, 255, 511):
         await bench.cycle(rst=1, cfg=(2, 1, level))
         await bench.traffic(30, density=0.8, kind="random", invalid=0.1)

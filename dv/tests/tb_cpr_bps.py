@@ -175,7 +175,8 @@ async def bps_ramp_across_quadrants(dut):
     """16QAM on a ramp the search follows, then on one too fast for it, so quadrants change inside words."""
     bench = BpsBench(dut, SEED + 20)
     sign = 1 if SEED % 2 else -1
-    bench.carrier.rate = sign * np.radians(6.0) / cpr.GROUP
+    # 4 degrees per group leaves the edges of the 13-group window 24 degrees off
+    bench.carrier.rate = sign * np.radians(4.0) / cpr.GROUP
     await bench.start()
     words = 40 if P == 160 else 120
     await bench.carrier_words(words)
@@ -190,9 +191,7 @@ async def bps_ramp_across_quadrants(dut):
     offset = np.round(settled / 1024)
     assert np.all(offset == offset[0]), "the unwrapped phase lost a quarter turn on a ramp the search follows"
     inside = max(int(np.count_nonzero(np.diff(quadrants(word[0])))) for word in bench.phases)
-    # two crossings of a 6 degree ramp need more than 15 groups in a word
-    needed = 2 if cpr.groups_per_word(P) > 15 else 1
-    assert inside >= needed, f"at most {inside} quadrant changes inside one word"
+    assert inside >= 1, "no quadrant change inside a word"
 
     # too fast to follow, so the jumps land in both groups of a word
     jumps = 0

@@ -32,4 +32,4 @@ def test_adapt_16_default_delay():
 
 @pytest.mark.slow
 def test_adapt_160():
-    run_adapt(160, testcase=["modes_by_epoch", "tap_commands", "start_setting", "forced_singularity", "rde_levels", "qam_dd_levels", "reset_in_traffic"])
+    run_adapt(160, testcase=["modes_by_epoch", "tap_commands", "start_setting", "leak_shifts", "forced_singularity", "rde_levels", "qam_dd_levels", "reset_in_traffic"])
