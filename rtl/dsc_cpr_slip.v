@@ -27,6 +27,14 @@ module dsc_cpr_slip #(
   localparam integer STEP_GAIN_INT = 4 * NG;
   localparam [21:0] STEP_GAIN = STEP_GAIN_INT[21:0];
 
+  // slope beyond its limit as {above, below}, from bits 21 to 17
+  function [1:0] beyond;
+    input [4:0] top;
+    begin
+      beyond = {!top[4] && top[3:0] != 4'd0, top[4] && top[3:0] != 4'hF};
+    end
+  endfunction
+
   reg [1:0] state_reg;
   reg [21:0] track_reg;
   reg [21:0] slope_reg;
@@ -74,8 +82,9 @@ module dsc_cpr_slip #(
   // slope limit, with the track summed for the free and both limited slopes
   // beside the check, so only a select follows it on the one-cycle loop
   wire [21:0] slope_sum = slope_lowered + slope_step[21:0] + {21'd0, slope_round};
-  wire slope_high = !slope_sum[21] && slope_sum[20:17] != 4'd0;
-  wire slope_low = slope_sum[21] && slope_sum[20:17] != 4'hF;
+  wire [1:0] slope_beyond = beyond(slope_sum[21:17]);
+  wire slope_high = slope_beyond[1];
+  wire slope_low = slope_beyond[0];
   wire [21:0] slope_next = slope_high ? SLOPE_MAX : slope_low ? SLOPE_MIN : slope_sum;
 
   wire [21:0] track_base = track_lowered + track_step[21:0] + {21'd0, track_round};
@@ -85,9 +94,8 @@ module dsc_cpr_slip #(
   wire [21:0] track_next = slope_high ? track_high : slope_low ? track_low : track_free;
 
   // seed slope of the second word, limited like the update
-  wire seed_high = !error[21] && error[20:17] != 4'd0;
-  wire seed_low = error[21] && error[20:17] != 4'hF;
-  wire [21:0] seed_slope = seed_high ? SLOPE_MAX : seed_low ? SLOPE_MIN : error;
+  wire [1:0] seed_beyond = beyond(error[21:17]);
+  wire [21:0] seed_slope = seed_beyond[1] ? SLOPE_MAX : seed_beyond[0] ? SLOPE_MIN : error;
 
   // distance of each group from the track
   wire [NG-1:0] group_far;
