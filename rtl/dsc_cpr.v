@@ -119,231 +119,6 @@ module dsc_cpr #(
     end
   end
 
-  // 16qam gain at the input
-  wire [P*EW-1:0] gain_x;
-  wire [P*EW-1:0] gain_y;
-
-  dsc_cpr_gain #(
-      .SYMS(SYMS)
-  ) u_gain_x (
-      .clk     (clk),
-      .rst     (rst),
-      .tick    (tick),
-      .s_valid (s_foe_valid),
-      .s_active(format_in),
-      .s_level (level_in),
-      .s_shift (gain_shift_in),
-      .s_z     (s_foe_x),
-      .m_z     (gain_x)
-  );
-
-  dsc_cpr_gain #(
-      .SYMS(SYMS)
-  ) u_gain_y (
-      .clk     (clk),
-      .rst     (rst),
-      .tick    (tick),
-      .s_valid (s_foe_valid),
-      .s_active(format_in),
-      .s_level (level_in),
-      .s_shift (gain_shift_in),
-      .s_z     (s_foe_y),
-      .m_z     (gain_y)
-  );
-
-  // symbols wait for their estimates
-  reg [P*EW-1:0] x_d_reg[1:TABLE_SLOT];
-  reg [P*EW-1:0] y_d_reg[1:TABLE_SLOT];
-
-  always @(posedge clk) begin
-    if (tick) begin
-      x_d_reg[1] <= gain_x;
-      y_d_reg[1] <= gain_y;
-      for (s = 2; s <= TABLE_SLOT; s = s + 1) begin
-        x_d_reg[s] <= x_d_reg[s-1];
-        y_d_reg[s] <= y_d_reg[s-1];
-      end
-    end
-  end
-
-  // viterbi-viterbi estimates, delayed to the slot
-  wire [NG*10-1:0] vv_x;
-  wire [NG*10-1:0] vv_y;
-  reg  [NG*10-1:0] vv_x_d_reg[VV_SLOT+1:THETA_SLOT];
-  reg  [NG*10-1:0] vv_y_d_reg[VV_SLOT+1:THETA_SLOT];
-
-  dsc_cpr_vv #(
-      .SYMS(SYMS)
-  ) u_vv_x (
-      .clk     (clk),
-      .rst     (rst),
-      .tick    (tick),
-      .s_valid (valid_reg[1]),
-      .s_z     (x_d_reg[1]),
-      .s_window(window_d_reg),
-      .m_theta (vv_x)
-  );
-
-  dsc_cpr_vv #(
-      .SYMS(SYMS)
-  ) u_vv_y (
-      .clk     (clk),
-      .rst     (rst),
-      .tick    (tick),
-      .s_valid (valid_reg[1]),
-      .s_z     (y_d_reg[1]),
-      .s_window(window_d_reg),
-      .m_theta (vv_y)
-  );
-
-  always @(posedge clk) begin
-    if (tick) begin
-      vv_x_d_reg[VV_SLOT+1] <= vv_x;
-      vv_y_d_reg[VV_SLOT+1] <= vv_y;
-      for (s = VV_SLOT + 2; s <= THETA_SLOT; s = s + 1) begin
-        vv_x_d_reg[s] <= vv_x_d_reg[s-1];
-        vv_y_d_reg[s] <= vv_y_d_reg[s-1];
-      end
-    end
-  end
-
-  // blind phase search estimates, delayed to the slot where the
-  // viterbi-viterbi window reaches further ahead
-  wire [NG*10-1:0] bps_x;
-  wire [NG*10-1:0] bps_y;
-  wire [NG*10-1:0] bps_slot_x;
-  wire [NG*10-1:0] bps_slot_y;
-
-  dsc_cpr_bps #(
-      .SYMS(SYMS)
-  ) u_bps_x (
-      .clk         (clk),
-      .rst         (rst),
-      .tick        (tick),
-      .s_valid     (valid_reg[1]),
-      .s_z         (x_d_reg[1]),
-      .s_level     (level_d_reg[1]),
-      .s_fine_valid(valid_reg[FINE_SLOT]),
-      .s_fine_z    (x_d_reg[FINE_SLOT]),
-      .s_fine_level(level_d_reg[FINE_SLOT]),
-      .m_theta     (bps_x)
-  );
-
-  dsc_cpr_bps #(
-      .SYMS(SYMS)
-  ) u_bps_y (
-      .clk         (clk),
-      .rst         (rst),
-      .tick        (tick),
-      .s_valid     (valid_reg[1]),
-      .s_z         (y_d_reg[1]),
-      .s_level     (level_d_reg[1]),
-      .s_fine_valid(valid_reg[FINE_SLOT]),
-      .s_fine_z    (y_d_reg[FINE_SLOT]),
-      .s_fine_level(level_d_reg[FINE_SLOT]),
-      .m_theta     (bps_y)
-  );
-
-  generate
-    if (THETA_SLOT > BPS_SLOT) begin : g_bps_delay
-      reg [NG*10-1:0] bps_x_d_reg[BPS_SLOT+1:THETA_SLOT];
-      reg [NG*10-1:0] bps_y_d_reg[BPS_SLOT+1:THETA_SLOT];
-
-      always @(posedge clk) begin
-        if (tick) begin
-          bps_x_d_reg[BPS_SLOT+1] <= bps_x;
-          bps_y_d_reg[BPS_SLOT+1] <= bps_y;
-          for (s = BPS_SLOT + 2; s <= THETA_SLOT; s = s + 1) begin
-            bps_x_d_reg[s] <= bps_x_d_reg[s-1];
-            bps_y_d_reg[s] <= bps_y_d_reg[s-1];
-          end
-        end
-      end
-
-      assign bps_slot_x = bps_x_d_reg[THETA_SLOT];
-      assign bps_slot_y = bps_y_d_reg[THETA_SLOT];
-    end else begin : g_bps_direct
-      assign bps_slot_x = bps_x;
-      assign bps_slot_y = bps_y;
-    end
-  endgenerate
-
-  // estimator slot, selected by the format of the word
-  wire [NG*10-1:0] theta_x = format_d_reg[THETA_SLOT] ? bps_slot_x : vv_x_d_reg[THETA_SLOT];
-  wire [NG*10-1:0] theta_y = format_d_reg[THETA_SLOT] ? bps_slot_y : vv_y_d_reg[THETA_SLOT];
-
-  // unwrapping
-  wire [NG*14-1:0] phase_x;
-  wire [NG*14-1:0] phase_y;
-
-  dsc_cpr_unwrap #(
-      .NG(NG)
-  ) u_unwrap_x (
-      .clk    (clk),
-      .rst    (rst),
-      .tick   (tick),
-      .s_valid(valid_reg[THETA_SLOT]),
-      .s_theta(theta_x),
-      .m_phase(phase_x)
-  );
-
-  dsc_cpr_unwrap #(
-      .NG(NG)
-  ) u_unwrap_y (
-      .clk    (clk),
-      .rst    (rst),
-      .tick   (tick),
-      .s_valid(valid_reg[THETA_SLOT]),
-      .s_theta(theta_y),
-      .m_phase(phase_y)
-  );
-
-  // slip detection
-  wire        slip_x;
-  wire        slip_y;
-  wire [15:0] count_x;
-  wire [15:0] count_y;
-  wire [13:0] last_x;
-  wire [13:0] last_y;
-  reg         slip_event_reg;
-
-  dsc_cpr_slip #(
-      .NG(NG)
-  ) u_slip_x (
-      .clk         (clk),
-      .rst         (rst),
-      .tick        (tick),
-      .s_valid     (valid_reg[PHASE_SLOT]),
-      .s_shift     (shift_d_reg[PHASE_SLOT]),
-      .s_phase     (phase_x),
-      .s_next_valid(valid_reg[NCO_SLOT]),
-      .s_next_freq (freq_d_reg[NCO_SLOT]),
-      .m_slip      (slip_x),
-      .m_count     (count_x),
-      .m_phase     (last_x)
-  );
-
-  dsc_cpr_slip #(
-      .NG(NG)
-  ) u_slip_y (
-      .clk         (clk),
-      .rst         (rst),
-      .tick        (tick),
-      .s_valid     (valid_reg[PHASE_SLOT]),
-      .s_shift     (shift_d_reg[PHASE_SLOT]),
-      .s_phase     (phase_y),
-      .s_next_valid(valid_reg[NCO_SLOT]),
-      .s_next_freq (freq_d_reg[NCO_SLOT]),
-      .m_slip      (slip_y),
-      .m_count     (count_y),
-      .m_phase     (last_y)
-  );
-
-  always @(posedge clk) begin
-    if (rst) slip_event_reg <= 1'b0;
-    else slip_event_reg <= slip_x || slip_y;
-  end
-
   // nco angles of the word for the total phase
   wire [SYMS*10-1:0] nco_angle;
 
@@ -357,99 +132,214 @@ module dsc_cpr #(
       .m_angle(nco_angle)
   );
 
-  // rotation by the carrier estimate of each group
+  // both polarizations alike, x first
+  wire [P*EW-1:0] foe_z[0:1];
+  wire [P*EW-1:0] cpr_z[0:1];
+  wire [P/2*`DSC_PH_W-1:0] ph[0:1];
+  wire [1:0] slip;
+  wire [15:0] count[0:1];
+  wire [13:0] last[0:1];
+
+  assign foe_z[0] = s_foe_x;
+  assign foe_z[1] = s_foe_y;
+
+  genvar pol;
   genvar g;
   genvar k;
   generate
-    for (g = 0; g < NG; g = g + 1) begin : g_group
-      // the estimate is rounded to 1024 steps per turn
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [13:0] rounded_x = phase_x[g*14+:14] + 14'd2;
-      wire [13:0] rounded_y = phase_y[g*14+:14] + 14'd2;
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire [ 9:0] cos_x;
-      wire [ 9:0] sin_x;
-      wire [ 9:0] cos_y;
-      wire [ 9:0] sin_y;
-      reg  [ 9:0] angle_x_reg;
-      reg  [ 9:0] angle_y_reg;
-      reg  [ 9:0] cos_x_reg;
-      reg  [ 9:0] sin_x_reg;
-      reg  [ 9:0] cos_y_reg;
-      reg  [ 9:0] sin_y_reg;
+    for (pol = 0; pol < 2; pol = pol + 1) begin : g_pol
+      integer d;
 
-      dsc_foe_sin u_sin_x (
-          .s_angle(rounded_x[11:2]),
-          .m_cos  (cos_x),
-          .m_sin  (sin_x)
+      // 16qam gain at the input
+      wire [P*EW-1:0] gain_z;
+
+      dsc_cpr_gain #(
+          .SYMS(SYMS)
+      ) u_gain (
+          .clk     (clk),
+          .rst     (rst),
+          .tick    (tick),
+          .s_valid (s_foe_valid),
+          .s_active(format_in),
+          .s_level (level_in),
+          .s_shift (gain_shift_in),
+          .s_z     (foe_z[pol]),
+          .m_z     (gain_z)
       );
 
-      dsc_foe_sin u_sin_y (
-          .s_angle(rounded_y[11:2]),
-          .m_cos  (cos_y),
-          .m_sin  (sin_y)
+      // symbols wait for their estimates
+      reg [P*EW-1:0] z_d_reg[1:TABLE_SLOT];
+
+      always @(posedge clk) begin
+        if (tick) begin
+          z_d_reg[1] <= gain_z;
+          for (d = 2; d <= TABLE_SLOT; d = d + 1) z_d_reg[d] <= z_d_reg[d-1];
+        end
+      end
+
+      // viterbi-viterbi estimates, delayed to the slot
+      wire [NG*10-1:0] vv;
+      reg  [NG*10-1:0] vv_d_reg[VV_SLOT+1:THETA_SLOT];
+
+      dsc_cpr_vv #(
+          .SYMS(SYMS)
+      ) u_vv (
+          .clk     (clk),
+          .rst     (rst),
+          .tick    (tick),
+          .s_valid (valid_reg[1]),
+          .s_z     (z_d_reg[1]),
+          .s_window(window_d_reg),
+          .m_theta (vv)
       );
 
       always @(posedge clk) begin
         if (tick) begin
-          angle_x_reg <= rounded_x[11:2];
-          angle_y_reg <= rounded_y[11:2];
-          cos_x_reg   <= cos_x;
-          sin_x_reg   <= sin_x;
-          cos_y_reg   <= cos_y;
-          sin_y_reg   <= sin_y;
+          vv_d_reg[VV_SLOT+1] <= vv;
+          for (d = VV_SLOT + 2; d <= THETA_SLOT; d = d + 1) vv_d_reg[d] <= vv_d_reg[d-1];
         end
       end
 
-      for (k = 4 * g; k < 4 * g + 4; k = k + 1) begin : g_pos
-        reg [9:0] total_x_reg[0:2];
-        reg [9:0] total_y_reg[0:2];
+      // blind phase search estimates, delayed to the slot where the
+      // viterbi-viterbi window reaches further ahead
+      wire [NG*10-1:0] bps;
+      wire [NG*10-1:0] bps_slot;
 
-        // total phase removed, nco plus carrier
+      dsc_cpr_bps #(
+          .SYMS(SYMS)
+      ) u_bps (
+          .clk         (clk),
+          .rst         (rst),
+          .tick        (tick),
+          .s_valid     (valid_reg[1]),
+          .s_z         (z_d_reg[1]),
+          .s_level     (level_d_reg[1]),
+          .s_fine_valid(valid_reg[FINE_SLOT]),
+          .s_fine_z    (z_d_reg[FINE_SLOT]),
+          .s_fine_level(level_d_reg[FINE_SLOT]),
+          .m_theta     (bps)
+      );
+
+      if (THETA_SLOT > BPS_SLOT) begin : g_bps_delay
+        reg [NG*10-1:0] bps_d_reg[BPS_SLOT+1:THETA_SLOT];
+
         always @(posedge clk) begin
           if (tick) begin
-            total_x_reg[0] <= nco_angle[k*10+:10] + angle_x_reg;
-            total_y_reg[0] <= nco_angle[k*10+:10] + angle_y_reg;
-            total_x_reg[1] <= total_x_reg[0];
-            total_y_reg[1] <= total_y_reg[0];
-            total_x_reg[2] <= total_x_reg[1];
-            total_y_reg[2] <= total_y_reg[1];
+            bps_d_reg[BPS_SLOT+1] <= bps;
+            for (d = BPS_SLOT + 2; d <= THETA_SLOT; d = d + 1) bps_d_reg[d] <= bps_d_reg[d-1];
           end
         end
 
-        assign m_ph_x[k*`DSC_PH_W+:`DSC_PH_W] = {total_x_reg[2], 2'b00};
-        assign m_ph_y[k*`DSC_PH_W+:`DSC_PH_W] = {total_y_reg[2], 2'b00};
+        assign bps_slot = bps_d_reg[THETA_SLOT];
+      end else begin : g_bps_direct
+        assign bps_slot = bps;
+      end
 
-        dsc_foe_rotate u_rot_x (
-            .clk  (clk),
-            .tick (tick),
-            .s_re (x_d_reg[TABLE_SLOT][2*k*EW+:EW]),
-            .s_im (x_d_reg[TABLE_SLOT][(2*k+1)*EW+:EW]),
-            .s_cos(cos_x_reg),
-            .s_sin(sin_x_reg),
-            .m_re (m_cpr_x[2*k*EW+:EW]),
-            .m_im (m_cpr_x[(2*k+1)*EW+:EW])
+      // estimator slot, selected by the format of the word
+      wire [NG*10-1:0] theta = format_d_reg[THETA_SLOT] ? bps_slot : vv_d_reg[THETA_SLOT];
+
+      // unwrapping
+      wire [NG*14-1:0] phase;
+
+      dsc_cpr_unwrap #(
+          .NG(NG)
+      ) u_unwrap (
+          .clk    (clk),
+          .rst    (rst),
+          .tick   (tick),
+          .s_valid(valid_reg[THETA_SLOT]),
+          .s_theta(theta),
+          .m_phase(phase)
+      );
+
+      // slip detection
+      dsc_cpr_slip #(
+          .NG(NG)
+      ) u_slip (
+          .clk         (clk),
+          .rst         (rst),
+          .tick        (tick),
+          .s_valid     (valid_reg[PHASE_SLOT]),
+          .s_shift     (shift_d_reg[PHASE_SLOT]),
+          .s_phase     (phase),
+          .s_next_valid(valid_reg[NCO_SLOT]),
+          .s_next_freq (freq_d_reg[NCO_SLOT]),
+          .m_slip      (slip[pol]),
+          .m_count     (count[pol]),
+          .m_phase     (last[pol])
+      );
+
+      // rotation by the carrier estimate of each group
+      for (g = 0; g < NG; g = g + 1) begin : g_group
+        // the estimate is rounded to 1024 steps per turn
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [13:0] rounded = phase[g*14+:14] + 14'd2;
+        /* verilator lint_on UNUSEDSIGNAL */
+        wire [ 9:0] cos;
+        wire [ 9:0] sin;
+        reg  [ 9:0] angle_reg;
+        reg  [ 9:0] cos_reg;
+        reg  [ 9:0] sin_reg;
+
+        dsc_foe_sin u_sin (
+            .s_angle(rounded[11:2]),
+            .m_cos  (cos),
+            .m_sin  (sin)
         );
 
-        dsc_foe_rotate u_rot_y (
-            .clk  (clk),
-            .tick (tick),
-            .s_re (y_d_reg[TABLE_SLOT][2*k*EW+:EW]),
-            .s_im (y_d_reg[TABLE_SLOT][(2*k+1)*EW+:EW]),
-            .s_cos(cos_y_reg),
-            .s_sin(sin_y_reg),
-            .m_re (m_cpr_y[2*k*EW+:EW]),
-            .m_im (m_cpr_y[(2*k+1)*EW+:EW])
-        );
+        always @(posedge clk) begin
+          if (tick) begin
+            angle_reg <= rounded[11:2];
+            cos_reg   <= cos;
+            sin_reg   <= sin;
+          end
+        end
+
+        for (k = 4 * g; k < 4 * g + 4; k = k + 1) begin : g_pos
+          reg [9:0] total_reg[0:2];
+
+          // total phase removed, nco plus carrier
+          always @(posedge clk) begin
+            if (tick) begin
+              total_reg[0] <= nco_angle[k*10+:10] + angle_reg;
+              total_reg[1] <= total_reg[0];
+              total_reg[2] <= total_reg[1];
+            end
+          end
+
+          assign ph[pol][k*`DSC_PH_W+:`DSC_PH_W] = {total_reg[2], 2'b00};
+
+          dsc_foe_rotate u_rot (
+              .clk  (clk),
+              .tick (tick),
+              .s_re (z_d_reg[TABLE_SLOT][2*k*EW+:EW]),
+              .s_im (z_d_reg[TABLE_SLOT][(2*k+1)*EW+:EW]),
+              .s_cos(cos_reg),
+              .s_sin(sin_reg),
+              .m_re (cpr_z[pol][2*k*EW+:EW]),
+              .m_im (cpr_z[pol][(2*k+1)*EW+:EW])
+          );
+        end
       end
     end
   endgenerate
 
+  reg slip_event_reg;
+
+  always @(posedge clk) begin
+    if (rst) slip_event_reg <= 1'b0;
+    else slip_event_reg <= |slip;
+  end
+
   assign m_cpr_valid = valid_reg[LATENCY];
   assign m_cpr_first = first_reg[LATENCY];
   assign m_cpr_epoch = epoch_d_reg[LATENCY];
+  assign m_cpr_x = cpr_z[0];
+  assign m_cpr_y = cpr_z[1];
   assign m_ph_valid = valid_reg[LATENCY];
-  assign stat_cpr = {2'b00, last_y, 2'b00, last_x, count_y, count_x};
+  assign m_ph_x = ph[0];
+  assign m_ph_y = ph[1];
+  assign stat_cpr = {2'b00, last[1], 2'b00, last[0], count[1], count[0]};
   assign evt_cpr_slip = slip_event_reg;
 
 endmodule
