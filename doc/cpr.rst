@@ -48,7 +48,9 @@ to words with different fields. The timing is set by the longest window,
 whatever the field: the unit reaches ``D = ceil(14/NG)`` words ahead (1 at
 full size, 7 at the reduced size), so the estimate of a word is formed when
 the word ``D`` words later arrives. The BPS window reaches ``DB =
-ceil(HB/NG)`` words ahead (1 and 3 with HB = 6).
+ceil(HB/NG)`` words ahead (1 and 3 with HB = 6). ``DSC_BPS_HALF`` may be
+set from 1 to 14. A larger value would reach further ahead than the
+Viterbi-Viterbi window that sets the timing.
 
 16QAM gain
 ----------
@@ -353,6 +355,21 @@ full size (``make synth-dsc_cpr_gain``), one polarization takes 13,614 µm²
 (146,306 cells) with a worst slack of +369 ps at the slow corner, so both
 come to 0.027 mm².
 
+Both window metrics are formed by ``dsc_cpr_bps_window`` from a line of
+``2·DB + 1`` words of group metrics (15 bits), newest word first. The first
+stage registers the sum of the centre group and the HB groups before it beside
+the sum of the HB groups after it, and the second stage adds the two, so every
+window metric takes 2·HB additions. In the coarse line every group of a valid
+word is added. In the fine line the coarse winners travel beside the metrics,
+and a group is added only if its word is valid and its winner equals that of
+the centre group. A running sum, as in the Viterbi-Viterbi window, cannot form
+the fine window, whose terms depend on the winner of its centre, and the
+coarse window is built the same way. The window metrics
+are ``15 + ceil(log2(2·HB + 1))`` bits wide, 19 bits for HB = 6, which holds
+the 422,656 of ``M`` and ``FS``, and the minimum searches compare 19 bits. At
+full size the windows of one polarization take 5,760 additions per word,
+against 3,840 for nine groups.
+
 Estimator slot
 --------------
 
@@ -583,7 +600,7 @@ winner, its sums, fine trials,
 slicing, distances, fine group metrics (the newest word of the fine line),
 the shared window metric in two stages, and the minimum search in two stages
 with ``θ`` formed in the second, followed by ``2·(D − DB)`` delay stages
-(none at full size, 10 at the reduced size). The coarse winners of a word are known when
+(none at full size, 8 at the reduced size). The coarse winners of a word are known when
 the word ``DB`` words later enters the coarse line, and the fine window of a
 word is complete when the word ``DB`` words later enters the fine line.
 
@@ -665,7 +682,8 @@ Ports
 Submodules: ``dsc_cpr_vv`` forms the Viterbi-Viterbi group sums, windows and
 estimates, ``dsc_cpr_bps`` the BPS estimates, ``dsc_cpr_bps_trial`` one
 constant trial rotation with its slicing and distance, ``dsc_cpr_bps_rot`` the
-rotation to a coarse winner through ``dsc_cmul``, ``dsc_cpr_bps_min`` the minimum search, ``dsc_cpr_gain`` the 16QAM gain,
+rotation to a coarse winner through ``dsc_cmul``, ``dsc_cpr_bps_window`` the
+line and window metrics of either stage, ``dsc_cpr_bps_min`` the minimum search, ``dsc_cpr_gain`` the 16QAM gain,
 ``dsc_cpr_unwrap`` the jumps, prefix sums and quadrant, ``dsc_cpr_slip`` the
 track with its frequency feed-forward and the slip count, and ``dsc_cpr_atan`` is the CORDIC. The trial
 tables are the functions of ``rtl/include/dsc_cpr_bps_table.vh``, generated
@@ -726,6 +744,9 @@ given there.
      - 0 in 10,000,640 symbols at 14.79 dB
      - at most 1 per 10⁷ symbols
      - ``make targets-slips``
+
+The figures of the table were measured with the nine-group window (HB = 4)
+and have not been measured again with thirteen groups.
 
 ``make targets-slips`` runs ``scripts/targets_slips.py`` on the carrier path
 alone. Each polarization carries 5,000,320 random Gray 16QAM symbols on a

@@ -8,6 +8,7 @@ dsc_cpr_vv.v
 dsc_cpr_bps_trial.v
 dsc_cpr_bps_rot.v
 dsc_cpr_bps_min.v
+dsc_cpr_bps_window.v
 dsc_cpr_bps.v
 dsc_cpr_gain.v
 dsc_cpr_unwrap.v

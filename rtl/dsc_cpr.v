@@ -32,7 +32,7 @@ module dsc_cpr #(
   localparam NG = SYMS / 4;
   localparam EW = `DSC_EQ_W;
   localparam AHEAD = (14 + NG - 1) / NG;
-  localparam BPS_AHEAD = (4 + NG - 1) / NG;
+  localparam BPS_AHEAD = (`DSC_BPS_HALF + NG - 1) / NG;
   localparam LATENCY = 28 + 2 * AHEAD;
 
   // slots of the word along the pipeline, counted from the input register

@@ -19,14 +19,12 @@ module dsc_cpr_bps #(
 
   localparam EW = `DSC_EQ_W;
   localparam NG = SYMS / 4;
-  localparam HALF = 4;
-  localparam AHEAD = (HALF + NG - 1) / NG;
-  localparam WORDS = 2 * AHEAD + 1;
+  localparam HALF = `DSC_BPS_HALF;
   localparam COARSE = 16;
   localparam FINE = 8;
   localparam DIST_W = 13;
   localparam GROUP_W = 15;
-  localparam WINDOW_W = 19;
+  localparam WINDOW_W = GROUP_W + $clog2(2 * HALF + 1);
   localparam TW = BPS_TRIAL_W;
   localparam ENTRY_W = 3 * TW + 2;
 
@@ -71,7 +69,7 @@ module dsc_cpr_bps #(
   end
 
   // coarse trials of every symbol
-  wire [DIST_W-1:0] coarse_dist[0:SYMS-1][0:COARSE-1];
+  wire [SYMS*COARSE*DIST_W-1:0] coarse_dist;
 
   genvar k;
   genvar i;
@@ -104,74 +102,42 @@ module dsc_cpr_bps #(
             .s_im    (s_z[(2*k+1)*EW+:EW]),
             .s_level (level_reg),
             .s_level3(level3_reg),
-            .m_dist  (coarse_dist[k][i])
+            .m_dist  (coarse_dist[(k*COARSE+i)*DIST_W+:DIST_W])
         );
       end
     end
   endgenerate
 
-  // coarse group metrics, newest word first in the line
-  reg [GROUP_W-1:0] coarse_line_reg[0:WORDS-1][0:NG-1][0:COARSE-1];
-  reg [WORDS-1:0] coarse_line_valid_reg;
-  integer p;
-  integer m;
-  integer t;
+  // coarse window metrics of the middle word
+  wire [NG*COARSE*WINDOW_W-1:0] coarse_window;
 
-  always @(posedge clk) begin
-    if (rst) coarse_line_valid_reg <= {WORDS{1'b0}};
-    else if (tick) coarse_line_valid_reg <= {coarse_line_valid_reg[WORDS-2:0], coarse_valid_reg[3]};
-  end
+  /* verilator lint_off PINCONNECTEMPTY */
+  dsc_cpr_bps_window #(
+      .NG      (NG),
+      .TRIALS  (COARSE),
+      .HALF    (HALF),
+      .SHARED  (0),
+      .DIST_W  (DIST_W),
+      .GROUP_W (GROUP_W),
+      .WINDOW_W(WINDOW_W)
+  ) u_coarse_window (
+      .clk     (clk),
+      .rst     (rst),
+      .tick    (tick),
+      .s_valid (coarse_valid_reg[3]),
+      .s_dist  (coarse_dist),
+      .s_winner({4 * NG{1'b0}}),
+      .m_center(),
+      .m_window(coarse_window)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  always @(posedge clk) begin
-    if (tick) begin
-      for (m = 0; m < NG; m = m + 1) begin
-        for (t = 0; t < COARSE; t = t + 1) begin
-          coarse_line_reg[0][m][t] <= {2'b00, coarse_dist[4*m][t]} + {2'b00, coarse_dist[4*m+1][t]}
-              + {2'b00, coarse_dist[4*m+2][t]} + {2'b00, coarse_dist[4*m+3][t]};
-        end
-      end
-      for (p = 1; p < WORDS; p = p + 1) begin
-        for (m = 0; m < NG; m = m + 1) begin
-          for (t = 0; t < COARSE; t = t + 1) coarse_line_reg[p][m][t] <= coarse_line_reg[p-1][m][t];
-        end
-      end
-    end
-  end
-
-  // coarse window and winner of each group of the middle word
-  wire [3:0] winner[0:NG-1];
+  // coarse winner of each group of the middle word
+  wire [NG*4-1:0] winner;
   wire [ENTRY_W-1:0] winner_entry[0:NG-1];
 
   generate
     for (k = 0; k < NG; k = k + 1) begin : g_coarse_group
-      localparam CENTER = AHEAD * NG + k;
-      wire [COARSE*WINDOW_W-1:0] window;
-
-      for (i = 0; i < COARSE; i = i + 1) begin : g_trial
-        wire [WINDOW_W-1:0] term[0:2*HALF];
-        genvar n;
-        for (n = 0; n <= 2 * HALF; n = n + 1) begin : g_term
-          localparam INDEX = CENTER - HALF + n;
-          localparam WORD = WORDS - 1 - INDEX / NG;
-          localparam GROUP = INDEX % NG;
-          assign term[n] = coarse_line_valid_reg[WORD] ? {{(WINDOW_W - GROUP_W) {1'b0}}, coarse_line_reg[WORD][GROUP][i]} : {WINDOW_W{1'b0}};
-        end
-
-        reg [WINDOW_W-1:0] early_reg;
-        reg [WINDOW_W-1:0] late_reg;
-        reg [WINDOW_W-1:0] sum_reg;
-
-        always @(posedge clk) begin
-          if (tick) begin
-            early_reg <= term[0] + term[1] + term[2] + term[3] + term[4];
-            late_reg  <= term[5] + term[6] + term[7] + term[8];
-            sum_reg   <= early_reg + late_reg;
-          end
-        end
-
-        assign window[i*WINDOW_W+:WINDOW_W] = sum_reg;
-      end
-
       wire [3:0] best;
       reg [3:0] winner_reg;
       reg [ENTRY_W-1:0] entry_reg;
@@ -182,7 +148,7 @@ module dsc_cpr_bps #(
       ) u_min (
           .clk     (clk),
           .tick    (tick),
-          .s_metric(window),
+          .s_metric(coarse_window[k*COARSE*WINDOW_W+:COARSE*WINDOW_W]),
           .m_index (best)
       );
 
@@ -194,22 +160,20 @@ module dsc_cpr_bps #(
         end
       end
 
-      assign winner[k] = winner_reg;
+      assign winner[4*k+:4]  = winner_reg;
       assign winner_entry[k] = entry_reg;
     end
   endgenerate
 
   // rotation to the winner, then the fine trials
-  wire [DIST_W-1:0] fine_dist[0:SYMS-1][0:FINE-1];
-  reg [3:0] winner_d_reg[1:5][0:NG-1];
+  wire [SYMS*FINE*DIST_W-1:0] fine_dist;
+  reg [NG*4-1:0] winner_d_reg[1:5];
   integer s;
 
   always @(posedge clk) begin
     if (tick) begin
-      for (m = 0; m < NG; m = m + 1) begin
-        winner_d_reg[1][m] <= winner[m];
-        for (s = 2; s <= 5; s = s + 1) winner_d_reg[s][m] <= winner_d_reg[s-1][m];
-      end
+      winner_d_reg[1] <= winner;
+      for (s = 2; s <= 5; s = s + 1) winner_d_reg[s] <= winner_d_reg[s-1];
     end
   end
 
@@ -255,86 +219,43 @@ module dsc_cpr_bps #(
             .s_im    (turned_im),
             .s_level (level_reg),
             .s_level3(level3_reg),
-            .m_dist  (fine_dist[k][i])
+            .m_dist  (fine_dist[(k*FINE+i)*DIST_W+:DIST_W])
         );
       end
     end
   endgenerate
 
-  // fine group metrics and winners, newest word first in the line
-  reg [GROUP_W-1:0] fine_line_reg[0:WORDS-1][0:NG-1][0:FINE-1];
-  reg [3:0] fine_winner_reg[0:WORDS-1][0:NG-1];
-  reg [WORDS-1:0] fine_line_valid_reg;
+  // fine window metrics over the groups that share the coarse winner
+  wire [NG*4-1:0] fine_center;
+  wire [NG*FINE*WINDOW_W-1:0] fine_window;
 
-  always @(posedge clk) begin
-    if (rst) fine_line_valid_reg <= {WORDS{1'b0}};
-    else if (tick) fine_line_valid_reg <= {fine_line_valid_reg[WORDS-2:0], fine_valid_reg[5]};
-  end
+  dsc_cpr_bps_window #(
+      .NG      (NG),
+      .TRIALS  (FINE),
+      .HALF    (HALF),
+      .SHARED  (1),
+      .DIST_W  (DIST_W),
+      .GROUP_W (GROUP_W),
+      .WINDOW_W(WINDOW_W)
+  ) u_fine_window (
+      .clk     (clk),
+      .rst     (rst),
+      .tick    (tick),
+      .s_valid (fine_valid_reg[5]),
+      .s_dist  (fine_dist),
+      .s_winner(winner_d_reg[5]),
+      .m_center(fine_center),
+      .m_window(fine_window)
+  );
 
-  always @(posedge clk) begin
-    if (tick) begin
-      for (m = 0; m < NG; m = m + 1) begin
-        fine_winner_reg[0][m] <= winner_d_reg[5][m];
-        for (t = 0; t < FINE; t = t + 1) begin
-          fine_line_reg[0][m][t] <= {2'b00, fine_dist[4*m][t]} + {2'b00, fine_dist[4*m+1][t]}
-              + {2'b00, fine_dist[4*m+2][t]} + {2'b00, fine_dist[4*m+3][t]};
-        end
-      end
-      for (p = 1; p < WORDS; p = p + 1) begin
-        for (m = 0; m < NG; m = m + 1) begin
-          fine_winner_reg[p][m] <= fine_winner_reg[p-1][m];
-          for (t = 0; t < FINE; t = t + 1) fine_line_reg[p][m][t] <= fine_line_reg[p-1][m][t];
-        end
-      end
-    end
-  end
-
-  // fine window over the groups that share the coarse winner
   generate
     for (k = 0; k < NG; k = k + 1) begin : g_fine_group
-      localparam CENTER = AHEAD * NG + k;
-      localparam CENTER_WORD = WORDS - 1 - CENTER / NG;
-      localparam CENTER_GROUP = CENTER % NG;
-      wire [3:0] center = fine_winner_reg[CENTER_WORD][CENTER_GROUP];
-      wire [FINE*WINDOW_W-1:0] window;
-      wire [2*HALF:0] shared;
-
-      genvar n;
-      for (n = 0; n <= 2 * HALF; n = n + 1) begin : g_share
-        localparam INDEX = CENTER - HALF + n;
-        localparam WORD = WORDS - 1 - INDEX / NG;
-        localparam GROUP = INDEX % NG;
-        assign shared[n] = fine_line_valid_reg[WORD] && fine_winner_reg[WORD][GROUP] == center;
-      end
-
-      for (i = 0; i < FINE; i = i + 1) begin : g_trial
-        wire [WINDOW_W-1:0] term[0:2*HALF];
-        for (n = 0; n <= 2 * HALF; n = n + 1) begin : g_term
-          localparam INDEX = CENTER - HALF + n;
-          localparam WORD = WORDS - 1 - INDEX / NG;
-          localparam GROUP = INDEX % NG;
-          assign term[n] = shared[n] ? {{(WINDOW_W - GROUP_W) {1'b0}}, fine_line_reg[WORD][GROUP][i]} : {WINDOW_W{1'b0}};
-        end
-
-        reg [WINDOW_W-1:0] early_reg;
-        reg [WINDOW_W-1:0] late_reg;
-        reg [WINDOW_W-1:0] sum_reg;
-
-        always @(posedge clk) begin
-          if (tick) begin
-            early_reg <= term[0] + term[1] + term[2] + term[3] + term[4];
-            late_reg  <= term[5] + term[6] + term[7] + term[8];
-            sum_reg   <= early_reg + late_reg;
-          end
-        end
-
-        assign window[i*WINDOW_W+:WINDOW_W] = sum_reg;
-      end
+      wire [3:0] center = fine_center[4*k+:4];
 
       // coarse winner of the group and the one below it, for the fine offsets below zero
-      reg  [3:0] center_reg[1:3];
-      reg  [3:0] below_reg;
-      reg  [9:0] theta_reg;
+      reg [3:0] center_reg[1:3];
+      reg [3:0] below_reg;
+      reg [9:0] theta_reg;
       wire [2:0] best;
 
       always @(posedge clk) begin
@@ -352,7 +273,7 @@ module dsc_cpr_bps #(
       ) u_min (
           .clk     (clk),
           .tick    (tick),
-          .s_metric(window),
+          .s_metric(fine_window[k*FINE*WINDOW_W+:FINE*WINDOW_W]),
           .m_index (best)
       );
 

@@ -40,6 +40,11 @@
 `define DSC_PH_W 12
 `endif
 
+// phase-search window, groups on each side of the centre group
+`ifndef DSC_BPS_HALF
+`define DSC_BPS_HALF 6
+`endif
+
 // llr port
 `define DSC_LLR_W 5
 `define DSC_LLR_PER_SYM 4
