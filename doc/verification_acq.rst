@@ -11,8 +11,9 @@ CD model. The ADC clock synthesizer is a testbench model that moves the
 sampling instant of the channel by the steps that leave the block. No
 expected value is taken from the design, and every run starts from random
 initial state with the bound checkers compiled in. The smoke benches
-``tb_tone_smoke.py``, ``tb_timing_smoke.py`` and ``tb_cd_est_smoke.py`` stay
-as they are.
+``tb_tone_smoke.py``, ``tb_timing_smoke.py`` and ``tb_cd_est_smoke.py`` keep
+their cases, and the tone smoke bench drives the same bins on the forward
+and the spectrum port.
 
 Reference models
 ----------------
@@ -25,12 +26,14 @@ Reference models
    * - ``dsc_model/tone.py``
      - ``ToneModel``: the window base and the narrow and wide ranges around
        c = N/4 + δ, the rounding of each component to 12 bits, the exact
-       matrices, the rotating quarter of the lanes for the centroid with its
-       10-bit rounding and P' = floor(P/64), the windows of 2^A blocks that
-       restart at a field load, the rounded and limited quotient, and the
-       status words. ``block_spectra`` forms the H multiply output of each
+       matrices from the H multiply output, the rotating quarter of the
+       lanes for the centroid with its 10-bit rounding and P' = floor(P/64)
+       from the forward output, the windows of 2^A blocks that restart at a
+       field load, the rounded and limited quotient, and the status words.
+       ``block_rows`` forms the forward and the H multiply output of each
        block from the CD model's own framer, forward transform and
-       coefficients.
+       coefficients, and the chain, acquisition and clock-loop models hand
+       the tone both.
    * - ``dsc_model/timing.py``
      - ``TimingModel``: the block scaling, the exact determinant, its
        scaling to 16 bits and the vectoring CORDIC of ``foe.rst``, θ on
@@ -90,7 +93,10 @@ changes in a cycle without a tick.
      - Checks
    * - ``test_tone.py`` (``tb_tone.py``)
      - spectrum rows in the order 0, 4, 2, 6, 1, 5, 3, 7 on ticks 2 to 9 of
-       each block, noise with a band of extra power at a random offset;
+       each block and the forward rows of the same bins on ``s_fwd_*`` two
+       ticks earlier, each noise with a band of extra power at an offset of
+       its own; blocks with silent forward rows under loud multiplied rows
+       and the reverse;
        random ``TONE_CTRL`` and δ loaded at new epochs, including half-widths
        past W_max, δ that clamps the window at both ends and ``AVG`` of 0
        and 9; a changed word without a new epoch; full-scale rows, a band
@@ -129,9 +135,9 @@ changes in a cycle without a tick.
        the last candidate kept where the fit window is incomplete; the first
        candidate kept on ties
    * - ``test_tone.py``, estimate tests
-     - the tone model on the reference channel, 16 windows of the reset
-       length at ±3 GHz at 16/256 and Es/N0 = 20 dB, and 12 windows at full
-       size and 14 dB (slow)
+     - the tone model on the forward rows of the reference channel, 16
+       windows of the reset length at ±3 GHz at 16/256 and Es/N0 = 20 dB,
+       and 12 windows at full size and 14 dB (slow)
      - every estimate of the sign of the offset and between the
        floating-point centroid of its blocks and that centroid divided by
        S/(S + N), within 0.6 bin; the mean within one bin below the noise
@@ -152,6 +158,16 @@ changes in a cycle without a tick.
        sampling phase within the lock threshold (as time) of its mean in
        that half; the net steps equal to the clock drift within the same
        bound; at most one step per word
+
+``test_acq_model.py`` also checks the coarse offset of acquisition.
+``AcqModel`` runs from a reset with δ = 0 and the sequencer enabled with the
+CD provisioned, on the reference channel with QPSK at Es/N0 = 20 dB (the CD
+reach of each size, 5,300 and 25,000 ps/nm) and the carrier at +3 GHz and
+−3 GHz (±12 and ±96 bins), seeds 1 and 2. The ``CD_DELTA`` that the
+sequencer commits on leaving ``COARSE`` must be within one bin of the
+offset. One window of the reset length scatters by 0.9 bin rms at the
+reduced size and 1.3 bin at full size (``tone.rst``), and two of the eight
+cases land two bins short. They stay in as strict expected failures.
 
 At the reduced size a block holds 80 symbols, and the detector scatters by
 about 5,500 units of θ per block (1,000 to 1,500 at full size, measured on
@@ -291,6 +307,64 @@ size, at 16/256 unless stated.
        full-size cases were not run here
    * - ``scripts/mutants.py run M34 M35 M43``
      - all three killed by their tests
+
+The runs below were made with the matched filter in the coefficients, the
+centroid on the forward rows and the tone unit's ``s_fwd_*`` port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Outcome
+   * - ``pytest -n 2 test_tone.py``
+     - every tone output equal to the model on seeds 1 and 2; the estimate
+       tests give means of −11.50 and 11.81 bins against ±12 and a scatter
+       of 1.22 and 0.95 bins (bound 1.35)
+   * - ``pytest -m slow test_tone.py``
+     - every tone output equal to the model at 160/2048; the estimate tests
+       give means of −89.75 and 90.50 bins against ±96 (88.92 after the
+       noise share) and a scatter of 1.79 and 1.71 bins (bound 1.90)
+   * - ``pytest test_acq_smoke.py -k tone_smoke``
+     - the reduced-size smoke case passes; the full size was not run
+   * - ``pytest -n 2 test_acq_model.py``
+     - 12 passed, and the two scatter cases fail as expected (table below)
+   * - ``pytest test_timing_loop.py``
+     - 10 passed; ``test_full_size_gains_hold_lock_reduced`` now passes
+       where it is expected to fail, with the tone matrices taken after the
+       matched filter, and it stays marked until the reduced size's gains
+       are measured again
+
+.. list-table:: Coarse offset from δ = 0, Es/N0 = 20 dB
+   :header-rows: 1
+
+   * - Size
+     - Offset
+     - Seed 1
+     - Seed 2
+   * - 16/256
+     - +3 GHz (12 bins)
+     - 13
+     - 10 (expected failure)
+   * - 16/256
+     - −3 GHz (−12 bins)
+     - −11
+     - −13
+   * - 160/2048
+     - +3 GHz (96 bins)
+     - 95
+     - 96
+   * - 160/2048
+     - −3 GHz (−96 bins)
+     - −95
+     - −94 (expected failure)
+
+At lower Es/N0 the noise share pulls the full-size estimate further towards
+zero. On the same model with seed 1 it reads ±90 bins at 14 dB and ±92 at
+16 dB, six and four bins short of the offset, while the reduced size stays
+within a bin. These runs are not part of a test.
+
+The top-level tone and acquisition cases of ``test_top_acq.py`` were not run
+with the matched filter.
 
 ``scripts/sweep_time.py`` runs the sweep on the closed-loop model of the
 whole chain, from the entry into ``SWEEP`` to the entry into ``CLOCK``, on
