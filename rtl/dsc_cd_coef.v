@@ -39,7 +39,7 @@ module dsc_cd_coef #(
   localparam EPOCH_W = `DSC_EPOCH_W;
   localparam ANSWER = 5;
 
-  // the band of the matched filter, the function is used by the lanes
+  // band of the matched filter, the lanes read the table itself
   /* verilator lint_off UNUSEDPARAM */
   `include "dsc_cd_rrc_table.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -380,7 +380,7 @@ module dsc_cd_coef #(
         assign m_coef[2*k*CW+:2*CW] = {2 * CW{1'b0}};
       end else begin : g_phase
         localparam EDGE = lane_class(BIN) == CLASS_EDGE;
-        // inner lanes run one stage later
+        // inner lanes run one stage later, so they need no second coefficient register
         localparam LATE = EDGE ? 0 : 1;
 
         wire [31:0] base = unit_base_reg[UNIT*32+:32];
