@@ -335,7 +335,7 @@ module dsc_adapt #(
 
   // error sums of each output over the positions, for the midpoint part of the gradients
   reg signed [ERR_SUM_W-1:0] err_diff_e6[0:1];
-  reg signed [ERR_SUM_W-1:0] err_sum_e6[0:1];
+  reg signed [ERR_SUM_W-1:0] err_sum_e6 [0:1];
 
   always @* begin : err_sum_loop
     integer p;
@@ -587,12 +587,12 @@ module dsc_adapt #(
     for (i = 0; i < NT; i = i + 1) begin
       step_re = $signed(grad[i][SUM_W-1:0]) >>> upd_mu_clamped;
       step_im = $signed(grad[i][2*SUM_W-1:SUM_W]) >>> upd_mu_clamped;
-      sum_re = {{(SUM_W - BW) {bank_re_reg[i][BW-1]}}, bank_re_reg[i]} + step_re
-          + leak_term(bank_re_reg[i], upd_leak_clamped)
-          + {{(SUM_W - 1) {1'b0}}, leak_carry(bank_re_reg[i], upd_leak_clamped)};
-      sum_im = {{(SUM_W - BW) {bank_im_reg[i][BW-1]}}, bank_im_reg[i]} + step_im
-          + leak_term(bank_im_reg[i], upd_leak_clamped)
-          + {{(SUM_W - 1) {1'b0}}, leak_carry(bank_im_reg[i], upd_leak_clamped)};
+      sum_re = {{(SUM_W - BW) {bank_re_reg[i][BW-1]}}, bank_re_reg[i]} + step_re +
+          leak_term(bank_re_reg[i], upd_leak_clamped) +
+          {{(SUM_W - 1) {1'b0}}, leak_carry(bank_re_reg[i], upd_leak_clamped)};
+      sum_im = {{(SUM_W - BW) {bank_im_reg[i][BW-1]}}, bank_im_reg[i]} + step_im +
+          leak_term(bank_im_reg[i], upd_leak_clamped) +
+          {{(SUM_W - 1) {1'b0}}, leak_carry(bank_im_reg[i], upd_leak_clamped)};
 
       bank_re_next[i] = bank_re_reg[i];
       bank_im_next[i] = bank_im_reg[i];

@@ -305,7 +305,7 @@ module dsc_tone #(
   localparam FLAG_W = 2 + EPOCH_W;
 
   reg [STAGES-1:0] valid_line_reg;
-  reg [FLAG_W-1:0] flag_line_reg[0:STAGES-1];
+  reg [FLAG_W-1:0] flag_line_reg  [0:STAGES-1];
 
   always @(posedge clk) begin
     if (rst) valid_line_reg <= {STAGES{1'b0}};
@@ -313,10 +313,10 @@ module dsc_tone #(
   end
 
   always @(posedge clk) begin : flag_line_loop
-    integer stage;
+    integer k;
     if (tick) begin
       flag_line_reg[0] <= {s_spec_epoch, row_last, row_first};
-      for (stage = 1; stage < STAGES; stage = stage + 1) flag_line_reg[stage] <= flag_line_reg[stage-1];
+      for (k = 1; k < STAGES; k = k + 1) flag_line_reg[k] <= flag_line_reg[k-1];
     end
   end
 
