@@ -759,6 +759,19 @@ Known issues
   frequency recovery must keep ``SMOOTH`` set while ``TRACK`` is.
 - A phase jump of the field is not shown to be detected as a loss of lock
   (see Loss of lock by phase jumps).
+- The 13-group phase search follows a 16QAM phase ramp of 4 degrees per
+  group (89 MHz at 32 GBd) but not one of 6 degrees per group (133 MHz),
+  which the nine-group window followed (``test_bps_ramp_unwrapped_continuously``,
+  strict expected failures).
+- With the 13-group window a 16QAM quarter turn spread over 12 to 16 groups
+  reaches the unwrapped phase spread over 25 to 29 groups, which the slip
+  track can follow without passing the slip limit at the reduced size. The
+  staircase of ``slip_counted_once`` on seed 1 (``K`` = 4) and the
+  excursion of ``quarter_turn_counted_once`` at symbol 2404 in Y (``K`` = 3)
+  count no slip, in the RTL and in the model alike, where the nine-group
+  window counted one (``test_cpr_bps.py`` and ``test_cpr_smoke.py``,
+  strict expected failures). The carrier has then turned by a quarter turn
+  that the detector does not report.
 
 Not tested
 ----------

@@ -485,6 +485,93 @@ formulas, without simulation.
        which differs in more than 20 parts, and a step shift of 25 or more
        still leaks
 
+Tap drift and leak
+------------------
+
+``dv/tests/test_adapt_drift.py`` runs ``MimoModel`` and ``AdaptModel`` in a
+closed loop at P = 16 with the ``PH_DELAY`` of 49 that ``dsc_top`` uses, on
+CD words built without the rest of the chain. Two 16QAM polarizations pass
+the raised-cosine response (the transmit RRC times the magnitude A of the
+H_CD coefficients, roll-off 0.1), 20 ps of DGD and a fixed rotation of
+0.5 rad with a phase of 0.9 rad, and noise passes A, at the 16QAM threshold
+of 14.25 dB and an inner level of 57. The words are quantized to 10 bits,
+so about 45 % of the band holds rounding only. Of the 15 eigenvalues of the
+window correlation of each input, five lie more than 25 dB below the
+largest (−56, −56, −54, −43 and −31 dB on seed 1), and their eigenvectors
+are the undriven directions. The loop starts from the centre spike under
+CMA (``R`` 42,886, ``MU_CMA`` 3) and switches to RDE with ``QAM_DD`` at
+word 3,000 with phase words of zero, ``MU_DD`` 2. The undriven norm is the
+norm of the taps of all four filters (1.0 = 1024) in the undriven
+directions of their inputs. The centre spike alone has about 975 there,
+which the input never tests and no gradient removes. The output SNR is
+taken from a least-squares fit of the EQ outputs to the sent symbols of
+both polarizations over the second half of the run, and the worse output
+is given.
+
+.. list-table:: 2^17 words, seed 1, the same words for every LEAK
+   :header-rows: 1
+
+   * - ``LEAK``
+     - Undriven norm at the end
+     - Output SNR (dB)
+   * - 0
+     - 943.8, and the change since word 5,000 grows from 30.6 at 2^15 words
+       to 88.7 at 2^17
+     - 13.994
+   * - 12
+     - 15.8, settled from word 24,576 on
+     - 13.832
+   * - 14
+     - 34.4, settled from word 98,304 on
+     - 13.958
+   * - 16
+     - 148.8, still falling by ``e^(−n/2^16)``
+     - 13.991
+   * - 18
+     - 579.4, still falling
+     - 13.995
+   * - 20
+     - 849.0, still falling
+     - 13.994
+
+The table is printed by ``python3 dv/tests/test_adapt_drift.py --table``,
+which has no make target. No saturation occurred in any run. The settled
+norms of 12 and 14 grow as ``2^(L/2)``, as a random walk held by a leak of
+time constant ``2^L`` updates does, with about 0.35 per update. At that rate
+the settled norm is about 64 at 16, 128 at 18 and 256 at 20, which these
+runs were too short to reach. Without the leak the same walk reaches about
+1,100 after 10^7 words, and the growth measured from 2^15 to 2^17 words
+(2.9 times for 4 times the words) is faster than that of a random walk, so
+the figure is a lower estimate. The cost of the leak is 0.16 dB at 12,
+0.036 dB at 14 and 0.003 dB at 16 against no leak. ``LEAK`` 16 therefore
+holds the undriven taps near 64 at a cost of a few thousandths of a dB, and
+16 is the reset value. ``MU_DD`` of 1 (with ``MU_CMA`` 2) and of 0 (with
+``MU_CMA`` 1) made the loop unstable on this stimulus, with an output SNR
+below 0 dB and, at 0, a saturated bank, so the runs cannot be shortened by a
+larger step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Check
+   * - ``test_undriven_directions_of_the_matched_filter``
+     - five of the 15 eigenvalues of each input lie more than 25 dB below
+       the largest and the sixth above
+   * - ``test_leak_bounds_undriven_taps`` (``slow``)
+     - over 2^17 words the undriven norm ends below 256 (a quarter of the
+       centre tap) with ``LEAK`` 16, and above it without the leak, whose
+       change since word 5,000 also grows by more than half over the last
+       three quarters of the run
+   * - ``test_leak_bounds_undriven_taps_short``
+     - the same bound over 2^13 words with ``LEAK`` 12, whose time constant
+       is 16 times shorter, and without the leak
+
+The short test scales the leak but not the walk, because the step cannot
+grow. Neither test runs the whole chain, the rotating polarization of the
+reference channel, a carrier offset that moves the band within the
+equalizer input, or the full size (G = 4).
+
 Bit error rate through the chain
 --------------------------------
 

@@ -73,7 +73,9 @@ Register model
 
 The table holds every register of the map with its address, access type,
 reset value at the built N, the bits that can be nonzero, and whether it is a
-shadow or a datapath-backed register. The model keeps the shadow, pending and
+shadow or a datapath-backed register (``EQ_STEP``, for example, resets to
+0x0010_0203 with the writable mask 0x001F_1F1F, ``LEAK`` in bits 20 to 16).
+The model keeps the shadow, pending and
 committed sets, ``STATUS``, the epoch, the root word count and the interrupt
 state, and advances one clock per call. Within a cycle an APB write is ordered
 before the root tick, as ``interface.rst`` requires for a commit in the cycle
