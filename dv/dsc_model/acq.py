@@ -43,7 +43,7 @@ FE_TO_CD = 10
 FIRMWARE_16QAM = {
     "DEMAP_CTRL": 1,
     # the step grows with the square of the input level, so FE_GAIN 0x2000 takes two shifts more
-    "EQ_STEP": 0x0404,
+    "EQ_STEP": 0x0010_0404,
 }
 # added at the full size: grid decisions once the sequencer commits RDE, and a
 # 512-word FOE window, because 64-word fourth-power estimates of 16QAM move the

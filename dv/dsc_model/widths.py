@@ -492,7 +492,7 @@ class CarrierWidths:
     table_w: int = 10         # address of the derotation sine table
     group: int = 4            # symbols per CPR group
     window_half: int = cpr_unit.VV_HALVES[cpr_unit.VV_WINDOW_RESET]  # groups each side of the Viterbi-Viterbi window
-    bps_half: int = 4         # groups each side of the phase-search window
+    bps_half: int = cpr_unit.BPS_HALF  # groups each side of the phase-search window
     clamp: int = 255          # BPS distance clamp per component
     scale_w: int = 12         # demapper scale
     tap_w: int = 10           # MIMO taps, DSC_MIMO_TAP_W
@@ -809,7 +809,7 @@ def loop_registers(modulation, N, step=None, scale_w=12):
         "FOE_NCO": round(LOOP_OFFSET_HZ * 2**20 / SYMBOL_RATE) & 0xF_FFFF,
         "FOE_CTRL": 0x0602,
         "EQ_CTRL": 3 if qam else 2,
-        "EQ_STEP": (mu << 8) | mu,
+        "EQ_STEP": (regs["EQ_STEP"] & 0x001F_0000) | (mu << 8) | mu,
         "EQ_CMA_RADIUS": int(round(13.2 * level * level)) if qam else 2 * level * level,
         "EQ_DD_LEVEL": level,
         "DEMAP_CTRL": int(qam),

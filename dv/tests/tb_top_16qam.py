@@ -30,11 +30,11 @@ COMMIT_SPACING = -(-(LEAD + TIMING.llr_offset + 4) // 10) + 1
 
 # the levels stay at 0, so each format commit brings its own levels
 def qam16_fields():
-    return {"EQ_STEP": 0x0402}
+    return {"EQ_STEP": 0x0010_0402}
 
 
 def qpsk_fields():
-    return {"EQ_STEP": 0x0403}
+    return {"EQ_STEP": 0x0010_0403}
 
 
 def spliced_channel(parts, words, seed, **changes):
@@ -119,7 +119,7 @@ async def qam16_reference_channel(dut):
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def qam16_grid_decisions(dut):
     """16QAM under the reference channel, CMA then RDE with QAM_DD, so the words with a valid phase take grid decisions."""
-    track = {"EQ_CTRL": EQ_RDE | EQ_QAM_DD, "EQ_STEP": 0x0203}
+    track = {"EQ_CTRL": EQ_RDE | EQ_QAM_DD, "EQ_STEP": 0x0010_0203}
     if FULL_SIZE:
         top = await qam16_run(dut, SEED + 20, gaps_for("random", SEED + 20), words=10 * 50, rde_block=25, track=track)
         assert top.compared >= 370, top.compared

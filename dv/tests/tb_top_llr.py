@@ -435,7 +435,7 @@ async def soft_reset_in_traffic(dut):
     top.add_words(out.adc)
     await top.provision(provision_config())
     await top.send_until(10 * 18 + int(rng.integers(0, 10)))
-    await top.soft_reset(int(rng.integers(3, 10)), commit_after={"EQ_STEP": 0x0404, "DEMAP_SCALE": 0x0050_0030})
+    await top.soft_reset(int(rng.integers(3, 10)), commit_after={"EQ_STEP": 0x0010_0404, "DEMAP_SCALE": 0x0050_0030})
     await top.finish()
     top.compare(dut._log)
     assert top.compared >= 150, top.compared

@@ -256,7 +256,7 @@ def firmware(modulation, path):
         "FE_GAIN_X": 0x2000,
         "FE_GAIN_Y": 0x2000,
         # the doubled level quadruples the adaptation step, which the DD shift of 4 offsets
-        "EQ_STEP": 0x0403,
+        "EQ_STEP": 0x0010_0403,
         # the short dwells end before the 512-word frequency window of the reset value
         # settles, so the case keeps the 64-word window
         "FOE_CTRL": 0x4603,
@@ -402,7 +402,7 @@ async def firmware_commit_during_acquisition(dut):
     """A firmware commit of the owned CD_VALUE with another field in CMA: the other field applies, the CD stays."""
     words = int(os.environ.get("DSC_WORDS", "9000"))
     commit_word = 2000
-    changes = {"CD_VALUE": 1234, "EQ_STEP": 0x0302}
+    changes = {"CD_VALUE": 1234, "EQ_STEP": 0x0010_0302}
     clock = make_clock("qpsk", 150e6, words + 64)
     top = TopSeq(dut, clock, words, GapPattern("random", seed=SEED, density=0.8))
     await top.start(firmware("qpsk", "provisioned"))
