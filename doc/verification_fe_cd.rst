@@ -218,7 +218,9 @@ every block that holds it at its own lane (framer), or once at output sample
 Results
 -------
 
-The table gives the last run of each test on the current RTL, seed 1.
+The table gives the last run of each test, seed 1. The ``test_fft.py``,
+``test_framer.py`` and ``test_top_cd.py`` rows are from the RTL before the
+matched filter and were not run again with it.
 
 .. list-table::
    :header-rows: 1
