@@ -333,7 +333,7 @@ Preparation and coefficient sets
 --------------------------------
 
 The generator holds two coefficient sets. Each has ``base16`` and ``slope16``
-for every lane, βF, dl and the epoch it was prepared for. A request names
+for every non-outer lane, βF, δ and the epoch it was prepared for. A request names
 the row k1 and the epoch of the block, and the generator answers from the set
 of that epoch. While one set serves the current blocks, a new set is prepared
 in the other.
@@ -358,7 +358,7 @@ epoch 0 with a preparation pending, and the next preparation goes to set 0.
    * - S+3
      - partial products of βF·ms and βF·ms²
    * - S+4
-     - base and slope at m = ms into seed unit 0; βF, dl and epoch into the
+     - base and slope at m = ms into seed unit 0; βF, δ and epoch into the
        set
    * - S+5 to S+4+LV
      - doubling tree: at level l seed units g = 2^l to 2^(l+1)−1 take the
@@ -369,8 +369,11 @@ epoch 0 with a preparation pending, and the next preparation goes to set 0.
      - the set answers requests
 
 There are ROW/8 seed units and LV = log2(ROW/8) levels, so a set is ready 14
-ticks after the start at full size and 11 at N = 256. Inside ``dsc_cd`` the
-load is on the word carrying the first sample of block b (10b − LEAD) when
+ticks after the start at full size and 11 at N = 256. A seed unit whose eight
+lanes are all outer lanes (10 of 32 at full size, none at N = 256) seeds the
+units below it in the tree but does not step through its lanes.
+
+Inside ``dsc_cd`` the load is on the word carrying the first sample of block b (10b − LEAD) when
 its epoch differs from the epoch of the last load, and the start is on the
 first word of hop b (10b, ``s_fe_first``). Block b's first coefficient request
 is on the tick of word 10b + 24 at full size and 10b + 21 at the reduced size,
