@@ -422,7 +422,6 @@ module dsc_tone #(
 
   // power centroid
   dsc_tone_centroid #(
-      .P(P),
       .N(N)
   ) u_centroid (
       .clk           (clk),

@@ -1,7 +1,6 @@
 `include "dsc_defs.vh"
 
 module dsc_tone_centroid #(
-    parameter P = 160,
     parameter N = 2048
 ) (
     input                              clk,
@@ -20,12 +19,8 @@ module dsc_tone_centroid #(
     output [                 32*2-1:0] stat_tone
 );
 
-
-  // shared size header, not every size is used here
-  /* verilator lint_off UNUSEDPARAM */
-  `include "dsc_params.vh"
-  /* verilator lint_on UNUSEDPARAM */
-
+  localparam ROW = N / 8;
+  localparam LOG2N = $clog2(N);
   localparam SPEC_W = `DSC_FE_W + 4;
   localparam LANE_W = 2 * SPEC_W;
   localparam LANES = ROW / 4;
