@@ -262,9 +262,10 @@ value of 16 the leak halves a larger part that no gradient drives in about
 45,000 updates (``ln 2·2^16``) and stops within 2^15 of zero, which is 8 on
 ``m_tap``.
 
-Because ``k = (B >> L) + B[L−1]``, the unit forms ``B − k`` as
-``B + ~(B >> L) + ~B[L−1]`` (``B + ~0 + 1`` for ``L`` = 0), so the leak adds
-one operand and a carry to the update sum of the same tick and no stage.
+With ``h = B >> (L − 1)`` the pull is ``k = (h >> 1) + h[0]``, so the unit
+forms ``B − k`` as ``B + ~(h >> 1) + ~h[0]`` (``B + ~0 + 1`` for ``L`` = 0).
+The leak therefore adds one shifter per part and one operand and a carry to
+the update sum of the same tick, and no stage.
 
 Step and input level
 ~~~~~~~~~~~~~~~~~~~~

@@ -441,7 +441,7 @@ module dsc_adapt #(
   wire [15:0] upd_threshold = side_reg[8][22:7];
   wire [7:0] upd_period = side_reg[8][30:23];
   wire [4:0] upd_leak = side_reg[8][35:31];
-  wire [4:0] upd_leak_clamped = (upd_leak > 5'd24) ? 5'd24 : upd_leak;
+  wire [4:0] upd_leak_half = (upd_leak > 5'd24) ? 5'd23 : (upd_leak == 5'd0) ? 5'd0 : upd_leak - 5'd1;
 
   reg [HOLD_W-1:0] holdoff_reg;
   reg [11:0] check_count_reg;
@@ -511,6 +511,8 @@ module dsc_adapt #(
   reg signed [SUM_W-1:0] step_im;
   reg signed [SUM_W-1:0] sum_re;
   reg signed [SUM_W-1:0] sum_im;
+  reg signed [BW-1:0] half_re;
+  reg signed [BW-1:0] half_im;
 
   // centre spike in the real parts of xx and yy
   function signed [BW-1:0] start_re;
@@ -529,25 +531,21 @@ module dsc_adapt #(
     end
   endfunction
 
-  // B - ((B + 2^(L-1)) >> L) is B + ~(B >> L) + ~B[L-1], and B + ~0 + 1 for
-  // L = 0, so the leak adds one operand and a carry to the update sum
+  // With h = B >> (L - 1), the leak (B + 2^(L-1)) >> L is (h >> 1) + h[0], so
+  // B minus it is B + ~(h >> 1) + ~h[0]: one shifter, one operand and a carry.
+  // L = 0 gives B + ~0 + 1.
   function signed [SUM_W-1:0] leak_term;
-    input signed [BW-1:0] value;
-    input [4:0] shift;
-    reg signed [BW-1:0] scaled;
+    input signed [BW-1:0] half;
     begin
-      scaled = value >>> shift;
-      leak_term = {{(SUM_W - BW) {~scaled[BW-1]}}, ~scaled};
-      if (shift == 5'd0) leak_term = {SUM_W{1'b1}};
+      if (upd_leak == 5'd0) leak_term = {SUM_W{1'b1}};
+      else leak_term = {{(SUM_W - BW + 1) {~half[BW-1]}}, ~half[BW-1:1]};
     end
   endfunction
 
   function leak_carry;
-    input signed [BW-1:0] value;
-    input [4:0] shift;
+    input half_low;
     begin
-      if (shift == 5'd0) leak_carry = 1'b1;
-      else leak_carry = ~value[shift-5'd1];
+      leak_carry = (upd_leak == 5'd0) | ~half_low;
     end
   endfunction
 
@@ -587,12 +585,12 @@ module dsc_adapt #(
     for (i = 0; i < NT; i = i + 1) begin
       step_re = $signed(grad[i][SUM_W-1:0]) >>> upd_mu_clamped;
       step_im = $signed(grad[i][2*SUM_W-1:SUM_W]) >>> upd_mu_clamped;
+      half_re = bank_re_reg[i] >>> upd_leak_half;
+      half_im = bank_im_reg[i] >>> upd_leak_half;
       sum_re = {{(SUM_W - BW) {bank_re_reg[i][BW-1]}}, bank_re_reg[i]} + step_re +
-          leak_term(bank_re_reg[i], upd_leak_clamped) +
-          {{(SUM_W - 1) {1'b0}}, leak_carry(bank_re_reg[i], upd_leak_clamped)};
+          leak_term(half_re) + {{(SUM_W - 1) {1'b0}}, leak_carry(half_re[0])};
       sum_im = {{(SUM_W - BW) {bank_im_reg[i][BW-1]}}, bank_im_reg[i]} + step_im +
-          leak_term(bank_im_reg[i], upd_leak_clamped) +
-          {{(SUM_W - 1) {1'b0}}, leak_carry(bank_im_reg[i], upd_leak_clamped)};
+          leak_term(half_im) + {{(SUM_W - 1) {1'b0}}, leak_carry(half_im[0])};
 
       bank_re_next[i] = bank_re_reg[i];
       bank_im_next[i] = bank_im_reg[i];
