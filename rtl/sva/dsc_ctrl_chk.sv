@@ -483,9 +483,27 @@ module dsc_ctrl_chk #(
 
 endmodule
 
+// the state of the tracker and the configuration sets is reached by hierarchical name
 bind dsc_ctrl dsc_ctrl_chk #(
     .P(P),
     .N(N)
-) u_dsc_ctrl_chk (.*);
+) u_dsc_ctrl_chk (
+    .*,
+    .pending_reg     (u_commit.pending_reg),
+    .busy_reg        (u_commit.busy_reg),
+    .srst_applied_reg(u_commit.srst_applied_reg),
+    .epoch_reg       (u_commit.epoch_reg),
+    .commit_block_reg(u_commit.commit_block_reg),
+    .pos_reg         (u_commit.pos_reg),
+    .commit_load     (u_commit.commit_load),
+    .firmware_take   (u_commit.firmware_take),
+    .cfg_mapped      (u_cfg.cfg_mapped),
+    .shadow_words    (u_cfg.shadow_words),
+    .committed_words (u_cfg.committed_words),
+    .own_words_latch (u_cfg.own_words_latch),
+    .enable_next     (u_cfg.enable_next),
+    .own_words_reg   (u_cfg.own_words_reg),
+    .own_differs_reg (u_cfg.own_differs_reg)
+);
 
 `endif
