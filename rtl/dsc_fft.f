@@ -6,5 +6,6 @@ dsc_cmul.v
 dsc_fft_twiddle.v
 dsc_fft_row_stage.v
 dsc_fft_row.v
+dsc_fft_stage.v
 dsc_fft_seq.v
 dsc_fft.v

@@ -23,13 +23,9 @@ module dsc_fft #(
   localparam SIDE_W = TAG_W + 1;
   localparam STAGES = 6;
 
-  // stages in forward order; the inverse runs the chain backwards
-  localparam STAGE_SDF4 = 0;
-  localparam STAGE_W8 = 1;
-  localparam STAGE_SDF2 = 2;
-  localparam STAGE_SDF1 = 3;
+  // stage kinds are numbered in forward order as in dsc_fft_stage, and the inverse runs the
+  // chain backwards
   localparam STAGE_TWIDDLE = 4;
-  localparam STAGE_ROW = 5;
 
   // the forward transform carries one fraction bit from the input on
   localparam HEAD_W = INVERSE ? IN_W : IN_W + 1;
@@ -97,7 +93,7 @@ module dsc_fft #(
       wire                           in_valid;
       wire [                    2:0] in_seq;
       wire [       STAGE_SIDE_W-1:0] in_side;
-      wire [2*LANES*STAGE_IN_W-1:0]  in_data;
+      wire [ 2*LANES*STAGE_IN_W-1:0] in_data;
       wire                           valid;
       wire [                    2:0] seq;
       wire [       STAGE_SIDE_W-1:0] side;
@@ -121,92 +117,26 @@ module dsc_fft #(
         assign in_data  = g_stage[slot-1].data;
       end
 
-      if (KIND == STAGE_ROW) begin : g_row
-        dsc_fft_row #(
-            .LANES  (LANES),
-            .INVERSE(INVERSE),
-            .DATA_W (STAGE_IN_W),
-            .OUT_W  (STAGE_OUT_W),
-            .SIDE_W (STAGE_SIDE_W)
-        ) u_row (
-            .clk    (clk),
-            .rst    (rst),
-            .tick   (tick),
-            .s_valid(in_valid),
-            .s_seq  (in_seq),
-            .s_side (in_side),
-            .s_data (in_data),
-            .m_valid(valid),
-            .m_seq  (seq),
-            .m_side (side),
-            .m_data (data)
-        );
-      end else if (KIND == STAGE_TWIDDLE) begin : g_twiddle
-        dsc_fft_twiddle #(
-            .N      (N),
-            .IN_W   (STAGE_IN_W),
-            .OUT_W  (STAGE_OUT_W),
-            .INVERSE(INVERSE),
-            .SIDE_W (STAGE_SIDE_W)
-        ) u_twiddle (
-            .clk    (clk),
-            .rst    (rst),
-            .tick   (tick),
-            .s_valid(in_valid),
-            .s_seq  (in_seq),
-            .s_side (in_side),
-            .s_data (in_data),
-            .m_valid(valid),
-            .m_seq  (seq),
-            .m_side (side),
-            .m_data (data)
-        );
-      end else if (KIND == STAGE_W8) begin : g_w8
-        dsc_fft_w8 #(
-            .LANES  (LANES),
-            .IN_W   (STAGE_IN_W),
-            .OUT_W  (STAGE_OUT_W),
-            .INVERSE(INVERSE),
-            .SIDE_W (STAGE_SIDE_W)
-        ) u_w8 (
-            .clk    (clk),
-            .rst    (rst),
-            .tick   (tick),
-            .s_valid(in_valid),
-            .s_seq  (in_seq),
-            .s_side (in_side),
-            .s_data (in_data),
-            .m_valid(valid),
-            .m_seq  (seq),
-            .m_side (side),
-            .m_data (data)
-        );
-      end else begin : g_sdf
-        // -j ahead of the last forward butterfly, +j ahead of the second inverse one
-        localparam DELAY = (KIND == STAGE_SDF4) ? 4 : (KIND == STAGE_SDF2) ? 2 : 1;
-        localparam ROTATE = INVERSE ? ((KIND == STAGE_SDF2) ? 2 : 0) : ((KIND == STAGE_SDF1) ? 1 : 0);
-
-        dsc_fft_sdf #(
-            .LANES (LANES),
-            .DELAY (DELAY),
-            .IN_W  (STAGE_IN_W),
-            .OUT_W (STAGE_OUT_W),
-            .ROTATE(ROTATE),
-            .SIDE_W(STAGE_SIDE_W)
-        ) u_sdf (
-            .clk    (clk),
-            .rst    (rst),
-            .tick   (tick),
-            .s_valid(in_valid),
-            .s_seq  (in_seq),
-            .s_side (in_side),
-            .s_data (in_data),
-            .m_valid(valid),
-            .m_seq  (seq),
-            .m_side (side),
-            .m_data (data)
-        );
-      end
+      dsc_fft_stage #(
+          .N      (N),
+          .KIND   (KIND),
+          .IN_W   (STAGE_IN_W),
+          .OUT_W  (STAGE_OUT_W),
+          .INVERSE(INVERSE),
+          .SIDE_W (STAGE_SIDE_W)
+      ) u_stage (
+          .clk    (clk),
+          .rst    (rst),
+          .tick   (tick),
+          .s_valid(in_valid),
+          .s_seq  (in_seq),
+          .s_side (in_side),
+          .s_data (in_data),
+          .m_valid(valid),
+          .m_seq  (seq),
+          .m_side (side),
+          .m_data (data)
+      );
     end
   endgenerate
 

@@ -4,20 +4,12 @@ module dsc_fft_row #(
     parameter LANES   = 256,
     parameter INVERSE = 0,
     parameter DATA_W  = 14,
-    parameter OUT_W   = 14,
-    parameter SIDE_W  = 1
+    parameter OUT_W   = 14
 ) (
-    input                           clk,
-    input                           rst,
-    input                           tick,
-    input                           s_valid,
-    input      [               2:0] s_seq,
-    input      [        SIDE_W-1:0] s_side,
-    input      [2*LANES*DATA_W-1:0] s_data,
-    output                          m_valid,
-    output     [               2:0] m_seq,
-    output     [        SIDE_W-1:0] m_side,
-    output reg [ 2*LANES*OUT_W-1:0] m_data
+    input                                    clk,
+    input      [3*(($clog2(LANES)+1)/2)-2:0] enable,
+    input      [         2*LANES*DATA_W-1:0] s_data,
+    output reg [          2*LANES*OUT_W-1:0] m_data
 );
 
   localparam LOG2_LANES = $clog2(LANES);
@@ -59,26 +51,19 @@ module dsc_fft_row #(
 
   genvar r;
 
-  wire [2*LANES*DATA_W-1:0] stage_data  [0:STAGES-1];
-  wire [               2:0] stage_seq   [0:STAGES-1];
-  wire [        SIDE_W-1:0] stage_side  [0:STAGES-1];
-  wire [        STAGES-1:0] stage_valid;
+  wire [2*LANES*DATA_W-1:0] stage_data[0:STAGES-1];
   wire [2*LANES*LAST_W-1:0] last_data;
 
-  assign stage_data[0]  = s_data;
-  assign stage_seq[0]   = s_seq;
-  assign stage_side[0]  = s_side;
-  assign stage_valid[0] = s_valid;
+  assign stage_data[0] = s_data;
 
+  // three register columns per stage, two in the last
   generate
     for (r = 0; r < STAGES; r = r + 1) begin : g_stage
       localparam integer RADIX = stage_radix(r);
       localparam integer SHIFT = (INVERSE != 0 && RADIX == 2) ? 0 : 1;
       localparam integer STAGE_OUT_W = (r < STAGES - 1) ? DATA_W : LAST_W;
+      localparam integer COLUMNS = (r < STAGES - 1) ? 3 : 2;
 
-      wire                           valid;
-      wire [                    2:0] seq;
-      wire [             SIDE_W-1:0] side;
       wire [2*LANES*STAGE_OUT_W-1:0] data;
 
       dsc_fft_row_stage #(
@@ -88,34 +73,20 @@ module dsc_fft_row #(
           .SHIFT  (SHIFT),
           .INVERSE(INVERSE),
           .IN_W   (DATA_W),
-          .OUT_W  (STAGE_OUT_W),
-          .SIDE_W (SIDE_W)
+          .OUT_W  (STAGE_OUT_W)
       ) u_stage (
-          .clk    (clk),
-          .rst    (rst),
-          .tick   (tick),
-          .s_valid(stage_valid[r]),
-          .s_seq  (stage_seq[r]),
-          .s_side (stage_side[r]),
-          .s_data (stage_data[r]),
-          .m_valid(valid),
-          .m_seq  (seq),
-          .m_side (side),
-          .m_data (data)
+          .clk   (clk),
+          .enable(enable[3*r+:COLUMNS]),
+          .s_data(stage_data[r]),
+          .m_data(data)
       );
 
       if (r < STAGES - 1) begin : g_next
-        assign stage_valid[r+1] = valid;
-        assign stage_seq[r+1]   = seq;
-        assign stage_side[r+1]  = side;
-        assign stage_data[r+1]  = data;
+        assign stage_data[r+1] = data;
       end
     end
   endgenerate
 
-  assign m_valid   = g_stage[STAGES-1].valid;
-  assign m_seq     = g_stage[STAGES-1].seq;
-  assign m_side    = g_stage[STAGES-1].side;
   assign last_data = g_stage[STAGES-1].data;
 
   // natural order

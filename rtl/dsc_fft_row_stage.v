@@ -7,20 +7,12 @@ module dsc_fft_row_stage #(
     parameter SHIFT   = 1,
     parameter INVERSE = 0,
     parameter IN_W    = 14,
-    parameter OUT_W   = 14,
-    parameter SIDE_W  = 1
+    parameter OUT_W   = 14
 ) (
-    input                      clk,
-    input                      rst,
-    input                      tick,
-    input                      s_valid,
-    input  [              2:0] s_seq,
-    input  [       SIDE_W-1:0] s_side,
-    input  [ 2*LANES*IN_W-1:0] s_data,
-    output                     m_valid,
-    output [              2:0] m_seq,
-    output [       SIDE_W-1:0] m_side,
-    output [2*LANES*OUT_W-1:0] m_data
+    input                                   clk,
+    input  [(GROUP == RADIX ? 2 : 3) - 1:0] enable,
+    input  [              2*LANES*IN_W-1:0] s_data,
+    output [             2*LANES*OUT_W-1:0] m_data
 );
 
   `include "dsc_fft_twiddle.vh"
@@ -30,7 +22,6 @@ module dsc_fft_row_stage #(
   localparam BF_W = IN_W + $clog2(RADIX);
   localparam LAST = (GROUP == RADIX);
   localparam COEF_W = 12;
-  localparam DEPTH = LAST ? 2 : 3;
 
   // twiddle W_GROUP^(p*m) of element g*GROUP + m*QUARTER + p
   function [LANES*2*COEF_W-1:0] stage_coefficients;
@@ -49,26 +40,6 @@ module dsc_fft_row_stage #(
 
   integer f;
   integer base;
-
-  // sideband
-  wire [DEPTH-1:0] stage_valid;
-
-  dsc_fft_side #(
-      .DEPTH (DEPTH),
-      .SIDE_W(SIDE_W)
-  ) u_side (
-      .clk    (clk),
-      .rst    (rst),
-      .tick   (tick),
-      .s_valid(s_valid),
-      .s_seq  (s_seq),
-      .s_side (s_side),
-      .m_valid(stage_valid),
-      .m_seq  (m_seq),
-      .m_side (m_side)
-  );
-
-  assign m_valid = stage_valid[DEPTH-1];
 
   // component of a row, sign-extended to the butterfly width
   function signed [BF_W-1:0] element;
@@ -147,7 +118,7 @@ module dsc_fft_row_stage #(
   end
 
   always @(posedge clk) begin
-    if (tick && s_valid) bf_reg <= bf_next;
+    if (enable[0]) bf_reg <= bf_next;
   end
 
   // twiddle, round and saturate
@@ -169,7 +140,7 @@ module dsc_fft_row_stage #(
       );
 
       always @(posedge clk) begin
-        if (tick && stage_valid[0]) out_reg <= out_next;
+        if (enable[1]) out_reg <= out_next;
       end
     end else begin : g_twiddle
       genvar lane;
@@ -195,7 +166,7 @@ module dsc_fft_row_stage #(
             .B_VALUE  ({SINE, COSINE})
         ) u_cmul (
             .clk      (clk),
-            .tick     (tick & stage_valid[0]),
+            .tick     (enable[1]),
             .s_a      (bf_reg[2*lane*BF_W+:2*BF_W]),
             .s_b      ({2 * COEF_W{1'b0}}),
             .m_product(out_next[2*lane*OUT_W+:2*OUT_W])
@@ -203,7 +174,7 @@ module dsc_fft_row_stage #(
       end
 
       always @(posedge clk) begin
-        if (tick && stage_valid[1]) out_reg <= out_next;
+        if (enable[2]) out_reg <= out_next;
       end
     end
   endgenerate

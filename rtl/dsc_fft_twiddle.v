@@ -4,19 +4,12 @@ module dsc_fft_twiddle #(
     parameter N       = 2048,
     parameter IN_W    = 15,
     parameter OUT_W   = 14,
-    parameter INVERSE = 0,
-    parameter SIDE_W  = 1
+    parameter INVERSE = 0
 ) (
     input                      clk,
-    input                      rst,
-    input                      tick,
-    input                      s_valid,
+    input  [              2:0] enable,
     input  [              2:0] s_seq,
-    input  [       SIDE_W-1:0] s_side,
     input  [ 2*(N/8)*IN_W-1:0] s_data,
-    output                     m_valid,
-    output [              2:0] m_seq,
-    output [       SIDE_W-1:0] m_side,
     output [2*(N/8)*OUT_W-1:0] m_data
 );
 
@@ -50,29 +43,6 @@ module dsc_fft_twiddle #(
   // the row of an element at emission position j is k1 = bitrev(j)
   wire [2:0] row = {s_seq[0], s_seq[1], s_seq[2]};
 
-  // sideband
-  wire [2:0] stage_valid;
-
-  dsc_fft_side #(
-      .DEPTH (3),
-      .SIDE_W(SIDE_W)
-  ) u_side (
-      .clk    (clk),
-      .rst    (rst),
-      .tick   (tick),
-      .s_valid(s_valid),
-      .s_seq  (s_seq),
-      .s_side (s_side),
-      .m_valid(stage_valid),
-      .m_seq  (m_seq),
-      .m_side (m_side)
-  );
-
-  wire valid_a = stage_valid[0];
-  wire valid_b = stage_valid[1];
-
-  assign m_valid = stage_valid[2];
-
   // coefficient select
   reg [2*LANES*IN_W-1:0] data_reg;
   reg [2*LANES*COEF_W-1:0] coef_next;
@@ -87,7 +57,7 @@ module dsc_fft_twiddle #(
   end
 
   always @(posedge clk) begin
-    if (tick && s_valid) begin
+    if (enable[0]) begin
       data_reg <= s_data;
       coef_reg <= coef_next;
     end
@@ -113,14 +83,14 @@ module dsc_fft_twiddle #(
           .CONJUGATE(INVERSE == 0)
       ) u_cmul (
           .clk      (clk),
-          .tick     (tick & valid_a),
+          .tick     (enable[1]),
           .s_a      (data_reg[2*lane*IN_W+:2*IN_W]),
           .s_b      ({coef_reg[lane*2*COEF_W+:COEF_W], coef_reg[lane*2*COEF_W+COEF_W+:COEF_W]}),
           .m_product(product)
       );
 
       always @(posedge clk) begin
-        if (tick && valid_b) out_reg[2*lane*OUT_W+:2*OUT_W] <= product;
+        if (enable[2]) out_reg[2*lane*OUT_W+:2*OUT_W] <= product;
       end
     end
   endgenerate

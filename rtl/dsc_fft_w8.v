@@ -4,20 +4,13 @@ module dsc_fft_w8 #(
     parameter LANES   = 256,
     parameter IN_W    = 12,
     parameter OUT_W   = IN_W + 1,
-    parameter INVERSE = 0,
-    parameter SIDE_W  = 1
+    parameter INVERSE = 0
 ) (
-    input                          clk,
-    input                          rst,
-    input                          tick,
-    input                          s_valid,
-    input      [              2:0] s_seq,
-    input      [       SIDE_W-1:0] s_side,
-    input      [ 2*LANES*IN_W-1:0] s_data,
-    output                         m_valid,
-    output     [              2:0] m_seq,
-    output     [       SIDE_W-1:0] m_side,
-    output     [2*LANES*OUT_W-1:0] m_data
+    input                      clk,
+    input  [              1:0] enable,
+    input  [              2:0] s_seq,
+    input  [ 2*LANES*IN_W-1:0] s_data,
+    output [2*LANES*OUT_W-1:0] m_data
 );
 
   `include "dsc_fft_twiddle.vh"
@@ -26,36 +19,15 @@ module dsc_fft_w8 #(
   localparam PROD_W = OP_W + 9;
   localparam signed [9:0] ROT8 = FFT_ROT8[9:0];
 
-  integer              i;
-
-  wire                 load = tick & s_valid;
+  integer i;
 
   // rotation by W_8^(+-p) for elements at positions 4 + p
-  wire    [       1:0] code = s_seq[2] ? s_seq[1:0] : 2'd0;
-  reg                  rotate_reg;
-  wire    [       1:0] stage_valid;
-  wire                 valid_a = stage_valid[0];
+  wire [1:0] code = s_seq[2] ? s_seq[1:0] : 2'd0;
+  reg rotate_reg;
 
   always @(posedge clk) begin
-    if (load) rotate_reg <= code[0];
+    if (enable[0]) rotate_reg <= code[0];
   end
-
-  dsc_fft_side #(
-      .DEPTH (2),
-      .SIDE_W(SIDE_W)
-  ) u_side (
-      .clk    (clk),
-      .rst    (rst),
-      .tick   (tick),
-      .s_valid(s_valid),
-      .s_seq  (s_seq),
-      .s_side (s_side),
-      .m_valid(stage_valid),
-      .m_seq  (m_seq),
-      .m_side (m_side)
-  );
-
-  assign m_valid = stage_valid[1];
 
   // operands: (d_re +- d_im) for the odd powers, a quarter turn for code 2
   reg signed [        OP_W-1:0] re;
@@ -89,7 +61,7 @@ module dsc_fft_w8 #(
   end
 
   always @(posedge clk) begin
-    if (load) op_reg <= op_next;
+    if (enable[0]) op_reg <= op_next;
   end
 
   // multiply by 181 and round
@@ -119,7 +91,7 @@ module dsc_fft_w8 #(
   );
 
   always @(posedge clk) begin
-    if (tick && valid_a) out_reg <= rotate_reg ? rounded : op_reg;
+    if (enable[1]) out_reg <= rotate_reg ? rounded : op_reg;
   end
 
   assign m_data = out_reg;
