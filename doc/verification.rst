@@ -296,7 +296,7 @@ figure, each with its reason, and the table below repeats them.
        (``stage_coefficients``), ``rtl/dsc_fft_twiddle.v``
        (``lane_coefficients``), ``rtl/dsc_cd_framer.v`` (``row_start``,
        ``row_done``, ``row_emit``, ``window_depth``, ``row_base``,
-       ``emit_phases``), ``rtl/dsc_ctrl.v`` (``cfg_mask``, ``cfg_reset``,
+       ``emit_phases``), ``rtl/dsc_ctrl_cfg.v`` (``cfg_mask``, ``cfg_reset``,
        ``own_bits``, ``own_word``), ``rtl/include/dsc_cpr_bps_table.vh``
        (``dsc_cpr_bps_fine``)
      - constant functions that only parameters and generate loops call, so
