@@ -84,12 +84,28 @@ def cd_beta(cd_ps_nm, n, sample_rate=SAMPLE_RATE, wavelength=WAVELENGTH):
     return cd_ps_nm * 1e-3 * wavelength**2 * sample_rate**2 / (2.0 * SPEED_OF_LIGHT * n * n)
 
 
-def cd_compensator(n, cd_ps_nm=None, beta=None, delta_bins=0.0, **kwargs):
-    """Receiver response exp(-j 2 pi beta (k - delta)^2) over the n bins."""
+def rrc_magnitude(u, rolloff=0.1):
+    """Root-raised-cosine magnitude at |f| = u symbol rates: 1 in the passband, 0 beyond the roll-off band."""
+    u = np.abs(np.asarray(u, dtype=float))
+    low = (1.0 - rolloff) / 2.0
+    high = (1.0 + rolloff) / 2.0
+    taper = np.cos(np.pi / (2.0 * rolloff) * np.clip(u - low, 0.0, rolloff))
+    return np.where(u <= low, 1.0, np.where(u >= high, 0.0, taper))
+
+
+def cd_compensator(n, cd_ps_nm=None, beta=None, delta_bins=0.0, matched=True, sample_rate=SAMPLE_RATE, **kwargs):
+    """Receiver response A(k - delta) exp(-j 2 pi beta (k - delta)^2) over the n bins.
+
+    A is the receive matched filter, centred on delta like the phase, as the
+    coefficient row carries it; matched=False leaves the dispersion alone.
+    """
     if beta is None:
-        beta = cd_beta(cd_ps_nm, n, **kwargs)
+        beta = cd_beta(cd_ps_nm, n, sample_rate=sample_rate, **kwargs)
     offset = centred_bins(n) - delta_bins
-    return np.exp(-2j * np.pi * beta * offset * offset)
+    response = np.exp(-2j * np.pi * beta * offset * offset)
+    if matched:
+        response = response * rrc_magnitude(offset * sample_rate / (n * SYMBOL_RATE))
+    return response
 
 
 def overlap_save(signal, response, overlap):
@@ -111,9 +127,9 @@ def overlap_save(signal, response, overlap):
     return kept.reshape(-1)
 
 
-def cd_compensate(pols, n, overlap, cd_ps_nm=None, beta=None, delta_bins=0.0):
-    """Overlap-save CD compensation of (2, M) with the receiver's sign."""
-    response = cd_compensator(n, cd_ps_nm=cd_ps_nm, beta=beta, delta_bins=delta_bins)
+def cd_compensate(pols, n, overlap, cd_ps_nm=None, beta=None, delta_bins=0.0, matched=True):
+    """Overlap-save CD compensation of (2, M) with the receiver's sign and, unless matched is False, the matched filter."""
+    response = cd_compensator(n, cd_ps_nm=cd_ps_nm, beta=beta, delta_bins=delta_bins, matched=matched)
     return np.array([overlap_save(pol, response, overlap) for pol in pols])
 
 

@@ -166,8 +166,8 @@ def test_cd_removed_by_overlap_save(samples_per_word, n, overlap, cd, floor_db, 
 
     half = overlap // 2
     skip = slice(3 * hop, None)
-    right = fc.cd_compensate(out.clean, n, overlap, cd_ps_nm=cd)
-    wrong = fc.cd_compensate(out.clean, n, overlap, cd_ps_nm=-cd)
+    right = fc.cd_compensate(out.clean, n, overlap, cd_ps_nm=cd, matched=False)
+    wrong = fc.cd_compensate(out.clean, n, overlap, cd_ps_nm=-cd, matched=False)
     reference = out.undispersed[:, : right.shape[1] - half]
     right_db = fc.error_db(right[:, half:][:, skip], reference[:, skip])
     wrong_db = fc.error_db(wrong[:, half:][:, skip], reference[:, skip])
@@ -187,7 +187,7 @@ def test_cd_recentred_on_frequency_offset(offset_hz):
     skip = slice(3 * hop, None)
 
     def error(delta_bins):
-        result = fc.cd_compensate(out.clean, n, overlap, cd_ps_nm=cd, delta_bins=delta_bins)
+        result = fc.cd_compensate(out.clean, n, overlap, cd_ps_nm=cd, delta_bins=delta_bins, matched=False)
         reference = out.undispersed[:, : result.shape[1] - half]
         return fc.in_band_error_db(result[:, half:][:, skip], reference[:, skip], edge=18e9 + abs(offset_hz))
 
@@ -196,6 +196,61 @@ def test_cd_recentred_on_frequency_offset(offset_hz):
     assert error(offset_hz / (FS / n)) < -35.0
     assert error(-offset_hz / (FS / n)) > 0.0
     assert error(0.0) > 0.0
+
+
+@pytest.mark.parametrize(
+    "n,band_start,band_end,edge_lanes",
+    [(2048, 463, 563, 76), (256, 58, 70, 12)],
+)
+def test_matched_filter_table_edges(n, band_start, band_end, edge_lanes):
+    distance = np.arange(n // 2 + 1)
+    table = np.round(1024.0 * fc.rrc_magnitude(2.0 * distance / n))
+    taper = distance[(table > 0) & (table < 1024)]
+    assert (taper[0], taper[-1], taper.size) == (band_start, band_end, band_end - band_start + 1)
+    assert np.all(table[:band_start] == 1024) and np.all(table[band_end + 1 :] == 0)
+
+    # A is the square root of the raised-cosine taper
+    u = np.linspace(0.0, 0.7, 7001)
+    assert np.max(np.abs(fc.rrc_magnitude(u) ** 2 - ch.raised_cosine(u, 1.0, 0.1))) < 1e-12
+
+    # lanes that the band can reach while |delta| <= 3 GHz
+    reach = 3 * n // 64
+    centred = fc.centred_bins(n).reshape(-1, 8)
+    edge = np.any((np.abs(centred) >= band_start - reach) & (np.abs(centred) <= band_end + reach), axis=1)
+    assert np.count_nonzero(edge) == edge_lanes
+
+
+def whole_record_matched_filter(signal, offset_hz):
+    freqs = np.fft.fftfreq(signal.shape[-1], 1.0 / FS)
+    return np.fft.ifft(np.fft.fft(signal, axis=-1) * fc.rrc_magnitude((freqs - offset_hz) / 32e9), axis=-1)
+
+
+@pytest.mark.parametrize(
+    "samples_per_word,n,overlap,cd,offset_hz,floor_db",
+    [
+        (16, 256, 96, 5_300.0, 0.0, -35.0),
+        (16, 256, 96, 5_300.0, -3e9, -35.0),
+        (160, 2048, 448, 25_000.0, 3e9, -50.0),
+        (160, 2048, 448, -25_000.0, -3e9, -50.0),
+    ],
+)
+def test_matched_cd_response_is_matched_filter(samples_per_word, n, overlap, cd, offset_hz, floor_db):
+    hop = n - overlap
+    config = ch.ChannelConfig(cd_ps_nm=cd, freq_offset_hz=offset_hz, quantize=False, sampling_phase=None)
+    out = ch.generate(config, 40 * hop // samples_per_word, samples_per_word, seed=8)
+    half = overlap // 2
+    skip = slice(3 * hop, None)
+
+    def error(delta_bins):
+        result = fc.cd_compensate(out.clean, n, overlap, cd_ps_nm=cd, delta_bins=delta_bins)
+        reference = whole_record_matched_filter(out.undispersed, offset_hz)[:, : result.shape[1] - half]
+        return fc.error_db(result[:, half:][:, skip], reference[:, skip])
+
+    # the taper shortens the response, so the whole error, not only the
+    # in-band part, falls below that of the dispersion alone
+    assert error(offset_hz / (FS / n)) < floor_db
+    if offset_hz:
+        assert error(0.0) > -15.0
 
 
 def test_overlap_save_framing():
