@@ -48,9 +48,11 @@ def symbol_stage(values, sent, first, stop=None):
     return fitted(values[index[keep]], sent[source[keep]])
 
 
-def sample_stage(samples, sent, first_symbol):
-    """The stage after the floating-point matched filter, at the better sample phase; also the sample of each symbol."""
-    filtered = floatchain.matched_filter(np.asarray(samples, dtype=complex)[None, :])[0]
+def sample_stage(samples, sent, first_symbol, matched=True):
+    """The stage at the better sample phase, after the floating-point matched filter unless it carries one; also the sample of each symbol."""
+    filtered = np.asarray(samples, dtype=complex)
+    if matched:
+        filtered = floatchain.matched_filter(filtered[None, :])[0]
     best = None
     for phase in range(2):
         lag = symbol_lag(filtered[phase::2], sent, first_symbol)
@@ -73,8 +75,9 @@ def least_squares_bound(samples, sent, first_symbol, offset):
 
 
 def float_equalizer(adc, sent, first, offset):
-    """The floating-point equalizer of the float chain, CMA over every symbol from the center spike."""
+    """The floating-point equalizer of the float chain, CMA over every symbol from the centre spike after the matched CD response."""
     pols = floatchain.frontend(channel.adc_to_lanes(adc))
+    pols = floatchain.cd_compensate(pols, N, N - 10 * P, cd_ps_nm=0.0)
     pols = np.roll(pols / np.sqrt(np.mean(np.abs(pols) ** 2)), -offset, axis=1)
     outputs = floatchain.Equalizer().adapt(pols, "cma", FLOAT_CMA_STEP)
     return [symbol_stage(outputs[pol], sent[pol], first) for pol in range(2)]
@@ -99,16 +102,15 @@ def frequency_words(result):
     return values
 
 
-def measure(esn0_db, words, seed, start, settled, track, smooth):
+def measure(esn0_db, words, seed, settled, track, smooth):
     out = bench.pure_awgn(esn0_db, words, seed)
     registers = bench.chain_registers()
     if not track:
         registers[bench.DD_BLOCK]["FOE_CTRL"] &= ~1
     if smooth is not None:
         registers[bench.DD_BLOCK]["FOE_CTRL"] = registers[bench.DD_BLOCK]["FOE_CTRL"] & ~0xF000 | smooth << 12
-    commands = bench.start_commands() if start == "matched" else []
     front = DscModel(P, N).run(out.adc, registers)
-    result = eqchain.ChainModel(P, N).run(out.adc, registers, commands, trace=True)
+    result = eqchain.ChainModel(P, N).run(out.adc, registers, (), trace=True)
     first = settled * SYMS
     chunk = CHUNK_WORDS * SYMS
     stages = {}
@@ -118,7 +120,7 @@ def measure(esn0_db, words, seed, start, settled, track, smooth):
     for pol in range(2):
         sent = out.symbols[pol]
         cd = (front.cd_x, front.cd_y)[pol].reshape(-1)
-        cd_result, offset = sample_stage(cd, sent, first)
+        cd_result, offset = sample_stage(cd, sent, first, matched=False)
         equalized = stream([record.eq[1] for record in result.trace], pol)
         found = {
             "ADC": adc_results[pol][0],
@@ -150,7 +152,6 @@ def main():
     parser.add_argument("--seed", type=int, nargs="+", default=[11])
     parser.add_argument("--words", type=int, default=bench.WORDS)
     parser.add_argument("--settled", type=int, default=bench.SETTLED_WORD, help="first word counted")
-    parser.add_argument("--start", choices=("spike", "matched"), default="matched", help="equalizer taps at the start")
     parser.add_argument("--no-track", action="store_true", help="leave FOE_CTRL.TRACK clear after the DD commit")
     parser.add_argument("--smooth", type=int, choices=range(16), help="FOE_CTRL.SMOOTH after the DD commit")
     args = parser.parse_args()
@@ -160,11 +161,11 @@ def main():
     for seed in args.seed:
         for esn0_db in args.esn0:
             stages, trajectory, errors, trials, (frequencies, slips) = measure(
-                esn0_db, args.words, seed, args.start, args.settled, not args.no_track, args.smooth
+                esn0_db, args.words, seed, args.settled, not args.no_track, args.smooth
             )
             theory = float(floatchain.ber_qpsk(esn0_db))
             smooth = "" if args.smooth is None else f", SMOOTH {args.smooth}"
-            print(f"Es/N0 {esn0_db:.2f} dB, {args.start} start, seed {seed}, words {args.settled} to {args.words}{smooth}")
+            print(f"Es/N0 {esn0_db:.2f} dB, seed {seed}, words {args.settled} to {args.words}{smooth}")
             print(f"  {'stage':18s} {'X (dB)':>8s} {'Y (dB)':>8s} {'BER/theory':>11s}")
             for name, (x, y) in stages.items():
                 ratio = (x[1] + y[1]) / (x[2] + y[2]) / theory

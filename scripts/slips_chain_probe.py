@@ -51,7 +51,7 @@ def run_chain(seed, esn0_db, stop):
     cpr.CprModel.step = recording
     try:
         registers = slips_chain.registers("16qam", N, cd, cpr.VV_WINDOW_RESET)
-        result = eqchain.ChainModel(P, N).run(adc, registers, targets_16qam.start_commands())
+        result = eqchain.ChainModel(P, N).run(adc, registers, ())
     finally:
         cpr.CprModel.step = step
     return result, taken, sent, bits

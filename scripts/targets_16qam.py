@@ -23,12 +23,10 @@ MAX_LAG = 160
 THRESHOLD = 1.2e-2
 PENALTY_LIMIT_DB = 0.5
 SLIP_LIMIT = 1e-7
-TAPS = 15
+# the float CD response is centred on the exact offset, with an overlap that holds 25,000 ps/nm
+FLOAT_N = 1024
 EQ_MODE_16QAM = 3
 EQ_QAM_DD = 1 << 2
-BANK_ONE = 1 << 22
-TAP_WRITE = 1
-START_FILTERS = (0, 3)
 
 
 def reference_cd(P, N):
@@ -42,19 +40,9 @@ def gain_shift(N):
     return 4 if N == 256 else 7
 
 
-def start_taps():
-    """The receive matched filter at T/2, cut to the 15 taps around the centre, in units of the centre spike."""
-    return channel.rrc_impulse((np.arange(TAPS) - TAPS // 2) / 2.0, 0.1) / 2.0
-
-
-def start_commands():
-    """Tap writes that load the matched filter into XX and YY from tick 0, one per tick, as firmware does before traffic."""
-    taps = np.round(start_taps() * BANK_ONE).astype(np.int64)
-    commands = []
-    for f in START_FILTERS:
-        for j, value in enumerate(taps):
-            commands.append((len(commands), TAP_WRITE, TAPS * f + j, (int(value), 0)))
-    return commands
+def eq_step(regs, mu_cma, mu_dd):
+    """EQ_STEP with new step shifts and every other field, the leak among them, as in regs."""
+    return regs["EQ_STEP"] & ~0x1F1F | mu_cma | mu_dd << 8
 
 
 def chain_registers(N, cd, track="dd"):
@@ -77,19 +65,19 @@ def chain_registers(N, cd, track="dd"):
         "FOE_NCO": int(round(OFFSET_HZ * 2**20 / 32e9)) & 0xF_FFFF,
         "FOE_CTRL": 0x0602,
         "EQ_CTRL": 1,
-        "EQ_STEP": 0x0402,
+        "EQ_STEP": eq_step(start, 2, 4),
         "DEMAP_CTRL": 1,
         "DEMAP_SCALE": DEMAP_SCALE | DEMAP_SCALE << 16,
         "CPR_CTRL": 0x3 | gain_shift(N) << 4,
     })
     rde = dict(start)
     modes = {"dd": EQ_MODE_16QAM | EQ_QAM_DD, "rde": EQ_MODE_16QAM, "cma": 1}
-    rde.update({"EQ_CTRL": modes[track], "EQ_STEP": 0x0203 if track == "dd" else 0x0403, "FOE_CTRL": 0x0602})
+    rde.update({"EQ_CTRL": modes[track], "EQ_STEP": eq_step(start, 3, 2 if track == "dd" else 4), "FOE_CTRL": 0x0602})
     return {0: start, RDE_BLOCK: rde}
 
 
-def model_bits(out, P, N, cd, matched=True, track="dd"):
-    result = eqchain.ChainModel(P, N).run(out.adc, chain_registers(N, cd, track), start_commands() if matched else ())
+def model_bits(out, P, N, cd, track="dd"):
+    result = eqchain.ChainModel(P, N).run(out.adc, chain_registers(N, cd, track), ())
     syms = P // 2
     coin = np.random.default_rng(0).integers(0, 2, result.llr.shape)
     decided = np.where(result.llr == 0, coin, (result.llr < 0).astype(np.int64)).astype(np.uint8)
@@ -126,15 +114,13 @@ def float_carrier(start, track):
     return channel.hard_decision(symbols * np.exp(-1j * phase), "16qam"), total
 
 
-def float_bits(out, P, cd, matched=True, track="dd"):
+def float_bits(out, P, cd, track="dd"):
     pols = floatchain.frontend(channel.adc_to_lanes(out.adc))
-    pols = floatchain.cd_compensate(pols, 1024, 512, cd_ps_nm=cd)
+    pols = floatchain.cd_compensate(pols, FLOAT_N, FLOAT_N // 2, cd_ps_nm=cd, delta_bins=OFFSET_HZ * FLOAT_N / 64e9)
     pols = pols / np.sqrt(np.mean(np.abs(pols) ** 2))
 
-    # cma then rde, from the same matched filter
+    # cma then rde from the centre spike
     equalizer = floatchain.Equalizer()
-    if matched:
-        equalizer.h[0, 0] = equalizer.h[1, 1] = start_taps()
     split = 2 * 10 * RDE_BLOCK * (P // 2)
     start = equalizer.adapt(pols[:, :split], "cma", 1e-3, radius=1.32)
     converged = equalizer.h.copy()
@@ -204,7 +190,6 @@ def main():
     parser.add_argument("--points", type=float, nargs="+", default=[14.0, 15.0, 16.0, 17.0, 18.0])
     parser.add_argument("--slip-words", type=int, default=12000)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--start", choices=("matched", "spike"), default="matched", help="start taps of both chains")
     parser.add_argument("--track", choices=("dd", "rde", "cma"), default="dd",
                         help="equalizer error from block 500: 16QAM grid decisions (QAM_DD) in both chains,"
                              " or radius or CMA in the bit-accurate chain against the radius in floating point")
@@ -222,9 +207,8 @@ def main():
         config = channel.reference_channel("16qam", esn0_db=esn0_db, cd_ps_nm=cd, **changes)
         out = channel.generate(config, args.words, P, seed=args.seed + k)
         row = {"esn0_db": esn0_db}
-        matched = args.start == "matched"
-        for name, bits in (("model", model_bits(out, P, N, cd, matched, args.track)[0]),
-                           ("float", float_bits(out, P, cd, matched, args.track))):
+        for name, bits in (("model", model_bits(out, P, N, cd, args.track)[0]),
+                           ("float", float_bits(out, P, cd, args.track))):
             errors, trials, slips = count(bits, out.bits, first)
             row[name] = {"errors": errors, "bits": trials, "ber": errors / trials,
                          "interval": interval(errors, trials), "quadrant_changes": slips}
@@ -248,7 +232,7 @@ def main():
     if not math.isnan(float_db):
         config = channel.reference_channel("16qam", esn0_db=float_db + 1.0, cd_ps_nm=cd, **changes)
         out = channel.generate(config, args.slip_words, P, seed=args.seed + 100)
-        bits, events = model_bits(out, P, N, cd, args.start == "matched", args.track)
+        bits, events = model_bits(out, P, N, cd, args.track)
         settled = (10 * RDE_BLOCK + 1000) * (P // 2)
         errors, trials, changes = count(bits, out.bits, settled)
         symbols = trials // 4

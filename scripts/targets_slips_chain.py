@@ -116,7 +116,7 @@ def segment(job):
     # only the ADC words and the sent bits are kept, to hold four records in memory at once
     adc, sent_bits = out.adc, out.bits
     del out
-    result = eqchain.ChainModel(P, N).run(adc, registers(modulation, N, cd, window), targets_16qam.start_commands())
+    result = eqchain.ChainModel(P, N).run(adc, registers(modulation, N, cd, window), ())
     del adc
     syms = P // 2
     used = used_bits(modulation)

@@ -20,15 +20,11 @@ SEEDS = (1, 2, 3)
 MIN_BITS = 500_000
 DD_BLOCK = 60
 NUM_TAPS = 15
-CENTER_TAP = 7
-BANK_ONE = 1 << 22
-TAP_WRITE = 1
-START_FILTERS = (0, 3)
 # one LLR step per output LSB, so no sign is lost to the rounding of the scale
 LLR_SCALE = 0x0400_0400
 # tracking over windows of 1024 words, F moving a sixteenth of the way to each estimate
 FOE_TRACKING = 0x4A01
-# float chain beside the model: CMA from the start filter, then decisions with the phase of a first pass
+# float chain beside the model: CMA from the centre spike, then decisions with the phase of a first pass
 FLOAT_CMA_STEP = 1e-3
 FLOAT_DD_STEP = 1e-4
 CHAIN_LOSS = (
@@ -76,26 +72,6 @@ def chain_registers(window=None):
     return {0: start, DD_BLOCK: decision}
 
 
-def start_taps():
-    """The receive matched filter at T/2, cut to the 15 taps around tap 7, in bank units (1.0 = 2^22)."""
-    response = channel.rrc_impulse((np.arange(NUM_TAPS) - CENTER_TAP) / 2.0, 0.1) / 2.0
-    return np.round(response * BANK_ONE).astype(np.int64)
-
-
-def start_commands():
-    """WRITE commands (tick, bits, address, (re, im)) that load the start filter into XX and YY, one per tick from tick 0.
-
-    From the center spike the equalizer passes the noise outside the signal band,
-    and LMS removes it only at the rate that noise power sets, thousands of words
-    at the reset step, so firmware loads the matched filter before traffic.
-    """
-    commands = []
-    for f in START_FILTERS:
-        for j, value in enumerate(start_taps()):
-            commands.append((len(commands), TAP_WRITE, NUM_TAPS * f + j, (int(value), 0)))
-    return commands
-
-
 def errors_at_best_alignment(llr, sent, settled=None):
     """Bit errors from the LLR signs (a zero LLR by a fair coin) at the symbol lag and quarter-turn rotation with the fewest errors."""
     coin = np.random.default_rng(0).integers(0, 2, llr.shape)
@@ -120,7 +96,7 @@ def errors_of_bits(decided, sent, first):
 def chain_errors(esn0_db, seed, window=None, words=POINT_WORDS):
     """Bit errors and bits counted of the LLR signs of the chain model, with the channel record."""
     out = pure_awgn(esn0_db, words, seed=seed)
-    result = eqchain.ChainModel(P, N).run(out.adc, chain_registers(window), start_commands())
+    result = eqchain.ChainModel(P, N).run(out.adc, chain_registers(window), ())
     errors, trials = 0, 0
     for pol in range(2):
         llr = result.llr[:, pol * SYMS : (pol + 1) * SYMS, :2].reshape(-1, 2)
@@ -131,29 +107,27 @@ def chain_errors(esn0_db, seed, window=None, words=POINT_WORDS):
 
 
 def float_chain_errors(out, window_groups):
-    """Bit errors of the floating-point chain with the same 15 T/2 taps, start filter and carrier window.
+    """Bit errors of the floating-point chain with the matched filter in its CD response, 15 T/2 taps and the same carrier window.
 
-    The equalizer runs CMA over the first DD_BLOCK blocks and decisions after
-    them, like the model. The decisions are taken against the phase that a
-    first pass (CMA throughout) finds with the same window, so the float
-    chain has an ideal phase reference for its error. The counted symbols are
-    decided after Viterbi-Viterbi over 4·window_groups symbols.
+    The equalizer starts from the centre spike, runs CMA over the first
+    DD_BLOCK blocks and decisions after them, like the model. The decisions
+    are taken against the phase that a first pass (CMA throughout) finds
+    with the same window, so the float chain has an ideal phase reference for
+    its error. The counted symbols are decided after Viterbi-Viterbi over
+    4·window_groups symbols.
     """
     pols = floatchain.frontend(channel.adc_to_lanes(out.adc), dc=False, iq=False)
+    pols = floatchain.cd_compensate(pols, N, N - 10 * P, cd_ps_nm=0.0)
     pols = pols / np.sqrt(np.mean(np.abs(pols) ** 2))
     # symbol k sits at sample 2k + 1; the equalizer centres its output n on sample 2n
     pols = np.roll(pols, -int(round(out.config.sampling_phase)), axis=1)
     split = 2 * 10 * DD_BLOCK * SYMS
     window = 4 * window_groups
-    start = start_taps() / BANK_ONE
 
-    equalizer = floatchain.Equalizer(NUM_TAPS)
-    equalizer.h[0, 0] = equalizer.h[1, 1] = start
-    first = equalizer.adapt(pols, "cma", FLOAT_CMA_STEP)
+    first = floatchain.Equalizer(NUM_TAPS).adapt(pols, "cma", FLOAT_CMA_STEP)
     phases = floatchain.viterbi_viterbi(first, window)
 
     equalizer = floatchain.Equalizer(NUM_TAPS)
-    equalizer.h[0, 0] = equalizer.h[1, 1] = start
     head = equalizer.adapt(pols[:, :split], "cma", FLOAT_CMA_STEP)
     tail = equalizer.adapt(pols[:, split:], "dd", FLOAT_DD_STEP, phases=phases[:, split // 2 :])
     symbols = np.concatenate([head, tail], axis=1)
