@@ -156,11 +156,23 @@ with the second moments Pi, Pq and Piq of the record and g the output rms
 The CD compensation is an overlap-save filter with the framing of the block.
 Block ``b`` holds input samples 10·P·b − overlap to 10·P·b + 10·P − 1, with
 samples before the first counted as zero. It is transformed with numpy.fft,
-multiplied by ``exp(−j2π·β·(k − δ)²)`` with ``k`` the centred bin index
-(bin N/2 taken as −N/2), and transformed back. The middle 10·P samples are
-kept, so output sample ``m`` corresponds to input sample ``m − overlap/2``.
-The dispersion in turns per bin² is β = D·L·λ²·fs²/(2·c·N²), or the register
-product ``CD_VALUE·CD_SCALE·2^−52`` where a test compares with the block.
+multiplied by ``A(k − δ)·exp(−j2π·β·(k − δ)²)`` with ``k`` the centred bin
+index (bin N/2 taken as −N/2), and transformed back. The middle 10·P samples
+are kept, so output sample ``m`` corresponds to input sample
+``m − overlap/2``. The dispersion in turns per bin² is
+β = D·L·λ²·fs²/(2·c·N²), or the register product ``CD_VALUE·CD_SCALE·2^−52``
+where a test compares with the block.
+
+A is the receive matched filter of the CD coefficient row (CD compensation,
+Receive matched filter), evaluated in double precision at the distance
+u = |k − δ|·fs/(N·Rs) in symbol rates: 1 up to u = 0.45,
+``cos(5π·(u − 0.45))`` up to 0.55 and 0 beyond. It is the square root of the
+raised-cosine taper of the transmit pulse, so the chain sees a raised-cosine
+pulse with its zero crossings at the symbol instants. The float chain takes
+δ as the exact offset in bins, not rounded to a bin, and uses no table and
+no lane classes. The filter can be left out (``matched=False``) for the
+tests of the dispersion alone. The equalizer of the float chain starts from
+the centre spike, as the block does.
 
 The bit error rate of Gray QPSK over AWGN is ``Q(sqrt(Es/N0))`` per
 polarization, and that of Gray 16QAM is
@@ -217,6 +229,20 @@ closed forms. It runs in pure Python in about 20 s.
        offset in bins (96 at N = 2048), with the opposite sign and with
        δ = 0, in band
      - below −35 dB with the right δ, above 0 dB otherwise
+   * - ``test_matched_filter_table_edges``
+     - the first and last bin distances with ``0 < T < 1024`` for
+       T = round(1024·A), and the number of lanes that the taper reaches for
+       |δ| ≤ 3·N/64, against the table of the specification; A² against the
+       raised-cosine taper
+     - exact; 10^−12
+   * - ``test_matched_cd_response_is_matched_filter``
+     - channel CD removed by the float overlap-save filter with A, against
+       ``undispersed`` through the matched filter of the whole record
+       centred on the offset: 5,300 ps/nm at N = 256 with 0 and −3 GHz,
+       ±25,000 ps/nm at N = 2048 with ±3 GHz, δ the offset in bins; and with
+       δ = 0 at ±3 GHz
+     - below −35 dB (N = 256) and −50 dB (N = 2048) with the right δ, above
+       −15 dB with δ = 0
    * - ``test_overlap_save_framing``
      - identity and pure-delay responses through the framing
      - 10^−8
@@ -286,6 +312,14 @@ CD test inherits:
 With the wrong sign the error is about +2.8 dB at both sizes, because the
 doubled dispersion leaves a signal nearly uncorrelated with the reference,
 and the test requires more than 0 dB.
+
+With the matched filter in the response the floor is far lower, because A
+tapers the band edges, whose delays are the ends of the CD response, so the
+filtered response is shorter than the overlap. Against the matched filter of
+``undispersed`` the whole error is −37.3 dB at N = 256 and 5,300 ps/nm
+(0 and ±3 GHz) and −56.5 dB at N = 2048 and 25,000 ps/nm (−56.3 dB at
+−25,000 ps/nm), the same at 0 and ±3 GHz when δ follows the offset. The
+dispersion alone against the same reference gives −20.4 dB and −22.5 dB.
 
 Top-level tests
 ---------------
@@ -370,9 +404,10 @@ polarization.
 Results
 -------
 
-The self-tests pass (``python3 -m pytest dv/tests/test_channel.py``, 35
-tests, about 20 s). The top-level tests gave these figures with seed 1 and
-assertions compiled in:
+The self-tests pass (``python3 -m pytest dv/tests/test_channel.py``, 41
+tests, about 20 s on two workers). The top-level tests gave these figures with seed 1 and
+assertions compiled in, before the matched filter moved into the CD
+coefficient row. They have not been run with it.
 
 .. list-table::
    :header-rows: 1
