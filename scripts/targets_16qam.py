@@ -10,7 +10,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "dv"))
 
-from dsc_model import channel, eqchain, floatchain, widths  # noqa: E402
+from dsc_model import channel, cpr, eqchain, floatchain, widths  # noqa: E402
 from dsc_model.chain import reset_values  # noqa: E402
 
 SIZES = {"reduced": (16, 256), "full": (160, 2048)}
@@ -25,6 +25,8 @@ PENALTY_LIMIT_DB = 0.5
 SLIP_LIMIT = 1e-7
 # the float CD response is centred on the exact offset, with an overlap that holds 25,000 ps/nm
 FLOAT_N = 1024
+# the float search averages over as many symbols as the block's window of 2·HB + 1 groups
+FLOAT_BPS_WINDOW = cpr.GROUP * (2 * cpr.BPS_HALF + 1)
 EQ_MODE_16QAM = 3
 EQ_QAM_DD = 1 << 2
 
@@ -98,7 +100,7 @@ def phase_search(symbols, chunk=40000, margin=64):
     for begin in range(0, count, chunk):
         low = max(0, begin - margin)
         high = min(count, begin + chunk + margin)
-        phase = floatchain.blind_phase_search(symbols[..., low:high])
+        phase = floatchain.blind_phase_search(symbols[..., low:high], window=FLOAT_BPS_WINDOW)
         pieces.append(phase[..., begin - low:begin - low + min(chunk, count - begin)])
     return floatchain.unwrap_quarter(np.concatenate(pieces, axis=-1))
 
