@@ -170,9 +170,10 @@ u = |k − δ|·fs/(N·Rs) in symbol rates: 1 up to u = 0.45,
 raised-cosine taper of the transmit pulse, so the chain sees a raised-cosine
 pulse with its zero crossings at the symbol instants. The float chain takes
 δ as the exact offset in bins, not rounded to a bin, and uses no table and
-no lane classes. The filter can be left out (``matched=False``) for the
-tests of the dispersion alone. The equalizer of the float chain starts from
-the centre spike, as the block does.
+no lane classes. The filter is applied only where a test asks for it
+(``matched=True``), and the tests of the dispersion alone leave it out. The
+equalizer of the float chain starts from the centre spike, as the block
+does.
 
 The bit error rate of Gray QPSK over AWGN is ``Q(sqrt(Es/N0))`` per
 polarization, and that of Gray 16QAM is

@@ -77,7 +77,7 @@ def least_squares_bound(samples, sent, first_symbol, offset):
 def float_equalizer(adc, sent, first, offset):
     """The floating-point equalizer of the float chain, CMA over every symbol from the centre spike after the matched CD response."""
     pols = floatchain.frontend(channel.adc_to_lanes(adc))
-    pols = floatchain.cd_compensate(pols, N, N - 10 * P, cd_ps_nm=0.0)
+    pols = floatchain.cd_compensate(pols, N, N - 10 * P, cd_ps_nm=0.0, matched=True)
     pols = np.roll(pols / np.sqrt(np.mean(np.abs(pols) ** 2)), -offset, axis=1)
     outputs = floatchain.Equalizer().adapt(pols, "cma", FLOAT_CMA_STEP)
     return [symbol_stage(outputs[pol], sent[pol], first) for pol in range(2)]

@@ -118,7 +118,7 @@ def float_carrier(start, track):
 
 def float_bits(out, P, cd, track="dd"):
     pols = floatchain.frontend(channel.adc_to_lanes(out.adc))
-    pols = floatchain.cd_compensate(pols, FLOAT_N, FLOAT_N // 2, cd_ps_nm=cd, delta_bins=OFFSET_HZ * FLOAT_N / 64e9)
+    pols = floatchain.cd_compensate(pols, FLOAT_N, FLOAT_N // 2, cd_ps_nm=cd, delta_bins=OFFSET_HZ * FLOAT_N / 64e9, matched=True)
     pols = pols / np.sqrt(np.mean(np.abs(pols) ** 2))
 
     # cma then rde from the centre spike

@@ -93,11 +93,11 @@ def rrc_magnitude(u, rolloff=0.1):
     return np.where(u <= low, 1.0, np.where(u >= high, 0.0, taper))
 
 
-def cd_compensator(n, cd_ps_nm=None, beta=None, delta_bins=0.0, matched=True, sample_rate=SAMPLE_RATE, **kwargs):
+def cd_compensator(n, cd_ps_nm=None, beta=None, delta_bins=0.0, matched=False, sample_rate=SAMPLE_RATE, **kwargs):
     """Receiver response A(k - delta) exp(-j 2 pi beta (k - delta)^2) over the n bins.
 
-    A is the receive matched filter, centred on delta like the phase, as the
-    coefficient row carries it; matched=False leaves the dispersion alone.
+    With matched set, A is the receive matched filter centred on delta like
+    the phase, as the coefficient row carries it; otherwise A is 1.
     """
     if beta is None:
         beta = cd_beta(cd_ps_nm, n, sample_rate=sample_rate, **kwargs)
@@ -127,8 +127,8 @@ def overlap_save(signal, response, overlap):
     return kept.reshape(-1)
 
 
-def cd_compensate(pols, n, overlap, cd_ps_nm=None, beta=None, delta_bins=0.0, matched=True):
-    """Overlap-save CD compensation of (2, M) with the receiver's sign and, unless matched is False, the matched filter."""
+def cd_compensate(pols, n, overlap, cd_ps_nm=None, beta=None, delta_bins=0.0, matched=False):
+    """Overlap-save CD compensation of (2, M) with the receiver's sign, and the matched filter when matched is set."""
     response = cd_compensator(n, cd_ps_nm=cd_ps_nm, beta=beta, delta_bins=delta_bins, matched=matched)
     return np.array([overlap_save(pol, response, overlap) for pol in pols])
 

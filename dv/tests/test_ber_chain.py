@@ -117,7 +117,7 @@ def float_chain_errors(out, window_groups):
     4·window_groups symbols.
     """
     pols = floatchain.frontend(channel.adc_to_lanes(out.adc), dc=False, iq=False)
-    pols = floatchain.cd_compensate(pols, N, N - 10 * P, cd_ps_nm=0.0)
+    pols = floatchain.cd_compensate(pols, N, N - 10 * P, cd_ps_nm=0.0, matched=True)
     pols = pols / np.sqrt(np.mean(np.abs(pols) ** 2))
     # symbol k sits at sample 2k + 1; the equalizer centres its output n on sample 2n
     pols = np.roll(pols, -int(round(out.config.sampling_phase)), axis=1)

@@ -166,8 +166,8 @@ def test_cd_removed_by_overlap_save(samples_per_word, n, overlap, cd, floor_db, 
 
     half = overlap // 2
     skip = slice(3 * hop, None)
-    right = fc.cd_compensate(out.clean, n, overlap, cd_ps_nm=cd, matched=False)
-    wrong = fc.cd_compensate(out.clean, n, overlap, cd_ps_nm=-cd, matched=False)
+    right = fc.cd_compensate(out.clean, n, overlap, cd_ps_nm=cd)
+    wrong = fc.cd_compensate(out.clean, n, overlap, cd_ps_nm=-cd)
     reference = out.undispersed[:, : right.shape[1] - half]
     right_db = fc.error_db(right[:, half:][:, skip], reference[:, skip])
     wrong_db = fc.error_db(wrong[:, half:][:, skip], reference[:, skip])
@@ -187,7 +187,7 @@ def test_cd_recentred_on_frequency_offset(offset_hz):
     skip = slice(3 * hop, None)
 
     def error(delta_bins):
-        result = fc.cd_compensate(out.clean, n, overlap, cd_ps_nm=cd, delta_bins=delta_bins, matched=False)
+        result = fc.cd_compensate(out.clean, n, overlap, cd_ps_nm=cd, delta_bins=delta_bins)
         reference = out.undispersed[:, : result.shape[1] - half]
         return fc.in_band_error_db(result[:, half:][:, skip], reference[:, skip], edge=18e9 + abs(offset_hz))
 
@@ -242,7 +242,7 @@ def test_matched_cd_response_is_matched_filter(samples_per_word, n, overlap, cd,
     skip = slice(3 * hop, None)
 
     def error(delta_bins):
-        result = fc.cd_compensate(out.clean, n, overlap, cd_ps_nm=cd, delta_bins=delta_bins)
+        result = fc.cd_compensate(out.clean, n, overlap, cd_ps_nm=cd, delta_bins=delta_bins, matched=True)
         reference = whole_record_matched_filter(out.undispersed, offset_hz)[:, : result.shape[1] - half]
         return fc.error_db(result[:, half:][:, skip], reference[:, skip])
 
