@@ -714,10 +714,9 @@ on the carrier path alone (``cpr.rst``, Results), and ``make
 targets-slips-chain`` counts them through the whole chain model (Slips
 through the chain below).
 
-Before the first word, the matched filter of the receiver (the root-raised
-cosine sampled at T/2 and cut to 15 taps) is written into the XX and YY
-taps, one tap write per tick, as firmware loads it before traffic. With
-``--start spike`` both chains start from the centre spike instead. The
+The equalizer of both chains starts from the centre spike, and the receive
+matched filter is part of the CD response (CD compensation, Receive matched
+filter), so no tap is written before traffic. The
 chain is provisioned and switched by commits as follows.
 
 .. list-table::
@@ -727,13 +726,15 @@ chain is provisioned and switched by commits as follows.
      - Registers
    * - 0
      - ``CD_VALUE`` 5,300, ``CD_DELTA`` and ``FOE_NCO`` for 150 MHz,
-       ``FOE_CTRL`` 0x0602, ``EQ_CTRL`` 1 (CMA), ``EQ_STEP`` 0x0402,
+       ``FOE_CTRL`` 0x0602, ``EQ_CTRL`` 1 (CMA), ``EQ_STEP`` 0x0010_0402,
        ``DEMAP_CTRL`` 1 with the levels left at 0, so ``EQ_CMA_RADIUS``
        is 13.2·A² and ``EQ_DD_LEVEL`` and ``DEMAP_LEVEL`` are 57, the
        16QAM levels of ``interface.rst``, ``DEMAP_SCALE`` 0x0200_0200,
        ``CPR_CTRL`` 0x43
    * - 500
-     - ``EQ_CTRL`` 3 (RDE), ``EQ_STEP`` 0x0403, other fields unchanged
+     - ``EQ_CTRL`` 7 (RDE with ``QAM_DD``), ``EQ_STEP`` 0x0010_0203, other
+       fields unchanged; with ``--track rde`` ``EQ_CTRL`` 3 and ``EQ_STEP``
+       0x0010_0403
 
 The 16QAM level of 57 keeps 13.2·A² within ``EQ_CMA_RADIUS`` and puts the mean
 16QAM power near that of QPSK at the reset level. ``MU_CMA`` is one below
@@ -750,13 +751,21 @@ gain over about 500 words. ``FOE_CTRL.TRACK`` stays clear, so the NCO keeps
 the provisioned offset (see Known issues).
 
 The floating-point chain removes DC and corrects IQ imbalance by
-Gram-Schmidt, compensates CD by overlap-save (1,024 points, overlap 512),
-and adapts a 15-tap T/2 butterfly, starting from the same matched filter,
-with CMA (step 10⁻³, radius 1.32) for the same 40,000 symbols and then RDE
-(step 5·10⁻⁴). It normalizes the power of the last 24,000 symbols, removes
-the offset found by the fourth power of symbol differences over the second
-half of the record and the phase found by the two-stage blind phase search
-over 28 symbols, and decides by nearest point.
+Gram-Schmidt, compensates CD by overlap-save (1,024 points, overlap 512) with
+the matched filter centred on the exact offset of 150 MHz, and adapts a
+15-tap T/2 butterfly from the centre spike with CMA (step 10⁻³, radius 1.32)
+for the same 40,000 symbols and then RDE (step 5·10⁻⁴). It normalizes the
+power of the last 24,000 symbols, removes the offset found by the fourth
+power of symbol differences over the second half of the record and the phase
+found by the two-stage blind phase search, and decides by nearest point.
+The search of the float chain averages over 4·(2·HB + 1) symbols, 52 with
+the HB of 6 of ``dsc_cpr``, so its window is no shorter than that of the
+block. On the carrier path alone (16QAM, 200 kHz combined linewidth, 400,000
+symbols at 14 dB) a window of 28 symbols gave a BER of 1.048·10⁻², 36
+symbols 1.021·10⁻² and 52 symbols 1.006·10⁻². With ``--track dd`` (the
+default) a second pass from the CMA taps decides on the 16QAM grid with the
+total phase that the first pass found, as the bit-accurate chain does with
+``QAM_DD``.
 
 Each point runs 10,000 words (80,000 symbols per polarization) and counts
 the last 24,000 symbols of each polarization. The polarization and symbol

@@ -8,6 +8,15 @@ implementation budget (0.03 dB for the front end and 0.07 dB for the CD
 compensation), which leaves 0.40 dB for the MIMO equalizer, the NCO, carrier
 recovery and the decimations. The shipped widths use 0.013 dB of that share.
 
+Every figure of this document was measured before the receive matched filter
+moved into the CD coefficients and the equalizer start became the centre
+spike. The width copy of the CD unit in ``widths.py`` has no matched-filter
+magnitude, so it no longer equals the model (an expected failure of
+``test_widths.py``), and the study has not been run again. A is at most 1,
+so the widths and the scaling of the H multiply and the inverse transform
+are unchanged, but the error behind each figure now includes the stop band
+that A removes.
+
 Method
 ------
 

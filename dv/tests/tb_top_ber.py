@@ -18,7 +18,6 @@ from test_ber_chain import (
     WORDS,
     errors_at_best_alignment,
     pure_awgn,
-    start_commands,
 )
 
 SYMS = P // 2
@@ -32,11 +31,6 @@ async def qpsk_awgn_ber(dut):
     await top.start()
     top.add_words(out.adc)
     await top.provision(PROVISION)
-
-    # start filter, one write per word from word 0
-    for tick, _, addr, value in start_commands():
-        await top.hold_at(tick)
-        await top.tap_command("WRITE", addr, complex(*value))
     await top.commit_at(DD_BLOCK, DECISION)
     await top.finish()
     top.compare(dut._log)

@@ -54,8 +54,6 @@ PROVISION = {
     "CD_DELTA": 0,
     "FOE_NCO": 0,
     "FOE_CTRL": 0x0602,
-    "FE_GAIN_X": 0x2000,
-    "FE_GAIN_Y": 0x2000,
     "DEMAP_SCALE": LLR_SCALE,
 }
 DECISION = {"EQ_CTRL": 2, "FOE_CTRL": FOE_TRACKING}
