@@ -118,10 +118,7 @@ targets-acq:
 	$(PYTHON) scripts/targets_acq.py --seeds 1 2 3 --out $(BUILD)/targets_acq.json
 
 chain-loss:
-	$(PYTHON) scripts/chain_loss.py --start spike --esn0 10
-	$(PYTHON) scripts/chain_loss.py --start spike --esn0 10 --words 12000 --settled 10000
-	$(PYTHON) scripts/chain_loss.py --start matched --esn0 9 10 11 --seed 11 1 2 3
-	$(PYTHON) scripts/chain_loss.py --start matched --esn0 9 --seed 1 --smooth 0
+	$(PYTHON) scripts/chain_loss.py --esn0 9 10 11 --seed 1 2 3
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)

@@ -224,3 +224,66 @@ of ``make test`` in ``test_regs.py``, ``test_top_seq.py``,
        partly written C, datapath exactly A then B
      - passes on ``dsc_ctrl`` (``test_regs_ctrl[1]``); ``test_regs_top``
        not re-run
+
+Matched filter in the frequency domain
+--------------------------------------
+
+Two checks of the specification missed for reasons of structure, so the
+receive matched filter moved from the equalizer's start taps into the H_CD
+coefficients and the phase-search window grew. The change was reviewed by
+working cases through the whole chain with the numbers. The cases that held:
+δ one bin off costs 0.001 dB or less after adaptation, the overlap error at
+25,000 ps/nm falls from −22.5 dB to −35 dB, and the tone and CD cost weighting
+widens the fine-pass lobe about 1.33 times, which leaves the step sizes on the
+safe side.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 22 10
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - A 15-tap T/2 equalizer cannot realize the root-raised-cosine receive
+       filter of a 0.1 roll-off, so QPSK over pure AWGN through the whole
+       chain lay 1.18 to 1.44 times above theory.
+     - high
+     - The coefficient row carries the root-raised-cosine magnitude centred on
+       δ, from a constant table in the lanes that the roll-off band can reach
+       (``cd.rst``, Receive matched filter), and the equalizer starts from a
+       centre spike.
+     - ``test_coef.py`` (every bin against the formula at both sizes, the lane
+       rule beyond the δ range); ``test_ber_chain.py`` (9, 10 and 11 dB on
+       seeds 1 to 3)
+     - STATUS_MF
+   * - The nine-group phase search slips twice in 10,004,480 16QAM symbols
+       through the whole chain at 1 dB above threshold, on noise events of
+       the search.
+     - high
+     - The window is 2·HB + 1 groups from one parameter, 13 groups.
+     - ``make targets-slips-chain``; ``test_cpr_bps.py``, ``test_cpr_model.py``
+     - STATUS_BPS
+   * - The power centroid taken after the multiply sees A² centred on the
+       present δ, so from δ = 0 with the carrier at +3 GHz it reads 48 bins
+       instead of 96 at full size, and the tone range, the filter and the NCO
+       preload all sit 1.5 GHz off.
+     - high
+     - The centroid is taken from the forward-transform rows before the
+       multiply (``m_fwd_*`` of ``dsc_cd``).
+     - ``test_acq_model.py`` (coarse offset from δ = 0 at ±3 GHz at both
+       sizes, within one bin); ``tb_tone`` (blocks whose forward and
+       multiplied rows differ)
+     - STATUS_CENTROID
+   * - A is 0 over about 45 % of the band that reaches each T/2 filter, so
+       five eigenvalues of the input correlation fall to the rounding floor,
+       and update rounding lets those tap directions wander (about 1,100 LSB
+       rms over 10^7 words) into tap saturation and wrong DGD and PDL readings.
+     - medium
+     - Every update leaks each tap towards zero by ``EQ_STEP.LEAK`` (reset 16).
+     - ``test_adapt_drift.py`` (closed loop of the MIMO and adaptation
+       models, out-of-band tap norm bounded with the leak and exceeded
+       without it); ``tb_adapt`` (``leak_shifts``)
+     - STATUS_LEAK
+
