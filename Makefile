@@ -10,7 +10,7 @@ size_n = $(word 2,$(subst _, ,$(1)))
 
 TOP_SOURCES = $(shell $(PYTHON) scripts/filelist.py dsc_top)
 
-.PHONY: all lint lint-verilator lint-slang elab test test-slow coverage formal width-study targets-16qam targets-slips targets-slips-chain targets-acq vv-window chain-loss mutants synth synth-units pnr pnr-units gate gate-synth gate-reset gate-llr gate-bench clean
+.PHONY: all lint lint-verilator lint-slang elab test test-slow coverage formal width-study targets-16qam targets-slips targets-slips-chain targets-acq vv-window chain-loss leak-study mutants synth synth-units pnr pnr-units gate gate-synth gate-reset gate-llr gate-bench clean
 
 all: lint elab test
 
@@ -119,6 +119,10 @@ targets-acq:
 
 chain-loss:
 	$(PYTHON) scripts/chain_loss.py --esn0 9 10 11 --seed 1 2 3
+
+# out-of-band tap norm and output SNR of the adaptation loop per EQ_STEP.LEAK
+leak-study:
+	$(PYTHON) dv/tests/test_adapt_drift.py --table
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
