@@ -10,7 +10,7 @@ size_n = $(word 2,$(subst _, ,$(1)))
 
 TOP_SOURCES = $(shell $(PYTHON) scripts/filelist.py dsc_top)
 
-.PHONY: all lint lint-verilator lint-slang elab test test-slow coverage formal width-study targets-16qam targets-slips targets-slips-chain targets-acq vv-window chain-loss mutants synth synth-units pnr pnr-units gate gate-synth gate-reset gate-llr gate-bench clean
+.PHONY: all lint lint-verilator lint-slang elab test test-slow coverage formal width-study targets-16qam targets-slips targets-slips-chain targets-acq vv-window chain-loss mutants synth synth-units pnr pnr-units gate gate-synth gate-reset gate-units gate-llr gate-bench clean
 
 all: lint elab test
 
@@ -226,20 +226,28 @@ pnr-%:
 # gate level at the reduced size, outside CI; GATE_TOP=dsc_ctrl checks one unit
 GATE_TOP ?= dsc_top
 GATE_PARAMS ?= P=16,N=256
+# file lists of rtl/ by name, or .v files by path, comma separated
+GATE_LIST ?= $(GATE_TOP)
 GATE_OUTPUTS ?= m_llr_valid,m_llr_mode,m_clk_step_valid,m_clk_step_dir,s_apb_pready,s_apb_pslverr,irq
 GATE_HIGH ?=
 GATE_BENCH ?=
 GATE_ENV ?= DSC_P=16 DSC_N=256 DSC_SEED=1
 GATE_MEMORY_KB ?= 12000000
+GATE_TABLE := dv/tests/cases/gate_units.tsv
+# units of the table whose netlists take the place of their RTL in one gate-llr run
+GATE_LLR ?= $(GATE_TOP)
 GATE_WORK := $(CURDIR)/$(BUILD)/gate/$(GATE_TOP)
 GATE_NETLIST := $(GATE_WORK)/results/asap7/$(GATE_TOP)/base/1_2_yosys.v
 CELL_MODELS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_UNITS ?= $(shell awk -F'\t' '!/^\#/ && NF {print $$1}' $(GATE_TABLE))
 
 gate: gate-reset gate-llr
 
 gate-synth:
 	@set -eo pipefail; \
-	files=$$($(PYTHON) scripts/filelist.py $(GATE_TOP) | sed 's|^|$(CURDIR)/|' | tr '\n' ' '); \
+	files=$$(for item in $$(tr ',' ' ' <<< '$(GATE_LIST)'); do \
+	  case $$item in *.v) echo $(CURDIR)/$$item ;; \
+	  *) $(PYTHON) scripts/filelist.py $$item | sed 's|^|$(CURDIR)/|' ;; esac; done | tr '\n' ' '); \
 	rm -rf $(GATE_WORK); \
 	mkdir -p $(GATE_WORK); \
 	echo "synth $(GATE_TOP) $(GATE_PARAMS) started $$(date -u +%H:%M)"; \
@@ -247,17 +255,37 @@ gate-synth:
 	ulimit -v $(GATE_MEMORY_KB); \
 	/usr/bin/time -v -o $(GATE_WORK)/usage.txt nice -n 10 \
 	  $(FLOW) WORK_HOME=$(GATE_WORK) DSC_UNIT=$(GATE_TOP) DSC_FILES="$$files" \
-	  DSC_PARAMS="$$(tr ',=' '  ' <<< '$(GATE_PARAMS)')" \
+	  DSC_PARAMS="$$(sed 's/^-$$//' <<< '$(GATE_PARAMS)' | tr ',=' '  ')" $(GATE_FLOW_ARGS) \
 	  synth > $(GATE_WORK)/flow.log 2>&1 || { tail -20 $(GATE_WORK)/flow.log; exit 1; }; \
 	grep -E "Elapsed|Maximum resident" $(GATE_WORK)/usage.txt
 
 gate-reset:
+	@ulimit -v $(GATE_MEMORY_KB); \
 	$(PYTHON) scripts/gate_sim.py reset --top $(GATE_TOP) --outputs $(GATE_OUTPUTS) --high "$(GATE_HIGH)" \
 	  --netlist $(GATE_NETLIST) --cells $(CELL_MODELS) --build $(GATE_WORK)/reset
 
+# every row of the table is synthesized and checked, even after a failure
+gate-units:
+	@status=0; \
+	for unit in $(GATE_UNITS); do \
+	  row=$$(awk -F'\t' -v unit=$$unit '$$1 == unit' $(GATE_TABLE)); \
+	  test -n "$$row" || { echo "unit $$unit is not in $(GATE_TABLE)"; status=1; continue; }; \
+	  args="GATE_TOP=$$(cut -f2 <<< "$$row") GATE_LIST=$$(cut -f3 <<< "$$row")"; \
+	  args="$$args GATE_PARAMS=$$(cut -f4 <<< "$$row") GATE_OUTPUTS=$$(cut -f6 <<< "$$row")"; \
+	  args="$$args GATE_HIGH=$$(cut -f7 <<< "$$row" | sed 's/^-$$//') GATE_FLOW_ARGS=$$(cut -f8 <<< "$$row" | sed 's/^-$$//')"; \
+	  if $(MAKE) --no-print-directory gate-synth gate-reset $$args; then \
+	    echo "gate $$unit passed"; \
+	  else \
+	    echo "gate $$unit failed"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
 gate-llr:
-	$(PYTHON) scripts/gate_sim.py llr --top $(GATE_TOP) \
-	  --netlist $(GATE_NETLIST) --cells $(CELL_MODELS) --build $(GATE_WORK)/llr
+	@ulimit -v $(GATE_MEMORY_KB); \
+	$(PYTHON) scripts/gate_sim.py llr --top "$(GATE_LLR)" --table $(GATE_TABLE) \
+	  --gate-build $(CURDIR)/$(BUILD)/gate --cells $(CELL_MODELS) \
+	  --build $(CURDIR)/$(BUILD)/gate/llr_$(subst $(eval) ,_,$(strip $(GATE_LLR)))
 
 # a unit's own bench on its netlist, for example GATE_TOP=dsc_demap GATE_BENCH=tb_demap
 gate-bench:

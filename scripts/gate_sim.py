@@ -7,6 +7,8 @@ bench: Verilator, a unit's own cocotb bench on the unit's netlist.
 """
 
 import argparse
+import contextlib
+import os
 import re
 import resource
 import sys
@@ -20,6 +22,7 @@ from cocotb_tools.check_results import get_results  # noqa: E402
 from cocotb_tools.runner import get_runner  # noqa: E402
 
 LLR_CASE = "qpsk_reference_channel"
+CHECKER_ERROR = re.compile(r"%Error: \S+: Assertion failed in ([\w.]+)")
 
 
 def sources(netlist, cells):
@@ -87,35 +90,156 @@ def run_reset(args):
     return 0
 
 
-def run_llr(args):
+def module_file(name):
+    """The RTL file of dsc_top's file list that defines module `name`."""
+    for path in filelist("dsc_top"):
+        if re.search(rf"^\s*module\s+{re.escape(name)}\b", Path(path).read_text(), re.M):
+            return path
+    raise SystemExit(f"no RTL file of dsc_top defines {name}")
+
+
+def filelist(name):
     from dsc_tb import runner
 
-    if args.top != "dsc_top":
-        raise SystemExit("the LLR case runs on dsc_top only")
+    return runner.read_filelist(name)
+
+
+def place_netlist(netlist, top, parameters, folder):
+    """Copy a unit's netlist for use beside the RTL of the rest of dsc_top.
+
+    The submodules of the netlist take the unit's name as a prefix, so that a
+    synthesized module never meets an RTL module of the same name. The top
+    declares the parameters its parent passes, with the values it was
+    synthesized at, because the netlist no longer has them.
+    """
+    text = netlist.read_text()
+    names = re.findall(r"^module\s+(\\\S+|[\w$]+)\s*\(", text, re.M)
+    if top not in names:
+        raise SystemExit(f"no module {top} in {netlist}")
+    for name in names:
+        if name == top:
+            continue
+        if name.startswith("\\"):
+            text = re.sub(re.escape(name) + r"(?=\s)", "\\" + top + "__" + name[1:], text)
+        else:
+            text = re.sub(rf"(?<![\w$\\]){re.escape(name)}(?![\w$])", f"{top}__{name}", text)
+    header = re.search(rf"^module\s+{re.escape(top)}\s*\(.*?\);\n", text, re.M | re.S)
+    declared = "".join(f"  parameter {name} = {value};\n" for name, value in parameters)
+    text = text[: header.end()] + declared + text[header.end() :]
+    placed = folder / f"{top}_netlist.v"
+    placed.write_text(text)
+    return placed
+
+
+class UnoptimizedVerilator:
+    """Compile the C++ model without optimization.
+
+    The dsc_top model, with every signal public for the bench, is about 250 MB
+    of C++, which takes hours to compile at the usual levels on two cores.
+    The one case of gate-llr is short enough to run unoptimized.
+    """
+
+    def _build_command(self):
+        commands = super()._build_command()
+        commands[-1] += ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
+        return commands
+
+
+def run_llr(args):
+    os.environ["DSC_COVERAGE"] = "0"
+    from dsc_tb import runner
+
     runner.BUILD = args.build.resolve()
+    runner.Verilator = type("GateVerilator", (UnoptimizedVerilator, runner.Verilator), {})
+    rows = read_table(args.table)
+    units = args.top.split()
+    missing = [unit for unit in units if unit not in rows]
+    if not units or missing:
+        raise SystemExit(f"not in {args.table}: {' '.join(missing) or 'no unit given'}")
+    cones = [unit for unit in units if rows[unit]["scope"] == "control cone"]
+    if cones:
+        raise SystemExit(f"only the control outputs of {' '.join(cones)} are synthesized")
+    tops = [rows[unit]["top"] for unit in units]
+    netlists = [args.gate_build / unit / "results/asap7" / top / "base/1_2_yosys.v" for unit, top in zip(units, tops)]
+    params = [parse_params(rows[unit]["parameters"]) for unit in units]
+    replaced = {module_file(top) for top in tops}
+    rtl = [path for path in filelist("dsc_top") if path not in replaced]
+    for netlist in netlists:
+        if not netlist.exists():
+            raise SystemExit(f"no netlist at {netlist}; run make gate-synth first")
+    placed = [place_netlist(net, top, par, args.build) for net, top, par in zip(netlists, tops, params)]
+    cells = sources(placed[0], args.cells)[1:]
+    log = args.build / "simulation.log"
     start = time.monotonic()
-    outcomes, crash = runner.run_cases(
-        "dsc_top",
-        "dsc_top",
-        "tb_top_llr",
-        f"llr_p16_n256_s1_{LLR_CASE}",
-        sources=sources(args.netlist, args.cells),
-        assertions=False,
-        testcase=LLR_CASE,
-        extra_env={"DSC_P": "16", "DSC_N": "256", "DSC_SEED": "1"},
-        seed=1,
-        build_args=["-Wno-lint", "-Wno-style"],
-    )
+    with redirected(log):
+        outcomes, crash = runner.run_cases(
+            "dsc_top",
+            "dsc_top",
+            "tb_top_llr",
+            "llr_" + "_".join(units),
+            sources=rtl + placed + cells,
+            parameters={"P": 16, "N": 256},
+            assertions=False,
+            testcase=LLR_CASE,
+            extra_env={"DSC_P": "16", "DSC_N": "256", "DSC_SEED": "1"},
+            seed=1,
+            build_args=["-Wno-lint", "-Wno-style", "-Wno-SPECIFYIGN"],
+        )
     print(f"verilator build and run {time.monotonic() - start:.0f} s, "
-          f"peak memory {child_usage():.1f} GB")
+          f"peak memory {child_usage():.1f} GB, output in {log}")
+    stops = sorted({path.rsplit(".", 1)[-1] for path in CHECKER_ERROR.findall(log.read_text())})
+    if stops:
+        print(f"checker errors: {', '.join(stops)}")
+        return 1
     if LLR_CASE not in outcomes:
         print(f"{LLR_CASE} did not run: {crash}")
         return 1
     if outcomes[LLR_CASE] is not None:
         print(f"{LLR_CASE} failed: {outcomes[LLR_CASE]}")
         return 1
-    print(f"{LLR_CASE} passed at gate level")
+    print(f"{LLR_CASE} passed with the netlist of {', '.join(units)}")
     return 0
+
+
+def read_table(path):
+    """Rows of the gate-level unit table by unit name."""
+    fields = ("unit", "top", "list", "parameters", "scope", "outputs", "high", "flow")
+    rows = {}
+    for line in path.read_text().splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        values = line.split("\t")
+        if len(values) < len(fields):
+            raise SystemExit(f"{path}: row with {len(values)} fields: {line}")
+        rows[values[0]] = dict(zip(fields, values))
+    return rows
+
+
+def parse_params(text):
+    pairs = [item.split("=", 1) for item in text.split(",") if item and item != "-"]
+    if any(len(pair) != 2 for pair in pairs):
+        raise SystemExit(f"parameters not in NAME=VALUE form: {text}")
+    return pairs
+
+
+@contextlib.contextmanager
+def redirected(log):
+    """Send the output of this process and its children to `log`."""
+    sys.stdout.flush()
+    sys.stderr.flush()
+    saved = os.dup(1), os.dup(2)
+    with open(log, "w") as stream:
+        os.dup2(stream.fileno(), 1)
+        os.dup2(stream.fileno(), 2)
+        try:
+            yield
+        finally:
+            sys.stdout.flush()
+            sys.stderr.flush()
+            os.dup2(saved[0], 1)
+            os.dup2(saved[1], 2)
+            os.close(saved[0])
+            os.close(saved[1])
 
 
 def run_bench(args):
@@ -150,13 +274,19 @@ def main():
     parser.add_argument("--top", default="dsc_top")
     parser.add_argument("--outputs", default="", help="control outputs, comma separated")
     parser.add_argument("--high", default="", help="inputs raised after reset, comma separated")
-    parser.add_argument("--netlist", type=Path, required=True)
+    parser.add_argument("--netlist", type=Path)
+    parser.add_argument("--table", type=Path, help="llr: the gate-level unit table")
+    parser.add_argument("--gate-build", type=Path, help="llr: the folder of the units' synthesis runs")
     parser.add_argument("--cells", type=Path, required=True)
     parser.add_argument("--build", type=Path, required=True)
     args = parser.parse_args()
     args.build.mkdir(parents=True, exist_ok=True)
     if args.mode == "reset" and not args.outputs:
         raise SystemExit("no control outputs given")
+    if args.mode != "llr" and not args.netlist:
+        raise SystemExit("no netlist given")
+    if args.mode == "llr" and not (args.table and args.gate_build):
+        raise SystemExit("no unit table or synthesis folder given")
     modes = {"reset": run_reset, "llr": run_llr, "bench": run_bench}
     return modes[args.mode](args)
 

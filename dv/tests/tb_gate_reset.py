@@ -32,9 +32,10 @@ async def control_known_after_reset(dut):
         await FallingEdge(dut.clk)
         for name in CONTROL_OUTPUTS:
             value = getattr(dut, name).value
-            if not value.is_resolvable and name not in unknown:
-                unknown[name] = (cycle, str(value))
-    report = ", ".join(f"{name} = {text} in cycle {cycle}" for name, (cycle, text) in unknown.items())
+            if not value.is_resolvable:
+                first, _, text = unknown.get(name, (cycle, cycle, str(value)))
+                unknown[name] = (first, cycle, text)
+    report = ", ".join(f"{name} = {text} in cycles {first} to {last}" for name, (first, last, text) in unknown.items())
     assert not unknown, f"unknown after reset: {report}"
     dut._log.info("%d control outputs known in each of %d cycles after a %d-cycle reset, %s raised",
                   len(CONTROL_OUTPUTS), CHECK_CYCLES, RESET_CYCLES, ", ".join(HIGH_INPUTS) or "no input")
