@@ -121,17 +121,20 @@ def main():
         rows.append((unit, signoff, metrics, wall, memory))
 
     header = ("unit", "scope", "cells", "area (um2)", "WC setup (ps)", "WC hold (ps)",
-              "BC setup (ps)", "BC hold (ps)", "DRC", "antenna", "unrouted",
-              "flow (min)", "peak memory (GB)")
+              "BC setup (ps)", "BC hold (ps)", "DRC", "antenna", "unrouted")
     table = [header]
+    usage = [("unit", "flow (min)", "peak memory (GB)")]
     for unit, signoff, metrics, wall, memory in rows:
         slacks = [f"{signoff[f'{corner}_{check}_worst_slack_ps']:.1f}"
                   for corner in CORNERS for check in CHECKS]
         table.append((unit["unit"], unit["scope"], str(metrics["cells"]), f"{metrics['area']:.0f}",
                       *slacks, str(metrics["drc"]), str(metrics["antenna"]),
-                      str(signoff["unrouted_nets"]), f"{wall / 60:.0f}", f"{memory:.1f}"))
+                      str(signoff["unrouted_nets"])))
+        usage.append((unit["unit"], f"{wall / 60:.0f}", f"{memory:.1f}"))
     formats = {"rst": format_rst, "list-table": format_list_table, "markdown": format_markdown}
     lines = formats[args.format](table) if rows else ["no unit has a complete run"]
+    if rows:
+        lines += ["", *formats[args.format](usage)]
     missing = [error.split(":", 1)[0] for error in errors]
     if missing:
         lines.append(f"\nunits without a complete run: {' '.join(missing)}")
