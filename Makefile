@@ -257,7 +257,12 @@ gate-synth:
 	  $(FLOW) WORK_HOME=$(GATE_WORK) DSC_UNIT=$(GATE_TOP) DSC_FILES="$$files" \
 	  DSC_PARAMS="$$(sed 's/^-$$//' <<< '$(GATE_PARAMS)' | tr ',=' '  ')" $(GATE_FLOW_ARGS) \
 	  synth > $(GATE_WORK)/flow.log 2>&1 || { tail -20 $(GATE_WORK)/flow.log; exit 1; }; \
-	grep -E "Elapsed|Maximum resident" $(GATE_WORK)/usage.txt
+	grep -E "Elapsed|Maximum resident" $(GATE_WORK)/usage.txt; \
+	stat=$(GATE_WORK)/reports/asap7/$(GATE_TOP)/base/synth_stat.txt; \
+	cells=$$(awk '/design hierarchy/ {tree = 1} tree && $$NF == "$(GATE_TOP)" {print $$1; exit}' $$stat); \
+	test -n "$$cells" || cells=$$(awk '$$NF == "cells" {print $$1; exit}' $$stat); \
+	test -n "$$cells" || { echo "no cell count in $$stat"; exit 1; }; \
+	echo "$(GATE_TOP): $$cells cells"
 
 gate-reset:
 	@ulimit -v $(GATE_MEMORY_KB); \

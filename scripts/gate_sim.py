@@ -120,9 +120,12 @@ def place_netlist(netlist, top, parameters, folder):
         if name == top:
             continue
         if name.startswith("\\"):
-            text = re.sub(re.escape(name) + r"(?=\s)", "\\" + top + "__" + name[1:], text)
+            pattern = re.escape(name) + r"(?=\s)"
+            renamed = "\\" + top + "__" + name[1:]
         else:
-            text = re.sub(rf"(?<![\w$\\]){re.escape(name)}(?![\w$])", f"{top}__{name}", text)
+            pattern = rf"(?<![\w$\\]){re.escape(name)}(?![\w$])"
+            renamed = f"{top}__{name}"
+        text = re.sub(pattern, lambda _: renamed, text)
     header = re.search(rf"^module\s+{re.escape(top)}\s*\(.*?\);\n", text, re.M | re.S)
     declared = "".join(f"  parameter {name} = {value};\n" for name, value in parameters)
     text = text[: header.end()] + declared + text[header.end() :]
