@@ -25,7 +25,8 @@ the extracted parasitics into OpenSTA with the slow (``WC``, SS libraries,
 writes the worst setup and hold slack at each corner and the count of
 signal nets that have no wire. ``scripts/pnr_report.py`` collects these with
 the cell count and area of the final report and the router's DRC and
-antenna counts into ``build/pnr/summary.rst``.
+antenna counts into the results table of ``build/pnr/summary.rst``, and
+the wall time and peak memory of each flow run into a second table.
 
 At most ``PNR_JOBS`` runs (2) go at once, each with ``PNR_CORES`` threads
 (2) and under ``nice``. Each run is limited to ``PNR_MEMORY_KB`` of virtual
@@ -162,50 +163,11 @@ on each side instead of a routed wire.
 Results
 -------
 
-The runs were made by ``make pnr`` in five batches on a shared machine, each
-batch in its own copy of the tree, with the machine under a load of 20 to 45
-(16 to 28 for most of batch 4, 10 to 39 for batch 5):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Batch
-     - Tree
-     - Runs at once
-     - Rows
-   * - 1
-     - ``3687f93`` (its first eleven runs started on ``66ae425`` and ``7ca9b5f``,
-       which have the same RTL, config and SDC apart from the flow's memory
-       check limit)
-     - two, two threads each
-     - the first 18 rows of the table as it was then
-   * - 2
-     - ``7efb9a2``
-     - two, two threads each
-     - the 20 rows that batch 1 did not complete, apart from the three units
-       past 40,000 cells
-   * - 3
-     - ``34ad531``
-     - one, two threads
-     - the slices of ``dsc_fe_stat``, ``dsc_cd_coef`` and ``dsc_tone``
-   * - 4
-     - ``e8e2184``
-     - one, two threads
-     - the slices of ``dsc_foe_est``
-   * - 5
-     - ``1bb26f1``
-     - four, one thread each, on four cores of their own
-     - the four rows changed since batch 1, then the 21 rows with no
-       complete run
-
-The slack columns are the worst setup and hold slack at each corner,
-including the 500 ps port delays, the DRC and antenna columns are counts
-after detailed routing, and the flow time is the wall time of the flow.
-Every run that finished met setup and hold at both corners with no DRC or
-antenna violation and no unrouted net.
-
-Batch 1
-~~~~~~~
+Every row below has a complete run of ``make pnr`` on its present RTL. The
+slack columns are the worst setup and hold slack at each corner, including
+the 500 ps port delays, and the DRC and antenna columns are counts after
+detailed routing. Every row meets setup and hold at both corners, with no
+DRC or antenna violation and no unrouted net.
 
 .. list-table::
    :header-rows: 1
@@ -221,8 +183,6 @@ Batch 1
      - DRC
      - antenna
      - unrouted
-     - flow (min)
-     - peak memory (GB)
    * - dsc_adapt_sincos
      - whole
      - 562
@@ -234,8 +194,6 @@ Batch 1
      - 0
      - 0
      - 0
-     - 8
-     - 1.0
    * - dsc_foe_sin
      - one of 24 sines and cosines (FOE and carrier recovery)
      - 896
@@ -247,310 +205,6 @@ Batch 1
      - 0
      - 0
      - 0
-     - 9
-     - 1.1
-   * - dsc_cpr_slip
-     - whole
-     - 1762
-     - 189
-     - 616.0
-     - 19.1
-     - 1220.9
-     - 8.9
-     - 0
-     - 0
-     - 0
-     - 26
-     - 3.4
-   * - dsc_cpr_unwrap
-     - whole
-     - 874
-     - 118
-     - 1418.9
-     - 18.7
-     - 1737.0
-     - 12.1
-     - 0
-     - 0
-     - 0
-     - 13
-     - 1.2
-   * - dsc_ctrl_seq
-     - whole
-     - 4176
-     - 489
-     - 305.3
-     - 21.1
-     - 1244.4
-     - 9.8
-     - 0
-     - 0
-     - 0
-     - 42
-     - 3.0
-   * - dsc_fe_dc
-     - whole
-     - 3854
-     - 447
-     - 997.7
-     - 43.6
-     - 1571.5
-     - 19.2
-     - 0
-     - 0
-     - 0
-     - 44
-     - 3.4
-   * - dsc_foe_rotate
-     - one of 32 rotations (FOE and carrier recovery)
-     - 3723
-     - 382
-     - 1256.5
-     - 42.4
-     - 1731.4
-     - 24.2
-     - 0
-     - 0
-     - 0
-     - 31
-     - 3.5
-   * - dsc_foe_angle
-     - whole
-     - 2848
-     - 308
-     - 1409.0
-     - 35.6
-     - 1735.7
-     - 16.2
-     - 0
-     - 0
-     - 0
-     - 18
-     - 1.6
-   * - dsc_cpr_bps_rot
-     - fine trial rotation of one of 8 symbols of one polarization
-     - 2793
-     - 274
-     - 613.0
-     - 63.7
-     - 1366.4
-     - 29.9
-     - 0
-     - 0
-     - 0
-     - 12
-     - 1.4
-   * - dsc_cpr_bps_min
-     - coarse minimum of one of 2 groups of one polarization
-     - 2745
-     - 275
-     - 803.7
-     - 47.4
-     - 1472.1
-     - 22.2
-     - 0
-     - 0
-     - 0
-     - 10
-     - 1.5
-   * - dsc_cpr_bps_trial
-     - one of 16 coarse trials of one of 8 symbols of one polarization
-     - 2652
-     - 257
-     - 393.4
-     - 54.2
-     - 1271.5
-     - 24.8
-     - 0
-     - 0
-     - 0
-     - 7
-     - 1.5
-   * - dsc_fe_agc
-     - whole
-     - 25911
-     - 2823
-     - 899.2
-     - 22.4
-     - 1500.8
-     - 9.4
-     - 0
-     - 0
-     - 0
-     - 37
-     - 5.9
-   * - dsc_demap_sym
-     - one of 16 symbols
-     - 8627
-     - 862
-     - 811.5
-     - 49.1
-     - 1466.0
-     - 30.3
-     - 0
-     - 0
-     - 0
-     - 13
-     - 2.4
-   * - dsc_fe_window
-     - whole
-     - 12812
-     - 1431
-     - 922.7
-     - 22.6
-     - 1507.0
-     - 8.5
-     - 0
-     - 0
-     - 0
-     - 23
-     - 3.5
-
-Batch 2
-~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - scope
-     - cells
-     - area (um2)
-     - WC setup (ps)
-     - WC hold (ps)
-     - BC setup (ps)
-     - BC hold (ps)
-     - DRC
-     - antenna
-     - unrouted
-     - flow (min)
-     - peak memory (GB)
-   * - dsc_tick
-     - whole
-     - 5662
-     - 762
-     - 1274.3
-     - 0.0
-     - 1500.0
-     - 0.0
-     - 0
-     - 0
-     - 0
-     - 28
-     - 1.9
-
-Batch 3
-~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - scope
-     - cells
-     - area (um2)
-     - WC setup (ps)
-     - WC hold (ps)
-     - BC setup (ps)
-     - BC hold (ps)
-     - DRC
-     - antenna
-     - unrouted
-     - flow (min)
-     - peak memory (GB)
-   * - dsc_cd_coef_lane
-     - one of 32 lanes
-     - 1963
-     - 207
-     - 1040.6
-     - 18.7
-     - 1562.1
-     - 10.0
-     - 0
-     - 0
-     - 0
-     - 16
-     - 1.3
-
-Batch 4
-~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - scope
-     - cells
-     - area (um2)
-     - WC setup (ps)
-     - WC hold (ps)
-     - BC setup (ps)
-     - BC hold (ps)
-     - DRC
-     - antenna
-     - unrouted
-     - flow (min)
-     - peak memory (GB)
-   * - dsc_foe_power
-     - fourth power of one of 4 chosen positions (2 of each polarization)
-     - 9442
-     - 953
-     - 799.5
-     - 55.6
-     - 1460.0
-     - 32.1
-     - 0
-     - 0
-     - 0
-     - 120
-     - 3.6
-   * - dsc_foe_est_atan
-     - angle of the window sum in dsc_foe_est
-     - 10727
-     - 1174
-     - 845.2
-     - 40.5
-     - 1661.6
-     - 16.9
-     - 0
-     - 0
-     - 0
-     - 44
-     - 3.0
-
-Global routing of ``dsc_foe_power`` took 69 of its 120 minutes, with the
-router at 13 % of one core, because the run shared the machine with a load of
-about 23 at a lower priority.
-
-The hold slack of 0.0 ps of ``dsc_tick`` at both corners, and its setup
-slack of 1,500 ps at ``BC``, belong to ports that are wired straight through
-the unit (``root_first`` to ``m_adc_first`` and ``root_epoch`` to
-``m_adc_epoch``). Such a wire is timed against the port delays alone, 0 ps
-minimum and 500 ps maximum on each side, so these figures say nothing about
-its registers.
-
-Batch 5
-~~~~~~~
-
-The four rows whose RTL changed after batch 1 ran again, so their rows here
-replace those of batch 1.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - scope
-     - cells
-     - area (um2)
-     - WC setup (ps)
-     - WC hold (ps)
-     - BC setup (ps)
-     - BC hold (ps)
-     - DRC
-     - antenna
-     - unrouted
-     - flow (min)
-     - peak memory (GB)
    * - dsc_cpr_slip
      - whole
      - 2910
@@ -562,8 +216,17 @@ replace those of batch 1.
      - 0
      - 0
      - 0
-     - 22
-     - 1.2
+   * - dsc_cpr_unwrap
+     - whole
+     - 874
+     - 118
+     - 1418.9
+     - 18.7
+     - 1737.0
+     - 12.1
+     - 0
+     - 0
+     - 0
    * - dsc_ctrl_seq
      - whole
      - 4145
@@ -575,8 +238,17 @@ replace those of batch 1.
      - 0
      - 0
      - 0
-     - 26
-     - 1.5
+   * - dsc_fe_dc
+     - whole
+     - 3854
+     - 447
+     - 997.7
+     - 43.6
+     - 1571.5
+     - 19.2
+     - 0
+     - 0
+     - 0
    * - dsc_foe_rotate
      - one of 32 rotations (FOE and carrier recovery)
      - 3723
@@ -588,8 +260,28 @@ replace those of batch 1.
      - 0
      - 0
      - 0
-     - 28
-     - 3.4
+   * - dsc_foe_angle
+     - whole
+     - 2848
+     - 308
+     - 1409.0
+     - 35.6
+     - 1735.7
+     - 16.2
+     - 0
+     - 0
+     - 0
+   * - dsc_tick
+     - whole
+     - 5662
+     - 762
+     - 1274.3
+     - 0.0
+     - 1500.0
+     - 0.0
+     - 0
+     - 0
+     - 0
    * - dsc_cpr_bps_rot
      - fine trial rotation of one of 8 symbols of one polarization
      - 2795
@@ -601,8 +293,83 @@ replace those of batch 1.
      - 0
      - 0
      - 0
-     - 17
-     - 1.1
+   * - dsc_cpr_bps_min
+     - coarse minimum of one of 2 groups of one polarization
+     - 2745
+     - 275
+     - 803.7
+     - 47.4
+     - 1472.1
+     - 22.2
+     - 0
+     - 0
+     - 0
+   * - dsc_cpr_bps_trial
+     - one of 16 coarse trials of one of 8 symbols of one polarization
+     - 2652
+     - 257
+     - 393.4
+     - 54.2
+     - 1271.5
+     - 24.8
+     - 0
+     - 0
+     - 0
+   * - dsc_fe_agc
+     - whole
+     - 25911
+     - 2823
+     - 899.2
+     - 22.4
+     - 1500.8
+     - 9.4
+     - 0
+     - 0
+     - 0
+   * - dsc_demap_sym
+     - one of 16 symbols
+     - 8627
+     - 862
+     - 811.5
+     - 49.1
+     - 1466.0
+     - 30.3
+     - 0
+     - 0
+     - 0
+   * - dsc_fe_window
+     - whole
+     - 12812
+     - 1431
+     - 922.7
+     - 22.6
+     - 1507.0
+     - 8.5
+     - 0
+     - 0
+     - 0
+   * - dsc_foe_power
+     - fourth power of one of 4 chosen positions (2 of each polarization)
+     - 9442
+     - 953
+     - 799.5
+     - 55.6
+     - 1460.0
+     - 32.1
+     - 0
+     - 0
+     - 0
+   * - dsc_foe_est_atan
+     - angle of the window sum in dsc_foe_est
+     - 10727
+     - 1174
+     - 845.2
+     - 40.5
+     - 1661.6
+     - 16.9
+     - 0
+     - 0
+     - 0
    * - dsc_fe_gain
      - 8 of 16 samples of one polarization
      - 19911
@@ -614,53 +381,44 @@ replace those of batch 1.
      - 0
      - 0
      - 0
-     - 97
-     - 4.2
+   * - dsc_cd_coef_lane
+     - one of 32 lanes
+     - 1963
+     - 207
+     - 1040.6
+     - 18.7
+     - 1562.1
+     - 10.0
+     - 0
+     - 0
+     - 0
 
-Batch 5 was still running when this table was made. ``dsc_timing`` was
-ended in detailed routing by the kernel's out-of-memory killer, when a
-simulation outside the batch took 9 GB, and was started again. The detailed
-routing of ``dsc_cd_est`` reached 7.9 GB, with 3,121 violations left at the
-end of its first pass after 45 minutes.
+The hold slack of 0.0 ps of ``dsc_tick`` at both corners, and its setup
+slack of 1,500 ps at ``BC``, belong to ports that are wired straight through
+the unit (``root_first`` to ``m_adc_first`` and ``root_epoch`` to
+``m_adc_epoch``). Such a wire is timed against the port delays alone, 0 ps
+minimum and 500 ps maximum on each side, so these figures say nothing about
+its registers.
 
-Changes since the runs
-~~~~~~~~~~~~~~~~~~~~~~
-
-The module files of each laid-out unit were compared between the tree of its
-batch and the present tree. ``dsc_ctrl.v`` has changed since ``1bb26f1``
-(the levels that follow the committed format), so the row ``dsc_ctrl`` of
-batch 5 will not stand for the present RTL. The module files of the other
-laid-out rows are unchanged.
-
-Runs missing
-~~~~~~~~~~~~
+Rows without a complete run
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
 
    * - Row
      - Reason
-   * - ``dsc_fe_stat`` whole
-     - failed in batch 1, out of memory in detailed routing (9.8 GB at the
-       10 GB limit, 42 minutes, 52,473 cells placed); replaced by the slice
-       ``dsc_fe_dot``
-   * - ``dsc_cd_coef`` and ``dsc_tone`` whole
-     - not run; replaced by ``dsc_cd_coef_lane``, ``dsc_tone_pair`` and
-       ``dsc_tone_centroid``
-   * - ``dsc_foe_est`` whole (batch 2)
-     - failed: terminated from outside the flow after 97 minutes, in global
-       routing at 1.0 GB; its placement holds 49,693 cells, past the 40,000
-       cells of a whole run; replaced by ``dsc_foe_power`` and
-       ``dsc_foe_est_atan`` (batch 4)
-   * - ``dsc_timing``, ``dsc_cd_est``, ``dsc_monitor``, ``dsc_fe_iq``,
-       ``dsc_fe_skew`` (batch 5)
-     - running when this table was made
-   * - ``dsc_cpr_vv``, ``dsc_tone_pair``, ``dsc_fe_dot``, ``dsc_cd_framer``,
-       ``dsc_cd_deframer``, ``dsc_cd_hmul``, ``dsc_fft``, ``dsc_ifft``,
-       ``dsc_tone_centroid``, ``dsc_mimo_fir``, ``dsc_cpr_gain``,
+   * - ``dsc_fft``, ``dsc_ifft``, ``dsc_tone_pair``, ``dsc_tone_centroid``,
+       ``dsc_ctrl``
+     - not run on the present RTL, which is being changed; the rows are
+       run once the changes are in
+   * - ``dsc_cd_framer``, ``dsc_cd_deframer``
+     - running in ``make pnr``, in detailed routing
+   * - ``dsc_cd_hmul``, ``dsc_mimo_fir``, ``dsc_cpr_gain``,
        ``dsc_adapt_sing``, ``dsc_adapt_err``, ``dsc_adapt_grad``,
-       ``dsc_ctrl`` (batch 5)
-     - not started when this table was made
+       ``dsc_cpr_vv``, ``dsc_fe_dot``, ``dsc_fe_iq``, ``dsc_fe_skew``,
+       ``dsc_monitor``, ``dsc_timing``, ``dsc_cd_est``
+     - queued in ``make pnr`` behind the two rows above
 
 ``make pnr`` fails until every row has a complete run.
 
