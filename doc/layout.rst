@@ -425,90 +425,278 @@ Rows without a complete run
 Gate level
 ----------
 
-``make gate-synth`` synthesizes ``dsc_top`` at 16/256 with the flow's own
-synthesis step (``build/gate/dsc_top``), from the same config as the layout,
-with the hierarchy kept above the platform's keep size. The netlist is
-``results/asap7/dsc_top/base/1_2_yosys.v``. It is simulated with the
-platform's cell models, the RVT files of ``verilog/stdcell`` and
-``empty.v``. ``GATE_TOP`` and ``GATE_PARAMS`` synthesize one unit instead,
-at its parameters inside ``dsc_top`` at 16/256.
+Synthesis
+~~~~~~~~~
 
-``make gate-reset`` runs the netlist in Icarus from unknown state. Every input
-but the clock is held at 0, the reset is held for 16 cycles, and in each of
-the 64 cycles after it every output of ``GATE_OUTPUTS`` must be 0 or 1
-(for ``dsc_top``: ``m_llr_valid``, ``m_llr_mode``, ``m_clk_step_valid``,
-``m_clk_step_dir``, ``s_apb_pready``, ``s_apb_pslverr`` and ``irq``).
-``GATE_HIGH`` names inputs raised when the reset ends, such as a unit's tick.
-``make gate-llr`` runs the ``qpsk_reference_channel`` case of ``tb_top_llr``
-(QPSK under the reference channel with random ADC gaps, seed 1) on the
-netlist in Verilator through the usual runner, without the bound checkers,
-which bind to RTL modules. ``make gate-bench`` runs a unit's own bench on its
-netlist the same way.
+``make gate-synth`` synthesizes one module with the flow's own synthesis
+step, from the config of the layout, in ``build/gate/<top>``. ``GATE_TOP``
+names the module, ``GATE_LIST`` its file lists (or bench files by path) and
+``GATE_PARAMS`` its parameters, which are those it has inside ``dsc_top`` at
+16/256. The hierarchy is kept above the platform's keep size, as in the
+layout. The netlist is ``results/asap7/<top>/base/1_2_yosys.v``, and the
+target prints its cell count. ``GATE_MEMORY_KB`` limits the virtual memory
+of the run.
 
-The ``dsc_top`` netlist has not been obtained, so ``make gate-reset`` and
-``make gate-llr`` have not run on ``dsc_top``. The first synthesis at 16/256
-stopped after 63 minutes (0.65 GB) at the flow's memory check, on a register
-array of ``dsc_adapt`` of 76,800 bits, before any cell was mapped. The limit
-was raised (``Synthesis and timing``). The second run was stopped by the
-12 GB limit (``GATE_MEMORY_KB``) in Yosys's technology mapping after 33 minutes, with 11.4 GB
-resident. The netlist of ``dsc_top`` at 16/256 therefore does not fit in
-12 GB in the flow's synthesis, even with the hierarchy kept.
+``dsc_top`` at 16/256 is not synthesized as a whole. Its first run stopped
+after 63 minutes at the flow's memory check, on a register array of
+``dsc_adapt`` of 76,800 bits, and with the limit raised (``Synthesis and
+timing``) the second was stopped by the 12 GB limit in Yosys's technology
+mapping after 33 minutes, with 11.4 GB resident. Icarus also takes about
+14 KB per cell (1.9 GB for the 134,746 cells of ``dsc_demap``), so a netlist
+of several million cells would not simulate on the machine either. The gate
+level is therefore checked unit by unit.
 
-A synthesis of ``dsc_top`` one module at a time has not been tried, because
-the reset check that would use it cannot fit either. Icarus took 1.9 GB for
-the 134,746 cells of ``dsc_demap``, about 14 KB per cell. At that rate
-12 GB holds a netlist of about 800,000 cells, and the coarse trials of the
-phase search alone are 256 copies of 2,652 cells at 16/256.
+Reset from unknown state
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-The units that drive the control outputs of ``dsc_top`` were synthesized on
-their own at their 16/256 parameters and checked with ``make gate-reset``
-(``GATE_TOP``, ``GATE_OUTPUTS`` and ``GATE_HIGH`` as in the table):
+``make gate-reset`` runs a netlist in Icarus with the platform's cell
+models (the RVT files of ``verilog/stdcell`` and ``empty.v``), from unknown
+state. Every input but the clock is held at 0, the reset is held for 16
+cycles, the inputs of ``GATE_HIGH`` are raised when it ends, and in each of
+the 64 cycles after it every output of ``GATE_OUTPUTS`` must be 0 or 1. A
+failure names each unknown output with the first and last cycle it was
+unknown in.
+
+``make gate-units`` synthesizes and checks every row of
+``dv/tests/cases/gate_units.tsv`` in turn, and fails if any row fails.
+``GATE_UNITS`` runs a subset. Each row gives the top, its file lists, its
+parameters at 16/256, its scope, the control outputs checked, the inputs
+raised and any flow setting. The scope is one of these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scope
+     - Netlist
+   * - whole
+     - the unit as it is placed in ``dsc_top``
+   * - whole, in a parent
+     - a submodule on its own, where the parent's RTL is being changed
+       (``dsc_cd``) or where status outputs of the parent come from it (the
+       statistics and gain of ``dsc_frontend``)
+   * - control cone
+     - the unit in a wrapper of ``dv/tests/hdl`` that leaves the data
+       outputs open, synthesized flat (``SYNTH_HIERARCHICAL=0``), so that
+       only the logic that reaches a control output is left
+
+The control outputs are the valid, first, epoch, state and status outputs.
+A data word qualified by a valid of its own is not one, and the rows leave
+out ``m_req_value`` of ``dsc_cd_est`` (loaded with ``m_req_valid``, read by
+the sequencer only with it) and ``m_power`` of ``dsc_fe_agc``. The power word
+comes out of five pipeline stages without reset, and the statistics window
+and the gain loop read it only on valids of the front end's reset pipeline,
+16 and 17 ticks after a word enters, when the stages have been flushed.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Scope
      - Cells
-     - Synthesis
      - Outputs checked
      - Inputs raised
      - Result
-   * - ``dsc_ctrl``
-     - 19,666
-     - 1.2 min, 0.4 GB
-     - ``s_apb_pready``, ``s_apb_pslverr``, ``irq``, ``srst``,
-       ``root_first``, ``tap_cmd_valid``, ``own_in_force``,
-       ``stat_read_valid``
-     - ``root_tick``, ``done_tick``
+   * - ``dsc_tick``
+     - whole
+     - 4,379
+     - ``root_tick``, ``root_rst``, ``unit_tick``, ``unit_rst``,
+       ``m_adc_first``, ``m_adc_epoch``
+     - ``s_adc_valid``
      - every output known
-   * - ``dsc_timing``
-     - 33,081
-     - 3.0 min, 0.4 GB
-     - ``m_clk_step_valid``, ``m_clk_step_dir``, ``m_lock``,
-       ``evt_timing_lock``
-     - ``tick``, ``s_enable``
-     - every output known
-   * - ``dsc_demap``
-     - 134,746
-     - 18.9 min, 0.9 GB
-     - ``m_llr_valid``, ``m_llr_mode``, ``m_demap_valid``,
-       ``m_demap_first``, ``m_demap_epoch``
+   * - ``dsc_ctrl_seq``
+     - whole
+     - 3,498
+     - ``own_words``, ``own_value``, ``sweep_start``, ``cand_applied``,
+       ``cand_block``, ``sweep_abort``, ``timing_hold``, ``timing_enable``,
+       ``lol``, ``stat_seq``, ``evt_seq_timeout``, ``evt_loss_of_lock``
      - ``tick``
      - every output known
+   * - ``dsc_timing``
+     - whole
+     - 33,081
+     - ``m_clk_step_valid``, ``m_clk_step_dir``, ``m_lock``,
+       ``stat_timing``, ``evt_timing_lock``
+     - ``tick``, ``s_enable``
+     - every output known
+   * - ``dsc_cd_est``
+     - whole
+     - 38,039
+     - ``m_req_valid``, ``m_busy``, ``m_done``, ``m_result``,
+       ``stat_cdest``, ``evt_cdest_done``
+     - ``tick``
+     - every output known
+   * - ``dsc_monitor``
+     - whole
+     - 76,379
+     - ``m_mon_valid``, ``m_mon_evm_x``, ``m_mon_evm_y``, ``m_mon_slips``,
+       ``m_mon_scale``, ``stat_mon``
+     - ``tick``
+     - every output known
+   * - ``dsc_frontend``
+     - control cone
+     - 847
+     - ``m_fe_valid``, ``m_fe_first``, ``m_fe_epoch``, ``evt_stat_done``
+     - ``tick``, ``s_adc_valid``
+     - fails: ``m_fe_first`` and ``m_fe_epoch`` unknown in cycles 0 to 8
+   * - ``dsc_fe_window``
+     - whole, in ``dsc_frontend``
+     - 12,314
+     - ``m_stat``, ``m_done``
+     - ``tick``, ``s_valid``
+     - every output known
+   * - ``dsc_fe_agc``
+     - whole, in ``dsc_frontend``
+     - 25,111
+     - ``m_gain``
+     - ``tick``
+     - every output known
+   * - ``dsc_cd_framer``
+     - whole, in ``dsc_cd``
+     - 18,312
+     - ``m_valid``, ``m_row``, ``m_epoch``
+     - ``tick``, ``s_valid``
+     - every output known
+   * - ``dsc_cd_deframer``
+     - whole, in ``dsc_cd``
+     - 16,313
+     - ``m_valid``, ``m_first``, ``m_epoch``
+     - ``tick``, ``s_valid``
+     - fails: ``m_epoch`` unknown in cycles 0 to 2
+   * - ``dsc_cd_hmul``
+     - whole, in ``dsc_cd``
+     - HMUL_CELLS
+     - ``m_valid``, ``m_tag``
+     - ``tick``, ``s_valid``
+     - HMUL_RESULT
+   * - ``dsc_mimo``
+     - control cone
+     - 22,753
+     - ``m_eq_valid``, ``m_eq_first``, ``m_eq_epoch``
+     - ``tick``, ``s_cd_valid``
+     - fails: ``m_eq_first`` and ``m_eq_epoch`` unknown in cycles 0 to 4
 
-Icarus took 3 to 5 s to build and 2 to 4 s to run the two smaller units, and
-23 s, 20 s and 1.9 GB for ``dsc_demap``. With a reset of one cycle instead of
-16 the check fails on ``irq``, ``srst``, ``root_first`` and ``own_in_force``
-of ``dsc_ctrl``, which shows that it starts from unknown state. The netlist
-of ``dsc_demap`` before its mode tag and sideband were loaded in reset
-(134,698 cells) failed the same check, with bit 0 of ``m_llr_mode`` and
-``m_demap_first`` unknown in every cycle.
+Every row was run with ``make gate-synth`` and ``make gate-reset`` at the
+settings of its row, which are the two steps of ``make gate-units``, with
+``GATE_MEMORY_KB=3000000``. Synthesis took up to 0.53 GB, and Icarus 1 to
+26 s to build, 2 to 19 s to run and up to 1.0 GB.
 
-Unit benches on a netlist did not complete. ``tb_demap`` on the
-``dsc_demap`` netlist in Verilator was stopped after 39 minutes at 4.9 GB,
-before Verilator had written any C++. A run of ``tb_demap`` on the same
-netlist in Icarus, through cocotb's own runner, failed in its first reset
-cycle, because the bench reads the ports from the first cycle on, which the
-two-state random start of Verilator allows and the unknown start of Icarus
-does not. At that rate Verilator cannot take the several million cells of
-``dsc_top`` within 12 GB, so ``make gate-llr`` has not been run.
+Three rows fail. In ``dsc_frontend``, ``dsc_mimo`` and ``dsc_cd_deframer``
+the registers that carry the first flag and the epoch beside the words have
+no reset and are loaded on the tick, so the outputs hold the unknown start
+until the pipeline has ticked through (9, 5 and 3 cycles), and are known
+from then on. The valid beside them is reset and is known in every cycle.
+
+``dsc_demap`` (134,746 cells, ``m_llr_valid``, ``m_llr_mode``,
+``m_demap_valid``, ``m_demap_first`` and ``m_demap_epoch`` checked, ``tick``
+raised) leaves reset with every output known, in Icarus at 1.9 GB. Its row
+was not run again in this table, and the row of ``dsc_foe`` has not been
+run, because the runs were limited to two cores of a machine under a load
+of 25 to 38.
+
+These units have no row:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Reason
+   * - ``dsc_ctrl``, ``dsc_cd``, ``dsc_cd_coef``, ``dsc_fft``, ``dsc_ifft``,
+       ``dsc_tone``, ``dsc_adapt``, ``dsc_cpr``
+     - RTL being changed; checked once the changes are in
+   * - ``dsc_fe_dc``, ``dsc_fe_skew``, ``dsc_fe_iq``, ``dsc_fe_gain``,
+       ``dsc_fe_stat``, ``dsc_mimo_fir``, ``dsc_adapt_err``,
+       ``dsc_adapt_grad``, ``dsc_adapt_sing``, ``dsc_adapt_sincos``
+     - datapath with no control output; the control outputs of
+       ``dsc_frontend`` and ``dsc_mimo`` are checked in their control cones
+
+Function
+~~~~~~~~
+
+``make gate-llr GATE_TOP=<unit>`` runs the ``qpsk_reference_channel`` case
+of ``tb_top_llr`` (QPSK under the reference channel with random ADC gaps at
+16/256, seed 1) on ``dsc_top`` with the netlist of the unit in place of its
+RTL and the RTL of every other unit. The case passes only if every LLR word
+matches the model. ``GATE_LLR`` names several units of the table for one
+run. The netlist is the one that ``make gate-synth`` left for the row, with
+its submodules renamed after the unit so that none meets an RTL module of
+the same name. The simulator is Verilator through the usual runner, with
+random initial state and no bound checkers. The cell models are written to
+one file with only the cells that the netlists use. Combinational cells are
+those of the platform's RVT files without their timing blocks. Flip-flops
+are those of the platform's ``dff.v`` and, for ``DFFHQx4_ASAP7_75t_R`` (the
+only flip-flop in the netlists so far), ``dv/tests/hdl/dsc_gate_flops.v``,
+which samples on the clock edge like an RTL register. A flip-flop with
+neither model stops the run. The C++ model is compiled at ``-O0``, because
+the model of ``dsc_top`` with every signal public for the bench is about
+250 MB of C++ before any netlist is added and compiles slowly at the usual
+levels. A control-cone row has no data outputs and is refused.
+
+The bound checkers are left out because a checker is armed by the first
+reset that its unit sees. With the netlist of ``dsc_tick`` in place,
+``data_holds_between_words`` of the ``dsc_demap`` checker fired in the
+second cycle, while the hardware reset, asserted from the start, had not yet
+passed the two register levels of the tick tree. The unit reset of
+``dsc_demap`` at that point is the random start of those registers, which
+had armed the checker and released it over the random state behind it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlists in place
+     - Netlist cells
+     - Flip-flop models
+     - Build and run
+     - Result
+   * - ``dsc_tick``, ``dsc_ctrl_seq``, ``dsc_cd_est``
+     - 45,916
+     - the platform's tables (``SEQ`` RVT file)
+     - 59 min, 2.6 GB
+     - fails: ``m_llr_valid`` one cycle early, first in cycle 275 of the
+       bench; the LLR words were not compared
+   * - ``dsc_tick``, ``dsc_ctrl_seq``
+     - 7,877
+     - ``dsc_gate_flops.v``
+     - not finished
+     - not known yet
+
+In the failing run ``m_llr_valid`` followed the tick of ``dsc_demap`` in
+the same cycle instead of the one before, while the tick itself followed
+the ADC valid by two cycles as in the RTL. This points to the RTL register
+of ``dsc_demap`` taking the new output of a cell register of ``dsc_tick``
+on the same clock edge, a race between the platform's table models and RTL
+registers in Verilator, although one table-model register feeding one RTL
+register on a clock from cocotb did not show it. The failure came at the
+same cycle with another random start (``+verilator+seed+7``). The
+``dsc_tick`` netlist matched its RTL in a Verilator simulation of 400
+cycles with random inputs and resets, driven away from the clock edge. The
+second row uses the flip-flop models of ``dsc_gate_flops.v``. No unit has a
+gate-level function result yet.
+
+The build takes about 40 KB more per netlist cell (1.0 GB with the 7,877
+cells of ``dsc_tick`` and ``dsc_ctrl_seq``, 2.6 GB with the run above), and
+the C++ model grows with it (156 files and 397 files). These runs were not
+made or not finished:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlists
+     - Reason
+   * - ``dsc_monitor`` (76,379 cells) with the three above
+     - stopped in the Verilator front end at 3.4 GB after 10 minutes, to
+       stay within 3 GB
+   * - ``dsc_timing``, ``dsc_fe_window``, ``dsc_fe_agc`` (70,506 cells)
+     - stopped in the Verilator front end at 3.5 GB after 16 minutes, to
+       stay within 3 GB
+   * - ``dsc_cd_framer``, ``dsc_cd_deframer``, ``dsc_cd_hmul``
+     - not run for lack of time
+   * - ``dsc_demap`` (134,746 cells)
+     - too large: a Verilator build of the unit bench ``tb_demap`` on this
+       netlist was stopped after 39 minutes at 4.9 GB, before it had
+       written any C++
+   * - ``dsc_foe``
+     - not synthesized yet
+   * - ``dsc_frontend``, ``dsc_mimo``
+     - not synthesized whole; their datapath submodules have no row yet
+   * - the units whose RTL is being changed
+     - not run

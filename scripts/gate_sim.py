@@ -138,14 +138,54 @@ class UnoptimizedVerilator:
     """Compile the C++ model without optimization.
 
     The dsc_top model, with every signal public for the bench, is about 250 MB
-    of C++, which takes hours to compile at the usual levels on two cores.
-    The one case of gate-llr is short enough to run unoptimized.
+    of C++ before any netlist is added, and it compiles slowly at the usual
+    levels on two shared cores. The one case of gate-llr is short enough to
+    run unoptimized.
     """
 
     def _build_command(self):
         commands = super()._build_command()
         commands[-1] += ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
         return commands
+
+
+FLOPS = ROOT / "dv" / "tests" / "hdl" / "dsc_gate_flops.v"
+MODULE = re.compile(r"^module\s+(\w+)\s*\(.*?^endmodule", re.M | re.S)
+
+
+def verilator_cells(netlists, cells, folder):
+    """One file of the cell models that the netlists use, for Verilator.
+
+    Combinational cells come from the platform's RVT files. Flip-flops come
+    from the platform's dff.v and the bench's own models, which sample on the
+    clock edge like RTL registers.
+    """
+    used = set()
+    for netlist in netlists:
+        used |= set(re.findall(r"^\s*(\w+_ASAP7_75t_R)\s", netlist.read_text(), re.M))
+    library = {}
+    for path in sorted(cells.glob("*RVT*.v")):
+        for match in MODULE.finditer(path.read_text()):
+            library[match.group(1)] = match.group(0)
+    flops = {}
+    for path in (cells / "dff.v", FLOPS):
+        if not path.exists():
+            raise SystemExit(f"no flip-flop models at {path}")
+        for match in MODULE.finditer(path.read_text()):
+            flops[match.group(1)] = match.group(0)
+    models = []
+    for name in sorted(used):
+        if name in flops:
+            models.append(flops[name])
+        elif name not in library:
+            raise SystemExit(f"no cell model of {name} in {cells}")
+        elif "altos_" in library[name]:
+            raise SystemExit(f"no Verilator model of the sequential cell {name}")
+        else:
+            models.append(re.sub(r"^\s*specify\b.*?^\s*endspecify\s*$", "", library[name], flags=re.M | re.S))
+    path = folder / "cells_used.v"
+    path.write_text("`timescale 1ns/10ps\n" + "\n\n".join(models) + "\n")
+    return path
 
 
 def run_llr(args):
@@ -171,7 +211,7 @@ def run_llr(args):
         if not netlist.exists():
             raise SystemExit(f"no netlist at {netlist}; run make gate-synth first")
     placed = [place_netlist(net, top, par, args.build) for net, top, par in zip(netlists, tops, params)]
-    cells = sources(placed[0], args.cells)[1:]
+    cells = [verilator_cells(placed, args.cells, args.build)]
     log = args.build / "simulation.log"
     start = time.monotonic()
     with redirected(log):
