@@ -562,12 +562,6 @@ and the gain loop read it only on valids of the front end's reset pipeline,
      - ``m_valid``, ``m_first``, ``m_epoch``
      - ``tick``, ``s_valid``
      - fails: ``m_epoch`` unknown in cycles 0 to 2
-   * - ``dsc_cd_hmul``
-     - whole, in ``dsc_cd``
-     - HMUL_CELLS
-     - ``m_valid``, ``m_tag``
-     - ``tick``, ``s_valid``
-     - HMUL_RESULT
    * - ``dsc_mimo``
      - control cone
      - 22,753
@@ -589,9 +583,10 @@ from then on. The valid beside them is reset and is known in every cycle.
 ``dsc_demap`` (134,746 cells, ``m_llr_valid``, ``m_llr_mode``,
 ``m_demap_valid``, ``m_demap_first`` and ``m_demap_epoch`` checked, ``tick``
 raised) leaves reset with every output known, in Icarus at 1.9 GB. Its row
-was not run again in this table, and the row of ``dsc_foe`` has not been
-run, because the runs were limited to two cores of a machine under a load
-of 25 to 38.
+was not run again in this table. The row of ``dsc_cd_hmul`` was stopped in
+synthesis after 45 minutes, and the row of ``dsc_foe`` has not been run,
+because the runs were limited to two cores of a machine under a load of 25
+to 38.
 
 These units have no row:
 
