@@ -651,8 +651,8 @@ had armed the checker and released it over the random state behind it.
    * - ``dsc_tick``, ``dsc_ctrl_seq``
      - 7,877
      - ``dsc_gate_flops.v``
-     - not finished
-     - not known yet
+     - 14 min, 0.9 GB
+     - passes: 600 ADC words, 473 LLR words, every one equal to the model
 
 In the failing run ``m_llr_valid`` followed the tick of ``dsc_demap`` in
 the same cycle instead of the one before, while the tick itself followed
@@ -664,8 +664,9 @@ register on a clock from cocotb did not show it. The failure came at the
 same cycle with another random start (``+verilator+seed+7``). The
 ``dsc_tick`` netlist matched its RTL in a Verilator simulation of 400
 cycles with random inputs and resets, driven away from the clock edge. The
-second row uses the flip-flop models of ``dsc_gate_flops.v``. No unit has a
-gate-level function result yet.
+second row uses the flip-flop models of ``dsc_gate_flops.v`` and passes,
+so ``dsc_tick`` and ``dsc_ctrl_seq`` have a gate-level function result and
+``dsc_cd_est`` does not yet.
 
 The build takes about 40 KB more per netlist cell (1.0 GB with the 7,877
 cells of ``dsc_tick`` and ``dsc_ctrl_seq``, 2.6 GB with the run above), and
@@ -677,6 +678,8 @@ made or not finished:
 
    * - Netlists
      - Reason
+   * - ``dsc_cd_est`` with ``dsc_gate_flops.v``
+     - not finished
    * - ``dsc_monitor`` (76,379 cells) with the three above
      - stopped in the Verilator front end at 3.4 GB after 10 minutes, to
        stay within 3 GB
