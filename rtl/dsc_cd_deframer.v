@@ -97,7 +97,8 @@ module dsc_cd_deframer #(
   reg [`DSC_EPOCH_W-1:0] row0_epoch_reg;
 
   always @(posedge clk) begin
-    if (take && s_row == 3'd0) row0_epoch_reg <= s_epoch;
+    if (rst) row0_epoch_reg <= {`DSC_EPOCH_W{1'b0}};
+    else if (take && s_row == 3'd0) row0_epoch_reg <= s_epoch;
   end
 
   // output word
@@ -117,10 +118,12 @@ module dsc_cd_deframer #(
   end
 
   always @(posedge clk) begin
-    if (load_word | load_first) begin
-      m_data_reg <= words[phase_reg*WORD_W+:WORD_W];
-      if (phase_reg == 4'd0) m_epoch_reg <= row0_epoch_reg;
-    end
+    if (load_word | load_first) m_data_reg <= words[phase_reg*WORD_W+:WORD_W];
+  end
+
+  always @(posedge clk) begin
+    if (rst) m_epoch_reg <= {`DSC_EPOCH_W{1'b0}};
+    else if ((load_word | load_first) && phase_reg == 4'd0) m_epoch_reg <= row0_epoch_reg;
   end
 
   assign m_valid = m_valid_reg;

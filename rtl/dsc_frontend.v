@@ -77,7 +77,10 @@ module dsc_frontend #(
   end
 
   always @(posedge clk) begin
-    if (tick) begin
+    if (rst) begin
+      first_reg <= {DEPTH{1'b0}};
+      epoch_reg <= {DEPTH * EPOCH_W{1'b0}};
+    end else if (tick) begin
       first_reg <= sb_first[DEPTH-1:0];
       epoch_reg <= sb_epoch[DEPTH*EPOCH_W-1:0];
     end

@@ -119,7 +119,10 @@ module dsc_mimo #(
 
   always @(posedge clk) begin : sideband_loop
     integer s;
-    if (tick) begin
+    if (rst) begin
+      first_reg <= {FIR_STAGES + 1{1'b0}};
+      for (s = 0; s <= FIR_STAGES; s = s + 1) epoch_reg[s] <= {`DSC_EPOCH_W{1'b0}};
+    end else if (tick) begin
       first_reg <= {first_reg[FIR_STAGES-1:0], s_cd_first};
       epoch_reg[0] <= s_cd_epoch;
       for (s = 1; s <= FIR_STAGES; s = s + 1) epoch_reg[s] <= epoch_reg[s-1];
