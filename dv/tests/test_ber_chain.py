@@ -28,9 +28,9 @@ FOE_TRACKING = 0x4A01
 FLOAT_CMA_STEP = 1e-3
 FLOAT_DD_STEP = 1e-4
 CHAIN_LOSS = (
-    "known issue: the cut of the matched filter to 15 taps (the least-squares 15-tap filter alone is 1.01 to "
-    "1.25 times theory) and the fixed-point loop (about 6 % over the float chain) raise "
-    "the BER 18 to 44 % above theory, which 500,000 bits resolve"
+    "known issue: the fixed-point loop (equalizer adaptation and carrier estimate, 0.05 to 0.1 dB in the stage "
+    "SNR of the chain) raises the BER 6 to 31 % above theory, 6 % over the float chain on average, which "
+    "500,000 bits resolve at 9 dB; the 15-tap bound reaches theory with the matched filter in the CD response"
 )
 
 
@@ -154,14 +154,11 @@ POINTS = [(seed, esn0_db) for seed in SEEDS for esn0_db in ESN0_POINTS]
 # points where theory lies below the interval, with the errors in 504,736 bits
 # of the chain model and of the floating-point chain beside it
 KNOWN_MISSES = {
-    (1, 9.0): "1438 errors (1.18 of theory), float chain 1.12",
-    (1, 10.0): "466 errors (1.18 of theory), float chain 1.10",
-    (2, 9.0): "1440 errors (1.18 of theory), float chain 1.13",
-    (2, 10.0): "481 errors (1.22 of theory), float chain 1.14",
-    (2, 11.0): "141 errors (1.44 of theory), float chain 1.31",
-    (3, 9.0): "1465 errors (1.20 of theory), float chain 1.11",
-    (3, 10.0): "474 errors (1.20 of theory), float chain 1.06",
-    (3, 11.0): "136 errors (1.39 of theory), float chain 1.26",
+    (1, 9.0): "1362 errors (1.12 of theory), float chain 1.05",
+    (2, 9.0): "1319 errors (1.08 of theory), float chain 1.03",
+    (2, 10.0): "456 errors (1.15 of theory), float chain 1.02",
+    (2, 11.0): "128 errors (1.31 of theory), float chain 1.16",
+    (3, 9.0): "1340 errors (1.10 of theory), float chain 1.04",
 }
 
 
@@ -178,8 +175,8 @@ def point_params():
 
 @pytest.mark.parametrize("point", point_params())
 def test_chain_qpsk_ber_matches_theory(point, record_property):
-    """QPSK over pure AWGN through the bit-accurate chain at the reset carrier window and start taps, LLR signs
-    against Q(sqrt(Es/N0)), Clopper-Pearson 99 %, with the floating-point chain of the same 15 taps beside it."""
+    """QPSK over pure AWGN through the bit-accurate chain from the centre spike at the reset carrier window, LLR
+    signs against Q(sqrt(Es/N0)), Clopper-Pearson 99 %, with the floating-point chain of the same 15 taps beside it."""
     seed, esn0_db = point
     errors, trials, out = chain_errors(esn0_db, seed)
     theory = float(floatchain.ber_qpsk(esn0_db))
