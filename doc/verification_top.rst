@@ -787,8 +787,11 @@ Results
 ~~~~~~~
 
 The figures below are from ``make targets-16qam`` (seed 1), run on the tree
-with 10-bit MIMO taps. Each BER is over 184,512 bits (bit-accurate) or
-190,976 bits (floating point).
+with 10-bit MIMO taps, with the matched filter written into the taps and
+without it in the CD response. Each BER is over 184,512 bits (bit-accurate)
+or 190,976 bits (floating point). The penalty has not been measured with the
+matched filter in the CD response and the centre-spike start, at either
+size.
 
 .. list-table::
    :header-rows: 1
@@ -880,8 +883,7 @@ are counted or the slips exceed one per 10⁷ symbols.
    * - QPSK
      - ``CD_VALUE``, ``CD_DELTA`` and ``FOE_NCO`` for the channel,
        ``FOE_CTRL`` 0x0602, ``EQ_CTRL`` 1, ``DEMAP_SCALE`` 0x0400_0400,
-       the matched filter written into XX and YY from tick 0, and
-       ``EQ_CTRL`` 2 from block 60
+       and ``EQ_CTRL`` 2 from block 60
    * - 16QAM
      - the set of ``make targets-16qam`` with ``QAM_DD`` (``EQ_CTRL`` 3 with
        ``QAM_DD`` and ``EQ_STEP`` 0x0203 from block 500)
@@ -896,7 +898,10 @@ frequency estimate moved from 4,915 (150 MHz) to between 2,864 and 4,112
 and the carrier recovery slipped. From the matched-filter start the
 full-size QPSK equalizer needed about 5,000 words at 8.07 dB before the BER
 of a 1,000-word span fell below 10⁻², because the bank takes one update per
-word from four of 80 positions.
+word from four of 80 positions. The counts below were made with the matched
+filter written into the taps before traffic. With the matched filter in the
+CD response the script starts from the centre spike and writes no tap, and
+it has not been run that way.
 
 .. list-table:: Full size (160/2048), ``CPR_CTRL.VV_WINDOW`` at reset, four records of 2,501,120 counted symbols per format
    :header-rows: 1
@@ -1152,10 +1157,11 @@ Known issues
 - At full size the RDE loses the rotating polarization and the 16QAM chain
   does not converge (BER 0.26 at 15 dB). Staying in CMA
   (``--track cma``) gives a penalty of 0.73 dB, above the target.
-- The 16QAM penalty at 16/256 is measured on two seeds. It holds with the
-  matched filter loaded before traffic. From the
-  centre spike in both chains (``scripts/targets_16qam.py --start spike``)
-  it is 0.70 dB (99 % range 0.57 to 0.83, seed 1), above the target.
+- The 16QAM penalty at 16/256 was measured on two seeds with the matched
+  filter loaded into the taps before traffic. From the centre spike,
+  without the matched filter in the CD response, it was 0.70 dB (99 % range
+  0.57 to 0.83, seed 1), above the target. With the matched filter in the
+  CD response the penalty has not been measured.
 - With ``FOE_CTRL.TRACK`` set in 16QAM (0x0A01 from block 500) a run of the
   same set-up at 16 dB found the frequency estimate far from the
   provisioned offset and many quadrant changes, so the penalty run keeps the
