@@ -227,13 +227,47 @@ These are every expected failure of ``dv/tests``.
      - no
      - the 15-group window costs about 7 % (``cpr.rst``), at the edge of
        the 99 % interval: 1.08, 1.08 and 1.12 times theory
-   * - ``test_chain_qpsk_ber_matches_theory`` at 8 of its 9 points
-       (``test_ber_chain.py``), ``seed1-10dB`` of them in ``make test``
-     - ``make test``; ``make test-slow``
+   * - ``test_chain_qpsk_ber_matches_theory`` at ``seed1-9dB``,
+       ``seed2-9dB``, ``seed2-10dB``, ``seed2-11dB`` and ``seed3-9dB``
+       (``test_ber_chain.py``)
+     - ``make test-slow``
      - no
-     - the chain model is 1.18 to 1.44 times theory. The cut of the matched
-       filter to 15 taps is most of it and the fixed-point loop adds about
-       6 % over the floating-point chain.
+     - the chain model is 1.08 to 1.31 times theory at these points (1.12,
+       1.08, 1.15, 1.31 and 1.10). With the matched filter in the CD
+       coefficients the 15-tap bound reaches theory, and what remains is the
+       fixed-point loop, about 6 % over the floating-point chain on average
+   * - ``test_cpr_bps_known[16-1-slip_counted_once]`` (``test_cpr_bps.py``)
+     - ``make test``
+     - yes
+     - the 13-group window spreads the 16QAM staircase at symbol 166 over
+       about 25 groups of the unwrapped phase, which the slip track follows
+       without passing its limit, so no slip is counted; every output equals
+       the model
+   * - ``test_cpr_quarter_turn_counted_once[1-2404]`` (``test_cpr_smoke.py``)
+     - ``make test``
+     - yes
+     - the same spreading of a 16QAM quarter turn in Y; the model counts the
+       same
+   * - the 6° per group cases of ``test_ramp_unwrapped_continuously``
+       (``test_cpr_model.py``)
+     - ``make test``
+     - yes
+     - a ramp of 6° per group (133 MHz) leaves the edges of the 13-group
+       window 36° off, which the search does not follow; the nine-group
+       window did
+   * - ``test_coarse_offset_within_one_bin_at_capture_edge`` at
+       ``16_256_+3GHz_seed2`` and ``160_2048_-3GHz_seed2``
+       (``test_acq_model.py``)
+     - ``make test``
+     - yes
+     - one window of the reset length scatters by 0.9 bin rms at 16/256 and
+       1.3 bin at full size, and these two estimates land two bins from the
+       true offset (10 of 12 and −94 of −96)
+   * - ``test_cd_copy_equals_model`` (``test_widths.py``)
+     - ``make test``
+     - yes
+     - the width study's copy of the CD unit has no matched-filter magnitude
+       yet, so the width study predates the matched filter
    * - ``test_top_qpsk_ber_matches_theory`` (``test_ber_chain.py``)
      - ``make test-slow``
      - at run time
