@@ -248,7 +248,7 @@ These are every expected failure of ``dv/tests``.
      - yes
      - the same spreading of a 16QAM quarter turn in Y; the model counts the
        same
-   * - the 6° per group cases of ``test_ramp_unwrapped_continuously``
+   * - the 6° per group cases of ``test_bps_ramp_unwrapped_continuously``
        (``test_cpr_model.py``)
      - ``make test``
      - yes
