@@ -734,6 +734,63 @@ product. Buffering in placement removes that slew. The unit was not
 synthesized with the 10-bit windows after the start taps, so the change of
 its own area is not measured here.
 
+Rows run again after the matched filter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The matched filter in the coefficients, the leak, the 13-group phase search
+and the split of the register file and the transform stages changed the rows
+below, and each was run again on its own with ``make synth-<unit>``. The
+other rows keep the figures of the table above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - worst slack (ps), before / after
+     - area (µm²), before / after
+     - change
+   * - ``dsc_cd_coef``
+     - 978.9 / 972.2
+     - 8,301 / 8,583
+     - magnitude stage in the 12 edge lanes, no logic in the 10 outer lanes
+   * - ``dsc_adapt``
+     - 169.1 / 169.1
+     - 58,569 / 62,375
+     - tap leak in the update (reduced size; the bank does not scale with P)
+   * - ``dsc_cpr_bps``
+     - 362.6 / 447.7
+     - 53,536 / 55,864
+     - 13-group window, coarse and fine sums in one module
+   * - ``dsc_cpr_slip``
+     - 406.3 / 411.8
+     - 541 / 545
+     - one function for the slope test
+   * - ``dsc_ctrl``
+     - 1,099.2 / 1,096.6
+     - 3,005 / 3,039
+     - split into the APB slave, ``dsc_ctrl_cfg`` and ``dsc_ctrl_commit``
+   * - ``dsc_fft``
+     - 1,006.4 / 990.2
+     - 11,587 / 11,476
+     - one stage module for every stage
+   * - ``dsc_ifft``
+     - 951.1 / 946.9
+     - 13,062 / 12,992
+     - the same
+   * - ``dsc_fft_row_stage``
+     - 1,191.6 / 1,214.3
+     - 9,201 / 9,184
+     - the same
+
+The "before" figures of ``dsc_ctrl``, ``dsc_fft``, ``dsc_ifft`` and
+``dsc_fft_row_stage`` come from runs of the tree just before their split,
+which differ slightly from the table above. Scaled by their copies, the
+changes add about 0.047 mm² (phase search), 0.004 mm² (adaptation) and
+0.002 mm² (coefficients) and remove about 0.012 mm² (transforms), so the
+whole is about 5.60 mm², or 5.65 mm² with the window line. ``dsc_tone`` with
+the centroid on the forward rows and the pipelined lane sums has not been
+run again, and no whole ``make synth`` has run on this tree.
+
 Area
 ----
 
