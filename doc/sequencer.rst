@@ -323,8 +323,9 @@ of those fields decide whether the lock criterion can be met. Their reset
 values are chosen so that acquisition in either format needs nothing from
 firmware but the format, the CD value or the sweep, and the enable:
 ``FOE_CTRL`` resets to 0x4903 (``AVG`` 9, ``SMOOTH`` 4, ``TRACK``),
-``EQ_STEP`` to 0x0203 (``MU_DD`` 2) and ``CPR_CTRL`` to 0x203 (the 29-group
-window of ``cpr.rst``).
+``EQ_STEP`` to 0x0010_0203 (``MU_DD`` 2, ``LEAK`` 16) and ``CPR_CTRL`` to
+0x203 (the 29-group window of the carrier recovery specification, Window
+length).
 
 A 64-word frequency window gives the fourth-power estimator 1,024
 differences at the full size. With 16QAM each estimate then scatters by

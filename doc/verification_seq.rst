@@ -688,8 +688,45 @@ overlap.
 Results at the reduced size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make targets-acq`` was run whole on 09631fe, with the present reset
-values (``FOE_CTRL`` 0x4903, ``EQ_STEP`` 0x0203, ``CPR_CTRL`` 0x203) and
+With the matched filter in the CD coefficients, the centre-spike start, the
+leak and the 13-group phase search, the twelve cases of ``make targets-acq``
+were run as parallel processes of ``scripts/targets_acq.py`` at the reset
+values (``FOE_CTRL`` 0x4903, ``EQ_STEP`` 0x0010_0203, ``CPR_CTRL`` 0x203),
+firmware writing only the format, the CD value or the sweep, and the enable.
+Every case locked within its target:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - seed 1
+     - seed 2
+     - seed 3
+     - target
+   * - QPSK, CD provisioned
+     - 18,688
+     - 17,668
+     - 19,718
+     - 40,000
+   * - 16QAM, CD provisioned
+     - 18,688
+     - 18,688
+     - 18,688
+     - 40,000
+   * - QPSK, blind sweep
+     - 59,648
+     - 59,648
+     - 60,678
+     - 200,000
+   * - 16QAM, blind sweep
+     - 64,768
+     - 59,648
+     - 59,648
+     - 200,000
+
+The rest of this section describes the run before that change.
+``make targets-acq`` was run whole with the reset values of that time
+(``FOE_CTRL`` 0x4903, ``EQ_STEP`` 0x0203, ``CPR_CTRL`` 0x203) and
 the 6-bit adaptation windows of ``adapt.rst``. Every case locked within its
 target, and ``make targets-acq`` exited with success. It took 2 h 37 min of wall time on a loaded
 machine, 290 to 410 s of model time for a provisioned case and 1,070 to
