@@ -205,17 +205,6 @@ DRC or antenna violation and no unrouted net.
      - 0
      - 0
      - 0
-   * - dsc_cpr_slip
-     - whole
-     - 2910
-     - 316
-     - 295.5
-     - 37.3
-     - 1174.7
-     - 17.7
-     - 0
-     - 0
-     - 0
    * - dsc_cpr_unwrap
      - whole
      - 874
@@ -381,44 +370,24 @@ DRC or antenna violation and no unrouted net.
      - 0
      - 0
      - 0
-   * - dsc_cd_coef_lane
-     - one of 32 lanes
-     - 1963
-     - 207
-     - 1040.6
-     - 18.7
-     - 1562.1
-     - 10.0
-     - 0
-     - 0
-     - 0
-
-The hold slack of 0.0 ps of ``dsc_tick`` at both corners, and its setup
-slack of 1,500 ps at ``BC``, belong to ports that are wired straight through
-the unit (``root_first`` to ``m_adc_first`` and ``root_epoch`` to
-``m_adc_epoch``). Such a wire is timed against the port delays alone, 0 ps
-minimum and 500 ps maximum on each side, so these figures say nothing about
-its registers.
-
-Rows without a complete run
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-
    * - Row
      - Reason
    * - ``dsc_fft``, ``dsc_ifft``, ``dsc_tone_pair``, ``dsc_tone_centroid``,
-       ``dsc_ctrl``
-     - not run on the present RTL, which is being changed; the rows are
-       run once the changes are in
-   * - ``dsc_cd_framer``, ``dsc_cd_deframer``
-     - running in ``make pnr``, in detailed routing
+       ``dsc_ctrl``, ``dsc_cd_coef_lane``, ``dsc_cpr_slip``,
+       ``dsc_cd_deframer``
+     - the RTL changed (transform stages, tone lane sums, register-file
+       split, matched-filter magnitude, slope-test function, reset of the
+       deframer's epoch), so the earlier runs of the last two no longer
+       stand; not run on the present RTL
+   * - ``dsc_cd_framer``
+     - its run was still in detailed routing after more than two hours on a
+       machine under a load of 20 to 40, and has not finished
    * - ``dsc_cd_hmul``, ``dsc_mimo_fir``, ``dsc_cpr_gain``,
        ``dsc_adapt_sing``, ``dsc_adapt_err``, ``dsc_adapt_grad``,
        ``dsc_cpr_vv``, ``dsc_fe_dot``, ``dsc_fe_iq``, ``dsc_fe_skew``,
        ``dsc_monitor``, ``dsc_timing``, ``dsc_cd_est``
-     - queued in ``make pnr`` behind the two rows above
+     - not started: the batch that queued them behind the framer was
+       stopped to free the machine
 
 ``make pnr`` fails until every row has a complete run.
 
@@ -579,6 +548,8 @@ the registers that carry the first flag and the epoch beside the words have
 no reset and are loaded on the tick, so the outputs hold the unknown start
 until the pipeline has ticked through (9, 5 and 3 cycles), and are known
 from then on. The valid beside them is reset and is known in every cycle.
+These registers are now reset to zero, which changes no valid output, and
+the three rows have not been run again since.
 
 ``dsc_demap`` (134,746 cells, ``m_llr_valid``, ``m_llr_mode``,
 ``m_demap_valid``, ``m_demap_first`` and ``m_demap_epoch`` checked, ``tick``
