@@ -9,27 +9,9 @@ that covers it. Tests named ``tb_regs`` run from ``test_regs.py``: on
 (``test_regs_top_full``) in ``make test-slow``.
 
 The status column names the target that runs each test and what is known of
-its result on ``09631fe``, the tree the table was checked against. A test is
-said to pass there only where it was run on that tree and passed, and a test
-marked not re-run had no recorded result on it when the table was written.
-After that, ``make test`` passed whole in ``.ci/run`` on ``09631fe`` and on
-the tree that adds the slope limit of the slip track, so every test of
-``make test`` named in a row passed on both, apart from the expected
-failures listed in ``verification.rst``. Of the full-size RTL runs of
-``make test-slow``, ``test_top_llr_full``, ``test_top_16qam_full``,
-``test_top_seq_full`` and ``test_top_seq_targets_full`` passed on
-``09631fe`` (``verification_top.rst``). The others were last made on
-``e9497ed`` (tone and CD cases) and ``19f0393`` (clock lock), before the
-slip track's frequency feed-forward, the tracked-window rule of the
-frequency recovery and the 6-bit adaptation windows (a known issue of the
-README). On ``1bb26f1``, which adds the slope limit, ``test_top_llr_full``,
-``test_top_16qam_full``, ``test_top_seq_full`` and the CD-provisioned
-cases of ``test_top_seq_targets_full`` passed, and the other full-size
-tests have not run. The tree after it, on which the level registers follow
-the committed format, has passed ``make lint``, ``make elab`` and the tests
-of ``make test`` in ``test_regs.py``, ``test_top_seq.py``,
-``test_top_16qam.py``, ``test_seq.py``, ``test_seq_model.py`` and
-``test_cpr.py``; the rest of ``make test`` has not run whole on it.
+its result on the present tree. A test is said to pass only where it was run
+on this tree and passed; a row marked not re-run names the last result
+known, from before the matched filter moved into the CD coefficients.
 
 .. list-table::
    :header-rows: 1
@@ -78,10 +60,12 @@ of ``make test`` in ``test_regs.py``, ``test_top_seq.py``,
        ``c_soft_reset_in_traffic``; gate-level reset from unknown state in
        Icarus (``make gate-reset``)
      - ``resets_in_mid_traffic`` passes on ``dsc_ctrl``
-       (``test_regs_ctrl[1]``); the ``dsc_top`` cases not re-run. At gate
-       level ``dsc_ctrl``, ``dsc_timing`` and ``dsc_demap`` leave reset with
-       every output known (``make gate-reset`` per unit, ``layout.rst``, not
-       re-run), and ``dsc_top`` has no netlist within 12 GB (known issue)
+       (``test_regs_ctrl[1]``); the ``dsc_top`` cases run in ``make test``.
+       At gate level nine units and submodules leave reset with every
+       control output known (``make gate-units``, Layout and gate level,
+       Gate level); the sideband registers of ``dsc_frontend``, ``dsc_mimo``
+       and ``dsc_cd_deframer`` that failed there are now reset and not run
+       again, and ``dsc_top`` has no netlist within 12 GB (known issue)
    * - A soft reset with a commit in flight left the tracker waiting for a
        block that no longer existed and units split between two
        configurations.
@@ -155,18 +139,17 @@ of ``make test`` in ``test_regs.py``, ``test_top_seq.py``,
        ``make formal`` proves the framing unbounded (PDR) at P/N = 8/128 and
        10/128. The proof connects the framer directly to the deframer
        (known weakness).
-   * - The reduced size is several million cells (``layout.rst``), which
+   * - The reduced size is several million cells (Layout and gate level), which
        the flow cannot route whole on this machine.
      - high
      - ``make pnr`` lays out each unit at the reduced size; ``make synth``
        runs the full size unit by unit.
      - ``make synth``, ``make pnr``
-     - not re-run. Every unit of ``syn/units.tsv`` has a row in
-       ``synthesis.rst`` that meets 2.5 ns, the least slack +169.1 ps in
-       ``dsc_adapt``, from runs on several trees. ``make pnr`` has
-       a complete run of 19 of its 39 rows on their present RTL, all
-       passing, and the other 20 rows have none (known issue,
-       ``layout.rst``)
+     - Every unit of ``syn/units.tsv`` has a row in Synthesis and timing
+       that meets 2.5 ns, the least slack +169.1 ps in ``dsc_adapt``, from
+       one whole run and the changed rows run again. ``make pnr`` has a
+       complete run of 17 of its 39 rows on their present RTL, all passing,
+       and the other 22 rows have none (known issue)
    * - With fine BPS phases centred per group, the fine stage costs more than
        the MIMO datapath.
      - medium
@@ -257,14 +240,18 @@ safe side.
      - ``test_coef.py`` (every bin against the formula at both sizes, the lane
        rule beyond the δ range); ``test_ber_chain.py`` (9, 10 and 11 dB on
        seeds 1 to 3)
-     - STATUS_MF
+     - ``test_coef.py`` passes at both sizes (model tests, and ``tb_coef`` on
+       seeds 1 and 2 at 16/256); ``test_ber_chain.py``: theory inside the
+       interval at 4 of 9 points, 1.06 to 1.31 times theory (known issue)
    * - The nine-group phase search slips twice in 10,004,480 16QAM symbols
        through the whole chain at 1 dB above threshold, on noise events of
        the search.
      - high
      - The window is 2·HB + 1 groups from one parameter, 13 groups.
      - ``make targets-slips-chain``; ``test_cpr_bps.py``, ``test_cpr_model.py``
-     - STATUS_BPS
+     - the carrier benches pass at 13 groups on seeds 1 and 2, with two
+       slip-count cases now expected failures; ``make targets-slips-chain``
+       not re-run (known issue)
    * - The power centroid taken after the multiply sees A² centred on the
        present δ, so from δ = 0 with the carrier at +3 GHz it reads 48 bins
        instead of 96 at full size, and the tone range, the filter and the NCO
@@ -275,7 +262,8 @@ safe side.
      - ``test_acq_model.py`` (coarse offset from δ = 0 at ±3 GHz at both
        sizes, within one bin); ``tb_tone`` (blocks whose forward and
        multiplied rows differ)
-     - STATUS_CENTROID
+     - ``tb_tone`` passes on seeds 1 and 2; ``test_acq_model.py``: within
+       one bin in 6 of 8 cases, two bins off in two (expected failures)
    * - A is 0 over about 45 % of the band that reaches each T/2 filter, so
        five eigenvalues of the input correlation fall to the rounding floor,
        and update rounding lets those tap directions wander (about 1,100 LSB
@@ -285,5 +273,7 @@ safe side.
      - ``test_adapt_drift.py`` (closed loop of the MIMO and adaptation
        models, out-of-band tap norm bounded with the leak and exceeded
        without it); ``tb_adapt`` (``leak_shifts``)
-     - STATUS_LEAK
+     - ``leak_shifts`` passes on seeds 1 and 2; ``make leak-study``: norm
+       149 at the reset shift against 944 without the leak after 2^17
+       words, for 0.003 dB of output SNR
 
