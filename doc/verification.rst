@@ -212,9 +212,11 @@ These are every expected failure of ``dv/tests``.
    * - ``test_full_size_gains_hold_lock_reduced`` (``test_timing_loop.py``)
      - ``make test``
      - no
-     - the full-size loop gains slip on the detector scatter at 16/256 and
-       the loop runs off after about 2,400 words, so the reduced size resets
-       to gains of its own
+     - the full-size loop gains slipped on the detector scatter at 16/256
+       and the loop ran off after about 2,400 words, so the reduced size
+       resets to gains of its own; with the tone taken after the matched
+       filter the case passed (reported as an unexpected pass), and it stays
+       non-strict until it has passed on more seeds
    * - ``test_viterbi_viterbi_qpsk_slip_rate_at_one_db_above_threshold[0]``
        (``test_floatchain_eq.py``)
      - ``make test``
