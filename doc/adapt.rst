@@ -236,7 +236,8 @@ and the radius error, ``EQ_STEP.MU_DD`` for both DD-LMS errors), each part of ea
    B  = clamp(B + u, −2^23, 2^23 − 1)
 
 so the step is ``2^−mu`` with rounding half up. A shift of 25 or more gives
-no update. All 60 taps are updated in the same tick from the same word.
+no gradient step, while the leak below still applies. All 60 taps are
+updated in the same tick from the same word.
 
 Leak
 ~~~~
