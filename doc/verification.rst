@@ -345,6 +345,10 @@ figure, each with its reason, and the table below repeats them.
      - a wrapper that only instantiates ``dsc_fft`` with ``INVERSE`` set, so
        it has no statement to count; the inverse transform is counted in
        the files of ``dsc_fft``
+   * - ``rtl/dsc_fft_stage.v``
+     - a wrapper that only selects the kind of a transform stage and
+       instantiates it, so it has no statement to count; the stages are
+       counted in their own files
 
 Coverage costs simulation time. Three unit tests were each run three times
 with and three times without coverage from a built model, and the CPU time
