@@ -74,6 +74,7 @@ been measured again since.
 | Coefficients against the formula at every bin, CD ±25,000 and 0 ps/nm, δ inside and beyond ±3 GHz | every bin within the bound, at both sizes | `make test` (`test_coef.py`) |
 | LLR words and mode tags of `dsc_top` equal to the model: QPSK and 16QAM under the reference channel, gaps, commits, resets, ±3 GHz, re-seed, slips, QPSK-16QAM round trips | every word equal | `make test` (`test_top_llr.py`, `test_top_16qam.py`) |
 | Clock steps, sequencer, monitor and LLR words equal to the acquisition model, from reset values with firmware writing only format, CD and enable | every word equal | `make test` (`test_top_seq.py`) |
+| Line and branch coverage of `rtl/` merged over `make test`, and the test plan's cover points | 96.7 % of lines (4,165 of 4,308), 98.5 % of branches (1,462 of 1,484), every cover point hit; exclusions with their reasons in `doc/verification.rst` | `make coverage` after `make test` |
 | Overlap-save framing loses and duplicates no sample (framer to deframer, gaps, epoch changes, P/N = 8/128 and 10/128) | proved, unbounded | `make formal` |
 | Sequencer leaves every state within its timeout | proved, unbounded | `make formal` |
 | QPSK BER over pure AWGN through the whole chain model, 504,736 bits per point, ratio to theory at 9 / 10 / 11 dB | seed 1: 1.12 / 1.06 / 0.91; seed 2: 1.08 / 1.15 / 1.31; seed 3: 1.10 / 1.06 / 1.18; inside the 99 % interval at 4 of 9 points (missed; floating-point chain inside at all 9) | `make test` (one point), `make test-slow` (`test_ber_chain.py`) |
