@@ -724,6 +724,11 @@ Every case locked within its target:
      - 59,648
      - 200,000
 
+At the full size the six CD-provisioned cases, run the same way with
+``--size full``, locked at 19,711 cycles (QPSK, seeds 1 to 3) and at 19,711,
+24,831 and 19,711 cycles (16QAM, seeds 1 to 3). The blind-sweep cases have
+not been run at the full size since the change.
+
 The rest of this section describes the run before that change.
 ``make targets-acq`` was run whole with the reset values of that time
 (``FOE_CTRL`` 0x4903, ``EQ_STEP`` 0x0203, ``CPR_CTRL`` 0x203) and
