@@ -1161,7 +1161,11 @@ Known issues
   filter loaded into the taps before traffic. From the centre spike,
   without the matched filter in the CD response, it was 0.70 dB (99 % range
   0.57 to 0.83, seed 1), above the target. With the matched filter in the
-  CD response the penalty has not been measured.
+  CD response the penalty has not been measured at 16/256. At the full size
+  it is 0.42 dB on seed 1 (99 % range 0.24 to 0.61 dB, thresholds 14.32 dB
+  for the bit-accurate chain and 13.89 dB for the floating-point chain,
+  points at 13, 14 and 15 dB, ``scripts/targets_16qam.py --size full
+  --seed 1 --points 13 14 15``); seed 2 has not been run again.
 - With ``FOE_CTRL.TRACK`` set in 16QAM (0x0A01 from block 500) a run of the
   same set-up at 16 dB found the frequency estimate far from the
   provisioned offset and many quadrant changes, so the penalty run keeps the
@@ -1171,7 +1175,8 @@ Known issues
   targets-slips-chain``), above the limit of one per 10⁷ symbols. Both are
   noise events of the nine-group phase search at the 14.7 dB SNR of the
   equalizer output (Cause of the 16QAM slips). A 13-group window removed
-  both in the model, but the RTL keeps nine groups.
+  both in the model, and the phase search now has 13 groups, but the
+  count has not been measured again with it and the matched filter.
 - The ADC model does not move its sampling instant on a clock step. The LLR
   comparison does not depend on it, because the model takes the same ADC
   words.

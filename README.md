@@ -82,7 +82,7 @@ been measured again since.
 | Out-of-band tap norm of the adaptation loop after 2^17 words, by leak shift (0 / 12 / 14 / 16 / 18 / 20), and output SNR | 944 / 16 / 34 / 149 / 579 / 849, SNR 13.99 / 13.83 / 13.96 / 13.99 / 14.00 / 13.99 dB; the reset is 16 | `make leak-study` |
 | Carrier lock from reset, acquisition model, firmware writing only format, CD or sweep, and enable, seeds 1 / 2 / 3 | CD provisioned (target 40,000): QPSK 18,688 / 17,668 / 19,718, 16QAM 18,688 / 18,688 / 18,688; blind sweep (target 200,000): QPSK 59,648 / 59,648 / 60,678, 16QAM 64,768 / 59,648 / 59,648 | `make targets-acq` |
 | Carrier lock from reset at the full size, acquisition model, the same firmware, seeds 1 / 2 / 3 | CD provisioned (target 40,000): QPSK 19,711 / 19,711 / 19,711, 16QAM 19,711 / 24,831 / 19,711; blind sweep: not measured since the matched filter (before it QPSK 68,861 on seeds 1 and 2, 16QAM 68,861 on seed 1) | `scripts/targets_acq.py --size full --seeds S --case M:provisioned` |
-| DP-16QAM penalty against the floating-point chain at BER 1.2e−2, reference channel, full size (before the matched filter) | 0.26 dB on seed 1, 0.29 dB on seed 2 (target 0.5 dB) | `scripts/targets_16qam.py --size full` |
+| DP-16QAM penalty against the floating-point chain at BER 1.2e−2, reference channel, full size, points at 13, 14 and 15 dB | seed 1: 0.42 dB (99 % range 0.24 to 0.61; thresholds 14.32 and 13.89 dB); seed 2 not measured since the matched filter (0.29 dB before it) (target 0.5 dB) | `scripts/targets_16qam.py --size full --seed 1 --points 13 14 15` |
 | Cycle slips through the whole chain model, full size, 1 dB above threshold (before the matched filter, nine-group phase search) | QPSK 0, 16QAM 2 in 10,004,480 symbols (target at most 1 per 10^7) | `make targets-slips-chain` |
 | Cycle slips of the carrier path at 1 dB above threshold (nine-group phase search) | 16QAM 0 and QPSK 0 in 10,000,640 symbols | `make targets-slips` |
 | Blind CD sweep, full size, model, entry into `SWEEP` to `CLOCK` (before the matched filter) | 49,470 cycles (budget 160,000), results within 17 ps/nm of the link | `scripts/sweep_time.py --size full` |
@@ -138,7 +138,8 @@ Targets and checks missed:
 
 - QPSK BER over pure AWGN through the chain model is inside theory's 99 % interval at 4 of 9 points (1.06 to 1.31 times theory, `test_ber_chain.py`, expected failures), after two attempts (the carrier window, then the matched filter in the CD coefficients). The 15-tap bound now reaches theory, and the rest is the fixed-point adaptation and carrier loop, about 6 % over the floating-point chain on average; no width, step or leak setting tried moved it.
 - The coarse offset is not within one bin of the true offset in every window: from δ = 0 at ±3 GHz two of eight model cases land two bins off (`test_acq_model.py`, expected failures), and at the full size at 14 to 16 dB the noise share pulls the estimate four to six bins short.
-- The full-size figures of the 16QAM penalty, the whole-chain slips, the blind-sweep acquisition and the sweep time, and the carrier-path slip counts, were measured before the matched filter moved into the CD coefficients and the phase search grew to 13 groups, and have not been measured again. The 16QAM whole-chain count then was 2 slips in 10,004,480 symbols with nine groups, over the limit; a model study found that 13 groups removed both (`doc/verification_top.rst`).
+- The 16QAM penalty at the full size is 0.42 dB on seed 1 with the matched filter, inside the 0.5 dB target, but its 99 % range reaches 0.61 dB and seed 2 has not been measured again; the register set of the penalty script was not tuned again for the new chain.
+- The full-size figures of the whole-chain slips, the blind-sweep acquisition and the sweep time, and the carrier-path slip counts, were measured before the matched filter moved into the CD coefficients and the phase search grew to 13 groups, and have not been measured again. The 16QAM whole-chain count then was 2 slips in 10,004,480 symbols with nine groups, over the limit; a model study found that 13 groups removed both (`doc/verification_top.rst`).
 - The full-size RTL has not run on the present tree; its last word-exact runs predate the matched filter.
 - At 16/256 the sweep of a −5,300 ps/nm link ended 146 ps/nm from it with seed 2, outside the 125 ps/nm of the CD estimator specification, measured before the matched filter: the energies at that size are noisy near the size's CD reach.
 - The width-study trims (adaptation error, gradient sum and bank; the phase bus; the phase-search distance clamp; 10-bit front-end samples; H_CD coefficient, phase terms and ψ) are not taken: the width study's copy of the CD unit has no matched-filter magnitude yet (`test_widths.py`, expected failure), so no trim has been measured after the change of levels.
