@@ -90,7 +90,7 @@ been measured again since.
 | Area at full size | about 5.60 mm² (5.65 mm² with the estimated window line of `dsc_adapt`), from the last whole run and the changed rows | `make synth` |
 | Layout at 16/256 | 17 of 39 rows with a complete run on their present RTL, every net routed, 0 DRC, 0 antenna, setup and hold met at WC and BC; least setup slack 315.9 ps, least register hold slack 8.1 ps (both `dsc_ctrl_seq`) | `make pnr` |
 | Gate level, reset from unknown state in Icarus, per unit | `dsc_tick`, `dsc_ctrl_seq`, `dsc_timing`, `dsc_cd_est`, `dsc_monitor`, `dsc_demap`, `dsc_fe_window`, `dsc_fe_agc` and `dsc_cd_framer` leave reset with every control output known | `make gate-units` |
-| Gate level, QPSK LLR case with gaps, netlist in place of RTL | every LLR word equal with the netlists of `dsc_tick` and `dsc_ctrl_seq` | `make gate-llr` |
+| Gate level, QPSK LLR case with gaps, netlist in place of RTL | every LLR word equal with the netlists of `dsc_tick` and `dsc_ctrl_seq`, run with the RTL of the other units as it was before the matched filter | `make gate-llr` |
 
 ## Running the checks
 
