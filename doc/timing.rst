@@ -15,53 +15,45 @@ argument is therefore twice the mean timing phase at any polarization state.
 
 All values are integers, ``>>`` is an arithmetic shift, ``sat32`` limits a
 value to −2^31 to 2^31 − 1, and times are ticks named by the FE word that
-``dsc_cd`` takes on the same tick (``tone.rst``). Every register of the unit
-other than the step and event outputs changes only on a tick.
+``dsc_cd`` takes on the same tick. Every register of the unit other than the
+step and event outputs changes only on a tick.
 
 Step command
 ------------
 
 A step moves the sampling instant of all four ADC lanes by one
-``DSC_CLK_STEP_DIV``-th of a symbol period. The synthesizer applies it after
-``DSC_CLK_STEP_LATENCY`` words. Both are constants of ``dsc_acq.vh``, and the
-testbench's synthesizer model uses the same values.
+``DSC_CLK_STEP_DIV``-th of a symbol period, and the synthesizer applies it
+after ``DSC_CLK_STEP_LATENCY`` words. Both are constants of ``dsc_acq.vh``,
+which the testbench's synthesizer model uses as well.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Constant
-     - Value
-     - Meaning
-   * - ``DSC_CLK_STEP_DIV``
-     - 128
-     - steps per symbol period, so one step is 1/64 of a sample (0.24 ps at
-       32 Gbaud)
-   * - ``DSC_CLK_STEP_LATENCY``
-     - 8
-     - words from the word a step belongs to until the first word sampled
-       with it
+==========================  =====  ===============================================
+Constant                    Value  Meaning
+==========================  =====  ===============================================
+``DSC_CLK_STEP_DIV``        128    steps per symbol period, so one step is 1/64 of
+                                   a sample (0.24 ps at 32 Gbaud)
+``DSC_CLK_STEP_LATENCY``    8      words from the word a step belongs to until the
+                                   first word sampled with it
+==========================  =====  ===============================================
 
 ``m_clk_step_valid`` is high for exactly one cycle, the cycle after the tick on
 which the step is decided, and ``m_clk_step_dir`` is set on that tick and holds
 until the next step. A direction of 1 advances the sampling instant (samples
-are taken earlier) and 0 delays it. At most one step is decided per tick, so
-there is at most one per word, and a cycle without a tick issues none, so a
-step is never repeated during an ADC gap.
+are taken earlier) and 0 delays it. At most one step is decided per tick, and
+a cycle without a tick issues none, so a step is never repeated during an ADC
+gap.
 
 The step decided on the tick of FE word w belongs to ADC word
 w + ``FE_LATENCY`` + 1 (word w + 10), which was presented at the ADC port four
 cycles before ``m_clk_step_valid`` is high. The synthesizer moves the sampling
 instant of ADC word w + 10 + ``DSC_CLK_STEP_LATENCY`` (w + 18) and of every
-later word.
-
-An advance of one step delays the sampled signal by T/128, which lowers the
-phase of every tone entry by 1/128 turn and that of the determinant by 1/64
-turn, or 1024 units of θ below.
+later word. An advance of one step delays the sampled signal by T/128, which
+lowers the phase of every tone entry by 1/128 turn and that of the determinant
+by 1/64 turn, or 1024 units of θ below.
 
 Phase detector
 --------------
 
-The matrix of block b, C = C(W_w) of ``tone.rst``, is taken on tick
+The wide matrix of block b, C = C(W_w) of Spectral tone, is taken on tick
 u = t7(b) + 6.
 
 1. Block scaling. For each of the eight parts v of C let ``v' = v`` for
@@ -69,18 +61,17 @@ u = t7(b) + 6.
    bit of the OR of all eight ``v'`` (−1 if all are zero) and
    ``e = max(0, h − 14)``, each part becomes ``m = v >> e``, within −2^15 to
    2^15 − 1. One shift for all entries keeps the argument of the determinant.
-2. Determinant, exact:
+2. Determinant, exact, both parts within 34 bits signed:
 
    - D_re = (m_xx,re·m_yy,re − m_xx,im·m_yy,im) −
      (m_xy,re·m_yx,re − m_xy,im·m_yx,im)
    - D_im = (m_xx,re·m_yy,im + m_xx,im·m_yy,re) −
      (m_xy,re·m_yx,im + m_xy,im·m_yx,re)
 
-   Both fit in 34 bits signed.
-3. Argument. D is brought to 16 bits with the rule of ``foe.rst`` (``h`` of
-   the OR of ``D_re'`` and ``D_im'``, ``e = max(0, h − 14)``,
-   ``x = D_re >> e``, ``y = D_im >> e``), and the vectoring CORDIC of
-   ``foe.rst`` with Z = 20 and 16 iterations gives
+3. Argument. D is brought to 16 bits with the rule of Frequency recovery,
+   Angle (``h`` of the OR of ``D_re'`` and ``D_im'``, ``e = max(0, h − 14)``,
+   ``x = D_re >> e``, ``y = D_im >> e``), and the CORDIC of Frequency
+   recovery with Z = 20 and 16 iterations gives
    ``g = ((z + 8) >> 4) mod 2^16``. The phase error θ is g read as a 16-bit
    signed value, in 2^−16 turn of the determinant, which is 2^−17 of a symbol
    period.
@@ -115,26 +106,24 @@ word 10b + 65 at full size or 10b + 61 at the reduced size, first applies to
 the whole of block b + 9.
 
 A clock offset of 20 ppm moves θ by about 2,100 units per block, two steps.
-The proportional path of a gain that is stable with the loop delay corrects
-at most 2^15−KP units per block, less than that, so the phase loop alone
-slips cycles and never pulls in, because the error averages to zero over a
-slip. The Δθ term adds a frequency detector, which is not affected by the
-slips and brings the integrator to the clock offset within a few tens of
-blocks. The reset gains at full size, KP = 6, KI = 10 and KF = 5, are chosen
-for this delay, a clock offset of ±20 ppm and a phase noise of about 2,000
-units RMS per block. They have not been measured at the top level at full
-size.
+The proportional path of a gain that is stable with the loop delay corrects at
+most 2^15−KP units per block, less than that, so the phase loop alone slips
+cycles and never pulls in, because the error averages to zero over a slip. The
+Δθ term adds a frequency detector, which is not affected by the slips and
+brings the integrator to the clock offset within a few tens of blocks. The
+reset gains at full size, KP = 6, KI = 10 and KF = 5, are chosen for this
+delay, a clock offset of ±20 ppm and a phase noise of about 2,000 units RMS
+per block. They have not been measured at the top level at full size.
 
-The reduced size needs its own reset values, so ``TIMING_CTRL`` and
-``TIMING_LOCK`` reset by size. A block there is a tenth as long, so the same
-clock offset moves θ by a tenth as much per block, and the wide range has 13
-bins against 103, so θ scatters by about 5,500 units per block. With the
-full-size threshold of 4,096 the detector is then never good sixteen blocks in
-a row, and with the full-size gains the frequency term slips on the scatter
-and the loop runs off. The reduced size therefore resets to KP = 5, KI = 12
-and KF = 8, with the frequency term three shifts weaker, and to a threshold
-of 16,384 (1/8 of a symbol period), the values with which its closed loop
-locks at ±20 ppm (``test_timing_loop.py``).
+The reduced size has its own reset values. A block there is a tenth as long,
+so the same clock offset moves θ by a tenth as much per block, and the wide
+range has 13 bins against 103, so θ scatters by about 5,500 units per block.
+With the full-size threshold of 4,096 the detector is then never good sixteen
+blocks in a row, and with the full-size gains the frequency term slips on the
+scatter and the loop runs off. The reduced size therefore resets to KP = 5,
+KI = 12 and KF = 8, with the frequency term three shifts weaker, and to a
+threshold of 16,384 (1/8 of a symbol period). The full-size threshold, 4,096,
+is 1/16 turn of the determinant, or 1/32 of a symbol period.
 
 Hold
 ~~~~
@@ -142,116 +131,59 @@ Hold
 The loop runs on a tick when ``TIMING_CTRL.ENABLE`` or ``s_enable`` is set and
 ``s_hold`` is low, and is held otherwise. On a held tick I and A keep their
 values, the term c_t is dropped, no step is decided, and the lock detector is
-cleared. θ and ``TIMING_STATUS`` still follow every block.
-
-``s_enable`` and ``s_hold`` come from the acquisition sequencer.
-``s_enable`` is high in every sequencer state other than ``IDLE``, and
-``s_hold`` is high while the offset and the CD are still being found
-(``sequencer.rst``). Both are low while the sequencer is idle, so with the
-reset value of ``ENABLE`` (0) the loop is held after reset and no step leaves
-the block until firmware sets ``ENABLE`` or enables the sequencer.
+cleared. θ and ``TIMING_STATUS`` still follow every block. ``s_enable`` and
+``s_hold`` come from the sequencer (Acquisition sequencer, States). Both are
+low while the sequencer is idle, so with the reset ``ENABLE`` of 0 the loop is
+held after reset.
 
 Lock detector
 ~~~~~~~~~~~~~
 
-On tick u + 17 each block counts as good when |θ| ≤ ``THRESHOLD`` (|−2^15| is
+On tick u + 17 each block counts as good when \|θ\| ≤ ``THRESHOLD`` (\|−2^15\| is
 taken as 2^15) and as bad otherwise. The detector counts consecutive good
 blocks and consecutive bad blocks, each up to 255. ``LOCK`` is set when the
 good count reaches ``COUNT`` and cleared when the bad count reaches ``COUNT``
 (a ``COUNT`` of 0 acts as 1). While the loop is held, both counts are 0 and
 ``LOCK`` is clear. ``evt_timing_lock`` is a one-cycle pulse in the cycle after
-the tick on which ``LOCK`` rises, and raises event 4, ``TIMING_LOCK``.
+the tick on which ``LOCK`` rises, and raises ``TIMING_LOCK``.
 
-Fields
-------
+Fields, status and reset
+------------------------
 
 The unit loads ``TIMING_CTRL`` and ``TIMING_LOCK`` when it takes a matrix
 whose epoch differs from its own, and continuously while ``rst`` is asserted.
-From the tick of the load every stage uses the new fields.
-
-Registers
----------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Address
-     - Name
-     - Access
-     - Reset
-     - Fields
-   * - 0x134
-     - ``TIMING_CTRL``
-     - RW sh
-     - full 0x0005_A600, reduced 0x0008_C500
-     - [0] ``ENABLE``; [11:8] ``KP``; [15:12] ``KI``; [19:16] ``KF``
-   * - 0x138
-     - ``TIMING_LOCK``
-     - RW sh
-     - full 0x0010_1000, reduced 0x0010_4000
-     - [15:0] ``THRESHOLD``, in units of θ; [23:16] ``COUNT``, blocks
-   * - 0x288
-     - ``TIMING_STATUS``
-     - RO dp
-     - 0
-     - [0] ``LOCK``; [1] ``HOLD``, the loop was held on the last tick;
-       [31:16] θ of the last block, signed
-   * - 0x28C
-     - ``TIMING_FREQ``
-     - RO dp
-     - 0
-     - [31:0] I, signed
-   * - 0x290
-     - ``TIMING_STEPS``
-     - RO dp
-     - 0
-     - [15:0] advances and [31:16] delays since reset, each wrapping
-
-The full-size reset threshold, 4,096, is 1/16 turn of the determinant, or
-1/32 of a symbol period.
-
-Ports
------
-
-.. code-block:: verilog
-
-   module dsc_timing (
-     input              clk,
-     input              rst,
-     input              tick,
-     input              s_tone_valid,
-     input  [1:0]       s_tone_epoch,
-     input  [8*32-1:0]  s_tone_wide,
-     input              s_hold,
-     input              s_enable,
-     input  [31:0]      cfg_timing_ctrl,
-     input  [31:0]      cfg_timing_lock,
-     output             m_clk_step_valid,
-     output             m_clk_step_dir,
-     output             m_lock,
-     output [32*3-1:0]  stat_timing,
-     output             evt_timing_lock
-   );
-
-``s_tone_*`` come from ``m_tone_valid``, ``m_tone_epoch`` and
-``m_tone_wide`` of ``dsc_tone``. ``s_hold`` and ``s_enable`` are
-``timing_hold`` and ``timing_enable`` of ``dsc_ctrl_seq``, and the step outputs
-drive the ports of the same names on ``dsc_top``. ``m_lock`` is ``LOCK``. ``stat_timing`` holds
-the status words 0x288 to 0x290 in address order.
-
-Reset
------
+From the tick of the load every stage uses the new fields. ``TIMING_STATUS``
+holds ``LOCK``, ``HOLD`` and θ, ``TIMING_FREQ`` holds I, and ``TIMING_STEPS``
+counts the advances and delays.
 
 ``rst`` clears I, A, θ, the counts, ``LOCK``, both step counts and the
 pipeline valid bits, and holds ``m_clk_step_valid`` and ``evt_timing_lock``
 low. ``m_clk_step_dir`` resets to 0. No step is issued until a matrix taken
 after the reset has passed the loop.
 
-Assertions
-----------
+Ports
+-----
 
-``rtl/sva/dsc_timing_chk.sv`` checks that ``m_clk_step_valid`` is high only
-in the cycle after a tick, so at most once per word, that no step is issued
-during reset or while the loop is held, that
-``m_clk_step_dir`` changes only with a step, and that ``evt_timing_lock``
-follows a rise of ``m_lock``.
+======================  ===  =====  ======================================================
+Port                    Dir  Width  Description
+======================  ===  =====  ======================================================
+``clk``, ``rst``        in   1
+``tick``                in   1      word-time enable
+``s_tone_valid``        in   1      ``m_tone_valid`` of ``dsc_tone``
+``s_tone_epoch``        in   2      ``m_tone_epoch``
+``s_tone_wide``         in   256    ``m_tone_wide``
+``s_hold``              in   1      ``timing_hold`` of ``dsc_ctrl_seq``
+``s_enable``            in   1      ``timing_enable`` of ``dsc_ctrl_seq``
+``cfg_timing_ctrl``     in   32     committed word 0x134
+``cfg_timing_lock``     in   32     committed word 0x138
+``m_clk_step_valid``    out  1      step port of ``dsc_top``
+``m_clk_step_dir``      out  1      step port of ``dsc_top``
+``m_lock``              out  1      ``LOCK``
+``stat_timing``         out  96     status words 0x288 to 0x290
+``evt_timing_lock``     out  1      event 4
+======================  ===  =====  ======================================================
+
+The bound checker (``dsc_timing_chk``) asserts that ``m_clk_step_valid`` is
+high only in the cycle after a tick, that no step is issued during reset or
+while the loop is held, that ``m_clk_step_dir`` changes only with a step, and
+that ``evt_timing_lock`` follows a rise of ``m_lock``.

@@ -3,53 +3,37 @@ Spectral tone
 
 ``dsc_tone`` works on the spectra of both polarizations. Per block it forms
 two 2x2 clock-tone matrices from the output of the H_CD multiply, one over a
-narrow and one over a wide range of roll-off bins, and over a window of
-blocks it estimates the coarse frequency offset δ from the centroid of the
-power spectrum of the forward transform's output, before the multiply. The
-multiply carries the receive matched filter centred on the present δ
-(``cd.rst``), which would pull a centroid taken after it halfway back towards
-δ (48 bins instead of 96 at +3 GHz from δ = 0 at full size). The wide matrix
-drives the clock recovery (``timing.rst``), and the CD estimator
-(``cd_est.rst``) scores candidates with the narrow matrix in its coarse pass
+narrow and one over a wide range of roll-off bins. Over a window of blocks it
+estimates the coarse frequency offset δ from the centroid of the power
+spectrum of the forward transform's output, taken before the multiply because
+the multiply carries the receive matched filter centred on the present δ and
+would pull the centroid halfway back towards it (48 bins instead of 96 at
++3 GHz from δ = 0 at full size). The wide matrix drives Clock recovery, and
+the CD estimator scores candidates with the narrow matrix in its coarse pass
 and the wide one in its fine pass.
 
-All values are integers. ``rnd`` and ``sat`` are those of ``fft.rst``,
-``>>`` is an arithmetic shift, ``floor`` rounds towards minus infinity and
-``mod`` gives a result in 0 to m−1. Times are ticks, named by the FE word that
-``dsc_cd`` takes on the same tick, as in ``cd.rst``. Every register of the unit
+All values are integers. ``rnd`` and ``sat`` are those of FFT and IFFT,
+Arithmetic, ``>>`` is an arithmetic shift, ``floor`` rounds towards minus
+infinity and ``mod`` gives a result in 0 to m−1. Times are ticks, named by the
+FE word that ``dsc_cd`` takes on the same tick. Every register of the unit
 changes only on a tick or while ``rst`` is asserted.
 
-Spectrum port of the CD unit
-----------------------------
+Spectrum port
+-------------
 
-``dsc_cd`` presents the output of its H multiply on ``m_spec_*``. These are the
-rows that enter the inverse transform, in the emission order of the forward
-transform.
+``dsc_cd`` presents the output of its H multiply on ``m_spec_*``, the rows that
+enter the inverse transform, in the emission order of the forward transform.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Port
-     - Dir
-     - Width
-     - Description
-   * - ``m_spec_valid``
-     - out
-     - 1
-     - a bin row is on ``m_spec_x`` and ``m_spec_y``
-   * - ``m_spec_row``
-     - out
-     - 3
-     - bin row k1, in the order 0, 4, 2, 6, 1, 5, 3, 7 within a block
-   * - ``m_spec_epoch``
-     - out
-     - 2
-     - epoch of the row's block
-   * - ``m_spec_x``, ``m_spec_y``
-     - out
-     - 2·ROW·14 each
-     - element k2 is bin k = k1 + 8·k2 of X or Y, the value Y of the H
-       multiply in ``cd.rst``
+===========================  ===  ==============  ==============================================
+Port of ``dsc_cd``           Dir  Width           Description
+===========================  ===  ==============  ==============================================
+``m_spec_valid``             out  1               a bin row is on ``m_spec_x`` and ``m_spec_y``
+``m_spec_row``               out  3               bin row k1, in the order 0, 4, 2, 6, 1, 5, 3,
+                                                  7 within a block
+``m_spec_epoch``             out  2               epoch of the row's block
+``m_spec_x``, ``m_spec_y``   out  2·ROW·14 each   element k2 is bin k = k1 + 8·k2 of X or Y,
+                                                  the value Y of the H multiply
+===========================  ===  ==============  ==============================================
 
 Bin k has the centred index f_k = k for k < N/2 and k − N otherwise. Bins k
 and k + N/2 share row k1, in lanes k2 and k2 + ROW/2, so a row holds every
@@ -58,28 +42,19 @@ the last.
 
 The port is the register of the H multiply, so it is loaded on the tick after
 the H multiply takes the forward row. Bin row q of block b (in emission order)
-is therefore on ``m_spec_*`` after tick T + L_F + 1, where T is the tick on
-which the forward transform took input row 8b + 7 + q (``cd.rst``), and the
-tone takes it on tick T + L_F + 2. For the last row of block b this tick is
+is on ``m_spec_*`` after tick T + L_F + 1, where T is the tick on which the
+forward transform took input row 8b + 7 + q (CD compensation, Timing and
+latency), and the tone takes it on tick T + L_F + 2. For the last row of
+block b this tick is
 
 - t7(b) = 10b + 13 + E_6 + L_F, which is 10b + 40 at full size and 10b + 36
   at the reduced size.
 
 ``m_spec_valid`` is high on exactly the eight ticks that carry the rows of a
-block that started after the last reset.
-
-Forward-row port of the CD unit
--------------------------------
-
-``dsc_cd`` presents the output rows of its forward transform on ``m_fwd_*``
-(``cd.rst``, Forward rows), with the widths and the element order of
-``m_spec_*``. Element k2 of ``m_fwd_x`` and ``m_fwd_y`` is F_x(k) and F_y(k),
-the forward output at bin k = k1 + 8·k2. A forward row leads the multiplied
-row of the same bins by two ticks: the tone takes bin row q of block b from
-the forward port on tick T + L_F and from the spectrum port on tick
-T + L_F + 2, with the same row number and epoch on both. ``m_fwd_valid``
-is high on the ticks that carry the forward rows of a block that started
-after the last reset.
+block that started after the last reset. The forward rows (``m_fwd_*``, CD
+compensation, Forward rows) have the widths and element order of
+``m_spec_*`` and lead the multiplied rows of the same bins by two ticks, with
+the same row number and epoch.
 
 Fields
 ------
@@ -89,34 +64,28 @@ set when it takes row k1 = 0 of a block whose epoch differs from its own, and
 processes that block with them. While ``rst`` is asserted it loads them
 continuously and sets its epoch to 0, and the load continues for three cycles
 after the end of the reset, so a reset of any length loads the committed set
-of that time. Blocks of epoch 0 after the reset use these fields. A committed
-set that changes after the reset reaches the unit only with a new epoch.
+of that time. A committed set that changes after the reset reaches the unit
+only with a new epoch. The load takes the fields from a three-stage
+preparation pipeline that advances on every tick, so the committed words must
+be stable for three ticks before the row that loads them. The commit path
+ensures this, because a commit is latched many ticks before its block's first
+spectrum row.
 
-The load takes the fields from a three-stage preparation pipeline that
-advances on every tick, so the committed words must be stable for three ticks
-before the row that loads them. The commit path ensures this, because a commit
-is latched on the word that brings the first sample of its block, many ticks
-before that block's first spectrum row.
+==================================  ==============================================================
+Symbol                              Value
+==================================  ==============================================================
+δ                                   ``CD_DELTA[11:0]``, signed, in bins
+WL, lanes in the tone window        16 at full size, 4 at the reduced size (ROW/16, at least 4)
+W_max                               4·WL − 8, which is 56 at full size and 8 at the reduced size
+W_w, wide half-width                min(``TONE_CTRL.WIDE``, W_max)
+W_n, narrow half-width              min(``TONE_CTRL.NARROW``, W_w)
+A, centroid window                  2^A blocks, A = ``TONE_CTRL.AVG`` limited to 1 to 8
+c, tone centre                      N/4 + δ
+==================================  ==============================================================
 
-.. list-table::
-   :header-rows: 1
-
-   * - Symbol
-     - Value
-   * - δ
-     - ``CD_DELTA[11:0]``, signed, in bins
-   * - WL, lanes in the tone window
-     - 16 at full size, 4 at the reduced size (ROW/16, at least 4)
-   * - W_max
-     - 4·WL − 8, which is 56 at full size and 8 at the reduced size
-   * - W_w, wide half-width
-     - min(``TONE_CTRL.WIDE``, W_max)
-   * - W_n, narrow half-width
-     - min(``TONE_CTRL.NARROW``, W_w)
-   * - A, centroid window
-     - 2^A blocks, A = ``TONE_CTRL.AVG`` limited to 1 to 8
-   * - c, tone centre
-     - N/4 + δ
+The reset half-widths are 8 and 51 bins at full size (51 bins is the upper
+roll-off edge of a 0.1 roll-off signal, ±0.05·Rs) and 1 and 6 bins at the
+reduced size, and the reset windows are 64 and 16 blocks.
 
 Clock-tone matrices
 -------------------
@@ -139,10 +108,10 @@ and the matrix over it is, for p and q in x, y,
 - C_pq(W) = Σ over k in K(W) of a_p(k)·conj(a_q(k + N/2)).
 
 The tone forms C(W_n), the narrow matrix, and C(W_w), the wide matrix. Each
-sum is exact and fits in 32 bits signed (at most 8·WL bins of at most 2^23
-per part), so the order of summation does not matter. The window holds the
-whole range whenever base is not clamped, because W_w ≤ 4·WL − 8. Bins of
-the range that a clamped window misses are left out, as the definition states.
+sum is exact and fits in 32 bits signed (at most 8·WL bins of at most 2^23 per
+part). The window holds the whole range whenever base is not clamped, because
+W_w ≤ 4·WL − 8, and bins of the range that a clamped window misses are left
+out.
 
 A bin k in the lower half pairs with k − N/2 in the numpy order, which is bin
 k + N/2 here. For the clock tone of a signal at baud rate Rs = fs/2 this is the
@@ -154,13 +123,13 @@ Centroid and offset estimate
 
 The centroid uses a rotating quarter of the lanes. In block b (counted from 0
 after the last reset on the forward rows, so that a block counts once its
-forward row 7 is taken) let s = b mod 4. In every row the lanes k2 = 4·i + s for
-i = 0 to ROW/4 − 1 are taken, so that four consecutive blocks cover every bin
-once. For each such lane, with m_i = i for i < ROW/8 and m_i = i − ROW/4
+forward row 7 is taken) let s = b mod 4. In every row the lanes k2 = 4·i + s
+for i = 0 to ROW/4 − 1 are taken, so that four consecutive blocks cover every
+bin once. For each such lane, with m_i = i for i < ROW/8 and m_i = i − ROW/4
 otherwise:
 
 - e_p = sat(rnd(F_p(k), 4), 10) per component, where F_p(k) is the forward
-  transform's output at bin k, before the H multiply,
+  transform's output at bin k,
 - P = e_x,re² + e_x,im² + e_y,re² + e_y,im², and P' = floor(P/64),
 - f = k1 + 8·s + 32·m_i, which is the centred index f_k of the lane.
 
@@ -174,216 +143,108 @@ new window and drops the partial one. Over a window
 The estimate is
 
 - δ_est = 0 when S0 = 0, and otherwise
-- δ_est = sign(T) · min(floor((2·|T| + S0)/(2·S0)), N/8 − 1),
+- δ_est = sign(T) · min(floor((2·\|T\| + S0)/(2·S0)), N/8 − 1),
 
 which is T/S0 rounded half away from zero and limited to ±255 bins at full
 size and ±31 at the reduced size. The division is sequential, one quotient bit
-per tick, and its result is exact.
+per tick, and exact. ``TONE_DELTA`` holds δ_est and ``TONE_POWER`` holds S0.
 
-Each bin of a periodogram scatters about its mean by its own size, so over a
-band of B bins sampled M times in a window the estimate has a standard
-deviation of about B/√(12·M) bins. A block gives N/2 samples (N/32 lanes in
-each of eight rows, both polarizations). For the 0.1 roll-off band (B of
-about 1,130 and 140 bins) the reset windows of 64 blocks at full size and 16
-at the reduced size give 1.3 and 0.9 bin. The full-size window is 640 cycles,
-so the coarse offset takes under a thousand of the 40,000 cycles that the
-specification allows for carrier lock with the CD provisioned. An error of
-one or two bins (31 to 63 MHz at full size) is well inside the capture range
-of the frequency estimator (``foe.rst``).
+Over a band of B bins sampled M times in a window the estimate has a standard
+deviation of about B/√(12·M) bins, and a block gives N/2 samples. For the
+0.1 roll-off band (B of about 1,130 and 140 bins) the reset windows give 1.3
+and 0.9 bin. The full-size window is 640 cycles, so the coarse offset takes
+under a thousand of the 40,000 cycles allowed for carrier lock with the CD
+provisioned. An error of one or two bins (31 to 63 MHz at full size) is well
+inside the capture range of the frequency estimator. Noise spread over the
+whole sampled band pulls the centroid towards zero, at most by
+1 − S/(S + N), about 10% at an Es/N0 of 13 dB. The truncation to P' removes
+part of the noise floor, so the estimate keeps more of the offset than that,
+and nearly all of it at an Es/N0 of 20 dB at the FE reset gain.
 
-With noise spread over the whole sampled band the centroid is pulled towards
-zero by the noise share of the power, at most by 1 − S/(S + N), about 10% at
-an Es/N0 of 13 dB. The truncation to P' removes part of the noise floor, so
-the estimate keeps more of the offset than that, and at an Es/N0 of 20 dB at
-the FE reset gain nearly all of it. The estimate is not meant to be better
-than this. ``test_tone.py`` measures the mean and scatter of the estimate over
-many windows of the reset length at ±3 GHz.
-
-Use of δ
-~~~~~~~~
-
-The tone only estimates. The acquisition sequencer applies the estimate with
-one commit of three fields:
-
-- ``CD_DELTA`` = δ_est, which centres H_CD on f − δ (``cd.rst``) and moves c,
-  and with it the tone window, by δ_est bins from the next block that uses the
-  commit;
-- ``FOE_NCO.FREQ`` = δ_est·2^21/N, the value on ``m_delta_freq``, which is the
-  same offset in 2^−20 turn per symbol;
-- ``FOE_CTRL.PRELOAD`` = 1, so the NCO starts from that frequency
-  (``foe.rst``).
+The tone only estimates. The sequencer applies the estimate with one commit of
+three fields: ``CD_DELTA`` = δ_est, which centres H_CD on f − δ and moves c,
+and with it the tone window, by δ_est bins from the next block that uses the
+commit; ``FOE_NCO.FREQ`` = δ_est·2^21/N, the value on ``m_delta_freq``, which
+is the same offset in 2^−20 turn per symbol; and ``FOE_CTRL.PRELOAD`` = 1, so
+the NCO starts from that frequency.
 
 Timing
 ------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Tick
-     - Matrix path
-     - Centroid path
-   * - t − 2 (forward row taken)
-     -
-     - subset lanes, rounding to 10 bits
-   * - t − 1
-     -
-     - squares
-   * - t (multiplied row taken)
-     - window lanes, rounding to 12 bits
-     - P, P'
-   * - t + 1
-     - products
-     - lane sums of P' and m_i·P', level 1
-   * - t + 2
-     - complex sums, range masks, sums of lane pairs
-     - lane sums, level 2
-   * - t + 3
-     - lane sums, level 1
-     - lane sums, level 3
-   * - t + 4
-     - lane sums, level 2
-     - lane sums, level 4
-   * - t + 5
-     - block sums, output register on the last row
-     - lane sums, level 5
-   * - t + 6
-     -
-     - (k1 + 8·s)·Σ P', lane sums of m_i·P', level 6
-   * - t + 7
-     -
-     - window sums
-   * - t + 8, t + 9
-     -
-     - 2·|T|, then 2·|T| + S0
-   * - t + 10 to t + 9 + Q
-     -
-     - division, Q = log2 N quotient bits
-   * - t + 10 + Q
-     -
-     - limit and sign, ``m_delta``, status
+=========================  ==================================  ==================================
+Tick                       Matrix path                         Centroid path
+=========================  ==================================  ==================================
+t − 2 (forward row taken)                                      subset lanes, rounding to 10 bits
+t − 1                                                          squares
+t (multiplied row taken)   window lanes, rounding to 12 bits   P, P'
+t + 1                      products                            lane sums of P' and m_i·P', level 1
+t + 2                      complex sums, range masks, sums     lane sums, level 2
+                           of lane pairs
+t + 3                      lane sums, level 1                  lane sums, level 3
+t + 4                      lane sums, level 2                  lane sums, level 4
+t + 5                      block sums, output register on      lane sums, level 5
+                           the last row
+t + 6                                                          (k1 + 8·s)·Σ P', lane sums of
+                                                               m_i·P', level 6
+t + 7                                                          window sums
+t + 8, t + 9                                                   2·\|T\|, then 2·\|T\| + S0
+t + 10 to t + 9 + Q                                            division, Q = log2 N quotient bits
+t + 10 + Q                                                     limit and sign, ``m_delta``, status
+=========================  ==================================  ==================================
 
 Every lane sum is a pipelined reduction (``dsc_tone_tree``) whose levels add
-groups of four and whose count of register levels is a parameter. A level
-past the one that completes the sum holds it. At full size the matrix sums
-are complete at level 2 and the centroid sums at level 3, so the centroid
-holds its two lane sums for the two ticks by which the forward row leads and
-its row meets the window flags of the multiplied row at tick t + 7. Delaying the two sums costs
-about a hundred flip-flops at full size, where a delay of the rounded subset
-lanes would cost 5,120.
+groups of four and whose count of register levels is a parameter. A level past
+the one that completes the sum holds it. At full size the matrix sums are
+complete at level 2 and the centroid sums at level 3, so the centroid holds
+its two lane sums for the two ticks by which the forward row leads and its row
+meets the window flags of the multiplied row at tick t + 7. Delaying the two
+sums costs about a hundred flip-flops at full size, where a delay of the
+rounded subset lanes would cost 5,120.
 
 The matrices of block b are on ``m_tone_*`` after tick t7(b) + 5 and are taken
 by the clock recovery and the CD estimator on tick t7(b) + 6 (10b + 46 at full
-size, 10b + 42 at the reduced size). ``m_tone_valid`` is high for that one
+size, 10b + 42 at the reduced size), and ``m_tone_valid`` is high for that one
 tick interval. The estimate of a window whose last block is b is on
-``m_delta`` and in ``TONE_DELTA`` after tick t7(b) + 10 + Q (t7(b) + 21 at full
-size, t7(b) + 18 at the reduced size), and ``m_delta_valid`` is high on that
-tick interval only.
+``m_delta`` and in ``TONE_DELTA`` after tick t7(b) + 10 + Q (t7(b) + 21 at
+full size, t7(b) + 18 at the reduced size), and ``m_delta_valid`` is high on
+that tick interval only.
 
-Registers
----------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Address
-     - Name
-     - Access
-     - Reset
-     - Fields
-   * - 0x130
-     - ``TONE_CTRL``
-     - RW sh
-     - full 0x0006_3308, reduced 0x0004_0601
-     - [5:0] ``NARROW``, [13:8] ``WIDE``, half-widths in bins; [19:16]
-       ``AVG``, log2 of the blocks per centroid window
-   * - 0x280
-     - ``TONE_DELTA``
-     - RO dp
-     - 0
-     - [11:0] δ_est of the last window, signed; [31] set once an estimate has
-       been made since reset
-   * - 0x284
-     - ``TONE_POWER``
-     - RO dp
-     - 0
-     - [31:0] S0 of the last window
-
-The reset widths are 8 and 51 bins at full size (51 bins is the upper roll-off
-edge of a 0.1 roll-off signal, ±0.05·Rs) and 1 and 6 bins at the reduced
-size, and the reset windows are 64 and 16 blocks. Both status words change
-only on ticks and read 0 after a reset until the first estimate.
+``rst`` clears the valid bits, both block counts, the centroid window
+position, the divider and both status words. The partial block and window
+sums restart at the first row of a block and of a window. Rows in the pipeline
+at a reset are dropped, so the first matrices after a reset belong to block 0.
 
 Ports
 -----
 
-.. code-block:: verilog
+``dsc_tone`` has the parameters ``P`` and ``N``.
 
-   module dsc_tone #(parameter P = 160, parameter N = 2048) (
-     input                   clk,
-     input                   rst,
-     input                   tick,
-     input                   s_spec_valid,
-     input  [2:0]            s_spec_row,
-     input  [1:0]            s_spec_epoch,
-     input  [2*ROW*14-1:0]   s_spec_x,
-     input  [2*ROW*14-1:0]   s_spec_y,
-     input                   s_fwd_valid,
-     input  [2:0]            s_fwd_row,
-     input  [1:0]            s_fwd_epoch,
-     input  [2*ROW*14-1:0]   s_fwd_x,
-     input  [2*ROW*14-1:0]   s_fwd_y,
-     input  [31:0]           cfg_tone_ctrl,
-     input  [31:0]           cfg_cd_delta,
-     output                  m_tone_valid,
-     output [31:0]           m_tone_block,
-     output [1:0]            m_tone_epoch,
-     output [8*32-1:0]       m_tone_narrow,
-     output [8*32-1:0]       m_tone_wide,
-     output                  m_delta_valid,
-     output [11:0]           m_delta,
-     output [19:0]           m_delta_freq,
-     output [32*2-1:0]       stat_tone
-   );
+=========================================  ===  ========  ================================================
+Port                                       Dir  Width     Description
+=========================================  ===  ========  ================================================
+``clk``, ``rst``                           in   1
+``tick``                                   in   1         word-time enable
+``s_spec_valid``, ``_row``, ``_epoch``     in   1, 3, 2   the spectrum port of ``dsc_cd``
+``s_spec_x``, ``s_spec_y``                 in   2·ROW·14
+``s_fwd_valid``, ``_row``, ``_epoch``      in   1, 3, 2   the forward-row port of ``dsc_cd``, two ticks
+                                                          ahead; ``s_fwd_epoch`` is checked only
+``s_fwd_x``, ``s_fwd_y``                   in   2·ROW·14
+``cfg_tone_ctrl``, ``cfg_cd_delta``        in   32        committed words 0x130 and 0x188
+``m_tone_valid``                           out  1
+``m_tone_block``                           out  32        block index, from 0 after the last reset
+``m_tone_epoch``                           out  2         epoch of the block
+``m_tone_narrow``, ``m_tone_wide``         out  256       C_xx, C_xy, C_yx, C_yy: entry e (0 to 3) has
+                                                          its real part at ``[64·e +: 32]`` and its
+                                                          imaginary part at ``[64·e + 32 +: 32]``
+``m_delta_valid``                          out  1
+``m_delta``                                out  12        δ_est
+``m_delta_freq``                           out  20        δ_est·2^21/N (a left shift by 21 − log2 N)
+``stat_tone``                              out  64        status words 0x280 and 0x284
+=========================================  ===  ========  ================================================
 
-.. list-table::
-   :header-rows: 1
-
-   * - Port
-     - Description
-   * - ``s_spec_*``
-     - the spectrum port of ``dsc_cd``
-   * - ``s_fwd_*``
-     - the forward-row port of ``dsc_cd``, two ticks ahead of ``s_spec_*``;
-       ``s_fwd_epoch`` is checked only
-   * - ``cfg_*``
-     - committed words 0x130 and 0x188
-   * - ``m_tone_block``
-     - index of the block, counted from 0 after the last reset
-   * - ``m_tone_epoch``
-     - epoch of the block
-   * - ``m_tone_narrow``, ``m_tone_wide``
-     - the matrices, 32 bits per part, in the order C_xx, C_xy, C_yx, C_yy,
-       real part first: entry e (0 to 3) has its real part at
-       ``[64·e +: 32]`` and its imaginary part at ``[64·e + 32 +: 32]``
-   * - ``m_delta``, ``m_delta_freq``
-     - δ_est and δ_est·2^21/N (a left shift by 21 − log2 N)
-   * - ``stat_tone``
-     - status words 0x280 and 0x284 in address order
-
-Reset
------
-
-``rst`` clears the valid bits, both block counts, the centroid window
-position, the divider and both status words. The partial block and window
-sums restart at the first row of a block and of a window. Rows in the pipeline at a reset are
-dropped, so the first matrices after a reset belong to block 0.
-
-Assertions
-----------
-
-``rtl/sva/dsc_tone_chk.sv`` checks that rows arrive in the order 0, 4, 2, 6,
-1, 5, 3, 7, that every multiplied row was taken as a forward row with the
-same row number and epoch two ticks earlier, that ``m_tone_valid`` follows every row 7 by five ticks and
-``m_tone_block`` counts by one, that the outputs change only on ticks, and that
-``m_delta_valid`` is a single tick interval with ``m_delta`` within
-±(N/8 − 1).
+The bound checker (``dsc_tone_chk``) asserts that rows arrive in the order 0,
+4, 2, 6, 1, 5, 3, 7, that every multiplied row was taken as a forward row with
+the same row number and epoch two ticks earlier, that ``m_tone_valid`` follows
+every row 7 by five ticks and ``m_tone_block`` counts by one, that the outputs
+change only on ticks, and that ``m_delta_valid`` is a single tick interval
+with ``m_delta`` within ±(N/8 − 1).
