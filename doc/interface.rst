@@ -353,58 +353,40 @@ timing are given in Clock recovery, Step command.
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
-+--------------------------------------+------------------------------------------------------+
-| Case                                 | Outcome                                              |
-+======================================+======================================================+
-| shadow write while a commit is       | accepted; the pending and committed sets are not     |
-| pending or in flight                 | changed                                              |
-+--------------------------------------+------------------------------------------------------+
-| ``COMMIT`` while a commit is in      | accepted; it becomes pending and is latched at the   |
-| flight and none is pending           | first latch point at or after the tick that releases |
-|                                      | the commit in flight                                 |
-+--------------------------------------+------------------------------------------------------+
-| ``COMMIT`` while a commit is pending | PSLVERR; nothing changes                             |
-+--------------------------------------+------------------------------------------------------+
-| ``COMMIT`` in the cycle of a latch   | the write is ordered before the latch point, so a    |
-| point                                | commit accepted in that cycle is latched there when  |
-|                                      | no commit is in flight                               |
-+--------------------------------------+------------------------------------------------------+
-| ``COMMIT`` while no ADC words arrive | stays pending until ADC words bring a latch point    |
-+--------------------------------------+------------------------------------------------------+
-| ``COMMIT`` or a *dp* access during   | PSLVERR; nothing changes                             |
-| the soft reset                       |                                                      |
-+--------------------------------------+------------------------------------------------------+
-| soft reset while a commit is in      | the tracker is cleared; every unit loads the         |
-| flight                               | committed set on release                             |
-+--------------------------------------+------------------------------------------------------+
-| soft reset while a commit is pending | the pending set is copied into the committed set     |
-|                                      | during the reset and ``SRST_APPLIED`` is set; every  |
-|                                      | unit loads it on release                             |
-+--------------------------------------+------------------------------------------------------+
-| ``COMMIT`` in the first cycle after  | accepted as usual; latched at word 10 − lead of the  |
-| the soft reset is released           | new count                                            |
-+--------------------------------------+------------------------------------------------------+
-| *dp* access in the first two cycles  | held with wait states and completed in the fourth    |
-| after the write that clears ``SRST`` | cycle after that write, with the values after the    |
-|                                      | reset                                                |
-+--------------------------------------+------------------------------------------------------+
-| any access during the hardware reset | not accepted (``s_apb_pready`` low)                  |
-+--------------------------------------+------------------------------------------------------+
-| event and ``IRQ_STATUS`` clear in    | the bit stays set                                    |
-| the same cycle                       |                                                      |
-+--------------------------------------+------------------------------------------------------+
-| ``EQ_TAP_CMD`` while ``TAP_BUSY`` is | PSLVERR; no command is issued                        |
-| set                                  |                                                      |
-+--------------------------------------+------------------------------------------------------+
-| ``COMMIT`` of a field that the       | accepted; the owned bits are deferred, every other   |
-| sequencer owns                       | bit applies at block ``b``                           |
-+--------------------------------------+------------------------------------------------------+
-| firmware commit pending and owned    | one commit carries both                              |
-| fields changed at one latch point    |                                                      |
-+--------------------------------------+------------------------------------------------------+
-| read of a clear-on-read counter in   | the read returns the count before the clear and the  |
-| the cycle of an increment            | new count holds the increment                        |
-+--------------------------------------+------------------------------------------------------+
+============================================  ==========================================================
+Case                                          Outcome
+============================================  ==========================================================
+shadow write, commit pending or in flight     accepted; the pending and committed sets are not changed
+``COMMIT``, commit in flight, none pending    accepted; it becomes pending and is latched at the first
+                                              latch point at or after the tick that releases the commit
+                                              in flight
+``COMMIT`` while a commit is pending          PSLVERR; nothing changes
+``COMMIT`` in the cycle of a latch point      the write is ordered before the latch point, so a commit
+                                              accepted in that cycle is latched there when no commit is
+                                              in flight
+``COMMIT`` while no ADC words arrive          stays pending until ADC words bring a latch point
+``COMMIT`` or *dp* access in the soft reset   PSLVERR; nothing changes
+soft reset, commit in flight                  the tracker is cleared; every unit loads the committed set
+                                              on release
+soft reset, commit pending                    the pending set is copied into the committed set during
+                                              the reset and ``SRST_APPLIED`` is set; every unit loads it
+                                              on release
+``COMMIT`` right after the soft reset         in the first cycle after the release: accepted as usual;
+                                              latched at word 10 − lead of the new count
+*dp* access right after the soft reset        in the first two cycles after the write that clears
+                                              ``SRST``: held with wait states and completed in the
+                                              fourth cycle after that write, with the values after the
+                                              reset
+any access during the hardware reset          not accepted (``s_apb_pready`` low)
+event and its ``IRQ_STATUS`` clear            in the same cycle: the bit stays set
+``EQ_TAP_CMD`` while ``TAP_BUSY`` is set      PSLVERR; no command is issued
+``COMMIT`` of a sequencer-owned field         accepted; the owned bits are deferred, every other bit
+                                              applies at block ``b``
+firmware commit and owned change              pending and changed at one latch point: one commit carries
+                                              both
+clear-on-read in the cycle of an increment    the read returns the count before the clear and the new
+                                              count holds the increment
+============================================  ==========================================================
 
 Interrupt
 ---------
