@@ -1,99 +1,156 @@
 Verification
 ============
-The block is verified against one transaction-level reference model,
-``dv/dsc_model``, a bit-accurate NumPy model that works on whole words and
-knows nothing of cycles or gaps. The model, the floating-point chain and the
-channel generator are written from the specification. Expected values come
-from them, from ``numpy.fft`` or from a closed formula, never from the design.
 
-Every simulation runs on Verilator through cocotb, from random initial state
-(``--x-initial unique`` and ``+verilator+rand+reset+2``), with the bound
-checkers of ``rtl/sva`` compiled in (``--assert``). ``dv/dsc_tb/runner.py``
-builds each distinct configuration once and shares it among the tests that use
-it. Tests run on fixed seeds (see Seeds below).
+The block is verified against one transaction-level reference model, the
+bit-accurate NumPy model of ``dv/dsc_model``. It works on whole words, knows
+nothing of cycles or gaps, covers the whole chain including the sequencer's
+decisions and runs at either size. Beside it stand a floating-point chain
+that implements the same algorithms in double precision without the hardware
+decimations, and a channel generator that implements the formula of every
+impairment. All three are written from the specification. Expected values
+come from them, from ``numpy.fft`` or from a closed formula, never from the
+design.
 
-The runner compiles the model's hot code with ``-O1`` where Verilator's
-makefile uses ``-Os`` (``OPT_FAST``). On the ``dsc_top`` model at 16/256 one
-of its largest files compiled in 21 s of CPU time at ``-O1`` against 81 s at
-``-Os``, and the ``qpsk_reference_channel`` case of ``tb_top_llr`` took 8 s of
-CPU time against 9 s. Where ``ccache`` is installed (``.ci/run`` installs
-it) every build goes through one cache in ``build/ccache``, shared by the
-mutant copies, so the Verilator runtime library and the model files that a
-mutant leaves unchanged are compiled once. Two mutants of ``dsc_ctrl`` run
-one after the other took 46 s and 16 s.
+Every simulation runs on Verilator through cocotb from random initial state
+(``--x-initial unique``, ``--x-assign unique`` and
+``+verilator+rand+reset+2``), with the bound checkers of ``rtl/sva`` compiled
+in (``--assert``). The runner (``dv/dsc_tb/runner.py``) builds each distinct
+configuration once and shares it among the tests that use it. The model's
+hot code is compiled at ``-O1``, every build goes through one ``ccache``
+under ``build/ccache`` that the mutant copies share, and full-size builds
+use ``-fno-inline`` so that each module stays one C++ class that its
+instances share. The benches build with ``-Wno-fatal``.
 
-The ``dsc_top`` build at 16/256 is the largest single item of ``make test``,
-and the only build of ``dsc_top`` that it makes. Verilator writes 88 MB of
-C++ that runs every cycle, compiled at ``-O1``, and 85 MB that runs once,
-compiled at ``-O0``. Coverage adds 18 MB to the first part. Under a load of
-about 28 on 8 cores each file of about 1.7 MB took about 2 minutes of CPU
-time at ``-O1``. With ``-fno-inline`` Verilator writes 50 MB and 34 MB
-instead, but the simulation speed of that build at 16/256 has not been
-measured, so the build keeps the default inlining.
-
-Test sets
+Test plan
 ---------
+
+The table names every test file of ``dv/tests`` with its cocotb bench and
+the document that gives what it checks, its stimulus, the source of its
+expected values and its cover points.
 
 .. list-table::
    :header-rows: 1
+   :widths: 30 70
 
    * - Document
-     - Content
-   * - ``verification_fe_cd.rst``
-     - reference model of the front end and CD path, FFT and IFFT against
-       numpy.fft, framer and deframer, coefficient generator, FE and CD words
-       of ``dsc_top`` against the model
-   * - ``verification_regs.rst``
-     - APB3 master, register model, register, commit and reset tests
-   * - ``verification_channel.rst``
-     - channel generator, floating-point chain, CD sign, CD output against
-       the floating-point filter, front-end correction from the statistics
-       registers
-   * - ``verification_eq.rst``
-     - models and unit tests of the MIMO equalizer, the demapper and
-       frequency recovery
-   * - ``verification_cpr.rst``
-     - reference model and unit tests of the carrier recovery, equalizer and
-       carrier algorithms of the floating-point chain, bit error rate of the
-       carrier path against theory and the floating-point chain
-   * - ``verification_top.rst``
-     - closed-loop model of the chain to the LLR words, every LLR word and
-       mode tag of ``dsc_top`` against it under gaps, commits, each reset and
-       the corner cases of the equalizer and carrier path
-   * - ``verification_16qam.rst``
-     - 16QAM LLR words and mode tags of ``dsc_top`` against the model under
-       gaps, format commits and resets, and the phase-search unit cases
-   * - ``verification_acq.rst``
-     - models of the tone unit, clock recovery and CD estimator, the ADC
-       clock model, clock lock and CD sweeps at the top level
-   * - ``verification_seq.rst``
-     - models of the sequencer and monitor, the closed-loop acquisition
-       model, acquisition and loss of lock at the top level, ``make
-       targets-acq``
-   * - ``width_study.rst``
-     - penalty of each width of the front end and CD compensation, and of
-       every width and decimation of the equalizer, its adaptation, the
-       frequency and carrier recovery and the demapper
+     - Test files (benches)
+   * - Front end and CD verification
+     - ``test_fft.py`` (``tb_fft``), ``test_framer.py`` (``tb_framer``),
+       ``test_coef.py`` (``tb_coef``), ``test_skew_table.py``,
+       ``test_top_cd.py`` (``tb_top_cd``)
+   * - Register file verification
+     - ``test_regs.py`` (``tb_regs``)
+   * - Channel model and floating-point chain
+     - ``test_channel.py``, ``test_top_channel.py`` (``tb_top_channel``)
+   * - Equalizer, frequency recovery and demapper verification
+     - ``test_mimo.py`` (``tb_mimo``), ``test_adapt.py`` (``tb_adapt``),
+       ``test_foe.py`` (``tb_foe``), ``test_demap.py`` (``tb_demap``),
+       ``test_eq_models.py``, ``test_adapt_model.py``,
+       ``test_adapt_drift.py``, ``test_ber_chain.py`` (``tb_top_ber``)
+   * - Carrier recovery verification
+     - ``test_cpr.py`` (``tb_cpr``, ``tb_cpr_vv``), ``test_cpr_model.py``,
+       ``test_cpr_track.py``, ``test_cpr_smoke.py`` (``tb_cpr_smoke``),
+       ``test_floatchain_eq.py``, ``test_ber_qpsk.py``,
+       ``test_ber_16qam.py``, ``test_reseed_model.py``
+   * - Top-level LLR verification
+     - ``test_eqchain_model.py``, ``test_top_llr.py`` (``tb_top_llr``),
+       ``test_top_smoke.py`` (``tb_top_smoke``), ``test_top_full.py``
+   * - 16QAM path verification
+     - ``test_top_16qam.py`` (``tb_top_16qam``), ``test_cpr_bps.py``
+       (``tb_cpr_bps``)
+   * - Acquisition front verification
+     - ``test_tone.py`` (``tb_tone``), ``test_timing.py`` (``tb_timing``),
+       ``test_cd_est.py`` (``tb_cd_est``), ``test_timing_clock.py``,
+       ``test_timing_loop.py``, ``test_acq_model.py``,
+       ``test_acq_smoke.py`` (``tb_tone_smoke``, ``tb_timing_smoke``,
+       ``tb_cd_est_smoke``, ``tb_top_tone``), ``test_top_acq.py``
+       (``tb_top_acq``)
+   * - Sequencer and monitor verification
+     - ``test_seq_model.py`` (``tb_seq_model``), ``test_mon_model.py``
+       (``tb_mon_model``), ``test_seq.py`` (``tb_seq``), ``test_mon.py``
+       (``tb_mon``), ``test_top_seq.py`` (``tb_top_seq``),
+       ``test_top_wiring.py`` (``tb_top_wiring``)
+   * - Width study
+     - ``test_widths.py``
+   * - Layout and gate level
+     - ``tb_gate_reset`` (``make gate-reset``, ``make gate-units``)
 
-``make formal`` runs two SymbiYosys proofs, each unbounded (PDR) and each
-with a cover task: the progress of the acquisition sequencer
-(``sequencer.rst``) and the framing of the CD compensation, which neither
-loses nor duplicates a sample (``verification_fe_cd.rst``). An undecided or
-failed task fails the target.
+``dv/tests/hdl`` holds the harnesses that only tests instantiate (the framer
+pair and the gate-level wrappers), and ``dv/tests/cases`` the inputs that the
+project writes for its tests.
 
-``make test`` runs every test not marked slow (``pytest.ini`` deselects
-the ``slow`` marker). ``make test-slow`` runs only the tests marked slow:
-the full-size tests, which take 10 to 20 minutes each because of the
-Verilator build, the further seeds of the table below, and the longer
-acquisition, sweep and bit error rate runs. Both print the 20 longest
-tests and the 40 that took the most CPU time (user and system time of the
-pytest worker and its child processes, so a Verilator build counts in the
-test that ran it, and a test that waited for another worker's build shows
-only its own simulation). The tests of ``dsc_top`` (every test
-with "top" in its file or test name) share one build per size, so
+Make targets
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Target
+     - What it runs
+   * - ``make lint``
+     - Verilator ``-Wall`` and slang on ``dsc_top`` at both sizes
+   * - ``make elab``
+     - Yosys reads ``dsc_top`` at 16/256 and fails on a latch, a
+       combinational loop, an undriven or a multiply driven net
+   * - ``make test``
+     - every test not marked ``slow``, in parallel, with coverage data
+       written to an emptied ``build/coverage``
+   * - ``make test-slow``
+     - only the tests marked ``slow``: the full-size builds, further seeds,
+       the long acquisition, sweep and bit error rate runs
+   * - ``make coverage``
+     - merges the data of the last ``make test`` (Coverage below)
+   * - ``make formal``
+     - the framing proof (Front end and CD verification, Framing proof) and
+       the sequencer's progress proof (Acquisition sequencer, Progress
+       proof); a failed or undecided task fails the target
+   * - ``make mutants``
+     - every row of ``dv/mutants/table.tsv`` against its test (Mutants
+       below)
+   * - ``make targets-acq``
+     - carrier lock from reset on the acquisition model (Sequencer and
+       monitor verification, Acquisition targets)
+   * - ``make targets-16qam``
+     - the 16QAM penalty against the floating-point chain (Top-level LLR
+       verification, 16QAM penalty)
+   * - ``make targets-slips-chain``
+     - cycle slips through the whole chain model at full size (Top-level LLR
+       verification, Slips through the chain)
+   * - ``make targets-slips``
+     - cycle slips of the carrier path alone (Carrier recovery verification,
+       Slips and window length)
+   * - ``make vv-window``
+     - QPSK bit error rate and slips for every Viterbi-Viterbi window length
+       (Carrier recovery verification, Slips and window length)
+   * - ``make chain-loss``
+     - decision SNR of every stage of the QPSK chain model (Equalizer,
+       frequency recovery and demapper verification, Bit error rate through
+       the chain)
+   * - ``make leak-study``
+     - out-of-band tap norm per leak shift (Equalizer, frequency recovery and
+       demapper verification, Tap drift and leak)
+   * - ``make width-study``
+     - width sweeps (Width study)
+   * - ``make synth``, ``make synth-<unit>``
+     - full-size synthesis and slow-corner timing (Synthesis and timing)
+   * - ``make pnr``, ``make gate-synth``, ``make gate-reset``,
+       ``make gate-units``, ``make gate-llr``
+     - layout at 16/256 and the gate-level runs (Layout and gate level)
+
+Each ``targets-*`` target fails while its target is missed. ``.ci/run``
+installs the Python packages and ``ccache`` and runs ``make lint``, ``make
+elab``, ``make test``, ``make coverage``, ``make formal`` and ``make
+mutants`` in that order, every step even after a failure, and fails if any
+step failed. Each step takes its parallelism from ``nproc``, and the script
+prints the wall-clock and CPU time of each step. The time of ``.ci/run`` on
+two cores has not been measured on a quiet machine.
+
+``make test`` and ``make test-slow`` print the 20 longest tests and the 40
+that took the most CPU time. The tests of ``dsc_top`` (every test with "top"
+in its file or test name) share one build per size, so
 ``dv/tests/conftest.py`` runs the first of them before every other test and
-the rest after all the unit tests. One worker then compiles ``dsc_top`` while
-the others run the unit tests.
+the rest after the unit tests.
 
 Seeds
 -----
@@ -104,66 +161,51 @@ seed. ``dv/dsc_tb/seeds.py`` holds the seeds.
 
 .. list-table::
    :header-rows: 1
+   :widths: 50 25 25
 
    * - Tests
      - ``make test``
      - ``make test-slow``
-   * - unit benches: ``test_adapt``, ``test_cd_est``, ``test_coef``,
+   * - unit benches (``test_adapt``, ``test_cd_est``, ``test_coef``,
        ``test_cpr``, ``test_cpr_bps``, ``test_demap``, ``test_fft``,
        ``test_foe``, ``test_framer``, ``test_mimo``, ``test_mon``,
-       ``test_seq``, ``test_seq_model``, ``test_mon_model``, ``test_timing``,
-       ``test_tone``, ``test_regs_ctrl``
+       ``test_mon_model``, ``test_seq``, ``test_seq_model``, ``test_timing``,
+       ``test_tone``, ``test_regs_ctrl``)
      - 1, 2
      - 3 to 6
-   * - top level: ``test_top_llr``, ``test_top_16qam``, ``test_top_cd``,
+   * - ``test_top_llr``, ``test_top_16qam``, ``test_top_cd``,
        ``test_top_smoke``
-     - 1, and the expected failure ``slip_differential`` on 3
+     - 1
      - 2 to 5
-   * - top level: ``test_regs_top``
+   * - ``test_regs_top``
      - 1
      - 2, 3
-   * - top level: ``test_top_seq`` (provisioned QPSK cases, loss of lock,
-       timeouts, soft reset, firmware commit)
+   * - ``test_top_seq``
      - 1
-     - 2, the sweep cases, and the 0 Hz and −3 GHz cases of
-       ``test_top_seq_acquisition``
-   * - acquisition and smoke benches: ``test_top_acq``, ``test_top_channel``,
-       ``test_top_wiring``, ``test_acq_smoke``, ``test_cpr_smoke``
-     - the seed named in the case; of ``test_top_acq`` one case each of
-       ``test_top_tone`` (``plus_3ghz``), ``test_top_clock_lock``
-       (``plus_20ppm_state1``) and ``test_top_sweep`` (``random``)
-     - the full-size cases, and the other tone, clock-lock and sweep cases
-       of ``test_top_acq``
+     - 2, the sweep cases and the 0 Hz and −3 GHz acquisitions
+   * - ``test_top_acq``, ``test_top_channel``, ``test_top_wiring``,
+       ``test_acq_smoke``, ``test_cpr_smoke``
+     - the seed of the case, and one case each of ``test_top_tone``,
+       ``test_top_clock_lock`` and ``test_top_sweep``
+     - the other cases and the full-size variants
 
-Seeds 2 and 3 of ``test_top_llr``, ``test_top_16qam``, ``test_top_cd`` and
-``test_top_smoke`` run in ``make test-slow`` to keep ``.ci/run`` within
-60 minutes on two cores. They are 37 simulations of ``dsc_top`` (the
-nineteen of seed 3, run together before the move, took 132 s on two
-workers, 6 to 31 s each). A case that
-is an expected failure on seed 2 or 3 stays in ``make test``. The longer
-top-level acquisition cases keep their second seed in ``make test-slow`` for
-the same reason. The unit benches of the table ran seeds 1 to 3 in
-``make test`` until their third seed moved to ``make test-slow``, also for
-the CI budget. Seed 3 is a further random stream through the same cases of
-each bench, and the cover points of those benches were hit by each of seeds
-1 to 3 in the coverage run of Results. The expected failure of
-``test_cpr_16`` on seed 3 stays in ``make test``. ``tb_regs`` keeps a
-stream per case, and a seed other than 1 moves every stream by 1,000 times
-the seed less one.
+An expected failure on a seed of ``make test-slow`` stays in ``make test``
+(``slip_differential`` on seed 3, ``test_cpr_16_known`` on seed 3).
+``tb_regs`` keeps a stream per case, and a seed other than 1 moves every
+stream by 1,000 times the seed less one.
 
 Expected failures
 -----------------
 
-A test case that fails stays in as an expected failure (``xfail``) with its
-reason, and so does a seed on which a test fails. A strict expected failure
-fails the run when it passes. A non-strict one does not fail the run
-either way, and a pass of it is reported as an unexpected pass. Two tests
-call ``pytest.xfail`` at run time, and only when the known failure occurs.
-These are every expected failure of ``dv/tests``.
+A failing case stays in as an expected failure with its reason, and so does
+a seed on which a test fails. A strict one fails the run when it passes, and
+a non-strict one is reported as an unexpected pass. Two tests call
+``pytest.xfail`` at run time, and only when the known failure occurs. The
+table lists every expected failure of ``dv/tests``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 12 10 44
+   :widths: 34 12 8 46
 
    * - Test
      - Target
@@ -172,465 +214,342 @@ These are every expected failure of ``dv/tests``.
    * - ``test_cpr_16_known[3-back_to_back_slips]``
      - ``make test``
      - yes
-     - the stimulus of seed 3 makes the second staircase slip X and Y on the
-       same word, so the bench sees one pair of slip events on consecutive
-       ticks where it asks for two; every output equals the model
-   * - ``test_track_returns_after_one_wild_word[3]`` and ``[5]``
-       (``test_cpr_track.py``)
-     - ``make test``
-     - yes
-     - a track slope off by 4/m of the track's range averages to no error
-       modulo the range and is kept (false lock, ``cpr.rst``)
+     - the stimulus of seed 3 slips X and Y on the same word, so one pair of
+       slip events is seen where the case asks for two; every output equals
+       the model
    * - ``test_nco_steps_raise_no_slip[16-2000]`` (``test_cpr_model.py``)
      - ``make test``
      - yes
-     - at P = 16 the 29-group window spans 14.5 words and bends the
-       estimate before an NCO step of 2,000 (61 MHz), so the track counts a
-       slip that the feed-forward cannot remove
-   * - ``test_top_llr[slip_differential-3]``; ``-4`` and ``-5``
-     - ``make test``; ``make test-slow``
-     - no
-     - one or two symbol errors lie more than 32 symbols from a carrier step
-       at 20 dB with the 29-group window (symbols 3,364 and 5,124; 2,525
-       and 2,969; 4,079), where the case allows none; every LLR word equals
-       the model
-   * - ``test_top_llr[frequency_offset_edge-5]``
-     - ``make test-slow``
-     - yes
-     - ``FOE_ESTIMATE`` at −3 GHz is −102,784, which is 4,480 from −98,304
-       where the case allows 4,000; the case stops at that check, so its LLR
-       words are not compared with the model
-   * - ``test_top_seq_loss_of_lock_jump[phase-1]``; ``[phase-2]``
-     - ``make test``; ``make test-slow``
-     - no
-     - a field jump of 3π/8 reaches the fourth-power estimate as a step of
-       −π/8, which the slip detector does not count, so the loss of lock
-       rests on chance slips of the transient. With the 15-group window it
-       was declared 3,544 words after the first jump where the case allows
-       3,000, and with the 29-group window the model declares none in
-       18,000 words. Every word equals the model.
-   * - ``test_full_size_gains_hold_lock_reduced`` (``test_timing_loop.py``)
-     - ``make test``
-     - no
-     - the full-size loop gains slipped on the detector scatter at 16/256
-       and the loop ran off after about 2,400 words, so the reduced size
-       resets to gains of its own; with the tone taken after the matched
-       filter the case passed (reported as an unexpected pass), and it stays
-       non-strict until it has passed on more seeds
-   * - ``test_viterbi_viterbi_qpsk_slip_rate_at_one_db_above_threshold[0]``
-       (``test_floatchain_eq.py``)
-     - ``make test``
-     - no
-     - the 28-symbol window of ``VV_WINDOW`` 0 slips about 8·10⁻⁷ per symbol
-       in QPSK at 1 dB above the threshold
-   * - ``test_carrier_path_qpsk_ber_matches_theory`` at ``9.0-15-seed1``,
-       ``9.0-15-seed2`` and ``10.0-15-seed2`` (``test_ber_qpsk.py``)
-     - ``make test``
-     - no
-     - the 15-group window costs about 7 % (``cpr.rst``), at the edge of
-       the 99 % interval: 1.08, 1.08 and 1.12 times theory
-   * - ``test_chain_qpsk_ber_matches_theory`` at ``seed1-9dB``,
-       ``seed2-9dB``, ``seed2-10dB``, ``seed2-11dB`` and ``seed3-9dB``
-       (``test_ber_chain.py``)
-     - ``make test-slow``
-     - no
-     - the chain model is 1.08 to 1.31 times theory at these points (1.12,
-       1.08, 1.15, 1.31 and 1.10). With the matched filter in the CD
-       coefficients the 15-tap bound reaches theory, and what remains is the
-       fixed-point loop, about 6 % over the floating-point chain on average
-   * - ``test_cpr_bps_known[16-1-slip_counted_once]`` (``test_cpr_bps.py``)
+     - at P = 16 the 29-group window spans 14.5 words and bends the estimate
+       before an NCO step of 61 MHz, so the track counts a slip that the
+       feed-forward cannot remove
+   * - the 6° per group cases of ``test_bps_ramp_unwrapped_continuously``
+       (``test_cpr_model.py``)
      - ``make test``
      - yes
-     - the 13-group window spreads the 16QAM staircase at symbol 166 over
-       about 25 groups of the unwrapped phase, which the slip track follows
-       without passing its limit, so no slip is counted; every output equals
-       the model
+     - a ramp of 133 MHz leaves the edges of the 13-group window 36° off,
+       which the search does not follow
+   * - ``test_cpr_bps_known[16-1-slip_counted_once]``
+     - ``make test``
+     - yes
+     - the 13-group window spreads the 16QAM staircase over about 25 groups
+       of the unwrapped phase, which the slip track follows without passing
+       its limit; every output equals the model
    * - ``test_cpr_quarter_turn_counted_once[1-2404]`` (``test_cpr_smoke.py``)
      - ``make test``
      - yes
      - the same spreading of a 16QAM quarter turn in Y; the model counts the
        same
-   * - the 6° per group cases of ``test_bps_ramp_unwrapped_continuously``
-       (``test_cpr_model.py``)
+   * - ``test_viterbi_viterbi_qpsk_slip_rate_at_one_db_above_threshold[0]``
+       (``test_floatchain_eq.py``)
      - ``make test``
+     - no
+     - the 28-symbol window of ``VV_WINDOW`` 0 slips about 8·10⁻⁷ per symbol
+       at 1 dB above the threshold
+   * - ``test_carrier_path_qpsk_ber_matches_theory`` at ``9.0-15-seed1``,
+       ``9.0-15-seed2`` and ``10.0-15-seed2`` (``test_ber_qpsk.py``)
+     - ``make test``
+     - no
+     - the 15-group window costs about 7 %, at the edge of the 99 % interval
+   * - ``test_chain_qpsk_ber_matches_theory`` at ``seed1-9dB``,
+       ``seed2-9dB``, ``seed2-10dB``, ``seed2-11dB`` and ``seed3-9dB``
+       (``test_ber_chain.py``)
+     - ``make test-slow``
+     - no
+     - the chain model is 1.08 to 1.31 times theory there; the fixed-point
+       adaptation and carrier loop add about 6 % to the floating-point chain
+   * - ``test_top_qpsk_ber_matches_theory`` (``test_ber_chain.py``)
+     - ``make test-slow``
+     - at run time
+     - the same loss at the LLR port, after every LLR word has equalled the
+       chain model
+   * - ``test_top_llr[slip_differential-3]``; ``-4`` and ``-5``
+     - ``make test``; ``make test-slow``
+     - no
+     - one or two symbol errors lie more than 32 symbols from a carrier step
+       at 20 dB with the 29-group window; every LLR word equals the model
+   * - ``test_top_llr[frequency_offset_edge-5]``
+     - ``make test-slow``
      - yes
-     - a ramp of 6° per group (133 MHz) leaves the edges of the 13-group
-       window 36° off, which the search does not follow; the nine-group
-       window did
+     - ``FOE_ESTIMATE`` at −3 GHz is 4,480 from −98,304 where the case
+       allows 4,000, and the case stops before its LLR words are compared
+   * - ``test_top_seq_loss_of_lock_jump[phase-1]``; ``[phase-2]``
+     - ``make test``; ``make test-slow``
+     - no
+     - a field jump of 3π/8 reaches the fourth-power estimate as −π/8, which
+       the slip detector does not count, so the loss of lock rests on chance
+       slips; every word equals the model
    * - ``test_coarse_offset_within_one_bin_at_capture_edge`` at
        ``16_256_+3GHz_seed2`` and ``160_2048_-3GHz_seed2``
        (``test_acq_model.py``)
      - ``make test``
      - yes
-     - one window of the reset length scatters by 0.9 bin rms at 16/256 and
-       1.3 bin at full size, and these two estimates land two bins from the
-       true offset (10 of 12 and −94 of −96)
-   * - ``test_cd_copy_equals_model`` (``test_widths.py``)
+     - one window of the reset length scatters by about a bin rms, and these
+       two estimates land two bins from the offset
+   * - ``test_full_size_gains_hold_lock_reduced`` (``test_timing_loop.py``)
      - ``make test``
-     - yes
-     - the width study's copy of the CD unit has no matched-filter magnitude
-       yet, so the width study predates the matched filter
-   * - ``test_top_qpsk_ber_matches_theory`` (``test_ber_chain.py``)
-     - ``make test-slow``
-     - at run time
-     - the same loss at the LLR port of ``dsc_top``, whose LLRs must first
-       equal the chain model's; expected only when theory lies outside the
-       interval
+     - no
+     - the full-size loop gains lost lock at 16/256 after about 2,400 words,
+       so the reduced size resets to gains of its own; with the tone taken
+       after the matched filter it passes, and it stays marked until it has
+       passed on more seeds
    * - ``test_top_tone_full[minus_3ghz]`` and ``[plus_3ghz]``
        (``test_top_full.py``)
      - ``make test-slow``
      - at run time
      - the tone estimate at ±3 GHz is more than one bin from the
-       floating-point centroid of its blocks; expected only on that check,
-       after every matrix and estimate has been compared with the model
+       floating-point centroid of its blocks, after every matrix and estimate
+       has equalled the model
+   * - ``test_cd_copy_equals_model`` (``test_widths.py``)
+     - ``make test``
+     - yes
+     - the width study's copy of the CD unit has no matched-filter magnitude
 
 Coverage
 --------
 
 Every Verilator build of ``make test`` carries line, branch and user coverage
-(``--coverage-line --coverage-user``), apart from the full-size ``dsc_top``,
-whose figure is not used. Each simulation writes its counts to a file of its
-own under ``build/coverage``, named from its build folder and a hash of its
-test module, cases, seed and environment, and records the pytest test that
-started it in a ``.run`` file next to it. ``make test`` empties
-``build/coverage`` first. ``make coverage`` runs
-``scripts/coverage_report.py``, which merges the files with
-``verilator_coverage`` (``--write`` and ``--write-info``) and prints the lines
-and branches of every design file of ``rtl/`` and their totals, and then every
-cover point of the checkers with its hits and the first test that hit it. It
-fails when:
+(``--coverage-line --coverage-user``), apart from the full-size ``dsc_top``.
+Each simulation writes its counts to a file of its own under
+``build/coverage`` and records the pytest test that started it beside it.
+``make coverage`` merges the files with ``verilator_coverage`` and prints the
+lines and branches of every design file of ``rtl/``, then every cover point
+with its hits and the first test that hit it. It fails when a run left a
+record without its data, a data line does not parse, no data exists, a
+design file has no data and no exclusion, the lines or the branches are
+below 90 %, or a ``cover property`` was in no build or never hit.
 
-- a run left a ``.run`` record without its data file;
-- a data file or a line of the merged lcov file does not parse;
-- no data file exists, or no point of ``rtl/`` was merged;
-- a design file of ``rtl/`` has no data from any run and no exclusion;
-- the lines or the branches of ``rtl/`` are below 90 % in total;
-- a ``cover property`` of ``rtl/sva`` was in no build or was never hit.
+A line is a line that ``verilator_coverage`` lists in its lcov output, and a
+branch is each arm of an ``if``, ``case`` or ``?:``. Code that no build
+elaborates has no points. The checkers and the harnesses of ``dv/tests/hdl``
+are not counted. Mutant runs are built with coverage too, so that they take
+their objects from the compiler cache, and write their data under their own
+build folder.
 
-A line is a line of a design file that ``verilator_coverage`` lists in its
-lcov output (``DA``), hit when its count is not zero. A branch is a branch
-point of the merged data: each arm of an ``if``, ``case`` or ``?:`` counts
-once. Code that no build elaborates (a generate branch of a parameter value
-that no test uses) has no points and does not count. The checkers under
-``rtl/sva`` and the harness under ``dv/tests/hdl`` are not design files and
-are not counted. Mutant runs are built with coverage as well, so that they
-take the objects of the builds of ``make test`` from the compiler cache
-(see Mutants), and write their data under their own build folder.
-``DSC_COVERAGE=0`` builds without coverage.
-
-``dv/coverage_exclusions.tsv`` lists the lines and files left out of the
-figure, each with its reason, and the table below repeats them.
-
-.. list-table::
-   :header-rows: 1
-
-   * - File and lines
-     - Reason
-   * - ``rtl/dsc_fft.v`` (``stage_kind``, ``stage_width``),
-       ``rtl/dsc_fft_row.v`` (``stage_radix``, ``stage_group``, ``bin_of``,
-       ``bin_order``), ``rtl/dsc_fft_row_stage.v``
-       (``stage_coefficients``), ``rtl/dsc_fft_twiddle.v``
-       (``lane_coefficients``), ``rtl/dsc_cd_framer.v`` (``row_start``,
-       ``row_done``, ``row_emit``, ``window_depth``, ``row_base``,
-       ``emit_phases``), ``rtl/dsc_ctrl_cfg.v`` (``cfg_mask``, ``cfg_reset``,
-       ``own_bits``, ``own_word``), ``rtl/include/dsc_cpr_bps_table.vh``
-       (``dsc_cpr_bps_fine``)
-     - constant functions that only parameters and generate loops call, so
-       they run during elaboration and never in simulation, although
-       Verilator gives their lines points
-   * - ``rtl/dsc_cpr_atan_table.v``, lines 28 to 36
-     - generated table entries 16 to 23 and the default, which no CORDIC
-       addresses because every instance runs at most 16 iterations
-   * - ``rtl/dsc_ifft.v``
-     - a wrapper that only instantiates ``dsc_fft`` with ``INVERSE`` set, so
-       it has no statement to count; the inverse transform is counted in
-       the files of ``dsc_fft``
-   * - ``rtl/dsc_fft_stage.v``
-     - a wrapper that only selects the kind of a transform stage and
-       instantiates it, so it has no statement to count; the stages are
-       counted in their own files
-
-Coverage costs simulation time. Three unit tests were each run three times
-with and three times without coverage from a built model, and the CPU time
-of each run (pytest, cocotb and the simulation) was recorded.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - With coverage
-     - Without
-   * - ``test_seq_16[1]``
-     - 2.2, 2.4 and 5.0 s
-     - 2.1, 2.1 and 2.3 s
-   * - ``test_demap_16[1]``
-     - 3.3, 3.4 and 4.0 s
-     - 3.1, 3.7 and 4.0 s
-   * - ``test_cpr_16[1]``
-     - 14.6, 16.0 and 17.2 s
-     - 12.9, 13.5 and 16.2 s
-
-The mean of ``test_cpr_16[1]``, the longest, rises by 12 %. The runs shared
-a heavily loaded machine, so the figures are rough, and the cost of coverage
-for the ``dsc_top`` build and its runs was not measured.
-
-Results
-~~~~~~~
-
-These figures are from ``make coverage`` after a ``make test`` of an
-earlier tree, before the slip track's frequency feed-forward, the 6-bit
-adaptation windows, the tracked-window rule of the frequency recovery and
-the present reset values. It merged 129 runs (the runs of ``make test`` and
-of the cases added to it while it ran) and passed, with every cover point
-hit. No coverage figure of the present RTL is recorded.
-
-.. list-table::
+.. list-table:: ``make coverage`` after ``make test``
    :header-rows: 1
 
    * - Design files of ``rtl/``
      - Lines
      - Branches
-   * - all 69 files
-     - 4,050 of 4,066 (99.6 %)
-     - 1,394 of 1,400 (99.6 %)
-   * - ``rtl/include/dsc_skew_table.vh``
-     - 56 of 68 (82.4 %)
-     - none
-   * - ``rtl/include/dsc_cpr_bps_table.vh``
-     - 19 of 20 (95.0 %)
-     - none
-   * - ``rtl/dsc_cpr_gain.v``
-     - 40 of 41 (97.6 %)
-     - 8 of 8
-   * - ``rtl/dsc_adapt_sincos.v``
-     - 82 of 83 (98.8 %)
-     - none
-   * - ``rtl/dsc_foe_sin.v``
-     - 265 of 266 (99.6 %)
-     - 4 of 4
-   * - ``rtl/dsc_adapt_grad.v``
-     - 45 of 45
-     - 5 of 6 (83.3 %)
-   * - ``rtl/dsc_fft_round.v``
-     - 13 of 13
-     - 5 of 6 (83.3 %)
-   * - ``rtl/dsc_foe_est.v``
-     - 65 of 65
-     - 19 of 20 (95.0 %)
-   * - ``rtl/dsc_ctrl_seq.v``
-     - 233 of 233
-     - 94 of 96 (97.9 %)
-   * - ``rtl/dsc_timing.v``
-     - 139 of 139
-     - 73 of 74 (98.6 %)
+     - Cover points
+   * - all
+     - 4,165 of 4,308 (96.7 %)
+     - 1,462 of 1,484 (98.5 %)
+     - every point hit
 
-Every other design file is at 100 % of its lines and branches. The lines
-and branches not reached are these:
+The lines and branches not reached are twelve entries of the skew tap table
+whose codes no test programs, the clamp of the 16QAM gain accumulator at
+zero, the default arms of full case statements that no index reaches, the
+timeout floor of 1 for a ``SEQ_TIMEOUT_*`` field of 0, the saturation of
+``SEQ_LOCK_WORDS`` and of the good-window count of the clock recovery, and
+arms of conditions on parameters that are constant within a build. Counter
+saturation is tested at the unit level only.
 
-- twelve entries of the skew tap table, whose skew codes no test programs;
-- the clamp of the 16QAM gain accumulator at zero (``dsc_cpr_gain.v``);
-- the default arms of full case statements in ``dsc_adapt_sincos.v``,
-  ``dsc_foe_sin.v`` and ``dsc_cpr_bps_table.vh``, which no index reaches;
-- the timeout floor of 1 for a ``SEQ_TIMEOUT_*`` field of 0 and the
-  saturation of ``SEQ_LOCK_WORDS`` in ``dsc_ctrl_seq.v``, and the saturation
-  of the good-window count in ``dsc_timing.v``;
-- arms of conditions on parameters or loop constants (``SUBTRACT`` in
-  ``dsc_fft_round.v``, the group and term bounds of ``dsc_adapt_grad.v`` and
-  ``dsc_foe_est.v``), which are constant within a build.
+``dv/coverage_exclusions.tsv`` lists what is left out of the figure.
 
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - File and lines
+     - Reason
+   * - constant functions: ``dsc_fft.v`` (``stage_kind``, ``stage_width``),
+       ``dsc_fft_row.v`` (``stage_radix``, ``stage_group``, ``bin_of``,
+       ``bin_order``), ``dsc_fft_row_stage.v`` (``stage_coefficients``),
+       ``dsc_fft_twiddle.v`` (``lane_coefficients``), ``dsc_cd_framer.v``
+       (``row_start``, ``row_done``, ``row_emit``, ``window_depth``,
+       ``row_base``, ``emit_phases``), ``dsc_ctrl_cfg.v`` (``cfg_mask``,
+       ``cfg_reset``, ``own_bits``, ``own_word``),
+       ``include/dsc_cpr_bps_table.vh`` (``dsc_cpr_bps_fine``)
+     - only parameters and generate loops call them, so they run during
+       elaboration and never in simulation, although Verilator gives their
+       lines points
+   * - ``dsc_cpr_atan_table.v``, lines 28 to 36
+     - generated entries 16 to 23 and the default, which no CORDIC addresses
+       because every instance runs at most 16 iterations
+   * - ``dsc_ifft.v``
+     - a wrapper that instantiates ``dsc_fft`` with ``INVERSE`` set and has
+       no statement to count
+   * - ``dsc_fft_stage.v``
+     - a wrapper that selects the kind of a transform stage and has no
+       statement to count
 
 Cover points
 ------------
 
-Every corner case of the test plan is a named ``cover property`` in a bound
-checker, and ``make coverage`` fails while one of them has no hit in
-``make test``. A cover point is counted in every build that contains its
-checker, unit benches included. The last column is from the coverage run
-of Results above.
+Every corner case of the requirements and of the test plan is a named
+``cover property`` in a bound checker, counted in every build that contains
+the checker.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 18 32 22
+   :widths: 30 20 50
 
    * - Cover point
      - Checker
-     - Corner case
-     - Runs of ``make test`` that hit it
-   * - ``c_cma_singular_reseed``
-     - ``dsc_adapt_chk.sv``
-     - both outputs on one polarization, re-seeded by the determinant check
-       in CMA
-     - ``test_adapt_16`` (seeds 1 and 2), ``test_adapt_16_default_delay``,
-       ``test_top_llr[cma_singular_reseed-*]``
-   * - ``c_reseed_recovered``
-     - ``dsc_adapt_chk.sv``
-     - a later determinant check after the re-seed finds the metric at or
-       above the threshold, so both outputs are recovered
-     - ``test_adapt_16`` (seeds 1 and 2), ``test_adapt_16_default_delay``,
-       ``test_top_llr[cma_singular_reseed-*]``
-   * - ``c_slip_inside_word``
-     - ``dsc_cpr_slip_chk.sv``
-     - a quarter-turn slip whose step lies between two groups of one word
-     - ``test_cpr_16``, ``test_cpr_bps_16`` and
-       ``test_cpr_quarter_turn_counted_once``
-   * - ``c_slip_between_words``
-     - ``dsc_cpr_slip_chk.sv``
-     - a slip whose step lies between two words (every group far)
-     - ``test_cpr_16``, ``test_cpr_bps_16``
-   * - ``c_slip_not_counted_twice``
-     - ``dsc_cpr_slip_chk.sv``
-     - a word still outside the band after a slip, not counted again
-     - ``test_cpr_16``, ``test_cpr_bps_16`` and
-       ``test_cpr_quarter_turn_counted_once``
+     - Corner case and the tests that reach it
+   * - ``c_cma_singular_reseed``, ``c_reseed_recovered``
+     - ``dsc_adapt_chk``
+     - both outputs on one polarization, re-seeded in CMA and recovered at a
+       later check (``test_adapt_16``, ``cma_singular_reseed`` of
+       ``test_top_llr``)
+   * - ``c_slip_inside_word``, ``c_slip_between_words``,
+       ``c_slip_not_counted_twice``
+     - ``dsc_cpr_slip_chk``
+     - a quarter-turn slip between two groups of a word, between two words,
+       and a word still outside the band after it (``test_cpr_16``,
+       ``test_cpr_bps_16``, ``test_cpr_quarter_turn_counted_once``)
    * - ``c_slope_limited``, ``c_lost_seed``
-     - ``dsc_cpr_slip_chk.sv``
-     - a tracked word whose slope meets the limit, and the 128th word in a
-       row outside that seeds the phase of the track again
-     - ``test_cpr_16`` (seeds 1 and 2, ``ramp_past_slope_limit``)
+     - ``dsc_cpr_slip_chk``
+     - a word whose slope meets the limit, and the 128th word in a row
+       outside (``ramp_past_slope_limit`` of ``test_cpr_16``)
    * - ``c_offset_edge_positive``, ``c_offset_edge_negative``
-     - ``dsc_foe_chk.sv``
-     - a frequency estimate within 4,096 of +98,304 or −98,304 (±3 GHz)
-     - ``test_foe_16`` (seeds 1 and 2); the points also fire in top-level
-       runs whose channel offset is 150 MHz, so the corner case itself is
-       shown by ``frequency_offset_edge`` of ``test_top_llr``, which checks
-       ``FOE_ESTIMATE`` within 4,000 of ±98,304 with the channel at ±3 GHz
-   * - ``c_timeout_coarse``, ``c_timeout_cd_set``, ``c_timeout_sweep``,
-       ``c_timeout_clock``, ``c_timeout_cma``, ``c_timeout_dd``,
-       ``c_timeout_carrier``
-     - ``dsc_ctrl_seq_chk.sv``
-     - every timed state of the sequencer left by its timeout
-     - ``test_seq_16`` (seeds 1 and 2, ``timeout_in_every_state``),
-       ``test_seq_160``, ``test_seq_model_16``; at the top level CLOCK and
-       SWEEP in ``test_top_seq_timeouts``, CMA in
-       ``test_top_seq_timeout_retry``
-   * - ``c_fallback_sweep_to_track``
-     - ``dsc_ctrl_seq_chk.sv``
+     - ``dsc_foe_chk``
+     - an estimate within 4,096 of ±98,304, that is ±3 GHz (``test_foe_16``;
+       the corner itself is ``frequency_offset_edge`` of ``test_top_llr``)
+   * - ``c_timeout_coarse`` to ``c_timeout_carrier`` (seven points)
+     - ``dsc_ctrl_seq_chk``
+     - every timed state left by its timeout (``test_seq_16``,
+       ``test_seq_model_16``, ``test_top_seq_timeouts``,
+       ``test_top_seq_timeout_retry``)
+   * - ``c_fallback_sweep_to_track``, ``c_sweep_aborted``
+     - ``dsc_ctrl_seq_chk``
      - a provisioned CD on which the clock never locks (as with the wrong
-       sign) times out, the fallback sweeps, and the swept CD reaches
-       ``TRACK``
-     - ``test_seq_16`` (``provisioned_cd_falls_back_to_sweep``),
-       ``test_seq_160``, ``test_seq_model_16``
-   * - ``c_sweep_aborted``
-     - ``dsc_ctrl_seq_chk.sv``
-     - a started sweep left by a timeout, with ``sweep_abort``
-     - ``test_seq_16``, ``test_seq_160``, ``test_seq_model_16``,
-       ``test_top_seq_timeouts``
+       sign) falls back to the sweep and reaches ``TRACK``; a sweep left by
+       a timeout (``test_seq_16``, ``test_seq_model_16``)
    * - ``c_loss_of_lock``, ``c_reacquired_after_loss``
-     - ``dsc_ctrl_seq_chk.sv``
-     - loss of lock in ``TRACK`` and the next entry into ``TRACK``
-     - ``test_seq_16`` (``loss_of_lock``), ``test_seq_160``,
-       ``test_top_seq_loss_of_lock``, ``test_top_seq_loss_of_lock_jump``
+     - ``dsc_ctrl_seq_chk``
+     - loss of lock in ``TRACK`` and the next ``TRACK``
+       (``test_seq_16``, ``test_top_seq_loss_of_lock``)
    * - ``c_loss_of_lock_interrupt``, ``c_timeout_interrupt``
-     - ``dsc_ctrl_chk.sv``
-     - ``irq`` raised by an enabled ``LOSS_OF_LOCK`` or ``SEQ_TIMEOUT``
-     - ``test_regs_ctrl`` (``interrupt``), ``test_top_seq_loss_of_lock``,
-       ``test_top_seq_loss_of_lock_jump``, ``test_top_seq_timeouts``,
-       ``test_top_seq_timeout_retry``
+     - ``dsc_ctrl_chk``
+     - ``irq`` from an enabled event (``test_regs_ctrl``,
+       ``test_top_seq_loss_of_lock``, ``test_top_seq_timeouts``)
    * - ``c_hard_reset_in_traffic``, ``c_soft_reset_in_traffic``
-     - ``dsc_ctrl_chk.sv``
-     - ``rst`` or ``CTRL.SRST`` raised within 16 cycles of a root word
-     - ``test_regs_ctrl`` (seeds 1 and 2), the reset cases of
-       ``test_top_llr``, ``test_top_16qam`` and ``test_top_cd``
+     - ``dsc_ctrl_chk``
+     - a reset within 16 cycles of a root word (``test_regs_ctrl``, the reset
+       cases of ``test_top_llr``, ``test_top_16qam`` and ``test_top_cd``)
    * - ``c_access_after_hard_reset``, ``c_access_after_soft_reset``
-     - ``dsc_ctrl_chk.sv``
-     - the setup cycle of an APB access in the first cycle after ``rst`` or
-       ``CTRL.SRST`` falls
-     - ``test_regs_ctrl`` (seeds 1 and 2)
-   * - ``c_commit_meets_soft_reset``
-     - ``dsc_ctrl_chk.sv``
-     - the write that sets ``CTRL.SRST`` while a commit is pending or in
-       flight
-     - ``test_regs_ctrl`` (seeds 1 and 2)
-   * - ``c_shadow_write_meets_commit``
-     - ``dsc_ctrl_chk.sv``
-     - a shadow write while a commit is pending or in flight
-     - ``test_regs_ctrl`` (seeds 1 and 2)
-   * - ``c_shadow_write_at_latch``
-     - ``dsc_ctrl_chk.sv``
-     - a shadow write in the cycle that latches a commit
-     - ``test_regs_ctrl[2]`` only, once
+     - ``dsc_ctrl_chk``
+     - an APB setup in the first cycle after a reset (``test_regs_ctrl``)
+   * - ``c_commit_meets_soft_reset``, ``c_shadow_write_meets_commit``,
+       ``c_shadow_write_at_latch``
+     - ``dsc_ctrl_chk``
+     - a soft reset or a shadow write while a commit is pending or in
+       flight, and a shadow write in the latch cycle (``test_regs_ctrl``)
    * - ``c_level_default_16qam``
-     - ``dsc_ctrl_chk.sv``
-     - a commit that brings 16QAM with all three level words at 0, so the
-       units get the 16QAM levels from the format alone
-     - ``test_regs_ctrl`` and ``test_regs_top`` (``format_levels``),
-       ``test_top_seq_reset_values[16qam]``, ``test_top_16qam``
+     - ``dsc_ctrl_chk``
+     - a 16QAM commit with every level word at 0 (``format_levels`` of
+       ``test_regs``, ``test_top_16qam``)
    * - ``c_mode_qpsk_to_16qam``, ``c_mode_16qam_to_qpsk``
-     - ``dsc_demap_chk.sv``
-     - the mode tag changes through a format commit, with a tick gap in the
-       block before; ``mode_changes_on_first_word`` asserts that the tag
-       changes only on the first word of a block
-     - ``test_demap_16`` (seeds 1 and 2), ``qpsk_16qam_round_trip`` and
-       ``round_trip_differential`` of ``test_top_16qam``
+     - ``dsc_demap_chk``
+     - a format switch through the shadow registers under traffic with a gap
+       in the block before (``test_demap_16``, ``qpsk_16qam_round_trip`` and
+       ``round_trip_differential`` of ``test_top_16qam``)
 
-The top-level runs named in the table compare every LLR word with the model
-as well. ``slip_differential`` of ``test_top_llr`` places quarter-turn
-carrier steps on a group and a word boundary; the Viterbi-Viterbi estimator
-does not see a quarter turn, so the slip points are hit by the staircases of
-the carrier recovery bench, not by that case.
+The wrong-sign corner case is split in two: ``test_cd_sign`` shows at the top
+level that the wrong sign doubles the dispersion, and the sequencer benches
+show the timeout and the fallback sweep to ``TRACK``. No top-level run goes
+from a wrong-sign CD through the sweep to carrier lock.
 
-The top-level case of a CD provisioned with the wrong sign is split in two.
-``test_top_channel.py::test_cd_sign`` shows that the wrong sign doubles the
-dispersion, and the sequencer bench shows the timeout and the fallback sweep
-to ``TRACK`` on a clock that never locks. No top-level run goes from a
-wrong-sign CD through the sweep to carrier lock, because a sweep at 16/256
-takes about 41,000 words.
+Formal proofs
+-------------
 
-Continuous integration
-----------------------
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
 
-``.ci/run`` runs ``make lint``, ``make elab``, ``make test``, ``make
-coverage``, ``make formal`` and ``make mutants`` in that order, every step
-even after a failure, and fails if any step failed. ``make coverage`` reads
-the data of the ``make test`` of the same run, so the tests run once.
-Every step takes its parallelism from the cores the run may use
-(``nproc``), and the script prints the wall-clock and the CPU time of each
-step, so a run on a shared machine can be compared by its CPU time. The
-budget is 60 minutes on two cores (``taskset -c 0,1 .ci/run``).
+   * - Proof
+     - Property
+     - Depth
+   * - framing, P/N = 8/128 and 10/128
+     - the framer and deframer, connected directly, lose and duplicate no
+       sample and keep the epoch of every block
+     - unbounded (PDR)
+   * - sequencer progress, ``TIMEOUT_MAX`` = 3, at most two idle cycles
+       between ticks
+     - every state but ``IDLE`` and ``TRACK`` is left within its timeout,
+       and a reset returns to ``IDLE`` owning nothing
+     - unbounded (PDR)
+
+Each proof has a cover task that shows its assumptions leave the paths open,
+and each property is also a concurrent assertion of a bound checker. The
+framing proof does not include the inverse transform, so the deframer's input
+timing is checked in simulation only.
 
 Mutants
 -------
 
-``make mutants`` runs one-line faults that are deliberate test bugs. Each row
-of ``dv/mutants/table.tsv`` gives the unit, the file and line, the old and the
-new text and the test that must fail on it. ``scripts/mutants.py draw`` picks
-the lines of a unit with ``shuf`` from a seeded random source and the fault of
-each line from a fixed list of operators. ``scripts/mutants.py run`` applies
-each fault to a copy of ``rtl/`` under ``build/mutants`` and runs the named
-test there. A mutant that fails its test is killed. A mutant whose test passes
-has survived and needs a new test, or a waiver with its reason in
-``dv/mutants/waivers.tsv``. A mutant whose Verilator build fails (the runner
-raises ``BuildError`` and leaves ``build_failed.txt``) is no kill, nor is
-one whose line is gone. Either fails ``make mutants`` and is then taken out
-of the table. A run that passes the 30-minute limit is no kill either.
+A mutant is a deliberate test bug: a one-line fault applied to a copy of
+``rtl/`` under ``build/mutants`` and run against the test that must fail on
+it. Each row of ``dv/mutants/table.tsv`` gives the unit, the kind (control or
+datapath), the file and line, the old and new text and that test. The
+lines of a unit are drawn with ``shuf`` from a seeded source when the unit's
+own tests first pass, and each fault is picked from a fixed list of
+operators. A mutant whose build fails or whose line is gone is no kill and
+fails ``make mutants``, and such a row leaves the table. A run past 30
+minutes is no kill either. ``make mutants`` runs the unit mutants side by
+side and the ``dsc_top`` mutants one after the other.
 
-A mutant's test runs with the selection of ``make test``, so a test
-named without its parameters runs on the seeds and sizes of ``make test``
-only, and ``-x`` stops it at the first failing case. A test that is slow as
-a whole selects nothing that way and then runs with every case, but no row
-names one. An equivalent mutant can only survive its test, so M26 and M48,
-which are proved equivalent, name seed 1 of their bench alone
-(``test_demap_16[1]``, ``test_cpr_16[1]``). Their run still shows that the
-fault applies and that the mutant copy builds.
+``dv/mutants/allocation.tsv`` gives every unit its share. The table holds 51
+rows, 28 in control logic, because the radius error, the 16QAM demapper, the
+window length, the start taps, the wait states and the slip track each
+received shares of their own when they were added.
 
-A mutant whose test is in a ``test_top_*.py`` file (M09 to M11 and M44)
-needs a build of ``dsc_top`` of its own. The mutant copy is built with the
-same options as ``make test``, coverage included, so under ``ccache`` the
-build takes from the build of ``make test``, which runs first in CI, every
-object whose generated C++ the fault leaves unchanged. A file that contains
-an assertion or a coverage point embeds the path of its source file, which
-differs in every mutant copy, so it is compiled again. This is about a
-tenth of the C++ of the ``dsc_top`` build at 16/256. The ``dsc_top``
-mutants run one after the other in one worker, and the unit mutants share
-the other workers. With the builds of ``make test`` in the cache, the unit
-mutants M01, M04, M07, M23, M24 (since taken out of the table) and M25 took 144 of their 194 objects from
-it and were killed in 17 to 61 s each, two at a time on a machine under a
-load of about 28 on 8 cores. ``scripts/mutants.py run
---scope unit`` or ``--scope top`` runs only one of the two kinds.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
 
-``dv/mutants/allocation.tsv`` gives each unit its share of mutants, 47 in
-all, 27 of them in control logic. A unit's share is drawn when its own
-tests first pass. The table holds 50 mutants, 27 of them in control logic,
-because the radius error of ``dsc_adapt`` has three for a share of one and
-the 16QAM demapper two for one. ``dv/mutants/waivers.tsv`` waives eight of
-them as equivalent (M06, M19, M26, M28, M32, M33, M39 and M48).
+   * - Unit
+     - Rows
+     - Test
+   * - transforms
+     - M01 to M03
+     - ``test_fft_reduced``
+   * - framer and deframer
+     - M04 to M06
+     - ``test_framer``
+   * - coefficients, H multiply
+     - M07, M44
+     - ``test_coef_reduced``, ``test_top_cd_reduced``
+   * - tick tree, front end
+     - M09, M10, M11
+     - ``test_top_cd_reduced``
+   * - register file
+     - M12 to M17, M51 to M53
+     - ``test_regs_ctrl``
+   * - adaptation
+     - M18, M19, M32, M39, M41, M49, M50
+     - ``test_adapt_16[1]``
+   * - MIMO
+     - M20, M21
+     - ``test_mimo_16[1]``
+   * - frequency recovery
+     - M55, M56
+     - ``test_foe_16``
+   * - carrier recovery
+     - M23, M45, M48, M54, M57; M31; M47
+     - ``test_cpr_16``; ``test_cpr_bps_16[1]``; ``test_cpr_vv_128``
+   * - demapper
+     - M25, M26, M33, M42
+     - ``test_demap_16``
+   * - sequencer
+     - M27 to M29, M37
+     - ``test_seq_16[1]``, ``test_seq_model_16[1]``
+   * - monitor
+     - M30, M38
+     - ``test_mon_16[1]``, ``test_mon_model_16[1]``
+   * - tone, clock recovery, CD estimator
+     - M34, M35, M43
+     - ``test_tone_16[1]``, ``test_timing[1]``, ``test_cd_est[1]``
+
+``dv/mutants/waivers.tsv`` waives eight rows as equivalent. M19, M26, M32,
+M33, M39 and M48 are proved equivalent by ``eqy`` or Yosys ``equiv_*``
+scripts in ``dv/mutants``. M06 and M28 are waived by argument: each changes
+a register value that no output can observe before it is rewritten. An
+equivalent row names seed 1 of its bench alone, so its run shows only that
+the fault applies and the copy builds. ``test_cpr_vv_128`` runs
+``dsc_cpr_vv`` alone at P = 128, where a word holds 16 groups and the prefix
+levels of M47 exist. The labels of M49 and M50 still say start taps, which
+the centre spike has replaced.
