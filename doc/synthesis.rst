@@ -327,7 +327,7 @@ Worst paths
 The least slack is that of ``dsc_adapt`` (169.1 ps). Its worst path starts at
 an error register and runs through the pre-added error ``er + ei`` that
 synthesis shares among the gradients of one output, so one unbuffered gate
-drives 180 loads with a slew of 1.3 ns before the first product; buffering in
+drives 180 loads with a slew of 1.3 ns before the first product. Buffering in
 placement removes it. The worst path of ``dsc_fe_dc`` (218.7 ps) is the
 enable ``dc_en`` gated onto 160 samples through one NAND2 with a 1.8 ns slew,
 which placement buffers likewise. Broadcast fan-out is timed per slice only.

@@ -1,7 +1,7 @@
 Verification
 ============
 
-The block is verified against one transaction-level reference model, the
+The block is checked against one transaction-level reference model, the
 bit-accurate NumPy model of ``dv/dsc_model``. It works on whole words, knows
 nothing of cycles or gaps, covers the whole chain including the sequencer's
 decisions and runs at either size. Beside it stand a floating-point chain
@@ -19,7 +19,9 @@ configuration once and shares it among the tests that use it. The model's
 hot code is compiled at ``-O1``, every build goes through one ``ccache``
 under ``build/ccache`` that the mutant copies share, and full-size builds
 use ``-fno-inline`` so that each module stays one C++ class that its
-instances share. The benches build with ``-Wno-fatal``.
+instances share. The benches build with ``-Wno-fatal``, so a checker bound
+to a signal that no longer exists becomes an implicit net with a warning, and
+its assertion then checks nothing.
 
 Test plan
 ---------

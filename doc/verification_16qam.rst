@@ -133,5 +133,5 @@ Not tested
 - No top-level run places a cycle slip in 16QAM.
 - Two quadrant changes inside one word on a followed ramp need more than 15
   groups per word, so only ``test_cpr_bps_160`` checks them.
-- These cases slice at levels of 57, 64 and 80 to 100 only; other levels
+- These cases slice at levels of 57, 64 and 80 to 100 only. Other levels
   reach the phase search in ``tb_cpr``.

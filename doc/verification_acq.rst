@@ -46,11 +46,14 @@ Reference models
        recovery stepped by root word, the matrix of block b taken on the
        tick of root word 10b + 52 (10b + 56 at full size)
 
-Where a document can be read two ways the models take this reading: the θ
-field of ``TIMING_STATUS`` is written with I and ``LOCK`` one tick after the
-θ register; ``CDEST_STATUS.FINE`` is set with the last coarse comparison, one
-tick before the first fine request; ``CDEST_RESULT`` keeps the coarse winner
-until the first fine candidate is scored.
+Where a document can be read two ways the models take this reading:
+
+- the θ field of ``TIMING_STATUS`` is written with I and ``LOCK`` one tick
+  after the θ register;
+- ``CDEST_STATUS.FINE`` is set with the last coarse comparison, one tick
+  before the first fine request;
+- ``CDEST_RESULT`` keeps the coarse winner until the first fine candidate is
+  scored.
 
 Unit tests
 ----------
@@ -167,7 +170,7 @@ under test committed before traffic and applied with ``CTRL.SRST``.
      - only the candidates reach ``u_cd`` while the sweep runs
 
 ``make test`` runs +3 GHz, +20 ppm on the first state, the random link, the
-soft reset and the firmware commit; ``make test-slow`` runs the rest and the
+soft reset and the firmware commit, and ``make test-slow`` runs the rest and the
 full-size variants. With eight blocks a candidate the narrow cost of the
 reduced size is too noisy to rank the coarse candidates, so accuracy is
 checked with the reset accumulations only.

@@ -143,11 +143,11 @@ against a plain-integer estimate from the formulas at HB of 4, 6 and 9, the
 window constants (latencies of 42 and 30 words, largest metric 422,656),
 the fixed and floating searches within 0.03 rad, and the 16QAM gain loop.
 
-``test_cpr_track.py`` checks the track of one polarization alone: a wild word
-right after the seed is pulled in by the slope limit without a slip; a
-quarter turn spread over 1 to 120 groups at P = 160 (1 to 20 at P = 16), in
-both directions, at residual offsets up to 20 MHz, is one slip; 127 words in
-a row outside seed nothing and 128 seed once.
+``test_cpr_track.py`` checks the track of one polarization alone. A wild word
+right after the seed is pulled in by the slope limit without a slip. A quarter
+turn spread over 1 to 120 groups at P = 160 (1 to 20 at P = 16), in both
+directions and at residual offsets up to 20 MHz, is one slip. 127 words in a
+row outside seed nothing, and 128 seed once.
 
 ``test_reseed_model.py`` runs the ADC words, commits and tap commands of the
 top-level case ``cma_singular_reseed`` through the chain model: after the
@@ -301,7 +301,7 @@ Weaknesses
   −π/8 (−256 in Φ), which the detector does not count, and no window length
   makes such a jump visible.
 - With ``TRACK_SHIFT`` 2 the model's track counts some quarter turns spread
-  over one to six words twice; the reset is 3. Shifts of 0 and above 4 are
+  over one to six words twice, and the reset is 3. Shifts of 0 and above 4 are
   loaded only through resets and random field words.
 - The slip counts are not driven to their 16-bit wrap, and no tick is driven
   while ``rst`` is high.

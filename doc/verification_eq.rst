@@ -147,18 +147,24 @@ Model checks
 ------------
 
 ``test_eq_models.py`` and ``test_adapt_model.py`` check the models against
-independent formulas without simulation: the MIMO words against whole-stream
-convolution; the 16QAM metric against the max-log distance over four levels;
-the differential Gray bits of a quarter-turn step; the LLR clamp; the FOE
-table's symmetry and lack of rounding ties, the rotation within 1.6 LSB of
-``y·exp(−j·2π·a/1024)·511/512``, the CORDIC within 64 of ``atan2`` and the
-estimate of a clean tone within 8; the adaptation table without ties, the DD
-error range and decision, the RDE ring choice, the window samples as the
-middles of their 16-code intervals, the gradient as error times conjugate
-window, step rounding and no update for shifts of 25 and more, the re-seed of
-a singular bank, CMA separation in a closed loop, the centre-spike start
-(metric 4,096), and the leak ``B ← B − round(B·2^−L)`` once per update with
-the clamp taken on ``B + u − k``.
+independent formulas without simulation:
+
+- the MIMO words against whole-stream convolution, and an invalid word that
+  changes nothing;
+- the 16QAM metric against the max-log distance over four levels, the
+  differential Gray bits of a quarter-turn step, and the LLR clamp;
+- the frequency recovery table without rounding ties and with quarter-wave
+  symmetry, the rotation within 1.6 LSB of ``y·exp(−j·2π·a/1024)·511/512``,
+  the CORDIC within 64 of ``atan2``, and the estimate of a clean tone within
+  8;
+- the adaptation table without ties, the DD error range and decision, the RDE
+  ring choice, the window samples as the middles of their 16-code intervals,
+  and the gradient as error times conjugate window;
+- step rounding, no update for shifts of 25 and more, the re-seed of a
+  singular bank, CMA separation in a closed loop and the centre-spike start
+  (metric 4,096);
+- the leak ``B ← B − round(B·2^−L)`` once per update, with the clamp taken on
+  ``B + u − k``.
 
 Tap drift and leak
 ------------------
@@ -172,8 +178,8 @@ quantized to 10 bits. Five of the 15 eigenvalues of each input's window
 correlation lie more than 25 dB below the largest, and their eigenvectors are
 the undriven directions. The loop starts from the centre spike under CMA and
 switches to RDE with ``QAM_DD`` at word 3,000. The undriven norm is the norm
-of all four filters' taps in those directions (1.0 = 1024); the centre spike
-alone has about 975 there. The output SNR is a least-squares fit over the
+of all four filters' taps in those directions (1.0 = 1024), and the centre
+spike alone has about 975 there. The output SNR is a least-squares fit over the
 second half of the run, worse output.
 
 .. list-table:: ``make leak-study``, 2^17 words, seed 1
@@ -299,4 +305,4 @@ Not tested
   taps are unknown.
 - A tick while ``rst`` is high is not driven.
 - The adaptation step grows with the square of the input level, so
-  ``EQ_STEP`` must follow ``FE_GAIN``; no test varies both.
+  ``EQ_STEP`` must follow ``FE_GAIN``, and no test varies both.

@@ -114,7 +114,7 @@ and ``test_mon_model.py`` run the benches at 16/256 on seeds 1 and 2 and at
 full size in ``make test-slow``. The smoke benches ``tb_seq`` (``test_seq.py``)
 and ``tb_mon`` (``test_mon.py``) check closed results of the two documents:
 the provisioned path, timeouts with fallback, the sweep handshake, loss of
-lock, a reset in each state and the owned ``QAM_DD`` for the sequencer; the
+lock, a reset in each state and the owned ``QAM_DD`` for the sequencer, and the
 window results of QPSK and 16QAM, the tap figures and readout and the
 counters for the monitor.
 
@@ -140,7 +140,7 @@ Each stretch between soft resets is compared with its own model run.
 The runs use 16/256 and the reference channel at 5,300 ps/nm with random gaps
 at a density of 0.8. To keep them short the firmware set has ``SEQ_DWELL``
 0x0040_0100, front-end gains of 2.0 with ``EQ_STEP`` 0x0403, ``FOE_CTRL``
-0x4603 and ``SEQ_LOCK.SLIPS`` 255; ``test_top_seq_reset_values`` is the
+0x4603 and ``SEQ_LOCK.SLIPS`` 255. ``test_top_seq_reset_values`` is the
 acquisition from reset values. The jump cases keep ``SEQ_LOCK`` at reset, so
 a window with a slip is bad.
 
@@ -283,7 +283,7 @@ Not covered
 -----------
 
 - Counter saturation of ``SEQ_TIMEOUT_COUNT``, ``MON_SLIP_COUNT`` and
-  ``MON_LOL_COUNT`` at the top level, which needs 65,535 events; it is tested
+  ``MON_LOL_COUNT`` at the top level, which needs 65,535 events. It is tested
   at the unit level only.
 - An event in the same cycle as the write that clears its ``IRQ_STATUS`` bit
   at the top level, and a change of ``SCALE_AUTO`` in ``TRACK``.

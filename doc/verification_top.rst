@@ -53,14 +53,17 @@ follow from Architecture, Latency:
 A segment of W words yields max(0, W − 127) LLR words at the reduced size, and
 LLR word c belongs to CD word c.
 
-``test_eqchain_model.py`` runs the model alone at 16/256: the ticks above
-equal the sums of the unit latencies at both sizes; 300 words give 183 LLR
-words; each EQ word rotated by its returned phase equals the symbol the
-demapper took; a tap write at tick n reaches the EQ words from CD word
-n + 3 − 67; CMA then DD converge without a re-seed; a singular preload
-re-seeds and recovers; and quarter-turn carrier steps on a group and a word
-boundary, with ``DIFF`` set, leave no symbol error more than 32 symbols from a
-step.
+``test_eqchain_model.py`` runs the model alone at 16/256 and checks that:
+
+- the ticks above equal the sums of the unit latencies at both sizes;
+- 300 words give 183 LLR words;
+- each EQ word rotated by its returned phase equals the symbol the demapper
+  took;
+- a tap write at tick n reaches the EQ words from CD word n + 3 − 67;
+- CMA and then DD converge without a re-seed, and a singular preload
+  re-seeds and recovers;
+- quarter-turn carrier steps on a group and a word boundary, with ``DIFF``
+  set, leave no symbol error more than 32 symbols from a step.
 
 Testbench
 ---------
@@ -286,7 +289,7 @@ change of that quarter turn counts as a slip, so a slip that the slip track
 misses is counted too. The ``CPR_SLIP`` events after word 6,000 are reported
 beside it. The target fails below 10⁷ counted symbols or above one slip per
 10⁷. QPSK runs ``FOE_CTRL`` 0x0602 and DD from block 60, and 16QAM the set of
-``make targets-16qam``; both keep ``TRACK`` clear and ``VV_WINDOW`` at reset.
+``make targets-16qam``. Both keep ``TRACK`` clear and ``VV_WINDOW`` at reset.
 
 .. list-table:: ``make targets-slips-chain``, 160/2048
    :header-rows: 1
@@ -325,7 +328,7 @@ Weaknesses
 ----------
 
 - The ADC model does not move its sampling instant on a clock step in these
-  cases; the LLR comparison does not depend on it, because the model takes
+  cases. The LLR comparison does not depend on it, because the model takes
   the same ADC words.
 - No bit error rate is checked in the reduced-size top-level runs, which are
   far shorter than convergence under the reference channel needs.
