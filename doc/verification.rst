@@ -340,7 +340,7 @@ build folder.
      - 1,462 of 1,484 (98.5 %)
      - every point hit
 
-The lines and branches not reached are twelve entries of the skew tap table
+Among the lines and branches not reached are twelve entries of the skew tap table
 whose codes no test programs, the clamp of the 16QAM gain accumulator at
 zero, the default arms of full case statements that no index reaches, the
 timeout floor of 1 for a ``SEQ_TIMEOUT_*`` field of 0, the saturation of
@@ -494,10 +494,11 @@ fails ``make mutants``, and such a row leaves the table. A run past 30
 minutes is no kill either. ``make mutants`` runs the unit mutants side by
 side and the ``dsc_top`` mutants one after the other.
 
-``dv/mutants/allocation.tsv`` gives every unit its share. The table holds 51
-rows, 28 in control logic, because the radius error, the 16QAM demapper, the
-window length, the start taps, the wait states and the slip track each
-received shares of their own when they were added.
+``dv/mutants/allocation.tsv`` gives every unit its share, 48 in all, 28 of
+them in control logic, and later features (the window length, the start taps,
+the wait states, the slip track) received shares of their own. The table holds
+51 rows, because the radius error of the adaptation has three rows for a share
+of one and the 16QAM demapper two, added until a test killed one of each.
 
 .. list-table::
    :header-rows: 1
@@ -554,4 +555,5 @@ equivalent row names seed 1 of its bench alone, so its run shows only that
 the fault applies and the copy builds. ``test_cpr_vv_128`` runs
 ``dsc_cpr_vv`` alone at P = 128, where a word holds 16 groups and the prefix
 levels of M47 exist. The labels of M49 and M50 still say start taps, which
-the centre spike has replaced.
+the centre spike has replaced. A row is run alone when its line changes, and
+no whole run of ``make mutants`` on the present RTL is recorded.
