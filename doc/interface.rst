@@ -565,7 +565,7 @@ Addr   Name                 Reset                        Fields
 0x128  ``FE_GAIN_Y``        0x1000                       [15:0] manual gain of Y, unsigned, 1.0 = 0x1000
 0x12C  ``FE_STAT_CTRL``     0x0A                         [4:0] ``WINDOW``: statistics window of 2^WINDOW
                                                          words
-0x130  ``TONE_CTRL``        0x0006_3308, 0x0004_0601     [5:0] ``NARROW`` and [13:8] ``WIDE``,
+0x130  ``TONE_CTRL``        0x0008_3308, 0x0006_0601     [5:0] ``NARROW`` and [13:8] ``WIDE``,
                                                          half-widths in bins; [19:16] ``AVG``, log2 of
                                                          the blocks per centroid window
 0x134  ``TIMING_CTRL``      0x0005_A600, 0x0008_C500     [0] ``ENABLE``, [11:8] ``KP``, [15:12] ``KI``,
@@ -587,7 +587,7 @@ Addr   Name                 Reset                        Fields
 0x160  ``SEQ_CTRL``         0                            [0] ``ENABLE``, [1] ``CD_PROV``, [2]
                                                          ``FALLBACK``, [3] ``SCALE_AUTO``
 0x164  ``SEQ_CD``           0                            [17:0] ``CD``, provisioned CD in ps/nm, signed
-0x168  ``SEQ_TIMEOUT_A``    0x0064_00C8                  [15:0] ``COARSE`` and [31:16] ``CD_SET``
+0x168  ``SEQ_TIMEOUT_A``    0x0064_0190                  [15:0] ``COARSE`` and [31:16] ``CD_SET``
                                                          timeout
 0x16C  ``SEQ_TIMEOUT_B``    0x0578_3E80                  [15:0] ``SWEEP`` and [31:16] ``CLOCK`` timeout
 0x170  ``SEQ_TIMEOUT_C``    0x0640_0C80                  [15:0] ``CMA`` and [31:16] ``DD`` timeout

@@ -131,14 +131,29 @@ otherwise:
 - e_p = sat(rnd(F_p(k), 4), 10) per component, where F_p(k) is the forward
   transform's output at bin k,
 - P = e_x,re² + e_x,im² + e_y,re² + e_y,im², and P' = floor(P/64),
+- P'' = max(P' − F_b, 0), with the floor F_b below,
 - f = k1 + 8·s + 32·m_i, which is the centred index f_k of the lane.
+
+Let U_b = Σ P' over the eight rows of block b and every lane of its subset,
+taken before the floor. The floor of block b is
+
+- F_b = floor(U_(b−2) / 2^(log2 N + 1)), with U_(−1) = U_(−2) = 0 after a
+  reset,
+
+which is one eighth of the mean P' of a lane and row of block b − 2. It lies
+far above the noise outside the signal band and well below the power inside
+it, so the noise spread over the whole sampled band no longer pulls the
+centroid towards zero, and the scatter rises by only about 7 %. The block two
+back is taken because the sum of block b − 1 is complete only after the first
+row of block b has passed the floor. Field loads and window starts do not
+clear U.
 
 A window is 2^A consecutive blocks. The first window starts at the block of a
 field load and windows follow one another until the next load, which starts a
 new window and drops the partial one. Over a window
 
-- S0 = Σ P' (unsigned, at most 2^31 at A = 8) and
-- T = Σ f·P' (signed, at most 2^41 in magnitude).
+- S0 = Σ P'' (unsigned, at most 2^31 at A = 8) and
+- T = Σ f·P'' (signed, at most 2^41 in magnitude).
 
 The estimate is
 
@@ -151,15 +166,12 @@ per tick, and exact. ``TONE_DELTA`` holds δ_est and ``TONE_POWER`` holds S0.
 
 Over a band of B bins sampled M times in a window the estimate has a standard
 deviation of about B/√(12·M) bins, and a block gives N/2 samples. For the
-0.1 roll-off band (B of about 1,130 and 140 bins) the reset windows give 1.3
-and 0.9 bin. The full-size window is 640 cycles, so the coarse offset takes
-under a thousand of the 40,000 cycles allowed for carrier lock with the CD
-provisioned. An error of one or two bins (31 to 63 MHz at full size) is well
-inside the capture range of the frequency estimator. Noise spread over the
-whole sampled band pulls the centroid towards zero, at most by
-1 − S/(S + N), about 10% at an Es/N0 of 13 dB. The truncation to P' removes
-part of the noise floor, so the estimate keeps more of the offset than that,
-and nearly all of it at an Es/N0 of 20 dB at the FE reset gain.
+0.1 roll-off band (B of about 1,130 and 140 bins) the reset windows of 256
+blocks at full size and 64 at the reduced size give about 0.7 and 0.5 bin
+with the floor. The full-size window is 2,560 cycles, a small part of the
+40,000 cycles allowed for carrier lock with the CD provisioned. An error of
+one or two bins (31 to 63 MHz at full size) is well inside the capture range
+of the frequency estimator.
 
 The tone only estimates. The sequencer applies the estimate with one commit of
 three fields: ``CD_DELTA`` = δ_est, which centres H_CD on f − δ and moves c,
@@ -176,7 +188,7 @@ Tick                       Matrix path                         Centroid path
 =========================  ==================================  ==================================
 t − 2 (forward row taken)                                      subset lanes, rounding to 10 bits
 t − 1                                                          squares
-t (multiplied row taken)   window lanes, rounding to 12 bits   P, P'
+t (multiplied row taken)   window lanes, rounding to 12 bits   P, P' and P''
 t + 1                      products                            lane sums of P' and m_i·P', level 1
 t + 2                      complex sums, range masks, sums     lane sums, level 2
                            of lane pairs
@@ -199,7 +211,10 @@ complete at level 2 and the centroid sums at level 3, so the centroid holds
 its two lane sums for the two ticks by which the forward row leads and its row
 meets the window flags of the multiplied row at tick t + 7. Delaying the two
 sums costs about a hundred flip-flops at full size, where a delay of the
-rounded subset lanes would cost 5,120.
+rounded subset lanes would cost 5,120. A third reduction of the same depth
+sums P' for U, and the row sums of a block are added as they leave it, so
+U_b is complete by tick t7(b) + 6 and F_b is set well before the first row of
+block b + 2 reaches tick t.
 
 The matrices of block b are on ``m_tone_*`` after tick t7(b) + 5 and are taken
 by the clock recovery and the CD estimator on tick t7(b) + 6 (10b + 46 at full
@@ -210,7 +225,7 @@ full size, t7(b) + 18 at the reduced size), and ``m_delta_valid`` is high on
 that tick interval only.
 
 ``rst`` clears the valid bits, both block counts, the centroid window
-position, the divider and both status words. The partial block and window
+position, the divider, both status words and the block sums U of the floor. The partial block and window
 sums restart at the first row of a block and of a window. Rows in the pipeline
 at a reset are dropped, so the first matrices after a reset belong to block 0.
 

@@ -95,8 +95,11 @@ def centroid_float(sizes, x, y, block):
     return float(np.sum(power)), float(np.sum(f * power))
 
 
-def centroid_sums(sizes, x, y, block, power_w=10):
-    """Σ P' and Σ f·P' of one block over its rotating quarter of the lanes.
+def centroid_sums(sizes, x, y, block, power_w=10, floor=0):
+    """Σ P'' and Σ f·P'' of one block over its rotating quarter of the lanes, and Σ P'.
+
+    P'' is P' less the floor, limited at zero (Spectral tone, Centroid and
+    offset estimate).
 
     x and y are the forward transform's output rows, before the H multiply.
     power_w is the width of the rounded components, 10 in the design, and
@@ -115,8 +118,9 @@ def centroid_sums(sizes, x, y, block, power_w=10):
             e = fft.sat(fft.rnd(part.astype(np.int64), shift), power_w)
             power += e * e
     reduced = power >> reduce if reduce >= 0 else power << -reduce
+    clipped = np.maximum(reduced - floor, 0)
     f = np.arange(8)[:, None] + 8 * s + 32 * m[None, :]
-    return int(np.sum(reduced)), int(np.sum(f * reduced))
+    return int(np.sum(clipped)), int(np.sum(f * clipped)), int(np.sum(reduced))
 
 
 def estimate(sizes, power, moment):
@@ -153,6 +157,7 @@ class ToneModel:
         self.window_power = 0
         self.window_moment = 0
         self.window_count = 0
+        self.block_power = [0, 0]
         self.status_delta = 0
         self.status_power = 0
 
@@ -164,7 +169,10 @@ class ToneModel:
             self.window_moment = 0
             self.window_count = 0
         narrow, wide = matrices(self.sizes, self.fields, x, y)
-        power, moment = centroid_sums(self.sizes, forward[0], forward[1], self.blocks)
+        parity = self.blocks % 2
+        floor = self.block_power[parity] >> self.sizes.N.bit_length()
+        power, moment, total = centroid_sums(self.sizes, forward[0], forward[1], self.blocks, floor=floor)
+        self.block_power[parity] = total
         self.window_power += power
         self.window_moment += moment
         self.window_count += 1
