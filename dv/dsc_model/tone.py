@@ -82,17 +82,47 @@ def wide_matrix_float(sizes, fields, x, y):
     return np.array([[np.sum(np.where(mask, low[p] * np.conj(high[q]), 0)) for q in range(2)] for p in range(2)])
 
 
-def centroid_float(sizes, x, y, block):
-    """Σ |F|² and Σ f·|F|² over the block's quarter of the lanes, in double precision.
+def centroid_float(sizes, x, y, block, floor=0.0):
+    """Σ |F|² and Σ f·|F|² above the floor over the block's quarter of the lanes, and Σ |F|², in double precision.
 
-    x and y are the forward transform's output rows of the block.
+    x and y are the forward transform's output rows of the block. The floor
+    of block b is float_floor of the last sum of block b − 2, as in the design.
     """
     s = block % 4
     i = np.arange(sizes.row // 4)
     m = np.where(i < sizes.row // 8, i, i - sizes.row // 4)
     power = np.abs(x[:, 4 * i + s]) ** 2 + np.abs(y[:, 4 * i + s]) ** 2
+    clipped = np.maximum(power - floor, 0.0)
     f = np.arange(8)[:, None] + 8 * s + 32 * m[None, :]
-    return float(np.sum(power)), float(np.sum(f * power))
+    return float(np.sum(clipped)), float(np.sum(f * clipped)), float(np.sum(power))
+
+
+def float_floor(sizes, block_power):
+    """One eighth of the mean power of a lane and row of a block whose sum is block_power."""
+    return block_power / (2 * sizes.N)
+
+
+class FloatCentroid:
+    """Window sums of centroid_float with the floor of the block two back."""
+
+    def __init__(self, sizes):
+        self.sizes = sizes
+        self.block_power = [0.0, 0.0]
+        self.power = 0.0
+        self.moment = 0.0
+
+    def add(self, x, y, block):
+        parity = block % 2
+        floor = float_floor(self.sizes, self.block_power[parity])
+        power, moment, total = centroid_float(self.sizes, x, y, block, floor)
+        self.block_power[parity] = total
+        self.power += power
+        self.moment += moment
+
+    def take(self):
+        value = self.moment / self.power
+        self.power = self.moment = 0.0
+        return value
 
 
 def centroid_sums(sizes, x, y, block, power_w=10, floor=0):

@@ -126,18 +126,14 @@ def tone_expected(adc_words, configs, blocks):
     tone = tone_model.ToneModel(P, N)
     matrices = []
     deltas = []
-    power = moment = 0.0
+    reference = tone_model.FloatCentroid(tone.sizes)
     for b, (forward, (x, y)) in enumerate(tone_model.block_rows(P, N, out.fe_x, out.fe_y, schedule, blocks)):
         regs = schedule.for_block(b)
         record = tone.block(x, y, schedule.block_epoch(b), regs["TONE_CTRL"], regs["CD_DELTA"], forward=forward)
         matrices.append((10 * b + MATRIX_TAKEN, b, record["epoch"], record["narrow"], record["wide"]))
-        block_power, block_moment = tone_model.centroid_float(tone.sizes, *forward, b)
-        power += block_power
-        moment += block_moment
+        reference.add(*forward, b)
         if record["delta"] is not None:
-            reference = moment / power
-            deltas.append((10 * b + DELTA_TAKEN, record["delta"], record["delta_freq"], record["power"], reference))
-            power = moment = 0.0
+            deltas.append((10 * b + DELTA_TAKEN, record["delta"], record["delta_freq"], record["power"], reference.take()))
     return matrices, deltas
 
 

@@ -153,23 +153,11 @@ def coarse_estimate(p, n, offset_hz, seed):
     return deltas[0] - 4096 if deltas[0] >> 11 else deltas[0]
 
 
-# one window of the reset length scatters by 0.9 bin rms at the reduced size
-# and 1.3 bin at full size (tone.rst), and these two land two bins short
-COARSE_SCATTER = {(256, 3e9, 2), (2048, -3e9, 2)}
-
-
+# the full-size window of 256 blocks takes minutes of model time, so those cases run in make test-slow
 def coarse_params():
-    params = []
-    for p, n in ((16, 256), (160, 2048)):
-        for offset in (3e9, -3e9):
-            for seed in (1, 2):
-                marks = []
-                if (n, offset, seed) in COARSE_SCATTER:
-                    marks.append(pytest.mark.xfail(
-                        strict=True, raises=AssertionError,
-                        reason="one window of the reset length scatters by about a bin rms, two bins short here"))
-                params.append(pytest.param(p, n, offset, seed, marks=marks, id=f"{p}_{n}_{offset / 1e9:+.0f}GHz_seed{seed}"))
-    return params
+    return [pytest.param(p, n, offset, seed, marks=[pytest.mark.slow] if n == 2048 else [],
+                         id=f"{p}_{n}_{offset / 1e9:+.0f}GHz_seed{seed}")
+            for p, n in ((16, 256), (160, 2048)) for offset in (3e9, -3e9) for seed in (1, 2)]
 
 
 @pytest.mark.parametrize("p, n, offset, seed", coarse_params())

@@ -55,7 +55,7 @@ def window_estimates(P, N, offset_hz, esn0_db, windows, seed):
     fe_x, fe_y = FrontEnd(P).run(out.adc, [regs] * words)
     tone = tone_model.ToneModel(P, N, regs["TONE_CTRL"], regs["CD_DELTA"])
     estimates, references = [], []
-    power = moment = 0.0
+    reference = tone_model.FloatCentroid(tone.sizes)
     # block 0 starts before the record and is left out of every window
     rows = tone_model.block_rows(P, N, fe_x, fe_y, schedule, blocks + 1)
     for b, (forward, (x, y)) in enumerate(rows):
@@ -63,13 +63,10 @@ def window_estimates(P, N, offset_hz, esn0_db, windows, seed):
         if b == 0:
             tone.reset(regs["TONE_CTRL"], regs["CD_DELTA"])
             continue
-        p, m = tone_model.centroid_float(tone.sizes, *forward, b - 1)
-        power += p
-        moment += m
+        reference.add(*forward, b - 1)
         if record["delta"] is not None:
             estimates.append(record["delta"])
-            references.append(moment / power)
-            power = moment = 0.0
+            references.append(reference.take())
     return np.array(estimates), np.array(references)
 
 
@@ -81,9 +78,9 @@ def check_estimates(P, N, offset_hz, esn0_db, windows, seed):
     assert len(estimates) == windows
     bins = offset_hz * N / 64e9
     share = 1.0 / (1.0 + 2.0 / 10 ** (esn0_db / 10))
-    # the design's estimate is the floating-point centroid of the same blocks
-    # rounded to a bin, with between none and all of the noise floor's pull
-    # removed by the truncation of P'
+    # the design's estimate is the floating-point centroid above the same floor
+    # rounded to a bin; the truncation of P' removes at most the rest of the
+    # noise's pull
     sign = np.sign(bins)
     assert np.all(np.sign(estimates) == sign), estimates
     low = np.abs(references) - 0.6
@@ -91,11 +88,13 @@ def check_estimates(P, N, offset_hz, esn0_db, windows, seed):
     assert np.all((np.abs(estimates) >= low) & (np.abs(estimates) <= high)), (estimates, references)
     band = 1.1 * 32e9 * N / 64e9
     blocks = 1 << tone_model.Fields(tone_model.Sizes(P, N), shadow_reset(N)["TONE_CTRL"], 0).avg
-    scatter = band / np.sqrt(12.0 * blocks * N / 2)
+    # the floor raises the scatter of the centroid by about 7 %, and the
+    # rounding to a bin adds 1/12 bin² to its variance
+    scatter = np.hypot(1.07 * band / np.sqrt(12.0 * blocks * N / 2), np.sqrt(1.0 / 12.0))
     mean = float(np.mean(estimates))
     spread = float(np.std(estimates))
     print(f"{N}-point, {offset_hz / 1e9:+.0f} GHz, {esn0_db} dB: mean {mean:.2f} bins (offset {bins:.2f}, "
-          f"noise share {share * bins:.2f}), rms {spread:.2f} bins (tone.rst {scatter:.2f})")
+          f"noise share {share * bins:.2f}), rms {spread:.2f} bins (expected {scatter:.2f})")
     assert share * abs(bins) - 1.0 <= abs(mean) <= abs(bins) + 0.5 and np.sign(mean) == np.sign(bins), mean
     assert spread <= 1.5 * scatter, (spread, scatter)
 
