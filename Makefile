@@ -57,13 +57,14 @@ elab:
 	  DSC_P=$$p DSC_N=$$n TMPDIR=/tmp yosys -q -l $(BUILD)/elab/elab_$$size.log -c syn/elab.tcl; \
 	done
 
-# every run of make test writes its coverage data under build/coverage, which starts empty
+# every run of make test writes its coverage data under build/coverage, which starts empty;
+# loadgroup keeps the tests that share a cached result on one worker
 test:
 	rm -rf $(BUILD)/coverage
-	$(PYTHON) -m pytest -n $(JOBS) -q --durations=20 dv/tests
+	$(PYTHON) -m pytest -n $(JOBS) --dist loadgroup -q --durations=20 dv/tests
 
 test-slow:
-	$(PYTHON) -m pytest -n $(JOBS) -q --durations=20 -m slow dv/tests
+	$(PYTHON) -m pytest -n $(JOBS) --dist loadgroup -q --durations=20 -m slow dv/tests
 
 # merges the data of the last make test; fails below 90 % or on a cover point not hit
 coverage:

@@ -13,6 +13,21 @@ for path in (HERE.parent, HERE):
 CPU_REPORT_LENGTH = 40
 
 
+def shares_results(item):
+    """True where a test takes results that other tests of its file also use.
+
+    Those are a module-scoped fixture or a cached function of the module, which
+    each worker would compute again for its own share of the file.
+    """
+    module = getattr(item, "module", None)
+    if module is not None and any(hasattr(value, "cache_info") for value in vars(module).values()):
+        return True
+    definitions = getattr(item, "_fixtureinfo", None)
+    if definitions is None:
+        return False
+    return any(fixture.scope == "module" for fixtures in definitions.name2fixturedefs.values() for fixture in fixtures)
+
+
 def pytest_collection_modifyitems(items):
     """Put the first test of dsc_top ahead of all others and the rest of them last.
 
@@ -20,7 +35,13 @@ def pytest_collection_modifyitems(items):
     one size share a single build that takes most of a run. One worker starts
     that build at once while the other workers run the unit tests, and the
     remaining tests of dsc_top find the build done instead of waiting for it.
+
+    The tests of a file that share results go to one worker when pytest-xdist
+    runs with --dist loadgroup.
     """
+    for item in items:
+        if shares_results(item):
+            item.add_marker(pytest.mark.xdist_group(item.path.stem))
     top = [item for item in items if "top" in item.nodeid]
     rest = [item for item in items if "top" not in item.nodeid]
     items[:] = top[:1] + rest + top[1:]
