@@ -43,11 +43,25 @@ class BuildError(RuntimeError):
 class Verilator(cocotb_tools.runner.Verilator):
     def _build_command(self):
         commands = super()._build_command()
+        # Verilator writes the source names into the C++ of assertions and
+        # coverage points. They are given relative to the folder above rtl/, so
+        # a mutant copy generates the same C++ as rtl/ outside the mutated module
+        # and takes those objects from the compiler cache.
+        commands[0] = [relative_source(arg) for arg in commands[0]]
         commands[-1] = commands[-1] + [f"OPT_FAST={OPT_FAST}"]
         if CCACHE:
             commands[-1] += [f"OBJCACHE={CCACHE}"]
             self.env["CCACHE_DIR"] = str(CCACHE_DIR)
         return commands
+
+
+def relative_source(arg):
+    """A path under the folder above rtl/, or an include option naming one, relative to that folder."""
+    prefix = "-I" if arg.startswith("-I") else ""
+    path = Path(arg[len(prefix):])
+    if not path.is_absolute() or not path.is_relative_to(RTL.parent):
+        return arg
+    return prefix + path.relative_to(RTL.parent).as_posix()
 
 
 def read_filelist(name):
@@ -121,6 +135,7 @@ def run(
     for it instead of compiling it twice.
     """
     test_dir = BUILD / build_name
+    netlist = sources is not None
     sources = read_filelist(filelist) if sources is None else [str(s) for s in sources]
     if assertions:
         sources = with_checkers(sources)
@@ -145,8 +160,10 @@ def run(
     parameters = parameters or {}
     defines = defines or {}
     full_top = toplevel == "dsc_top" and parameters.get("P", 0) >= 160
-    # inlining the repeated MIMO and transform instances triples the full-size C++ model
-    if full_top:
+    # Inlining the repeated MIMO, transform and adaptation instances nearly
+    # doubles the C++ of dsc_top at the reduced size and triples it at full size.
+    # A build that takes netlists in place of RTL stays inlined, so its cell instances are flattened.
+    if toplevel == "dsc_top" and not netlist:
         args.append("-fno-inline")
     # the coverage figure is taken at the reduced size, so the full-size dsc_top is built without it
     coverage = COVERAGE and not full_top
@@ -167,6 +184,7 @@ def run(
                 defines=defines,
                 build_args=args,
                 build_dir=str(build_dir),
+                cwd=str(RTL.parent),
                 always=False,
                 timescale=("1ns", "1ps"),
             )
