@@ -18,11 +18,18 @@ def start_clock(clk):
     return start_soon(Clock(clk, CLOCK_NS, unit="ns").start())
 
 
+# weak levels read as the bits they resolve to
+WEAK_LEVELS = str.maketrans("LH", "01")
+
+
 def value_of(handle):
+    # The bits are checked on the value's text, because is_resolvable of a wide
+    # value builds one object per bit and took most of a bench's run time.
     value = handle.value
-    if not value.is_resolvable:
+    bits = str(value).translate(WEAK_LEVELS)
+    if not bits or bits.strip("01"):
         raise AssertionError(f"{handle._path} is unresolved: {value}")
-    return value.to_unsigned() if hasattr(value, "to_unsigned") else int(value)
+    return int(bits, 2)
 
 
 class GapPattern:
