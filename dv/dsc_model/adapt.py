@@ -17,8 +17,8 @@ with, at tick n:
     ``(valid, first, epoch, x, y)``, the EQ word, ``x`` and ``y`` each
     ``(re, im)`` of P/2 symbols.
 ``ph``
-    ``(valid, phi_x, phi_y)``, the phase word, P/2 unsigned 12-bit phases per
-    polarization. It belongs to the EQ word given ``ph_delay`` ticks earlier.
+    ``(valid, phi_x, phi_y)``, the phase word, P/2 unsigned 8-bit phases per
+    polarization (256 per turn). It belongs to the EQ word given ``ph_delay`` ticks earlier.
 ``cfg``
     the committed words ``(EQ_CTRL, EQ_STEP, EQ_CMA_RADIUS, EQ_DD_LEVEL,
     EQ_SING)``, read only when the EQ word loads them. ``reset`` takes the
@@ -46,17 +46,26 @@ NUM_TAPS = 15
 FILTERS = 4
 TAP_COUNT = FILTERS * NUM_TAPS
 HISTORY = NUM_TAPS - 1
-BANK_W = 24
+BANK_W = 20
 BANK_MAX = (1 << (BANK_W - 1)) - 1
 BANK_MIN = -(1 << (BANK_W - 1))
-BANK_ONE = 1 << 22
+BANK_ONE = 1 << (BANK_W - 2)
+# tap commands and the snapshot carry a bank tap in the upper bits of 24
+WORD_W = 24
+WORD_ONE = 1 << (WORD_W - 2)
+WORD_SHIFT = WORD_W - BANK_W
 TAP_W = 12
 TAP_SHIFT = BANK_W - TAP_W
 CD_W = 10
 WINDOW_W = 6
 EQ_W = 10
-PH_W = 12
-ERROR_W = 12
+PH_W = 8
+ERROR_W = 8
+# error width at which the grid error is in EQ LSB
+GRID_ERROR_W = 12
+# radius distance of CMA and RDE
+DISTANCE_W = 12
+GRADIENT_W = 18
 METRIC_W = 27
 COUNT_W = 16
 CENTER = 7
@@ -117,13 +126,17 @@ def floor_shift(value, shift):
     return value >> shift if shift >= 0 else value << -shift
 
 
+def product_drop(error_w):
+    """Shift from y·d to the error; a wider error keeps more fraction bits of the same product."""
+    return 10 - (error_w - ERROR_W)
+
+
 def cma_error(yr, yi, radius, error_w=ERROR_W):
-    """A wider error keeps more fraction bits of the same product, a narrower one fewer."""
     yr = fixed.as_int(yr)
     yi = fixed.as_int(yi)
     power = yr * yr + yi * yi
     d = (radius - power) >> 8
-    drop = 6 - (error_w - ERROR_W)
+    drop = product_drop(error_w)
     er = fixed.sat(floor_shift(yr * d, drop), error_w)
     ei = fixed.sat(floor_shift(yi * d, drop), error_w)
     return er, ei
@@ -135,8 +148,8 @@ def rde_error(yr, yi, level, error_w=ERROR_W):
     power = yr * yr + yi * yi
     q = level * level
     target = np.where(power < 6 * q, 2 * q, np.where(power < 14 * q, 10 * q, 18 * q))
-    d = fixed.sat((target - power) >> 8, ERROR_W)
-    drop = 6 - (error_w - ERROR_W)
+    d = fixed.sat((target - power) >> 8, DISTANCE_W)
+    drop = product_drop(error_w)
     er = fixed.sat(floor_shift(yr * d, drop), error_w)
     ei = fixed.sat(floor_shift(yi * d, drop), error_w)
     return er, ei
@@ -146,7 +159,7 @@ def _grid_error(yr, yi, phi, level, decide, error_w):
     """Error against the decided point, rotated back by the carrier phase; decide() picks each axis."""
     yr = fixed.as_int(yr)
     yi = fixed.as_int(yi)
-    a = ((fixed.as_int(phi) + 8) >> 4) % 256
+    a = fixed.as_int(phi) % 256
     c = COS[a]
     s = SIN[a]
     vr = yr * c + yi * s
@@ -155,9 +168,9 @@ def _grid_error(yr, yi, phi, level, decide, error_w):
     si = decide(vi)
     ur = sr * level * c - si * level * s
     ui = sr * level * s + si * level * c
-    if error_w == ERROR_W:
-        return ((ur + 256) >> 9) - yr, ((ui + 256) >> 9) - yi
-    extra = error_w - ERROR_W
+    extra = error_w - GRID_ERROR_W
+    if extra == 0:
+        return fixed.sat(((ur + 256) >> 9) - yr, error_w), fixed.sat(((ui + 256) >> 9) - yi, error_w)
     if extra > 0:
         er = (((ur << extra) + 256) >> 9) - (yr << extra)
         ei = (((ui << extra) + 256) >> 9) - (yi << extra)
@@ -172,7 +185,7 @@ def dd_error(yr, yi, phi, level, error_w=ERROR_W):
 
 
 def dd16_error(yr, yi, phi, level, error_w=ERROR_W):
-    """Decision-directed error on the 16QAM grid of levels A and 3A, within +-726 at 12 bits."""
+    """Decision-directed error on the 16QAM grid of levels A and 3A, within +-726 before the shift to the error width."""
     edge = 1022 * level
 
     def decide(v):
@@ -326,13 +339,14 @@ class Widths:
     G (``positions_per_word`` when None), ``ph_w`` the phase bus, rounded
     half up to that many bits, and ``window_w`` the bits kept of each window
     sample (``window_samples``). The step shift is corrected so that a setting
-    of ``mu`` gives the same step at every width.
+    of ``mu`` gives the same step at every width, which at the shipped widths
+    is a shift of mu - 3.
     """
 
     bank_w: int = BANK_W
     tap_w: int = TAP_W
     error_w: int = ERROR_W
-    gradient_w: int = None
+    gradient_w: int = GRADIENT_W
     rounding: str = fixed.ROUND_HALF_UP
     groups: int = None
     ph_w: int = PH_W
@@ -340,18 +354,22 @@ class Widths:
 
     @property
     def gradient_full(self):
-        return 25 + self.error_w - ERROR_W
+        """Width of the exact sum of four complex products of the error and a window sample."""
+        return 21 + self.error_w - ERROR_W
+
+    @property
+    def gradient_drop(self):
+        return 0 if self.gradient_w is None else max(self.gradient_full - self.gradient_w, 0)
 
     def shift(self, mu):
-        drop = 0 if self.gradient_w is None else self.gradient_full - self.gradient_w
-        return mu + (self.error_w - ERROR_W) - drop + (BANK_W - self.bank_w)
+        return mu + (self.error_w - ERROR_W) - self.gradient_drop + (BANK_W - self.bank_w)
 
 
 SHIPPED = Widths()
 
 
 def round_phase(phi, ph_w):
-    """The 12-bit phase as a bus of ph_w bits carries it, rounded half up, back in 4096 per turn."""
+    """The 8-bit phase as a bus of ph_w bits carries it, rounded half up, back in 256 per turn."""
     if ph_w >= PH_W:
         return phi
     drop = PH_W - ph_w
@@ -479,10 +497,8 @@ class AdaptModel:
         s_im = np.stack([window_samples(win[1], w.window_w) for win in word.windows])
         g_re = (np.einsum("pg,qgj->pqj", er, s_re) + np.einsum("pg,qgj->pqj", ei, s_im)).reshape(FILTERS, NUM_TAPS)
         g_im = (np.einsum("pg,qgj->pqj", ei, s_re) - np.einsum("pg,qgj->pqj", er, s_im)).reshape(FILTERS, NUM_TAPS)
-        if w.gradient_w is not None and w.gradient_w < w.gradient_full:
-            drop = w.gradient_full - w.gradient_w
-            g_re, g_im = g_re >> drop, g_im >> drop
-        return g_re, g_im
+        drop = w.gradient_drop
+        return g_re >> drop, g_im >> drop
 
     def _apply(self, word):
         mu = word.entry.fields.mu_dd if word.mode == MODE_DD or word.grid else word.entry.fields.mu_cma
@@ -511,9 +527,9 @@ class AdaptModel:
             if addr < TAP_COUNT:
                 re = self.bank[0].copy()
                 im = self.bank[1].copy()
-                drop = BANK_W - self.widths.bank_w
-                re[addr // NUM_TAPS, addr % NUM_TAPS] = floor_shift(fixed.to_signed(int(wdata), BANK_W), drop)
-                im[addr // NUM_TAPS, addr % NUM_TAPS] = floor_shift(fixed.to_signed(int(wdata) >> BANK_W, BANK_W), drop)
+                drop = WORD_W - self.widths.bank_w
+                re[addr // NUM_TAPS, addr % NUM_TAPS] = floor_shift(fixed.to_signed(int(wdata), WORD_W), drop)
+                im[addr // NUM_TAPS, addr % NUM_TAPS] = floor_shift(fixed.to_signed(int(wdata) >> WORD_W, WORD_W), drop)
                 self.bank = (re, im)
             return CMD_WRITE
         return 0
@@ -610,6 +626,7 @@ class AdaptModel:
         addr = int(addr) & 0x3F
         if addr >= TAP_COUNT:
             return 0
-        re = int(self.snapshot[0][addr // NUM_TAPS, addr % NUM_TAPS])
-        im = int(self.snapshot[1][addr // NUM_TAPS, addr % NUM_TAPS])
-        return (re & 0xFF_FFFF) | ((im & 0xFF_FFFF) << BANK_W)
+        shift = WORD_W - self.widths.bank_w
+        re = floor_shift(int(self.snapshot[0][addr // NUM_TAPS, addr % NUM_TAPS]), -shift)
+        im = floor_shift(int(self.snapshot[1][addr // NUM_TAPS, addr % NUM_TAPS]), -shift)
+        return (re & 0xFF_FFFF) | ((im & 0xFF_FFFF) << WORD_W)

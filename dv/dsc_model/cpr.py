@@ -8,7 +8,7 @@ import numpy as np
 from dsc_model import fixed, foe
 
 EQ_W = 10
-PH_W = 12
+PH_W = 8
 PHI_W = 14
 TRACK_W = 22
 SLOPE_W = 18
@@ -35,7 +35,7 @@ COARSE = 16
 FINE = 8
 COARSE_STEP = 64
 FINE_STEP = 8
-DISTANCE_CLAMP = 255
+DISTANCE_CLAMP = 127
 TRIAL_W = 10
 TRIAL_SHIFT = TRIAL_W - 2
 GAIN_ONE = 1024
@@ -277,7 +277,7 @@ class Ports:
     """Outputs of dsc_cpr in the cycle after a tick.
 
     ``x``, ``y`` are the (re, im) symbol arrays, ``ph_x``, ``ph_y`` the total
-    phases (4096 per turn) and ``unwrapped`` the per-group phases (PHI of X
+    phases on the phase bus (256 per turn, rounded half up) and ``unwrapped`` the per-group phases (PHI of X
     and Y) of the word on m_cpr_*, all None when ``valid`` is 0.
     ``slip_count``, ``phase`` and ``stat`` are the status after the tick and
     ``event`` is the level of evt_cpr_slip in the cycle after it.
@@ -505,7 +505,7 @@ class CprModel:
             r = ((phi + 2) >> 2) % 1024
             per_symbol = np.repeat(r, GROUP)
             re, im = foe.rotate(*word.symbols[pol], per_symbol)
-            total = 4 * ((angles(word.nco, word.freq, self.syms) + per_symbol) % 1024)
+            total = ((angles(word.nco, word.freq, self.syms) + per_symbol + 2) >> 2) % 256
             results.append(((re, im), total, phi))
         (x, ph_x, phi_x), (y, ph_y, phi_y) = results
         out = (word, x, y, ph_x, ph_y, (phi_x, phi_y))

@@ -78,12 +78,14 @@ def test_phase_word_belongs_to_its_eq_word():
         assert side[0] == 1
         for pol, eq in enumerate((eq_x, eq_y)):
             phi = record.phase[pol]
-            decided = (eq[0] + 1j * eq[1]) * np.exp(-2j * np.pi * phi / 4096) * (511 / 512) ** 2
+            decided = (eq[0] + 1j * eq[1]) * np.exp(-2j * np.pi * phi / 256) * (511 / 512) ** 2
             seen = record.symbols[pol][0] + 1j * record.symbols[pol][1]
-            worst = max(worst, float(np.max(np.abs(decided - seen))))
+            # the bus rounds the 10-bit angle of the rotation to 8 bits
+            bound = 3.0 + np.abs(eq[0] + 1j * eq[1]) * np.pi / 256
+            worst = max(worst, float(np.max(np.abs(decided - seen) / bound)))
     # two rotations by 10-bit angles of symbols near 180 LSB round to 1.5 LSB
     # per component; a word off by one would be off by the carrier step
-    assert worst < 3.0, worst
+    assert worst < 1.0, worst
 
 
 @pytest.mark.parametrize("window, ahead", [(0, 2), (2, 7)])
@@ -95,7 +97,7 @@ def test_tap_write_reaches_the_equalizer_three_ticks_later(window, ahead):
     base = model.run(out.adc, hold, trace=True)
     tick = timing.cd_take + 40
     # the centre tap of the start setting is about one half, so the write turns it over
-    flipped = (-(adapt.BANK_ONE // 2), 0)
+    flipped = (-(adapt.WORD_ONE // 2), 0)
     changed = model.run(out.adc, hold, commands=[(tick, adapt.CMD_WRITE, 7, flipped)], trace=True)
     differs = [
         record.eq[0][3]
@@ -129,7 +131,7 @@ def test_singular_preload_reseeds_and_recovers():
     model = eqchain.ChainModel(P, N)
     timing = model.timing
     # YX takes the start taps of XX and YY is cleared, so both outputs follow X
-    start = adapt.start_taps()[0][0]
+    start = adapt.start_taps(adapt.WORD_ONE)[0][0]
     commands = []
     for tap in range(15):
         commands.append((2 * tap, adapt.CMD_WRITE, 2 * 15 + tap, (int(start[tap]), 0)))
