@@ -203,8 +203,8 @@ per component from its distance to the nearest of the four levels, clamped:
 
    a(x)   = | |x| − d |      if |x| < 2·d
           = | |x| − 3·d |    otherwise
-   e(x)   = min(a(x), 255)
-   δ(w)   = (e(wr)² + e(wi)²) >> 4                 0 .. 8128
+   e(x)   = min(a(x), 127)
+   δ(w)   = (e(wr)² + e(wi)²) >> 4                 0 .. 2016
 
 A component on a decision boundary (``x`` = 0 or ``|x|`` = 2·d) is equally far
 from both levels, so the slicer needs no tie rule.
@@ -256,12 +256,12 @@ Entries 8 to 15 are ``cc(i) = cc(16 − i)`` and ``sc(i) = −sc(16 − i)`` for
 
 For every symbol ``z`` of group ``n`` and every ``i``, the coarse trial is
 ``u_i = rot(z, cc(i), sc(i))``. The group metric ``C[n][i]`` is the exact sum
-of ``δ(u_i)`` over the four symbols of the group (0 to 32,512), and the window
+of ``δ(u_i)`` over the four symbols of the group (0 to 8,064), and the window
 metric is
 
 .. code-block:: text
 
-   M[n][i] = C[n−HB][i] + C[n−HB+1][i] + ... + C[n+HB][i]     0 .. 422,656 (HB = 6)
+   M[n][i] = C[n−HB][i] + C[n−HB+1][i] + ... + C[n+HB][i]     0 .. 104,832 (HB = 6)
 
 ``C`` of a word that is not valid is zero, and so is ``C`` of every word before
 the first valid word after reset. The coarse winner ``b[n]`` is the ``i`` with
@@ -356,7 +356,7 @@ full size (``make synth-dsc_cpr_gain``), one polarization takes 13,614 µm²
 come to 0.027 mm².
 
 Both window metrics are formed by ``dsc_cpr_bps_window`` from a line of
-``2·DB + 1`` words of group metrics (15 bits), newest word first. The first
+``2·DB + 1`` words of group metrics (13 bits), newest word first. The first
 stage registers the sum of the centre group and the HB groups before it beside
 the sum of the HB groups after it, and the second stage adds the two, so every
 window metric takes 2·HB additions. In the coarse line every group of a valid
@@ -365,8 +365,8 @@ and a group is added only if its word is valid and its winner equals that of
 the centre group. A running sum, as in the Viterbi-Viterbi window, cannot form
 the fine window, whose terms depend on the winner of its centre, and the
 coarse window is built the same way. The window metrics
-are ``15 + ceil(log2(2·HB + 1))`` bits wide, 19 bits for HB = 6, which holds
-the 422,656 of ``M`` and ``FS``, and the minimum searches compare 19 bits. At
+are ``13 + ceil(log2(2·HB + 1))`` bits wide, 17 bits for HB = 6, which holds
+the 104,832 of ``M`` and ``FS``, and the minimum searches compare 17 bits. At
 full size the windows of one polarization take 5,760 additions per word,
 against 3,840 for nine groups.
 
@@ -420,10 +420,12 @@ and the rotation of ``foe.rst``. With ``a[k]`` rebuilt from ``m_foe_nco`` and
 
 .. code-block:: text
 
-   phi[k] = 4·((a[k] + r[m]) mod 1024)             4096 per turn
+   phi[k] = ((a[k] + r[m] + 2) >> 2) mod 256       256 per turn
 
-which is exactly the phase removed from the EQ output, so the decided symbol
-is ``out·exp(−j·2π·phi/4096)`` up to the rounding of the two rotations.
+which is the phase removed from the EQ output rounded half up to 256 steps
+per turn, the resolution at which the DD error of ``adapt.rst`` takes it, so
+the decided symbol is ``out·exp(−j·2π·phi/256)`` up to that rounding and the
+rounding of the two rotations.
 
 Slip detection
 --------------
