@@ -34,6 +34,8 @@ module dsc_cpr #(
   localparam AHEAD = (14 + NG - 1) / NG;
   localparam BPS_AHEAD = (`DSC_BPS_HALF + NG - 1) / NG;
   localparam LATENCY = 28 + 2 * AHEAD;
+  // highest bit of the 10-bit total phase that the phase bus drops
+  localparam PH_ROUND = 9 - `DSC_PH_W;
 
   // slots of the word along the pipeline, counted from the input register
   localparam VV_SLOT = 18 + AHEAD;
@@ -296,18 +298,19 @@ module dsc_cpr #(
         end
 
         for (k = 4 * g; k < 4 * g + 4; k = k + 1) begin : g_pos
-          reg [9:0] total_reg[0:2];
+          reg [          9:0] total_reg;
+          reg [`DSC_PH_W-1:0] phase_reg [0:1];
 
-          // total phase removed, nco plus carrier
+          // total phase removed, nco plus carrier, rounded half up to the bus
           always @(posedge clk) begin
             if (tick) begin
-              total_reg[0] <= nco_angle[k*10+:10] + angle_reg;
-              total_reg[1] <= total_reg[0];
-              total_reg[2] <= total_reg[1];
+              total_reg <= nco_angle[k*10+:10] + angle_reg;
+              phase_reg[0] <= total_reg[9-:`DSC_PH_W] + {{(`DSC_PH_W - 1) {1'b0}}, total_reg[PH_ROUND]};
+              phase_reg[1] <= phase_reg[0];
             end
           end
 
-          assign ph[pol][k*`DSC_PH_W+:`DSC_PH_W] = {total_reg[2], 2'b00};
+          assign ph[pol][k*`DSC_PH_W+:`DSC_PH_W] = phase_reg[1];
 
           dsc_foe_rotate u_rot (
               .clk  (clk),

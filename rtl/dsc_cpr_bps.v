@@ -22,8 +22,8 @@ module dsc_cpr_bps #(
   localparam HALF = `DSC_BPS_HALF;
   localparam COARSE = 16;
   localparam FINE = 8;
-  localparam DIST_W = 13;
-  localparam GROUP_W = 15;
+  localparam DIST_W = 11;
+  localparam GROUP_W = 13;
   localparam WINDOW_W = GROUP_W + $clog2(2 * HALF + 1);
   localparam TW = BPS_TRIAL_W;
   localparam ENTRY_W = 3 * TW + 2;

@@ -12,7 +12,7 @@ module dsc_cpr_bps_trial #(
     input  signed [IN_W-1:0] s_im,
     input         [     8:0] s_level,
     input         [    10:0] s_level3,
-    output        [    12:0] m_dist
+    output        [    10:0] m_dist
 );
 
   localparam SHIFT = TRIAL_W - 2;
@@ -44,7 +44,7 @@ module dsc_cpr_bps_trial #(
   // distance of each component to the nearest level
   // the magnitude is kept in one's complement and its sign bit enters the
   // subtractions as a carry, which keeps the slicer to two adder delays
-  function [7:0] deviation;
+  function [6:0] deviation;
     input signed [10:0] value;
     input [8:0] level;
     input [10:0] level3;
@@ -65,13 +65,13 @@ module dsc_cpr_bps_trial #(
       outer = {2'b00, folded} + carry - {2'b00, level3};
       offset = boundary[12] ? inner : outer;
       flipped = offset[12] ? ~offset : offset;
-      if (offset[12] ? (flipped > 13'd254) : (flipped > 13'd255)) deviation = 8'd255;
-      else deviation = flipped[7:0] + {7'd0, offset[12]};
+      if (offset[12] ? (flipped > 13'd126) : (flipped > 13'd127)) deviation = 7'd127;
+      else deviation = flipped[6:0] + {6'd0, offset[12]};
     end
   endfunction
 
-  reg [7:0] dev_re_reg;
-  reg [7:0] dev_im_reg;
+  reg [6:0] dev_re_reg;
+  reg [6:0] dev_im_reg;
 
   always @(posedge clk) begin
     if (tick) begin
@@ -81,15 +81,15 @@ module dsc_cpr_bps_trial #(
   end
 
   // squared distance, four fraction bits dropped
-  wire [15:0] square_re = dev_re_reg * dev_re_reg;
-  wire [15:0] square_im = dev_im_reg * dev_im_reg;
+  wire [13:0] square_re = dev_re_reg * dev_re_reg;
+  wire [13:0] square_im = dev_im_reg * dev_im_reg;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [16:0] square_sum = {1'b0, square_re} + {1'b0, square_im};
+  wire [14:0] square_sum = {1'b0, square_re} + {1'b0, square_im};
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [12:0] dist_reg;
+  reg  [10:0] dist_reg;
 
   always @(posedge clk) begin
-    if (tick) dist_reg <= square_sum[16:4];
+    if (tick) dist_reg <= square_sum[14:4];
   end
 
   assign m_dist = dist_reg;

@@ -5,9 +5,9 @@ module dsc_cpr_bps_window #(
     parameter TRIALS   = 16,
     parameter HALF     = 6,
     parameter SHARED   = 0,
-    parameter DIST_W   = 13,
-    parameter GROUP_W  = 15,
-    parameter WINDOW_W = 19
+    parameter DIST_W   = 11,
+    parameter GROUP_W  = 13,
+    parameter WINDOW_W = 17
 ) (
     input                           clk,
     input                           rst,

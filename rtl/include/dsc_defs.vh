@@ -37,7 +37,7 @@
 
 // phase in turns, unsigned
 `ifndef DSC_PH_W
-`define DSC_PH_W 12
+`define DSC_PH_W 8
 `endif
 
 // phase-search window, groups on each side of the centre group

@@ -6,15 +6,13 @@
 module dsc_cpr_chk #(
     parameter P = 160
 ) (
-    input                      clk,
-    input                      rst,
-    input                      tick,
-    input                      m_cpr_valid,
-    input                      m_ph_valid,
-    input [P/2*`DSC_PH_W-1:0] m_ph_x,
-    input [P/2*`DSC_PH_W-1:0] m_ph_y,
-    input [         32*2-1:0] stat_cpr,
-    input                      evt_cpr_slip
+    input            clk,
+    input            rst,
+    input            tick,
+    input            m_cpr_valid,
+    input            m_ph_valid,
+    input [32*2-1:0] stat_cpr,
+    input            evt_cpr_slip
 );
 
   // properties start after the first reset, because state before it is random
@@ -28,10 +26,6 @@ module dsc_cpr_chk #(
 
   phase_valid_with_words :
   assert property (@(posedge clk) disable iff (rst || !reset_seen) m_ph_valid == m_cpr_valid);
-
-  phase_on_quarter_steps :
-  assert property (@(posedge clk) disable iff (rst || !reset_seen)
-      m_ph_valid |-> m_ph_x[1:0] == 2'b00 && m_ph_y[1:0] == 2'b00);
 
   slip_after_tick :
   assert property (@(posedge clk) disable iff (rst || !reset_seen) evt_cpr_slip |-> $past(tick));
@@ -80,8 +74,6 @@ bind dsc_cpr dsc_cpr_chk #(
     .tick        (tick),
     .m_cpr_valid (m_cpr_valid),
     .m_ph_valid  (m_ph_valid),
-    .m_ph_x      (m_ph_x),
-    .m_ph_y      (m_ph_y),
     .stat_cpr    (stat_cpr),
     .evt_cpr_slip(evt_cpr_slip)
 );
