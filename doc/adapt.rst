@@ -275,8 +275,9 @@ With ``h = B >> (L − 1)`` the pull is ``k = (h >> 1) + h[0]``, so the unit
 forms ``B − k`` as ``B + ~(h >> 1) + ~h[0]`` (``B + ~0 + 1`` for ``L`` = 0).
 The leak therefore adds one shifter per part and one operand and a carry to
 the update sum of the same tick, and no stage. Synthesized by
-``make synth-dsc_adapt`` (reduced size, slow corner), the unit grows from
-58,569 µm² (504,047 cells) to 62,375 µm² (544,477 cells) with the leak. Its
+``make synth-dsc_adapt`` (reduced size, slow corner) with a 24-bit bank, the
+unit grows from 58,569 µm² (504,047 cells) to 62,375 µm² (544,477 cells)
+with the leak. Its
 worst slack stays at 169.1 ps on the gradient products, and the worst path
 into the bank has 1,165 ps of slack against 1,217 ps without the leak. The
 bank does not scale with P, so the full size grows by the same 0.004 mm².
@@ -429,6 +430,29 @@ polarizations for each of the G positions.
      - 12
      - 24
      - 17,280
+
+The narrower words shrink the gradient products and the error units.
+Synthesized alone at the slow corner, against the same units with a 12-bit
+error and the whole gradient sum:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (``make`` target)
+     - 12-bit error, 25-bit sum
+     - Shipped widths
+     - Copies at full size
+   * - one tap gradient (``synth-dsc_adapt_grad``)
+     - 978 µm², 9,056 cells, slack 821.9 ps
+     - 716 µm², 6,564 cells, slack 701.0 ps
+     - 60
+   * - one error unit (``synth-dsc_adapt_err``)
+     - 1,587 µm², 14,846 cells, slack 977.0 ps
+     - 1,566 µm², 14,663 cells, slack 967.4 ps
+     - 8
+
+The 60 gradients at full size therefore take 0.043 mm² instead of 0.059 mm².
+The bank and the update of ``dsc_adapt`` were not synthesized again.
 
 Singularity check
 -----------------
