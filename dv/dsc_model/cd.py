@@ -7,8 +7,16 @@ from . import fft, fixed
 FE_W = 10
 SPEC_W = 14
 CD_W = 10
-COEF_W = 12
-PHASE_W = 16
+COEF_W = 10
+COEF_ONE = 1 << (COEF_W - 2)
+PHASE_W = 14
+PSI_W = 10
+# sine and cosine of the first octant, entries 0 to 2^(PSI_W - 3)
+OCTANT = 1 << (PSI_W - 3)
+SINCOS_COS = np.floor(COEF_ONE * np.cos(2 * np.pi * np.arange(OCTANT + 1) / (1 << PSI_W)) + 0.5).astype(np.int64)
+SINCOS_SIN = np.floor(COEF_ONE * np.sin(2 * np.pi * np.arange(OCTANT + 1) / (1 << PSI_W)) + 0.5).astype(np.int64)
+# T of the matched filter, 1.0 = 2^RRC_FRAC
+RRC_FRAC = 10
 
 
 def word_latency(P, N):
@@ -36,31 +44,34 @@ def cd_fields(regs):
 
 
 def coef_phase(N, regs):
-    """ψ for every bin in the row layout (8, N/8): phase in 1/2048 turn."""
+    """ψ for every bin in the row layout (8, N/8): phase in 2^-PSI_W turn."""
     row = N // 8
     v, s, d = cd_fields(regs)
+    drop = 32 - PHASE_W
+    mask = (1 << PHASE_W) - 1
     beta = ((v * s) >> 20) & 0xFFFF_FFFF
     dh = d >> 3
     dl = d - 8 * dh
     ms = -N // 16 - dh
     k2 = np.arange(row, dtype=np.int64)
     m = ms + (k2 + N // 16) % row
-    slope16 = ((16 * beta * m) & 0xFFFF_FFFF) >> 16
-    base16 = ((64 * beta * m * m) & 0xFFFF_FFFF) >> 16
+    slope = ((16 * beta * m) & 0xFFFF_FFFF) >> drop
+    base = ((64 * beta * m * m) & 0xFFFF_FFFF) >> drop
     r = np.arange(8, dtype=np.int64)[:, None] - dl
-    row16 = ((beta * r * r) & 0xFFFF_FFFF) >> 16
-    theta = (base16[None, :] + ((r * slope16[None, :]) & 0xFFFF) + row16 + 16) & 0xFFFF
-    return theta >> 5
+    rowterm = ((beta * r * r) & 0xFFFF_FFFF) >> drop
+    half = 1 << (PHASE_W - PSI_W - 1)
+    theta = (base[None, :] + ((r * slope[None, :]) & mask) + rowterm + half) & mask
+    return theta >> (PHASE_W - PSI_W)
 
 
 def coef_phase_term(N, regs):
-    """Phase term e = (cos, -sin) of every bin in the row layout (8, N/8), 1.0 = 1024."""
+    """Phase term e = (cos, -sin) of every bin in the row layout (8, N/8), 1.0 = COEF_ONE."""
     psi = coef_phase(N, regs)
-    o = psi >> 8
-    f = psi & 0xFF
-    g = np.where(o % 2 == 0, f, 256 - f)
-    c = fft.COS[g]
-    s = fft.SIN[g]
+    o = psi >> (PSI_W - 3)
+    f = psi & (OCTANT - 1)
+    g = np.where(o % 2 == 0, f, OCTANT - f)
+    c = SINCOS_COS[g]
+    s = SINCOS_SIN[g]
     cos = np.select([o == 0, o == 1, o == 2, o == 3, o == 4, o == 5, o == 6], [c, s, -s, -c, -c, -s, s], c)
     sin = np.select([o == 0, o == 1, o == 2, o == 3, o == 4, o == 5, o == 6], [s, c, c, s, -s, -c, -c], -s)
     return cos, -sin
@@ -128,10 +139,10 @@ def coef_magnitude(N, regs):
 
 
 def coef_rows(N, regs):
-    """Coefficients h (re, im) of every bin in the row layout (8, N/8), 1.0 = 1024."""
+    """Coefficients h (re, im) of every bin in the row layout (8, N/8), 1.0 = COEF_ONE."""
     er, ei = coef_phase_term(N, regs)
     magnitude = coef_magnitude(N, regs)
-    return fft.rnd(magnitude * er, 10), fft.rnd(magnitude * ei, 10)
+    return fft.rnd(magnitude * er, RRC_FRAC), fft.rnd(magnitude * ei, RRC_FRAC)
 
 
 def coef_exact(N, regs):
@@ -152,8 +163,8 @@ def magnitude_exact(N, regs):
 
 
 def hmul(xr, xi, hr, hi):
-    yr = fft.sat(fft.rnd(xr * hr - xi * hi, 10), SPEC_W)
-    yi = fft.sat(fft.rnd(xr * hi + xi * hr, 10), SPEC_W)
+    yr = fft.sat(fft.rnd(xr * hr - xi * hi, COEF_W - 2), SPEC_W)
+    yi = fft.sat(fft.rnd(xr * hi + xi * hr, COEF_W - 2), SPEC_W)
     return yr, yi
 
 

@@ -11,6 +11,9 @@ SKEW_TAPS = 5
 SKEW_HALF = 2
 SKEW_COEF_W = 9
 SKEW_FRAC = SKEW_COEF_W - 2
+# z in half ADC LSB, the IQ outputs one bit wider
+SKEW_W = 10
+IQ_W = SKEW_W + 1
 # fit band of the skew taps in cycles per sample, 0.55 of the Nyquist frequency
 SKEW_BAND = 0.275
 DC_DELAY = 8
@@ -103,7 +106,7 @@ class FrontEnd:
         return y
 
     def skewed(self, y, fields):
-        """z of every lane (W, 4, P), the skew FIR with taps from each output word."""
+        """z of every lane (W, 4, P) in half LSB, the skew FIR with taps from each output word."""
         W, _, P = y.shape
         flat = y.transpose(1, 0, 2).reshape(4, W * P)
         padded = np.concatenate(
@@ -118,7 +121,7 @@ class FrontEnd:
                 start = SKEW_HALF - k
                 seg = padded[lane, start : start + W * P].reshape(W, P)
                 acc += taps[:, j : j + 1] * seg
-            z[:, lane, :] = fixed.sat((acc + (1 << (SKEW_FRAC - 1))) >> SKEW_FRAC, 11)
+            z[:, lane, :] = fixed.sat((acc + (1 << SKEW_FRAC)) >> (SKEW_FRAC + 1), SKEW_W)
         return z
 
     def iq_corrected(self, z, fields):
@@ -131,8 +134,8 @@ class FrontEnd:
             a, b, c = (coef[:, i : i + 1] for i in range(3))
             i_in = z[:, 2 * pol, :]
             q_in = z[:, 2 * pol + 1, :]
-            i_out = fixed.sat((a * i_in + (1 << 13)) >> 14, 12)
-            q_out = fixed.sat((b * q_in + c * i_in + (1 << 13)) >> 14, 12)
+            i_out = fixed.sat((a * i_in + (1 << 13)) >> 14, IQ_W)
+            q_out = fixed.sat((b * q_in + c * i_in + (1 << 13)) >> 14, IQ_W)
             out.append((i_out, q_out))
         return out
 
@@ -168,8 +171,8 @@ class FrontEnd:
                     g = f.gain[pol]
                 gains[w, pol] = g
                 i_c, q_c = corrected[pol]
-                o_i = fixed.sat((g * i_c[w] + (1 << 12)) >> 13, 10)
-                o_q = fixed.sat((g * q_c[w] + (1 << 12)) >> 13, 10)
+                o_i = fixed.sat((g * i_c[w] + (1 << 11)) >> 12, 10)
+                o_q = fixed.sat((g * q_c[w] + (1 << 11)) >> 12, 10)
                 out[pol][w] = o_i + 1j * o_q
                 sel_i = o_i[self.points]
                 sel_q = o_q[self.points]
@@ -187,9 +190,12 @@ class FrontEnd:
         return out[0], out[1]
 
     def statistics(self, z, power, fields):
-        """Completed windows: the word that ends each and the registers written."""
+        """Completed windows: the word that ends each and the registers written.
+
+        The products are counted in quarter LSB squared, four times those of z.
+        """
         W = z.shape[0]
-        sel = z[:, :, self.points]
+        sel = 2 * z[:, :, self.points]
         sums = {}
         for pol, name in enumerate("XY"):
             i_in = sel[:, 2 * pol, :]

@@ -47,7 +47,7 @@ def amplitude(u):
 
 
 def exact_response(N, value, delta, scale):
-    """A with the lane rule and 1024·A·exp(-j·2π·β·(f_k - δ)²) by bin, in natural bin order."""
+    """A with the lane rule and ONE·A·exp(-j·2π·β·(f_k - δ)²) by bin, in natural bin order."""
     margin = 3 * N // 64
     start, end = BAND[N][:2]
     beta = value * scale * 2.0**-52
@@ -64,7 +64,7 @@ def exact_response(N, value, delta, scale):
         else:
             magnitude = 0.0
         magnitudes[k] = magnitude
-        response[k] = 1024.0 * magnitude * complex(math.cos(2 * math.pi * beta * (f - delta) ** 2),
+        response[k] = cd.COEF_ONE * magnitude * complex(math.cos(2 * math.pi * beta * (f - delta) ** 2),
                                                    -math.sin(2 * math.pi * beta * (f - delta) ** 2))
     return magnitudes, response
 
@@ -88,10 +88,11 @@ def test_coefficient_model_within_formula_bound(N, value, delta_case):
     """h of every bin within the bound that the stated quantization gives.
 
     Per component the phase term errs from the formula by half an LSB of its
-    table plus 2π·1024 times the phase error of the coefficient generator,
-    T errs from 1024·A by half an LSB, and the product is rounded to one
-    LSB, so |h - 1024·A·exp(-j·2π·β·(f_k - δ)²)| stays within 1.5 LSB plus
-    the phase term. T = 1024 and T = 0 give h = e and h = 0 exactly.
+    table plus 2π·ONE times the phase error of the coefficient generator
+    (ONE = 256, the coefficient's 1.0), T errs from 1024·A by half an LSB of
+    1024, and the product is rounded to one LSB of h, so
+    |h - ONE·A·exp(-j·2π·β·(f_k - δ)²)| stays within 1.5 LSB plus the phase
+    term. T = 1024 and T = 0 give h = e and h = 0 exactly.
     """
     margin = 3 * N // 64
     delta = {"zero": 0, "plus_margin": margin, "minus_five": -5, "minus_margin": -margin,
@@ -108,8 +109,8 @@ def test_coefficient_model_within_formula_bound(N, value, delta_case):
 
     k = np.arange(N)
     f = np.where(k < N // 2, k, k - N)
-    turns = 2.0**-32 * (f - delta) ** 2.0 + 9 * 2.0**-16 + 2.0**-12
-    phase_bound = 0.5 + 2 * np.pi * 1024 * turns
+    turns = 2.0**-32 * (f - delta) ** 2.0 + 9 * 2.0**-cd.PHASE_W + 2.0 ** -(cd.PSI_W + 1)
+    phase_bound = 0.5 + 2 * np.pi * cd.COEF_ONE * turns
     full = magnitude == 1.0
     bound = np.where(magnitude == 0.0, 0.0, np.where(full, phase_bound, 1.0 + phase_bound))
     error = np.maximum(np.abs(model.real - exact.real), np.abs(model.imag - exact.imag))
@@ -119,7 +120,7 @@ def test_coefficient_model_within_formula_bound(N, value, delta_case):
     )
     # h = e where the formula has the full magnitude, and the phase term alone keeps its own bound
     assert np.array_equal(model[full], phase_term[full])
-    unit = 1024.0 * np.exp(-2j * np.pi * value * scale * 2.0**-52 * (f - delta) ** 2.0)
+    unit = cd.COEF_ONE * np.exp(-2j * np.pi * value * scale * 2.0**-52 * (f - delta) ** 2.0)
     assert np.all(np.maximum(np.abs(phase_term.real - unit.real), np.abs(phase_term.imag - unit.imag)) <= phase_bound)
     if abs(delta) <= margin:
         # inside DM the lane rule equals T(|f_k - δ|) in every lane
