@@ -39,7 +39,7 @@ module dsc_cd #(
 
   localparam FE_W = `DSC_FE_W;
   localparam SPEC_W = FE_W + 4;
-  localparam COEF_W = 12;
+  localparam COEF_W = 10;
   localparam TAG_W = 4;
   localparam EPOCH_W = `DSC_EPOCH_W;
 

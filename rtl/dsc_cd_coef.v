@@ -22,7 +22,7 @@ module dsc_cd_coef #(
     output                    m_valid,
     output [             2:0] m_row,
     output [`DSC_EPOCH_W-1:0] m_epoch,
-    output [  2*(N/8)*12-1:0] m_coef
+    output [  2*(N/8)*10-1:0] m_coef
 );
 
   // shared size header, not every size is used here
@@ -30,7 +30,7 @@ module dsc_cd_coef #(
   `include "dsc_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam CW = 12;
+  localparam CW = 10;
   localparam HALF = N / 16;
   localparam UNITS = ROW / 8;
   localparam LEVELS = $clog2(UNITS);
@@ -310,7 +310,7 @@ module dsc_cd_coef #(
   reg         [               2:0] req_sel_reg;
   reg         [               7:0] req_offset_reg;
   reg         [               5:0] req_offset_square_reg;
-  reg         [              31:0] req_row_term_reg;
+  reg         [              27:0] req_row_term_reg;
   reg         [              12:0] req_shift_reg;
 
   always @(posedge clk) begin
@@ -342,7 +342,7 @@ module dsc_cd_coef #(
   endgenerate
 
   // C1: row term
-  // the row term keeps bits 31:16 of the phase
+  // the row term keeps bits 31:18 of the phase
   /* verilator lint_off UNUSEDSIGNAL */
   wire [37:0] row_product = set_beta_reg[req_sel_reg[0]] * req_offset_square_reg;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -351,7 +351,7 @@ module dsc_cd_coef #(
     if (tick & req_valid_reg[0]) begin
       req_sel_reg[1]         <= req_sel_reg[0];
       req_offset_reg[7:4]    <= req_offset_reg[3:0];
-      req_row_term_reg[15:0] <= row_product[31:16];
+      req_row_term_reg[13:0] <= row_product[31:18];
     end
   end
 
@@ -362,7 +362,7 @@ module dsc_cd_coef #(
   always @(posedge clk) begin
     if (tick & req_valid_reg[1]) begin
       req_sel_reg[2]          <= req_sel_reg[1];
-      req_row_term_reg[31:16] <= req_row_term_reg[15:0];
+      req_row_term_reg[27:14] <= req_row_term_reg[13:0];
       req_shift_reg           <= shift;
     end
   end
@@ -385,7 +385,7 @@ module dsc_cd_coef #(
 
         wire [31:0] base = unit_base_reg[UNIT*32+:32];
         wire [31:0] slope = unit_slope_reg[UNIT*32+:32];
-        // sets keep the upper 16 bits of each phase term
+        // sets keep the upper 14 bits of each phase term
         /* verilator lint_off UNUSEDSIGNAL */
         wire [31:0] lane_base;
         wire [31:0] lane_slope;
@@ -409,14 +409,14 @@ module dsc_cd_coef #(
             .tick         (tick),
             .s_write      (stage_reg[STAGES-4+STEP]),
             .s_write_set  (write_set_reg),
-            .s_base       (lane_base[31:16]),
-            .s_slope      (lane_slope[31:16]),
+            .s_base       (lane_base[31:18]),
+            .s_slope      (lane_slope[31:18]),
             .s_cross_valid(req_valid_reg[LATE]),
             .s_cross_set  (req_sel_reg[LATE]),
             .s_offset     (req_offset_reg[LATE*4+:4]),
             .s_phase_valid(req_valid_reg[1+LATE]),
             .s_phase_set  (req_sel_reg[1+LATE]),
-            .s_row_term   (req_row_term_reg[LATE*16+:16]),
+            .s_row_term   (req_row_term_reg[LATE*14+:14]),
             .s_table_valid(req_valid_reg[2+LATE]),
             .s_shift      (req_shift_reg),
             .s_scale_valid(req_valid_reg[3]),

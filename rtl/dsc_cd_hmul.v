@@ -3,7 +3,7 @@
 module dsc_cd_hmul #(
     parameter N = 2048,
     parameter X_W = 14,
-    parameter C_W = 12,
+    parameter C_W = 10,
     parameter TAG_W = 4
 ) (
     input                    clk,
@@ -46,13 +46,13 @@ module dsc_cd_hmul #(
   genvar k;
   generate
     for (k = 0; k < LANES; k = k + 1) begin : g_lane
-      wire signed [X_W-1:0] x_re = s_data[2*k*X_W+:X_W];
-      wire signed [X_W-1:0] x_im = s_data[(2*k+1)*X_W+:X_W];
-      wire signed [C_W-1:0] h_re = s_coef[2*k*C_W+:C_W];
-      wire signed [C_W-1:0] h_im = s_coef[(2*k+1)*C_W+:C_W];
-      wire signed [  X_W:0] x_sum = {x_re[X_W-1], x_re} + {x_im[X_W-1], x_im};
-      wire signed [  C_W:0] h_sum = {h_re[C_W-1], h_re} + {h_im[C_W-1], h_im};
-      wire signed [  C_W:0] h_diff = {h_im[C_W-1], h_im} - {h_re[C_W-1], h_re};
+      wire signed [  X_W-1:0] x_re = s_data[2*k*X_W+:X_W];
+      wire signed [  X_W-1:0] x_im = s_data[(2*k+1)*X_W+:X_W];
+      wire signed [  C_W-1:0] h_re = s_coef[2*k*C_W+:C_W];
+      wire signed [  C_W-1:0] h_im = s_coef[(2*k+1)*C_W+:C_W];
+      wire signed [    X_W:0] x_sum = {x_re[X_W-1], x_re} + {x_im[X_W-1], x_im};
+      wire signed [    C_W:0] h_sum = {h_re[C_W-1], h_re} + {h_im[C_W-1], h_im};
+      wire signed [    C_W:0] h_diff = {h_im[C_W-1], h_im} - {h_re[C_W-1], h_re};
       wire        [2*X_W-1:0] product;
 
       dsc_cmul #(

@@ -5,17 +5,17 @@ module dsc_fe_gain #(
 ) (
     input                          clk,
     input                          tick,
-    input      [         P*12-1:0] s_i,
-    input      [         P*12-1:0] s_q,
+    input      [         P*11-1:0] s_i,
+    input      [         P*11-1:0] s_q,
     input      [             15:0] gain,
     output reg [2*P*`DSC_FE_W-1:0] m_data
 );
 
-  localparam IN_W = 12;
+  localparam IN_W = 11;
   localparam GAIN_W = 16;
   localparam PROD_W = IN_W + GAIN_W + 1;
   localparam OUT_W = `DSC_FE_W;
-  localparam FRAC = 13;
+  localparam FRAC = 12;
 
   integer                    j;
 

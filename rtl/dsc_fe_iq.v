@@ -5,21 +5,22 @@ module dsc_fe_iq #(
 ) (
     input                 clk,
     input                 tick,
-    input      [P*11-1:0] s_i,
-    input      [P*11-1:0] s_q,
+    input      [P*10-1:0] s_i,
+    input      [P*10-1:0] s_q,
     input      [    15:0] coef_a,
     input      [    15:0] coef_b,
     input      [    15:0] coef_c,
-    output reg [P*12-1:0] m_i,
-    output reg [P*12-1:0] m_q
+    output reg [P*11-1:0] m_i,
+    output reg [P*11-1:0] m_q
 );
 
-  localparam IN_W = 11;
+  localparam IN_W = 10;
   localparam COEF_W = 16;
   localparam PROD_W = IN_W + COEF_W;
   localparam SUM_W = PROD_W + 1;
-  localparam OUT_W = 12;
+  localparam OUT_W = 11;
   localparam FRAC = 14;
+  localparam signed [SUM_W-1:0] ROUND_HALF = 1 <<< (FRAC - 1);
 
   integer                    j;
 
@@ -54,7 +55,7 @@ module dsc_fe_iq #(
     end
   end
 
-  // round half up to quarter lsb and saturate
+  // round half up to half lsb and saturate
   reg        [P*OUT_W-1:0] i_next;
   reg        [P*OUT_W-1:0] q_next;
   reg signed [  SUM_W-1:0] sum_i;
@@ -68,8 +69,8 @@ module dsc_fe_iq #(
       ai = ai_reg[j*PROD_W+:PROD_W];
       bq = bq_reg[j*PROD_W+:PROD_W];
       ci = ci_reg[j*PROD_W+:PROD_W];
-      sum_i = {ai[PROD_W-1], ai} + (28'sd1 <<< (FRAC - 1));
-      sum_q = {bq[PROD_W-1], bq} + {ci[PROD_W-1], ci} + (28'sd1 <<< (FRAC - 1));
+      sum_i = {ai[PROD_W-1], ai} + ROUND_HALF;
+      sum_q = {bq[PROD_W-1], bq} + {ci[PROD_W-1], ci} + ROUND_HALF;
       i_next[j*OUT_W+:OUT_W] = saturate(sum_i);
       q_next[j*OUT_W+:OUT_W] = saturate(sum_q);
     end

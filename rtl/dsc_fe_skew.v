@@ -10,7 +10,7 @@ module dsc_fe_skew #(
     input                                            s_valid,
     input                                            hold_valid,
     input      [`DSC_SKEW_TAPS*`DSC_SKEW_COEF_W-1:0] taps,
-    output reg [                           P*11-1:0] m_z
+    output reg [                           P*10-1:0] m_z
 );
 
   localparam Y_W = 11;
@@ -22,14 +22,16 @@ module dsc_fe_skew #(
   localparam SUM1_W = PROD_W + 1;
   localparam SUM2_W = PROD_W + 2;
   localparam SUM3_W = PROD_W + 3;
-  localparam Z_W = 11;
+  localparam Z_W = 10;
+  // y in quarter lsb, z in half lsb
+  localparam SHIFT = COEF_FRAC + 1;
   localparam EXT = P + 2 * HALF;
 
   // the products and the rounding constant are summed in pairs over three
   // stages, which holds up to seven taps
   localparam PAIRS1 = (NUM_TAPS + 2) / 2;
   localparam PAIRS2 = 2;
-  localparam signed [PROD_W-1:0] ROUND_HALF = 1 <<< (COEF_FRAC - 1);
+  localparam signed [PROD_W-1:0] ROUND_HALF = 1 <<< (SHIFT - 1);
 
   integer                i;
   integer                k;
@@ -124,14 +126,14 @@ module dsc_fe_skew #(
     end
   end
 
-  // sum, drop the fractional bits of the taps and saturate to 11 bits
+  // sum, round to half lsb and saturate
   always @* begin
     for (i = 0; i < P; i = i + 1) begin
       left2  = sum2_reg[(i*PAIRS2)*SUM2_W+:SUM2_W];
       right2 = sum2_reg[(i*PAIRS2+1)*SUM2_W+:SUM2_W];
       total  = {left2[SUM2_W-1], left2} + {right2[SUM2_W-1], right2};
-      if (total[SUM3_W-1:COEF_FRAC+Z_W-1] == {(SUM3_W - COEF_FRAC - Z_W + 1) {total[SUM3_W-1]}})
-        z_next[i*Z_W+:Z_W] = total[COEF_FRAC+:Z_W];
+      if (total[SUM3_W-1:SHIFT+Z_W-1] == {(SUM3_W - SHIFT - Z_W + 1) {total[SUM3_W-1]}})
+        z_next[i*Z_W+:Z_W] = total[SHIFT+:Z_W];
       else z_next[i*Z_W+:Z_W] = {total[SUM3_W-1], {(Z_W - 1) {~total[SUM3_W-1]}}};
     end
   end

@@ -7,15 +7,15 @@ module dsc_fe_stat #(
     input             tick,
     // only every STRIDE-th sample is read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  [P*11-1:0] s_i,
-    input  [P*11-1:0] s_q,
+    input  [P*10-1:0] s_i,
+    input  [P*10-1:0] s_q,
     /* verilator lint_on UNUSEDSIGNAL */
     output [    25:0] m_ii,
     output [    25:0] m_qq,
     output [    25:0] m_iq
 );
 
-  localparam IN_W = 11;
+  localparam IN_W = 10;
   localparam SUBSET = 16;
   localparam STRIDE = P / SUBSET;
   localparam SUM_W = 2 * IN_W + 4;
@@ -73,8 +73,9 @@ module dsc_fe_stat #(
     if (tick) delay_reg <= {delay_reg[0+:(DELAY-1)*3*SUM_W], sum};
   end
 
-  assign m_ii = delay_reg[(DELAY-1)*3*SUM_W+0*SUM_W+:SUM_W];
-  assign m_qq = delay_reg[(DELAY-1)*3*SUM_W+1*SUM_W+:SUM_W];
-  assign m_iq = delay_reg[(DELAY-1)*3*SUM_W+2*SUM_W+:SUM_W];
+  // the samples are in half lsb and the sums in quarter lsb squared
+  assign m_ii = {delay_reg[(DELAY-1)*3*SUM_W+0*SUM_W+:SUM_W], 2'b00};
+  assign m_qq = {delay_reg[(DELAY-1)*3*SUM_W+1*SUM_W+:SUM_W], 2'b00};
+  assign m_iq = {delay_reg[(DELAY-1)*3*SUM_W+2*SUM_W+:SUM_W], 2'b00};
 
 endmodule

@@ -41,7 +41,8 @@ module dsc_frontend #(
   localparam EPOCH_W = `DSC_EPOCH_W;
   localparam LANE_BITS = P * ADC_W;
   localparam Y_W = 11;
-  localparam IQ_W = 12;
+  localparam Z_W = 10;
+  localparam IQ_W = 11;
   localparam TAPS_W = `DSC_SKEW_TAPS * `DSC_SKEW_COEF_W;
 
   // stage numbers, stage k holds a word k - 1 ticks after it entered
@@ -230,7 +231,7 @@ module dsc_frontend #(
 
   // lanes: dc removal and skew
   wire [4*P*Y_W-1:0] lane_y;
-  wire [4*P*Y_W-1:0] lane_z;
+  wire [4*P*Z_W-1:0] lane_z;
 
   generate
     for (l = 0; l < 4; l = l + 1) begin : g_lane
@@ -287,7 +288,7 @@ module dsc_frontend #(
           .s_valid   (sb_valid[ST_DC]),
           .hold_valid(sb_valid[ST_SKEW-1]),
           .taps      (taps),
-          .m_z       (lane_z[l*P*Y_W+:P*Y_W])
+          .m_z       (lane_z[l*P*Z_W+:P*Z_W])
       );
     end
   endgenerate
@@ -316,8 +317,8 @@ module dsc_frontend #(
   ) u_iq_x (
       .clk   (clk),
       .tick  (tick),
-      .s_i   (lane_z[0*P*Y_W+:P*Y_W]),
-      .s_q   (lane_z[1*P*Y_W+:P*Y_W]),
+      .s_i   (lane_z[0*P*Z_W+:P*Z_W]),
+      .s_q   (lane_z[1*P*Z_W+:P*Z_W]),
       .coef_a(iq_coef[0+:16]),
       .coef_b(iq_coef[16+:16]),
       .coef_c(iq_coef[32+:16]),
@@ -330,8 +331,8 @@ module dsc_frontend #(
   ) u_iq_y (
       .clk   (clk),
       .tick  (tick),
-      .s_i   (lane_z[2*P*Y_W+:P*Y_W]),
-      .s_q   (lane_z[3*P*Y_W+:P*Y_W]),
+      .s_i   (lane_z[2*P*Z_W+:P*Z_W]),
+      .s_q   (lane_z[3*P*Z_W+:P*Z_W]),
       .coef_a(iq_coef[48+:16]),
       .coef_b(iq_coef[64+:16]),
       .coef_c(iq_coef[80+:16]),
@@ -400,8 +401,8 @@ module dsc_frontend #(
   ) u_stat_x (
       .clk (clk),
       .tick(tick),
-      .s_i (lane_z[0*P*Y_W+:P*Y_W]),
-      .s_q (lane_z[1*P*Y_W+:P*Y_W]),
+      .s_i (lane_z[0*P*Z_W+:P*Z_W]),
+      .s_q (lane_z[1*P*Z_W+:P*Z_W]),
       .m_ii(stat_x_ii),
       .m_qq(stat_x_qq),
       .m_iq(stat_x_iq)
@@ -412,8 +413,8 @@ module dsc_frontend #(
   ) u_stat_y (
       .clk (clk),
       .tick(tick),
-      .s_i (lane_z[2*P*Y_W+:P*Y_W]),
-      .s_q (lane_z[3*P*Y_W+:P*Y_W]),
+      .s_i (lane_z[2*P*Z_W+:P*Z_W]),
+      .s_q (lane_z[3*P*Z_W+:P*Z_W]),
       .m_ii(stat_y_ii),
       .m_qq(stat_y_qq),
       .m_iq(stat_y_iq)

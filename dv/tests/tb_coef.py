@@ -16,7 +16,10 @@ ROW = N // 8
 LV = int(round(np.log2(ROW // 8)))
 READY = 9 + LV
 ANSWER = 5
-COEF_W = 12
+COEF_W = 10
+ONE = 1 << (COEF_W - 2)
+PHASE_W = 14
+PSI_W = 10
 
 
 def config(value, delta, scale=None):
@@ -49,7 +52,7 @@ def config_list(rng):
 
 
 def formula_bound(delta, magnitude):
-    """Allowed error per component of h at every bin, in LSB of 1024.
+    """Allowed error per component of h at every bin, in LSB of h.
 
     The phase term keeps the bound of its phase error and table. T adds half
     an LSB and the product one rounding, except where A is 1 (h is the phase
@@ -57,8 +60,8 @@ def formula_bound(delta, magnitude):
     """
     k = np.arange(N)
     fk = np.where(k < N // 2, k, k - N)
-    turns = 2.0**-32 * (fk - delta) ** 2.0 + 9 * 2.0**-16 + 2.0**-12
-    phase = fft.bins_to_rows(0.5 + 2 * np.pi * 1024 * turns)
+    turns = 2.0**-32 * (fk - delta) ** 2.0 + 9 * 2.0**-PHASE_W + 2.0 ** -(PSI_W + 1)
+    phase = fft.bins_to_rows(0.5 + 2 * np.pi * ONE * turns)
     return np.where(magnitude == 0.0, 0.0, np.where(magnitude == 1.0, phase, phase + 1.0))
 
 
@@ -204,7 +207,7 @@ async def coefficient_sets(dut):
         if key not in cache:
             hr, hi = cd.coef_rows(N, regs)
             magnitude = cd.magnitude_exact(N, regs)
-            exact = 1024 * magnitude * cd.coef_exact(N, regs)
+            exact = ONE * magnitude * cd.coef_exact(N, regs)
             delta = fixed.field(regs["CD_DELTA"], 0, 12, signed=True)
             cache[key] = (hr, hi, exact, formula_bound(delta, magnitude))
         hr, hi, exact, bound = cache[key]

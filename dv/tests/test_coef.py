@@ -164,3 +164,22 @@ def test_rrc_include_equals_model_formula(N):
     assert (limits["RRC_BS"][N], limits["RRC_BE"][N]) == (start, end)
     table = cd.rrc_table(N)
     assert entries.get(N) == {i: int(table[start + i]) for i in range(end - start + 1)}
+
+
+SINCOS_TABLE = Path(__file__).resolve().parents[2] / "rtl" / "include" / "dsc_cd_sincos.vh"
+
+
+def test_sincos_include_equals_formula():
+    """Entries 0 to 128 are floor(256·cos(2π·g/1024) + 0.5) and the same with sin, and nothing else."""
+    entries = {}
+    for line in SINCOS_TABLE.read_text().splitlines():
+        match = re.match(r"\s*8'd(\d+): dsc_cd_sincos = \{9'd(\d+), 8'd(\d+)\};", line)
+        if match:
+            entries[int(match.group(1))] = (int(match.group(2)), int(match.group(3)))
+    expected = {
+        g: (math.floor(256 * math.cos(2 * math.pi * g / 1024) + 0.5), math.floor(256 * math.sin(2 * math.pi * g / 1024) + 0.5))
+        for g in range(129)
+    }
+    assert entries == expected
+    assert np.array_equal(cd.SINCOS_COS, [c for c, _ in expected.values()])
+    assert np.array_equal(cd.SINCOS_SIN, [s for _, s in expected.values()])
