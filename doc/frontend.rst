@@ -44,9 +44,10 @@ lane ``l``. Three rounding rules are used:
 ``sat_B(v)`` clamps ``v`` to the signed B-bit range, −2^(B−1) to
 2^(B−1) − 1. ``satu_B(v)`` clamps to the unsigned range 0 to 2^B − 1.
 
-Internal samples are kept in quarter ADC LSB (two fractional bits). The FE
-bus carries 10-bit samples in half ADC LSB, so an FE sample equals twice the
-ADC sample at unity gain. The front end is built for P from 16 to 256.
+The DC-removed samples are kept in quarter ADC LSB (two fractional bits),
+and the skew FIR output and the IQ correction in half ADC LSB. The FE bus
+carries 10-bit samples in half ADC LSB, so an FE sample equals twice the ADC
+sample at unity gain. The front end is built for P from 16 to 256.
 
 Fields and loading
 ------------------
@@ -144,11 +145,11 @@ Each lane has a 5-tap FIR whose taps are chosen by the lane's delay code
 ``d`` (signed 6 bits, from ``FE_SKEW``). A positive code delays the lane by
 ``d/32`` sample, so the codes cover −1 to +31/32 sample. When ``SKEW_EN(w)``
 is clear every lane uses ``d = 0``, whose taps are the unit impulse, so the
-FIR passes the samples through exactly. The output in quarter LSB is
+FIR passes the samples through exactly. The output in half LSB is
 
 .. code-block:: text
 
-   z_l[n] = sat_11(floor((sum for k = −2..2 of h_k(d)·y_l[n − k] + 64) / 128))
+   z_l[n] = sat_10(floor((sum for k = −2..2 of h_k(d)·y_l[n − k] + 128) / 256))
 
 with round half up. The FIR therefore uses the last two samples of the
 previous word and the first two samples of the next word. Samples of words
@@ -191,11 +192,11 @@ quadrature lane at the same sample, and a, b, c the signed 16-bit fields with
 
 .. code-block:: text
 
-   I'[n] = sat_12(floor((a·I[n] + 2^13) / 2^14))
-   Q'[n] = sat_12(floor((b·Q[n] + c·I[n] + 2^13) / 2^14))
+   I'[n] = sat_11(floor((a·I[n] + 2^13) / 2^14))
+   Q'[n] = sat_11(floor((b·Q[n] + c·I[n] + 2^13) / 2^14))
 
 When ``IQ_EN(w)`` is clear the stage uses a = b = 0x4000 and c = 0, which
-passes I and Q through exactly. The results are in quarter LSB, 12 bits
+passes I and Q through exactly. The results are in half LSB, 11 bits
 signed.
 
 Firmware computes the coefficients from the statistics below. With
@@ -220,8 +221,8 @@ up to half LSB, the FE bus format:
 
 .. code-block:: text
 
-   o_I[n] = sat_10(floor((G(w)·I'[n] + 2^12) / 2^13))
-   o_Q[n] = sat_10(floor((G(w)·Q'[n] + 2^12) / 2^13))
+   o_I[n] = sat_10(floor((G(w)·I'[n] + 2^11) / 2^12))
+   o_Q[n] = sat_10(floor((G(w)·Q'[n] + 2^11) / 2^12))
 
 ``o_I`` and ``o_Q`` are the real and imaginary parts of sample ``i`` on
 ``m_fe_x`` or ``m_fe_y``. When ``AGC_EN(w)`` is clear, ``G(w)`` is the manual
@@ -269,14 +270,15 @@ Statistics
 ----------
 
 The statistics are taken at the input of the IQ correction (``I = z`` of the
-in-phase lane, ``Q = z`` of the quadrature lane, in quarter LSB) on the same
-16 samples per word as the power measure. Per polarization and word:
+in-phase lane, ``Q = z`` of the quadrature lane, in half LSB) on the same
+16 samples per word as the power measure. They are counted in quarter LSB
+squared, so each product is multiplied by 4. Per polarization and word:
 
 .. code-block:: text
 
-   sII(w) = sum over j of I[i_j]²
-   sQQ(w) = sum over j of Q[i_j]²
-   sIQ(w) = sum over j of I[i_j]·Q[i_j]
+   sII(w) = 4 · sum over j of I[i_j]²
+   sQQ(w) = 4 · sum over j of Q[i_j]²
+   sIQ(w) = 4 · sum over j of I[i_j]·Q[i_j]
 
 A window holds 2^W consecutive words, where W is the ``WINDOW`` field of its
 words (all words of a window have the same fields). The first window starts at the first word after the reset. A window also starts
@@ -398,14 +400,18 @@ in the width study. The reasons for the choices are these:
    * - Quantity
      - Width
      - Reason
-   * - internal samples ``y``, ``z``
+   * - DC-removed samples ``y``
      - 11 bits, quarter LSB
-     - two fractional bits keep the rounding noise of each stage at 1/16 of
-       the ADC quantization noise; ``y`` holds any input less any estimate
-       without saturation, and ``z`` holds the FIR overshoot of a full-scale
-       input
+     - two fractional bits keep the rounding noise at 1/16 of the ADC
+       quantization noise ahead of the FIR, and ``y`` holds any input less
+       any estimate without saturation
+   * - skew output ``z``
+     - 10 bits, half LSB
+     - the range of ``y`` at half its resolution, well within the front
+       end's share of the implementation penalty (width study, Sweeps); the
+       IQ products and the statistics squarers narrow with it
    * - ``I'``, ``Q'``
-     - 12 bits, quarter LSB
+     - 11 bits, half LSB
      - holds a gain of up to 2 in the IQ coefficients on a full-scale input
    * - FE output
      - 10 bits, half LSB
@@ -432,7 +438,7 @@ in the width study. The reasons for the choices are these:
        filter); the products dominate the area of the unit
    * - IQ coefficients, manual gain
      - 16 bits
-     - register format; each multiply is at most 12 by 16 bits
+     - register format; each multiply is at most 11 by 16 bits
    * - AGC register ``A``
      - 32 bits
      - 16 fractional bits below the gain LSB let shifts up to 15 act on small
