@@ -498,14 +498,24 @@ From valid word 2 on, group ``m`` has the distance ``dm = signed14((Φ[m] −
 and before the word's update.
 The detector holds an outside flag ``O``, cleared by reset:
 
-- ``O`` is set at a word with some ``dm`` above 512 or below −512;
+- ``O`` is set at a word whose last group has ``d(NG−1)`` above 512 or below
+  −512;
 - ``O`` is cleared at a word with every ``dm`` in −256 to 256;
 - otherwise ``O`` keeps its value.
 
 A slip is declared at a valid word that sets ``O`` while it was clear. The
 band between 256 and 512 keeps a single quarter-turn slip, whose distance
 passes the limit once and then decays as the track settles, from being
-counted twice. Each slip increments the polarization's count in
+counted twice.
+
+Only the last group, the one the track predicts, can set ``O``. A slip moves
+every later group, so the last group of the word in which it starts, or of
+the next word, passes the limit, and on a slip spread over several groups the
+last group is the furthest along. Near the 16QAM threshold the phase search
+can also place a run of a few groups more than an eighth of a turn away from
+their neighbours, when their coarse winner flips to a distant trial, and
+return at the next groups. Such a run is not a slip. It can hold ``O`` set
+for its word, but it sets ``O`` only when it covers the last group of a word. Each slip increments the polarization's count in
 ``CPR_SLIP_COUNT``. A word with a slip in either polarization raises
 ``CPR_SLIP`` (event bit 3) for one clock cycle, in the cycle after the tick at
 which the word reaches the track, three ticks before the word reaches
@@ -533,7 +543,8 @@ quarter-turn slip leaves ``O`` set for far fewer words
 The groups of a word lie up to (P/2 − 4)/(P/2) of a word before the last
 group that the track predicts, so a residual offset ``Δf`` spreads ``dm`` by
 up to ``4096·(P/2 − 4)·Δf/Rs``: 195 at full size for 20 MHz, against the
-limit of 512.
+return band of 256. The spread does not reach the limit, which only the last
+group is compared with.
 
 Fields
 ------

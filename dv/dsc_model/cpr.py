@@ -349,7 +349,7 @@ class Polarization:
         if self.words >= 2:
             d = fixed.wrap(phi - (self.track >> 8), PHI_W)
             self.distance = int(np.abs(d).max())
-            if np.any((d > 512) | (d < -512)):
+            if abs(int(d[-1])) > 512:
                 slip = int(not self.outside)
                 self.outside = True
             elif np.all((d >= -256) & (d <= 256)):

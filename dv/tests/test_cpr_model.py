@@ -565,7 +565,7 @@ def track_from_text(words, shift, P, feed_forward=True, seeds=None):
         seed = False
         if k >= 2:
             distances = [signed(int(p) - (T >> 8), 14) for p in phi]
-            if any(d > 512 or d < -512 for d in distances):
+            if abs(distances[-1]) > 512:
                 slip = int(not outside)
                 outside = True
             elif all(-256 <= d <= 256 for d in distances):

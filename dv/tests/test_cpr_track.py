@@ -66,13 +66,15 @@ def test_spread_slip_counted_once(groups, lengths, shift):
 def lost_then_slip(rng, groups, lost_words, gap, length, sign):
     """Phi of a still carrier whose first group is a turn away for ``lost_words`` words from word 40, then a slip.
 
-    The last group stays on the carrier, so the track keeps its phase and slope while the outside flag stays set;
-    the quarter turn starts ``gap`` words after the word that seeds the track again and spreads over ``length`` groups.
+    The last group of word 40 is a turn away as well and sets the outside flag. After it the last group stays on
+    the carrier, so the track settles again while the first group holds the flag set; the quarter turn starts
+    ``gap`` words after the word that seeds the track again and spreads over ``length`` groups.
     """
     words = 40 + lost_words + gap + 100
     phi = spread_slip(rng, groups, words, (40 + lost_words + gap) * groups, length, 0, 6.0, sign)
     for word in range(40, 40 + lost_words):
         phi[word * groups] = (phi[word * groups] + 4 * QUARTER) % RANGE
+    phi[41 * groups - 1] = (phi[41 * groups - 1] + 4 * QUARTER) % RANGE
     return [(phi[word * groups : (word + 1) * groups], 0) for word in range(words)]
 
 
@@ -81,8 +83,8 @@ def lost_then_slip(rng, groups, lost_words, gap, length, sign):
 def test_spread_slip_right_after_seed(groups, gap):
     """A quarter turn spread over several words right after the track is seeded again is counted once.
 
-    The first group of words 40 to 167 is a turn away, so the outside flag is set at word 40 (one slip) and the
-    128th word in a row, 167, seeds the phase of the track again. The model must equal the track written from the
+    The first group of words 40 to 167 and the last group of word 40 are a turn away, so the outside flag is set
+    at word 40 (one slip) and the 128th word in a row, 167, seeds the phase of the track again. The model must equal the track written from the
     text, which must have seeded at word 167.
     """
     rng = np.random.default_rng(60 + gap)
@@ -113,3 +115,42 @@ def test_outside_one_word_short_of_seed():
         assert [track.follow(phi, 3) for phi, _ in words] == expected
         assert seeds == seeded
         assert track.seeds == len(seeded)
+
+
+@pytest.mark.parametrize("groups", [20, 2])
+def test_outlier_groups_before_the_last_count_no_slip(groups):
+    """Runs of one to three groups up to a third of a turn off, never the last group of a word, count no slip.
+
+    The phase search puts such runs into the unwrapped phase when the coarse winner of a few groups flips to a
+    trial far from that of their neighbours.
+    """
+    rng = np.random.default_rng(70 + groups)
+    words = 400
+    phi = spread_slip(rng, groups, words, words * groups, 1, 60, 8.0, 1)
+    placed = 0
+    for word in range(20, words - 2, 3):
+        size = int(rng.integers(1, min(3, groups - 1) + 1))
+        start = word * groups + int(rng.integers(0, groups - size))
+        offset = int(rng.choice([-1, 1])) * int(rng.integers(560, 1366))
+        phi[start : start + size] = (phi[start : start + size] + offset) % RANGE
+        placed += 1
+    track = cpr.Polarization(4 * groups)
+    slips = [track.follow(phi[word * groups : (word + 1) * groups], 3) for word in range(words)]
+    assert placed > 100
+    assert sum(slips) == 0, f"slips at words {np.flatnonzero(slips).tolist()}"
+
+
+@pytest.mark.parametrize("lengths", [(1, 10, 20, 40, 80, 120)])
+def test_spread_slip_counted_once_with_fast_track(lengths):
+    """With K = 2 at full size a quarter turn spread over up to six words is still one slip."""
+    rng = np.random.default_rng(45)
+    groups = 20
+    for length in lengths:
+        for slope in (0, 150, -200):
+            for sign in (1, -1):
+                for offset in (0, groups // 2, groups - 1):
+                    phi = spread_slip(rng, groups, 260, 120 * groups + offset, length, slope, 8.0, sign)
+                    track = cpr.Polarization(4 * groups)
+                    slips = [track.follow(phi[word * groups : (word + 1) * groups], 2) for word in range(260)]
+                    case = f"length {length}, slope {slope}, sign {sign}, offset {offset}"
+                    assert sum(slips[2:]) == 1, f"{case}: slips at words {np.flatnonzero(slips).tolist()}"
