@@ -98,19 +98,22 @@ module dsc_cpr_slip #(
   wire [21:0] seed_slope = seed_beyond[1] ? SLOPE_MAX : seed_beyond[0] ? SLOPE_MIN : error;
 
   // distance of each group from the track
-  wire [NG-1:0] group_far;
   wire [NG-1:0] group_near;
 
   genvar m;
   generate
     for (m = 0; m < NG; m = m + 1) begin : g_group
       wire signed [13:0] distance = s_phase[m*14+:14] - track_lowered[21:8];
-      assign group_far[m]  = distance > LIMIT || distance < -LIMIT;
       assign group_near[m] = distance <= RETURN && distance >= -RETURN;
     end
   endgenerate
 
-  wire enter = tracking && |group_far;
+  // only the predicted group can enter, because the phase search can put a
+  // few groups inside a word up to an eighth of a turn off and back
+  wire signed [13:0] last_distance = last - track_lowered[21:8];
+  wire last_far = last_distance > LIMIT || last_distance < -LIMIT;
+
+  wire enter = tracking && last_far;
   wire leave = tracking && &group_near;
   wire slip = tick && s_valid && enter && !outside_reg;
 

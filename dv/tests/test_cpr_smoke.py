@@ -24,9 +24,10 @@ def test_cpr_offset_no_false_slip(fmt, offset):
 
 MISSED_SLIP = pytest.mark.xfail(
     strict=True,
-    reason="the 13-group window spreads the 16QAM quarter turn over 16 groups into about 29 groups of the "
-    "unwrapped phase of Y, which the track with K = 3 follows without passing the slip limit; the model "
-    "counts the same",
+    reason="the 13-group search window (52 symbols) nearly spans the 64-symbol quarter turn, and the search "
+    "of Y settles on the nearer quadrant: its unwrapped phase moves about 35 degrees and returns, so no "
+    "quarter turn reaches the slip track and the symbols of Y stay a quarter turn off; X follows and is "
+    "counted once, and the model counts the same",
 )
 
 

@@ -6,29 +6,29 @@
 module dsc_cpr_slip_chk #(
     parameter NG = 20
 ) (
-    input          clk,
-    input          rst,
-    input          tick,
-    input          s_valid,
-    input [   1:0] state_reg,
-    input          m_slip,
-    input [  15:0] m_count,
-    input [NG-1:0] group_far,
-    input          enter,
-    input          outside_reg,
-    input          slip,
-    input          s_next_valid,
-    input [  19:0] s_next_freq,
-    input [  19:0] freq_last_reg,
-    input [  21:0] step_reg,
-    input [  21:0] track_reg,
-    input [  21:0] slope_reg,
-    input [  21:0] track_lowered,
-    input [  21:0] slope_lowered,
-    input [   6:0] lost_reg,
-    input          lost,
-    input          slope_high,
-    input          slope_low
+    input             clk,
+    input             rst,
+    input             tick,
+    input             s_valid,
+    input [      1:0] state_reg,
+    input             m_slip,
+    input [     15:0] m_count,
+    input [NG*14-1:0] s_phase,
+    input             enter,
+    input             outside_reg,
+    input             slip,
+    input             s_next_valid,
+    input [     19:0] s_next_freq,
+    input [     19:0] freq_last_reg,
+    input [     21:0] step_reg,
+    input [     21:0] track_reg,
+    input [     21:0] slope_reg,
+    input [     21:0] track_lowered,
+    input [     21:0] slope_lowered,
+    input [      6:0] lost_reg,
+    input             lost,
+    input             slope_high,
+    input             slope_low
 );
 
   /* verilator lint_off PROCASSINIT */
@@ -86,6 +86,24 @@ module dsc_cpr_slip_chk #(
   c_lost_seed :
   cover property (@(posedge clk) disable iff (rst || !reset_seen) tick && s_valid && lost);
 
+  // groups beyond the slip limit
+  logic [NG-1:0] group_far;
+
+  always_comb begin
+    for (int m = 0; m < NG; m++) begin
+      logic signed [13:0] distance;
+      distance = s_phase[m*14+:14] - track_lowered[21:8];
+      group_far[m] = distance > 14'sd512 || distance < -14'sd512;
+    end
+  end
+
+  slip_needs_predicted_group_far :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) slip |-> group_far[NG-1]);
+
+  c_far_group_not_predicted :
+  cover property (@(posedge clk) disable iff (rst || !reset_seen)
+      tick && s_valid && state_reg == 2'd2 && !outside_reg && |group_far && !group_far[NG-1]);
+
   // test plan cover points: a quarter-turn slip whose step lies between two
   // groups of one word, or between two words, and the word after it not counted again
   c_slip_inside_word :
@@ -109,7 +127,7 @@ bind dsc_cpr_slip dsc_cpr_slip_chk #(
     .state_reg    (state_reg),
     .m_slip       (m_slip),
     .m_count      (m_count),
-    .group_far    (group_far),
+    .s_phase      (s_phase),
     .enter        (enter),
     .outside_reg  (outside_reg),
     .slip         (slip),
