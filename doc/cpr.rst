@@ -480,7 +480,11 @@ then on ``T`` predicts ``256·Φ[NG−1]`` of the next valid word, and the
 correction of a word's error is applied one word later, which keeps the
 update of the track short enough for one clock cycle. ``K`` should be 2 to 4.
 With ``K`` = 1 the track is so fast that a slip spread over a few words can be
-counted twice, and with ``K`` = 0 the loop is unstable.
+counted twice, and with ``K`` = 0 the loop is unstable. The track moves per
+word, so at the reduced size, with two groups per word, it can follow a
+quarter turn spread over 20 groups with ``K`` = 2, or over 30 groups with
+``K`` = 3, without counting a slip. At full size a quarter turn spread over
+up to 120 groups is counted once with ``K`` = 2 to 4 (``test_cpr_track.py``).
 
 The slope is limited to an eighth of a turn per word because ``e`` is taken
 modulo the four-turn range of the track. A slope that is off by 4/m turns per
@@ -506,7 +510,11 @@ The detector holds an outside flag ``O``, cleared by reset:
 A slip is declared at a valid word that sets ``O`` while it was clear. The
 band between 256 and 512 keeps a single quarter-turn slip, whose distance
 passes the limit once and then decays as the track settles, from being
-counted twice.
+counted twice. Each slip increments the polarization's count in
+``CPR_SLIP_COUNT``. A word with a slip in either polarization raises
+``CPR_SLIP`` (event bit 3) for one clock cycle, in the cycle after the tick at
+which the word reaches the track, three ticks before the word reaches
+``m_cpr_*``. The count changes at the same tick.
 
 Only the last group, the one the track predicts, can set ``O``. A slip moves
 every later group, so the last group of the word in which it starts, or of
@@ -515,11 +523,7 @@ last group is the furthest along. Near the 16QAM threshold the phase search
 can also place a run of a few groups more than an eighth of a turn away from
 their neighbours, when their coarse winner flips to a distant trial, and
 return at the next groups. Such a run is not a slip. It can hold ``O`` set
-for its word, but it sets ``O`` only when it covers the last group of a word. Each slip increments the polarization's count in
-``CPR_SLIP_COUNT``. A word with a slip in either polarization raises
-``CPR_SLIP`` (event bit 3) for one clock cycle, in the cycle after the tick at
-which the word reaches the track, three ticks before the word reaches
-``m_cpr_*``. The count changes at the same tick.
+for its word, but it sets ``O`` only when it covers the last group of a word.
 
 A lost-track count ``W`` of 7 bits, cleared by reset, holds the number of
 consecutive valid words from word 2 on after which ``O`` was set. A word that
