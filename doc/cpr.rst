@@ -482,7 +482,11 @@ then on ``T`` predicts ``256·Φ[NG−1]`` of the next valid word, and the
 correction of a word's error is applied one word later, which keeps the
 update of the track short enough for one clock cycle. ``K`` should be 2 to 4.
 With ``K`` = 1 the track is so fast that a slip spread over a few words can be
-counted twice, and with ``K`` = 0 the loop is unstable.
+counted twice, and with ``K`` = 0 the loop is unstable. The track moves per
+word, so at the reduced size, with two groups per word, it can follow a
+quarter turn spread over 20 groups with ``K`` = 2, or over 30 groups with
+``K`` = 3, without counting a slip. At full size a quarter turn spread over
+up to 120 groups is counted once with ``K`` = 2 to 4 (``test_cpr_track.py``).
 
 The slope is limited to an eighth of a turn per word because ``e`` is taken
 modulo the four-turn range of the track. A slope that is off by 4/m turns per
@@ -500,7 +504,8 @@ From valid word 2 on, group ``m`` has the distance ``dm = signed14((Φ[m] −
 and before the word's update.
 The detector holds an outside flag ``O``, cleared by reset:
 
-- ``O`` is set at a word with some ``dm`` above 512 or below −512;
+- ``O`` is set at a word whose last group has ``d(NG−1)`` above 512 or below
+  −512;
 - ``O`` is cleared at a word with every ``dm`` in −256 to 256;
 - otherwise ``O`` keeps its value.
 
@@ -512,6 +517,15 @@ counted twice. Each slip increments the polarization's count in
 ``CPR_SLIP`` (event bit 3) for one clock cycle, in the cycle after the tick at
 which the word reaches the track, three ticks before the word reaches
 ``m_cpr_*``. The count changes at the same tick.
+
+Only the last group, the one the track predicts, can set ``O``. A slip moves
+every later group, so the last group of the word in which it starts, or of
+the next word, passes the limit, and on a slip spread over several groups the
+last group is the furthest along. Near the 16QAM threshold the phase search
+can also place a run of a few groups more than an eighth of a turn away from
+their neighbours, when their coarse winner flips to a distant trial, and
+return at the next groups. Such a run is not a slip. It can hold ``O`` set
+for its word, but it sets ``O`` only when it covers the last group of a word.
 
 A lost-track count ``W`` of 7 bits, cleared by reset, holds the number of
 consecutive valid words from word 2 on after which ``O`` was set. A word that
@@ -535,7 +549,8 @@ quarter-turn slip leaves ``O`` set for far fewer words
 The groups of a word lie up to (P/2 − 4)/(P/2) of a word before the last
 group that the track predicts, so a residual offset ``Δf`` spreads ``dm`` by
 up to ``4096·(P/2 − 4)·Δf/Rs``: 195 at full size for 20 MHz, against the
-limit of 512.
+return band of 256. The spread does not reach the limit, which only the last
+group is compared with.
 
 Fields
 ------
