@@ -301,6 +301,36 @@ def coef_rows(N, value, scale, delta, w=SHIPPED):
     return cos, -sin
 
 
+def rrc_amplitude(u):
+    """Root-raised-cosine magnitude at u symbol rates from the centre, roll-off 0.1."""
+    u = np.asarray(u, dtype=float)
+    return np.where(u <= 0.45, 1.0, np.where(u >= 0.55, 0.0, np.cos(5 * np.pi * (np.clip(u, 0.45, 0.55) - 0.45))))
+
+
+def coef_magnitude(N, delta):
+    """T per bin in the row layout, 1.0 = 1024: T(|f_k - δ|) in edge lanes, 1024 in inner and 0 in outer lanes."""
+    table = np.floor(1024.0 * rrc_amplitude(2.0 * np.arange(N // 2 + 1) / N) + 0.5).astype(np.int64)
+    inside = np.flatnonzero((table > 0) & (table < 1024))
+    start, end = int(inside[0]), int(inside[-1])
+    margin = 3 * N // 64
+    k2 = np.arange(N // 8)
+    k1 = np.arange(8)[:, None]
+    k = k1 + 8 * k2[None, :]
+    bins = np.where(k < N // 2, k, k - N)
+    reach = np.abs(bins)
+    edge = np.any((reach >= start - margin) & (reach <= end + margin), axis=0)
+    inner = np.all(reach < start - margin, axis=0)
+    distance = np.minimum(np.abs(bins - delta), N // 2)
+    return np.where(edge[None, :], table[distance], np.where(inner[None, :], 1024, 0))
+
+
+def coefficients(N, value, scale, delta, w=SHIPPED):
+    """Coefficient h = rnd(T·e, 10) per bin in the row layout, 1.0 = 2^(coef_w - 2)."""
+    er, ei = coef_rows(N, value, scale, delta, w)
+    magnitude = coef_magnitude(N, delta)
+    return rnd(magnitude * er, 10), rnd(magnitude * ei, 10)
+
+
 def hmul(xr, xi, hr, hi, w=SHIPPED):
     drop = (w.coef_w - 2) + (w.fft_out_w - 14) - (w.spec_w - 14)
     yr = sat(rnd(xr * hr - xi * hi, drop), w.spec_w)
@@ -326,7 +356,7 @@ def cd_fixed(fe, N, P, value, scale, delta=0, w=SHIPPED):
     overlap = N - hop
     row = N // 8
     tw = Twiddles(w.twiddle_w)
-    hr, hi = coef_rows(N, value, scale, delta, w)
+    hr, hi = coefficients(N, value, scale, delta, w)
     out = []
     for stream in fe:
         blocks = frames(np.asarray(stream), N, hop)
@@ -342,7 +372,7 @@ def cd_fixed(fe, N, P, value, scale, delta=0, w=SHIPPED):
 
 def cd_float(fe, N, P, value, scale, delta=0):
     beta = value * scale * 2.0**-52
-    return floatchain.cd_compensate(fe, N, N - 10 * P, beta=beta, delta_bins=float(delta))
+    return floatchain.cd_compensate(fe, N, N - 10 * P, beta=beta, delta_bins=float(delta), matched=True)
 
 
 # measurement

@@ -3,6 +3,7 @@ import pytest
 
 from dsc_model import cd as cd_unit
 from dsc_model import chain
+from dsc_model import floatchain
 from dsc_model import frontend as fe_unit
 from dsc_model import widths as wd
 
@@ -42,7 +43,6 @@ def test_frontend_copy_equals_model(P, N, settings):
     assert np.array_equal(ours, expected)
 
 
-@pytest.mark.xfail(strict=True, reason="the width-study copy of the CD unit has no matched-filter magnitude")
 @pytest.mark.parametrize("P,N,value", [(16, 256, 4_000), (16, 256, -5_317), (160, 2048, -24_814)])
 def test_cd_copy_equals_model(P, N, value):
     adc = random_adc(P, 60, seed=N)
@@ -63,12 +63,22 @@ def test_coefficient_phase_equals_model(N, delta):
     assert np.array_equal(hr, ours[0]) and np.array_equal(hi, ours[1])
 
 
+@pytest.mark.parametrize("N", [256, 2048])
+@pytest.mark.parametrize("delta", [0, 5, -13, 96, -97, 1000])
+def test_coefficient_equals_model(N, delta):
+    regs = chain.reset_values(N)
+    regs.update(CD_VALUE=-12_345 & 0x3FFFF, CD_DELTA=delta & 0xFFF)
+    hr, hi = cd_unit.coef_rows(N, regs)
+    ours = wd.coefficients(N, -12_345, regs["CD_SCALE"], delta)
+    assert np.array_equal(hr, ours[0]) and np.array_equal(hi, ours[1])
+
+
 def test_float_reference_compensates_dispersion(case):
     plain = wd.FeSettings(dc_en=False, skew_en=False, iq_en=False)
     fe = wd.frontend_float(case.adc, plain, np.zeros((case.adc.shape[0], 4)))
     out = wd.cd_float(fe, case.N, case.P, case.cd, case.scale)
     shift = (case.N - 10 * case.P) // 2
-    sent = 2.0 * case.channel.lsb_per_unit * case.channel.undispersed
+    sent = floatchain.matched_filter(2.0 * case.channel.lsb_per_unit * case.channel.undispersed)
     skip = 10 * case.P
     aligned = sent[:, skip - shift : out.shape[1] - shift]
     _, band = wd.error_snr(out[:, skip:], aligned)
