@@ -91,13 +91,23 @@ def budget(setup):
 TRIMMED = {"iq_coef_w": 12, "gain_w": 12, "fft_out_w": 13, "coef_w": 10, "phase_w": 14, "psi_w": 10}
 
 
+# front-end and CD trims, each alone and together
+TRIMS = {"skew_w": 10, "coef_w": 10, "phase_w": 14, "psi_w": 10}
+
+
 def trimmed(setup):
     print(f"P = {setup.P}, N = {setup.N}, CD = {setup.cd} ps/nm, operating point {wd.SNR_OP_DB} dB")
-    print(f"{'widths':10s} {'SNR full':>9s} {'SNR band':>9s} {'penalty':>8s}")
-    for label, w in (("shipped", wd.SHIPPED), ("trimmed", wd.SHIPPED.varied(**TRIMMED))):
+    print(f"{'widths':24s} {'SNR full':>9s} {'SNR band':>9s} {'penalty':>8s} {'FE own':>8s} {'CD own':>8s}")
+    rows = [("shipped", {})] + [(f"{name} = {value}", {name: value}) for name, value in TRIMS.items()]
+    rows += [("trims together", TRIMS), ("trims and findings", {**TRIMMED, **TRIMS})]
+    for label, changes in rows:
+        w = wd.SHIPPED.varied(**changes)
         full, band = setup.measure(w)
-        print(f"{label:10s} {full:9.2f} {band:9.2f} {wd.penalty_db(band):8.4f}")
-    print("trimmed: " + ", ".join(f"{name} = {value}" for name, value in TRIMMED.items()))
+        units, _ = wd.unit_errors(setup, w)
+        own = [wd.penalty_db(wd.snr_of(units[unit])) for unit in ("front end", "CD compensation")]
+        print(f"{label:24s} {full:9.2f} {band:9.2f} {wd.penalty_db(band):8.4f} {own[0]:8.4f} {own[1]:8.4f}")
+    print("shares: " + ", ".join(f"{unit} {share} dB" for unit, share in wd.SHARE_DB.items()))
+    print("findings: " + ", ".join(f"{name} = {value}" for name, value in TRIMMED.items()))
 
 
 def loading(size, seed, cd):
@@ -431,8 +441,6 @@ def loop(modulation, size, seed, names, jobs):
     print(f"{'width':30s} {'value':>9s} {points}  {'slips':>5s} {'Es/N0':>8s} {'penalty':>8s} {'to float':>8s}")
     show("float chain", "-", " ", results[repr(None)])
     show("shipped", "-", " ", results[repr({})])
-    if kind == "carrier":
-        show("shipped, nearest point", "-", " ", results[repr({"nearest": True})])
     for name in names:
         values = LOOP_SWEEPS[name][modulation] if name == "step" else LOOP_SWEEPS[name]
         for value in values:
@@ -440,6 +448,39 @@ def loop(modulation, size, seed, names, jobs):
             curve = results[repr({})] if shipped else results[repr({name: value})]
             show(LOOP_LABELS[name], str(value), "*" if shipped else " ", curve)
         print()
+
+
+# carrier-side trims in the closed loop, each alone and together
+ADAPT_TRIMS = {"error_w": 8, "gradient_w": 18, "bank_w": 20}
+LOOP_TRIMS = {
+    "qpsk": [ADAPT_TRIMS, {"ph_w": 8}],
+    "16qam": [ADAPT_TRIMS, {"ph_w": 8}, {"clamp": 127}],
+}
+
+
+def loop_trims(modulation, size, seed, jobs):
+    singles = [{name: value} for trim in LOOP_TRIMS[modulation] for name, value in trim.items()]
+    together = {name: value for trim in LOOP_TRIMS[modulation] for name, value in trim.items()}
+    configs = [None, {}] + singles + [ADAPT_TRIMS, together]
+    work = [(modulation, size, seed, c) for c in configs]
+    with multiprocessing.Pool(jobs) as pool:
+        results = [curve for _, curve in pool.map(loop_point, work, chunksize=1)]
+
+    case = wd.LoopCase(modulation, size, seed)
+    trials = case.trials()
+    print(f"closed loop trims, {modulation}, P = {case.P}, N = {case.N}, {case.words} words, errors counted over"
+          f" {trials} bits per point, seed {seed}, threshold BER {wd.BER_THRESHOLD}")
+    float_req = wd.required_esn0(results[0])
+    shipped_req = wd.required_esn0(results[1])
+    points = " ".join(f"{e:9.2f}" for e in wd.LOOP_POINTS[modulation])
+    print(f"{'configuration':52s} {points}  {'slips':>5s} {'Es/N0':>8s} {'99 % interval':>15s} {'penalty':>8s} {'to float':>8s}")
+    labels = ["float chain", "shipped"] + [", ".join(f"{k} = {v}" for k, v in c.items()) for c in configs[2:]]
+    for label, curve in zip(labels, results):
+        req = wd.required_esn0(curve)
+        low, high = wd.esn0_interval(curve, trials)
+        bers = " ".join(f"{ber:.3e}" for _, ber, _ in curve)
+        slips = sum(s for _, _, s in curve)
+        print(f"{label:52s} {bers}  {slips:5d} {req:8.3f} {low:7.3f} {high:7.3f} {req - shipped_req:8.3f} {req - float_req:8.3f}")
 
 
 def foe_table(modulation, size, seed, jobs):
@@ -465,7 +506,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument(
         "--table",
-        choices=("sweep", "budget", "loading", "trimmed", "skew", "carrier", "mimo", "loop", "foe", "acquisition"),
+        choices=("sweep", "budget", "loading", "trimmed", "skew", "carrier", "mimo", "loop", "looptrims", "foe", "acquisition"),
         default="sweep",
     )
     parser.add_argument("--esn0", type=float, default=16.0, help="Es/N0 of the acquisition table")
@@ -474,9 +515,11 @@ def main():
     parser.add_argument("--cd", type=int, help="dispersion in ps/nm instead of the largest the overlap holds")
     parser.add_argument("--width", action="append", choices=sorted(set(SWEEPS) | set(CARRIER_SWEEPS) | set(LOOP_SWEEPS)), help="sweep only these widths")
     args = parser.parse_args()
-    if args.table in ("loop", "foe"):
+    if args.table in ("loop", "looptrims", "foe"):
         size = args.size if args.size in wd.LOOP_SIZES else "reduced"
-        if args.table == "loop":
+        if args.table == "looptrims":
+            loop_trims(args.modulation, size, args.seed, args.jobs)
+        elif args.table == "loop":
             loop(args.modulation, size, args.seed, args.width or list(LOOP_SWEEPS), args.jobs)
         else:
             foe_table(args.modulation, size, args.seed, args.jobs)
