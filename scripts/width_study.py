@@ -139,6 +139,7 @@ SKEW_CONFIGS = [
     ("least squares", 5, {"skew_tap_w": 12, "dc_w": 10, "skew_w": 10}),
     ("least squares", 5, {"skew_tap_w": 10, "dc_w": 10}),
     ("least squares", 5, {"skew_tap_w": 10, "dc_w": 10, "skew_w": 10}),
+    ("least squares", 5, {"skew_tap_w": 9, "skew_w": 10}),
 ]
 
 
@@ -155,8 +156,13 @@ def skew_point(job):
     return job, wd.skew_error(case, code, wd.SHIPPED.varied(**changes), lambda d: function(d, count))
 
 
-def skew(size, seed, jobs):
-    work = [(size, seed, i, code) for i in range(len(SKEW_CONFIGS)) for code in wd.SKEW_CODES]
+def skew(size, seed, jobs, names=None):
+    shipped = {"skew_tap_w": wd.SHIPPED.skew_tap_w}
+    chosen = [
+        i for i, (design, count, changes) in enumerate(SKEW_CONFIGS)
+        if names is None or set(names) & set(changes) - {"skew_tap_w"} or (design, count, changes) == ("least squares", 5, shipped)
+    ]
+    work = [(size, seed, i, code) for i in chosen for code in wd.SKEW_CODES]
     with multiprocessing.Pool(jobs) as pool:
         results = {(job[2], job[3]): snr for job, snr in pool.map(skew_point, work, chunksize=8)}
     case = wd.StudyCase(size, seed)
@@ -165,7 +171,8 @@ def skew(size, seed, jobs):
           f" codes {wd.SKEW_CODES[0]} to {wd.SKEW_CODES[-1]}, operating point {wd.SNR_OP_DB} dB, share {share} dB")
     print(f"{'taps':14s} {'count':>5s} {'widths':42s} {'code 0 SNR':>10s} {'worst SNR':>9s} {'at code':>7s}"
           f" {'worst pen':>9s} {'mean pen':>8s} {'fits':>4s}")
-    for index, (design, count, changes) in enumerate(SKEW_CONFIGS):
+    for index in chosen:
+        design, count, changes = SKEW_CONFIGS[index]
         snrs = {code: results[(index, code)] for code in wd.SKEW_CODES}
         worst = min(snrs, key=snrs.get)
         worst_pen = wd.penalty_db(snrs[worst])
@@ -535,7 +542,7 @@ def main():
         loading(args.size, args.seed, args.cd)
         return
     if args.table == "skew":
-        skew(args.size if args.size in wd.SIZES else "reduced", args.seed, args.jobs)
+        skew(args.size if args.size in wd.SIZES else "reduced", args.seed, args.jobs, args.width)
         return
     setup = wd.StudyCase(args.size, args.seed, cd=args.cd)
     if args.table == "budget":
