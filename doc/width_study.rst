@@ -8,14 +8,14 @@ implementation budget (0.03 dB for the front end and 0.07 dB for the CD
 compensation), which leaves 0.40 dB for the MIMO equalizer, the NCO, carrier
 recovery and the decimations. The shipped widths use 0.013 dB of that share.
 
-Every figure of this document was measured before the receive matched filter
+The budget table of Shipped widths, the trims and the skew filter rows at
+9-bit taps were measured with the receive matched filter in the CD
+coefficients, and so were the closed-loop trims (Trims). The sweeps, the
+loading table, the carrier path, the MIMO equalizer, the other closed-loop
+tables and the acquisition widths were measured before the matched filter
 moved into the CD coefficients and the equalizer start became the centre
-spike. The width copy of the CD unit in ``widths.py`` has no matched-filter
-magnitude, so it no longer equals the model (an expected failure of
-``test_widths.py``), and the study has not been run again. A is at most 1,
-so the widths and the scaling of the H multiply and the inverse transform
-are unchanged, but the error behind each figure now includes the stop band
-that A removes.
+spike, and have not been run again. A is at most 1, so the widths and the
+scaling of the H multiply and the inverse transform are unchanged.
 
 Method
 ------
@@ -37,7 +37,8 @@ equals the model exactly, which ``dv/tests/test_widths.py`` checks at both
 sizes. The reference takes the same ADC samples through the same front-end
 operations in double precision, with the unrounded DC estimate and skew taps
 and the exact coefficients, and then through a double-precision overlap-save
-filter with the exact response for the provisioned β. The ADC quantization is
+filter with the exact response and matched filter for the provisioned β and
+δ. The ADC quantization is
 common to both and is not counted.
 
 A width that is varied keeps the headroom of its word, so one more bit is one
@@ -79,16 +80,16 @@ At full size (P = 160, N = 2048), measured by
      - Own penalty (dB)
    * - FE output (``DSC_FE_W``)
      - 10
-     - 49.5
-     - 0.0020
+     - 49.9
+     - 0.0018
    * - DC-removed sample ``y``
      - 11
-     - 52.9
+     - 52.8
      - 0.0009
    * - skew output ``z``
      - 11
-     - 53.0
-     - 0.0009
+     - 53.4
+     - 0.0008
    * - skew taps
      - 9
      - 45.1
@@ -103,23 +104,23 @@ At full size (P = 160, N = 2048), measured by
      - 0.0000
    * - forward internal
      - 14
-     - 51.3
-     - 0.0013
+     - 51.6
+     - 0.0012
    * - forward output
      - 14
-     - 64.2
+     - 64.6
      - 0.0001
    * - twiddle table
      - 12
-     - 64.8
+     - 64.9
      - 0.0001
    * - H_CD coefficient
      - 12
-     - 68.2
+     - 67.7
      - 0.0000
    * - H_CD phase terms
      - 16
-     - 72.0
+     - 72.1
      - 0.0000
    * - H_CD phase address ψ
      - 11
@@ -127,11 +128,11 @@ At full size (P = 160, N = 2048), measured by
      - 0.0001
    * - H multiply output, inverse input
      - 14
-     - 54.3
-     - 0.0006
+     - 54.1
+     - 0.0007
    * - inverse output (``DSC_CD_W``)
      - 10
-     - 49.5
+     - 49.4
      - 0.0020
 
 .. list-table::
@@ -142,16 +143,16 @@ At full size (P = 160, N = 2048), measured by
      - Penalty (dB)
      - Share (dB)
    * - front end
-     - 42.8
-     - 0.0090
+     - 42.9
+     - 0.0088
      - 0.03
    * - CD compensation
      - 46.2
      - 0.0042
      - 0.07
    * - both, measured together
-     - 41.2
-     - 0.0131
+     - 41.3
+     - 0.0129
      - 0.10
 
 The same command with ``--cd 25000`` gives 41.2 dB and 0.0131 dB at the
@@ -270,10 +271,60 @@ measurable penalty:
 - The H_CD phase terms use 16 bits, but 14 bits cost 0.0003 dB.
 - The forward output uses 14 bits, but 13 bits cost 0.0005 dB.
 
-Taken together, these trims give 40.3 dB and 0.0160 dB at full size against
-41.2 dB and 0.0131 dB shipped, measured by
-``python3 scripts/width_study.py --table trimmed --size full``. No shipped width
-is short.
+The skew output ``z`` at 10 bits and the last three of these trims were
+measured alone and together at full size, measured by
+``python3 scripts/width_study.py --table trimmed --size full``. The own
+penalty of a unit is taken as in the unit table above, from the own error of
+each of its words at the widths of the row:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Widths
+     - SNR_err (dB)
+     - Penalty (dB)
+     - Front end own (dB)
+     - CD compensation own (dB)
+   * - shipped
+     - 41.26
+     - 0.0129
+     - 0.0088
+     - 0.0042
+   * - ``z`` 10 bits
+     - 41.49
+     - 0.0123
+     - 0.0112
+     - 0.0042
+   * - H_CD coefficient 10 bits
+     - 41.07
+     - 0.0135
+     - 0.0088
+     - 0.0046
+   * - H_CD phase terms 14 bits
+     - 41.19
+     - 0.0131
+     - 0.0088
+     - 0.0044
+   * - ψ 10 bits
+     - 41.11
+     - 0.0134
+     - 0.0088
+     - 0.0046
+   * - the four together
+     - 41.09
+     - 0.0134
+     - 0.0112
+     - 0.0053
+   * - the four with the IQ and gain multiplies at 12 bits and the forward
+       output at 13
+     - 40.93
+     - 0.0139
+     - 0.0114
+     - 0.0054
+
+The coefficient of 10 bits keeps 1.0 = 256 in both the phase term and h.
+The total with ``z`` at 10 bits falls below the shipped one on this record,
+but the own penalty of the front end rises, so it is not a gain. No shipped width is short.
 
 The area these widths cost is measured per unit in the Area section of
 Synthesis and timing. At full size the H_CD multiply alone is about
@@ -491,7 +542,15 @@ filter input) and the filter output ``z`` at 10 bits, one fraction bit less:
      - 19
      - 39.31
      - 0.0202
+   * - z 10 bits
+     - 9
+     - −18
+     - 38.20
+     - 0.0261
 
+With the shipped 9-bit taps a 10-bit ``z`` gives 0.0261 dB at its worst code
+at the reduced size and 0.0244 dB at code 17 at full size, against 0.0242 dB
+shipped (``--width skew_w`` runs only these rows and the shipped one).
 These hold the share with 10-bit taps, but a 10-bit ``y`` changes the DC
 removal to half an ADC LSB and a 10-bit ``z`` changes the IQ correction input
 and the units of the ``FE_STAT_*`` registers, so both stay at 11 bits. An
