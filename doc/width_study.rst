@@ -1174,6 +1174,59 @@ worst slack 821.9 ps at the slow corner) instead of 1,572 µm² (15,017 cells,
 483.3 ps), so the 60 gradients at full size take 0.059 mm² instead of
 0.094 mm².
 
+The carrier-side trims were measured again in the closed loop with the
+present models (10-bit MIMO taps, the centre-spike start and the 13-group
+phase search), each alone and together, by
+``python3 scripts/width_study.py --table looptrims --modulation qpsk`` (and
+``16qam``). With the shipped widths the loop needs 7.36 dB in QPSK and
+14.38 dB in 16QAM at seed 1, 0.18 and 0.44 dB above the float chain. The
+penalty (dB) is the rise over the shipped loop on the same seed, and no run
+slipped:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Trim
+     - QPSK, seed 1
+     - QPSK, seed 2
+     - 16QAM, seed 1
+   * - adaptation error 8 bits
+     - 0.011
+     - −0.006
+     - −0.006
+   * - gradient sum 18 bits
+     - 0.015
+     - −0.013
+     - 0.000
+   * - tap bank 20 bits
+     - 0.008
+     - −0.017
+     - −0.004
+   * - the three adaptation trims together
+     - 0.007
+     - −0.001
+     - −0.011
+   * - phase bus 8 bits
+     - 0.000 (same error count)
+     - 0.000 (same error count)
+     - 0.000 (same error count)
+   * - BPS distance clamp 127
+     -
+     -
+     - 0.000 (same error count)
+   * - every trim of this table together
+     - 0.007
+     - −0.001
+     - −0.011
+
+The QPSK sweep of the same widths at seed 1 (``--table loop --width
+error_w --width gradient_w --width bank_w --width ph_w``) gives an error of
+5 bits 0.087 dB and 6 bits 0.025 dB, a gradient sum of 14 bits 0.265 dB and
+16 bits 0.030 dB (12 bits loses lock, 64 slips), a bank from 16 to 28 bits
+within 0.017 dB, and a phase bus of 5 to 7 bits within 0.032 dB. The 99 %
+interval of a threshold is about ±0.12 dB in QPSK and ±0.11 dB in 16QAM,
+but every configuration shares its noise with the shipped loop.
+
 These trims are measured but not taken, because each changes a unit's
 arithmetic beyond its width definitions:
 
