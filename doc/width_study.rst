@@ -155,13 +155,14 @@ At full size (P = 160, N = 2048), measured by
      - 0.0129
      - 0.10
 
-The same command with ``--cd 25000`` gives 41.2 dB and 0.0131 dB at the
-reference channel's 25,000 ps/nm, whose spread of 451 samples is slightly
-more than the overlap. ``--seed 2`` gives 41.3 dB and 0.0127 dB. At the
-reduced size (P = 16, N = 256) the same figures are 41.6 dB and 0.0121 dB.
-The skew taps of 9 bits take most of the front end's part. With the earlier
-7 taps of 12 bits the same runs gave 42.9, 42.7 and 43.3 dB (0.0090, 0.0092
-and 0.0081 dB). The interpolation error of the skew filter is not in these
+With ``--cd 25000`` the total is 41.3 dB and 0.0129 dB at the reference
+channel's 25,000 ps/nm, whose spread of 451 samples is slightly more than
+the overlap, and with ``--seed 2`` it is 41.4 dB and 0.0125 dB (both from the
+shipped row of the trimmed table). At the reduced size (P = 16, N = 256) the
+budget gives 41.6 dB and 0.0119 dB. The skew taps of 9 bits take most of the
+front end's part. With the earlier 7 taps of 12 bits, before the matched
+filter, the same runs gave 42.9, 42.7 and 43.3 dB (0.0090, 0.0092 and
+0.0081 dB). The interpolation error of the skew filter is not in these
 figures (Skew filter, below).
 
 Sweeps
@@ -322,7 +323,11 @@ each of its words at the widths of the row:
      - 0.0114
      - 0.0054
 
-The coefficient of 10 bits keeps 1.0 = 256 in both the phase term and h.
+With ``--cd 25000`` the four together give 0.0134 dB against 0.0129 dB
+shipped, and with ``--seed 2`` 0.0140 dB against 0.0125 dB. The own penalty
+of the front end is then 0.0112 and 0.0111 dB and that of the CD
+compensation 0.0053 dB in both. The coefficient of 10 bits keeps 1.0 = 256
+in both the phase term and h.
 The total with ``z`` at 10 bits falls below the shipped one on this record,
 but the own penalty of the front end rises, so it is not a gain. No shipped width is short.
 
