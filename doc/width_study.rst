@@ -1184,7 +1184,8 @@ present models (10-bit MIMO taps, the centre-spike start and the 13-group
 phase search), each alone and together, by
 ``python3 scripts/width_study.py --table looptrims --modulation qpsk`` (and
 ``16qam``). With the shipped widths the loop needs 7.36 dB in QPSK and
-14.38 dB in 16QAM at seed 1, 0.18 and 0.44 dB above the float chain. The
+14.38 dB in 16QAM at seed 1, 0.18 and 0.44 dB above the float chain (0.15
+dB in QPSK and 0.53 and 0.46 dB in 16QAM on seeds 2 and 3). The
 penalty (dB) is the rise over the shipped loop on the same seed, and no run
 slipped:
 
@@ -1195,23 +1196,35 @@ slipped:
      - QPSK, seed 1
      - QPSK, seed 2
      - 16QAM, seed 1
+     - 16QAM, seed 2
+     - 16QAM, seed 3
    * - adaptation error 8 bits
      - 0.011
      - −0.006
      - −0.006
+     - 0.004
+     - 0.002
    * - gradient sum 18 bits
      - 0.015
      - −0.013
+     - 0.000
+     - 0.000
      - 0.000
    * - tap bank 20 bits
      - 0.008
      - −0.017
      - −0.004
+     - 0.031
+     - 0.018
    * - the three adaptation trims together
      - 0.007
      - −0.001
      - −0.011
+     - 0.033
+     - 0.004
    * - phase bus 8 bits
+     - 0.000 (same error count)
+     - 0.000 (same error count)
      - 0.000 (same error count)
      - 0.000 (same error count)
      - 0.000 (same error count)
@@ -1219,10 +1232,14 @@ slipped:
      -
      -
      - 0.000 (same error count)
+     - 0.000 (same error count)
+     - 0.000 (same error count)
    * - every trim of this table together
      - 0.007
      - −0.001
      - −0.011
+     - 0.033
+     - 0.004
 
 The QPSK sweep of the same widths at seed 1 (``--table loop --width
 error_w --width gradient_w --width bank_w --width ph_w``) gives an error of
