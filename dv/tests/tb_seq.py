@@ -58,7 +58,7 @@ class SeqBench:
 
     def set_cfg(self, cfg):
         defaults = dict(
-            ctrl=0, cd=0, timeout_a=0x0064_00C8, timeout_b=0x0578_3E80, timeout_c=0x0640_0C80,
+            ctrl=0, cd=0, timeout_a=0x0064_0190, timeout_b=0x0578_3E80, timeout_c=0x0640_0C80,
             timeout_d=0x320, dwell=0x0002_0003, lock=0x0002_6000, lol=0x0002_8000, demap_ctrl=0,
         )
         defaults.update(cfg)
@@ -318,7 +318,7 @@ async def qam_dd_owned(dut):
 
 def timeout_cfg(target):
     """Fields that leave every state before `target` at once and time `target` out after two step ticks."""
-    fields = dict(timeout_a=0x0064_00C8, timeout_b=0x0578_3E80, timeout_c=0x0640_0C80, timeout_d=0x320)
+    fields = dict(timeout_a=0x0064_0190, timeout_b=0x0578_3E80, timeout_c=0x0640_0C80, timeout_d=0x320)
     name, shift = {COARSE: ("timeout_a", 0), CD_SET: ("timeout_a", 16), SWEEP: ("timeout_b", 0),
                    CLOCK: ("timeout_b", 16), CMA: ("timeout_c", 0), DD: ("timeout_c", 16),
                    CARRIER: ("timeout_d", 0)}[target]

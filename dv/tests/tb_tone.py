@@ -14,7 +14,7 @@ P = int(os.environ.get("DSC_P", "16"))
 N = int(os.environ.get("DSC_N", "256"))
 SEED = int(os.environ.get("DSC_SEED", "1"))
 ROW = N // 8
-CTRL_RESET = 0x0006_3308 if N == 2048 else 0x0004_0601
+CTRL_RESET = 0x0008_3308 if N == 2048 else 0x0006_0601
 LOG2_N = N.bit_length() - 1
 
 # rows 0 to 7 of a block take ticks 2 to 9 of its ten, as at the top level, and

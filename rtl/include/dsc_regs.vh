@@ -222,7 +222,7 @@
 `define DSC_SEQ_CD_MASK            32'h0003_FFFF
 `define DSC_SEQ_CD_RESET           32'h0000_0000
 `define DSC_SEQ_TIMEOUT_A_MASK     32'hFFFF_FFFF
-`define DSC_SEQ_TIMEOUT_A_RESET    32'h0064_00C8
+`define DSC_SEQ_TIMEOUT_A_RESET    32'h0064_0190
 `define DSC_SEQ_TIMEOUT_B_MASK     32'hFFFF_FFFF
 `define DSC_SEQ_TIMEOUT_B_RESET    32'h0578_3E80
 `define DSC_SEQ_TIMEOUT_C_MASK     32'hFFFF_FFFF
@@ -239,8 +239,8 @@
 // acquisition registers; where two resets exist, _2048 is for N = 2048 and
 // _256 for every smaller N
 `define DSC_TONE_CTRL_MASK           32'h000F_3F3F
-`define DSC_TONE_CTRL_RESET_2048     32'h0006_3308
-`define DSC_TONE_CTRL_RESET_256      32'h0004_0601
+`define DSC_TONE_CTRL_RESET_2048     32'h0008_3308
+`define DSC_TONE_CTRL_RESET_256      32'h0006_0601
 `define DSC_TIMING_CTRL_MASK         32'h000F_FF01
 `define DSC_TIMING_CTRL_RESET_2048   32'h0005_A600
 `define DSC_TIMING_CTRL_RESET_256    32'h0008_C500
