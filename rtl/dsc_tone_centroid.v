@@ -34,6 +34,8 @@ module dsc_tone_centroid #(
   localparam R1_W = WEIGHTED_W + WEIGHT_W;
   localparam S0_W = 32;
   localparam T_W = 44;
+  localparam U_W = R0_W + 3;
+  localparam FLOOR_W = U_W - LOG2N - 1;
   localparam QUOTIENT = LOG2N;
   localparam REM_W = T_W + 3;
   localparam COUNT_W = $clog2(QUOTIENT + 1);
@@ -122,7 +124,17 @@ module dsc_tone_centroid #(
     end
   endgenerate
 
-  // lane power P'
+  // the floor of the row's block, chosen a tick ahead
+  reg [FLOOR_W-1:0] floor_even_reg;
+  reg [FLOOR_W-1:0] floor_odd_reg;
+  reg [FLOOR_W-1:0] floor_reg;
+
+  always @(posedge clk) begin
+    if (tick) floor_reg <= weight_line[3] ? floor_odd_reg : floor_even_reg;
+  end
+
+  // lane power P' and the power P'' above the floor
+  reg [LANES*(POWER_W+1)-1:0] level_reg;
   reg [LANES*(POWER_W+1)-1:0] power_reg;
 
   generate
@@ -132,15 +144,21 @@ module dsc_tone_centroid #(
       wire [SQ_W+1:0] sum = ({2'b00, square_reg[(4*j)*SQ_W+:SQ_W]} + {2'b00, square_reg[(4*j+1)*SQ_W+:SQ_W]})
           + ({2'b00, square_reg[(4*j+2)*SQ_W+:SQ_W]} + {2'b00, square_reg[(4*j+3)*SQ_W+:SQ_W]});
       /* verilator lint_on UNUSEDSIGNAL */
+      wire [POWER_W-1:0] level = sum[SQ_W+1:6];
+      wire [POWER_W:0] excess = {1'b0, level} - {{(POWER_W + 1 - FLOOR_W) {1'b0}}, floor_reg};
 
       always @(posedge clk) begin
-        if (tick) power_reg[j*(POWER_W+1)+:POWER_W+1] <= {1'b0, sum[SQ_W+1:6]};
+        if (tick) begin
+          level_reg[j*(POWER_W+1)+:POWER_W+1] <= {1'b0, level};
+          power_reg[j*(POWER_W+1)+:POWER_W+1] <= excess[POWER_W] ? {(POWER_W + 1) {1'b0}} : excess;
+        end
       end
     end
   endgenerate
 
-  // lane sums of P' and of m_j P', delayed to meet the window flags of the spectrum rows
+  // lane sums of P'' and of m_j P'', delayed to meet the window flags of the spectrum rows
   wire [R0_W-1:0] power_row;
+  wire [R0_W-1:0] level_row;
   wire [R1_W-1:0] weighted_row;
   wire [LANES*WEIGHTED_W-1:0] weighted;
 
@@ -170,6 +188,18 @@ module dsc_tone_centroid #(
 
   dsc_tone_tree #(
       .COUNT (LANES),
+      .IN_W  (POWER_W + 1),
+      .OUT_W (R0_W),
+      .LEVELS(5)
+  ) u_level_row (
+      .clk   (clk),
+      .tick  (tick),
+      .s_data(level_reg),
+      .m_sum (level_row)
+  );
+
+  dsc_tone_tree #(
+      .COUNT (LANES),
       .IN_W  (WEIGHTED_W),
       .OUT_W (R1_W),
       .LEVELS(6)
@@ -179,6 +209,24 @@ module dsc_tone_centroid #(
       .s_data(weighted),
       .m_sum (weighted_row)
   );
+
+  // block sums of P', closed by row 7 into the floor of the block's parity
+  reg [U_W-1:0] block_level_reg;
+  wire [U_W-1:0] block_level = (weight[2:0] == 3'd0 ? {U_W{1'b0}} : block_level_reg) + {3'b000, level_row};
+
+  always @(posedge clk) begin
+    if (tick & valid_line[5]) block_level_reg <= block_level;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      floor_even_reg <= {FLOOR_W{1'b0}};
+      floor_odd_reg  <= {FLOOR_W{1'b0}};
+    end else if (tick & valid_line[5] & (weight[2:0] == 3'd7)) begin
+      if (weight[3]) floor_odd_reg <= block_level[U_W-1-:FLOOR_W];
+      else floor_even_reg <= block_level[U_W-1-:FLOOR_W];
+    end
+  end
 
   // row product and window sums
   reg [R0_W-1:0] power_row_reg;
