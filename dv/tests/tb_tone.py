@@ -252,9 +252,11 @@ async def clamps_saturation_and_silence(dut):
     for _ in range(4):
         x = spectrum(bench.nrng, 1500, N / 2 - N / 16, N / 32)
         await bench.block(x, x.copy(), (x, x.copy()), epoch)
+    # the floor of the loud blocks clips the first window of the quiet band to
+    # nothing, and the second window reaches the negative limit
     epoch = 1
     await bench.set_config(2 | (5 << 8) | (1 << 16), -(N // 4) - 7)
-    for _ in range(2):
+    for _ in range(4):
         x = spectrum(bench.nrng, 50, -N / 2 + N / 16, N / 32)
         await bench.block(x, x, (x, x), epoch)
     epoch = 2
