@@ -14,7 +14,7 @@ P = int(os.environ.get("DSC_P", "16"))
 N = int(os.environ.get("DSC_N", "256"))
 SEED = int(os.environ.get("DSC_SEED", "1"))
 ROW = N // 8
-CTRL_RESET = 0x0006_3308 if N == 2048 else 0x0004_0601
+CTRL_RESET = 0x0008_3308 if N == 2048 else 0x0006_0601
 LOG2_N = N.bit_length() - 1
 
 # rows 0 to 7 of a block take ticks 2 to 9 of its ten, as at the top level, and
@@ -252,9 +252,11 @@ async def clamps_saturation_and_silence(dut):
     for _ in range(4):
         x = spectrum(bench.nrng, 1500, N / 2 - N / 16, N / 32)
         await bench.block(x, x.copy(), (x, x.copy()), epoch)
+    # the floor of the loud blocks clips the first window of the quiet band to
+    # nothing, and the second window reaches the negative limit
     epoch = 1
     await bench.set_config(2 | (5 << 8) | (1 << 16), -(N // 4) - 7)
-    for _ in range(2):
+    for _ in range(4):
         x = spectrum(bench.nrng, 50, -N / 2 + N / 16, N / 32)
         await bench.block(x, x, (x, x), epoch)
     epoch = 2
