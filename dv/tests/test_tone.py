@@ -99,17 +99,7 @@ def check_estimates(P, N, offset_hz, esn0_db, windows, seed):
     assert spread <= 1.5 * scatter, (spread, scatter)
 
 
-# with windows of 64 blocks the estimates scatter by about 0.65 bin rms over 64
-# windows, because the floating-point centroid itself scatters by 0.52 to 0.55
-# bin and the rounding to whole bins adds its own
-SCATTER_REDUCED = pytest.mark.xfail(
-    strict=True,
-    raises=AssertionError,
-    reason="16 windows of 64 blocks scatter by 0.79 bin rms, above 1.5 times the 0.45 bin of B/sqrt(12 M)",
-)
-
-
-@pytest.mark.parametrize("offset", [pytest.param(-3e9, marks=SCATTER_REDUCED), 3e9])
+@pytest.mark.parametrize("offset", [-3e9, 3e9])
 def test_estimate_scatter_reduced(offset):
     check_estimates(16, 256, offset, 20.0, 16, 31)
 
