@@ -31,16 +31,16 @@ DC_DELAY = fe_unit.DC_DELAY
 class Widths:
     fe_w: int = 10            # FE bus, DSC_FE_W
     dc_w: int = 11            # DC-removed sample y
-    skew_w: int = 11          # skew FIR output z, IQ input
+    skew_w: int = 10          # skew FIR output z, IQ input
     skew_tap_w: int = 9       # skew taps, 2 integer bits
     iq_coef_w: int = 16       # a, b, c, 2 integer bits
     gain_w: int = 16          # manual gain, 4 integer bits
     fft_int_w: int = None     # forward internal, IN_W + 4 when None
     fft_out_w: int = 14       # forward output, H multiply input
     twiddle_w: int = 12       # twiddle table and W_8 constant, 2 integer bits
-    coef_w: int = 12          # H_CD coefficient, 2 integer bits
-    phase_w: int = 16         # coefficient phase terms
-    psi_w: int = 11           # phase address of the sine table
+    coef_w: int = 10          # H_CD coefficient, 2 integer bits
+    phase_w: int = 14         # coefficient phase terms
+    psi_w: int = 10           # phase address of the sine table
     spec_w: int = 14          # H multiply output, inverse input and internal
     cd_w: int = 10            # inverse output, DSC_CD_W
 
@@ -891,7 +891,7 @@ class LoopCase(MimoCase):
 
     def preload(self):
         """Tap write commands of the fitted taps at the bank scale, one per tick from tick 0."""
-        scale = (1 << (adapt_unit.BANK_W - mimo_unit.TAP_W)) * self.level_gain()
+        scale = (1 << (adapt_unit.WORD_W - mimo_unit.TAP_W)) * self.level_gain()
         re, im = self.taps
         return [(tick, 1, tick, (round(re.flat[tick] * scale), round(im.flat[tick] * scale))) for tick in range(re.size)]
 

@@ -38,7 +38,7 @@ def test_llrs_zero_until_track():
     regs = reset_values(N)
     regs.update({"CD_VALUE": int(CD), "SEQ_CTRL": CTRL_ENABLE | CTRL_CD_PROV, "SEQ_CD": int(CD),
                  "FE_GAIN_X": 0x2000, "FE_GAIN_Y": 0x2000})
-    adc = adc_words(600)
+    adc = adc_words(1100)
     acq = AcqModel(P, N, regs).run(adc, len(adc), stop_at_track=False, keep=True)
     assert all(state != TRACK for _, state in acq.states)
     first_commit = [block for _, name, block in acq.events if name == "COMMIT"][0]
@@ -53,14 +53,15 @@ def test_firmware_commit_of_an_owned_field_is_deferred():
     regs = reset_values(N)
     regs.update({"CD_VALUE": 0, "SEQ_CTRL": CTRL_ENABLE | CTRL_CD_PROV, "SEQ_CD": int(CD),
                  "FE_GAIN_X": 0x2000, "FE_GAIN_Y": 0x2000})
-    adc = adc_words(600)
+    # the coarse window of 64 blocks ends near word 700, and CD_SET owns the CD from then on
+    adc = adc_words(1100)
     changes = {"CD_VALUE": 1234, "EQ_STEP": 0x0302}
-    acq = AcqModel(P, N, regs).run(adc, len(adc), stop_at_track=False, firmware=[(300, changes)])
+    acq = AcqModel(P, N, regs).run(adc, len(adc), stop_at_track=False, firmware=[(800, changes)])
     block = [b for _, name, b in acq.events if name == "FIRMWARE"][0]
     view = acq.configs[block]
     assert view["EQ_STEP"] == 0x0302
     assert view["CD_VALUE"] == int(CD), "the owned CD must stay in force"
-    assert 10 * block - 6 >= 300
+    assert 10 * block - 6 >= 800
 
 
 def test_lean_record_gives_the_same_codes():

@@ -148,9 +148,10 @@ def test_total_phase_is_phase_removed():
         out = cpr_model.step(int(t < 30), 0, 0, x, y, nco, freq, 3)
         if out.valid:
             source = inputs[t - cpr_model.latency + 1]
-            z = (source[0] + 1j * source[1]) * np.exp(-2j * np.pi * out.ph_x / TURN) * (511 / 512) ** 2
+            # the phase bus has 256 steps per turn, so it reads the rotation to half a step
+            z = (source[0] + 1j * source[1]) * np.exp(-2j * np.pi * out.ph_x / 256) * (511 / 512) ** 2
             got = out.x[0] + 1j * out.x[1]
-            assert np.max(np.abs(got - z)) < 3.0
+            assert np.all(np.abs(got - z) < 3.0 + np.abs(source[0] + 1j * source[1]) * np.pi / 256)
             checked += 1
     assert checked == 30
 
@@ -395,7 +396,7 @@ def test_distance_is_squared_distance_to_nearest_point():
         levels = np.array([-3, -1, 1, 3]) * level
         nearest_re = np.min(np.abs(re[:, None] - levels), axis=1)
         nearest_im = np.min(np.abs(im[:, None] - levels), axis=1)
-        expected = (np.minimum(nearest_re, 255) ** 2 + np.minimum(nearest_im, 255) ** 2) >> 4
+        expected = (np.minimum(nearest_re, 127) ** 2 + np.minimum(nearest_im, 127) ** 2) >> 4
         assert np.array_equal(cpr.distance(re, im, level), expected)
 
 

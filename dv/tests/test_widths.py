@@ -157,7 +157,7 @@ def test_carrier_path_equals_model_at_shipped(carrier_case):
     expected = np.where(llr == 0, carrier_case.coin, (llr < 0).astype(np.int64))
     assert np.array_equal(ours, expected)
     carrier_case.fixed_bits(13.5, wd.CARRIER_SHIPPED.varied(group=8, window_half=1, clamp=63, table_w=8))
-    assert (cpr.GROUP, cpr.WINDOW_HALF, cpr.DISTANCE_CLAMP) == (4, None, 255)
+    assert (cpr.GROUP, cpr.WINDOW_HALF, cpr.DISTANCE_CLAMP) == (4, None, 127)
     assert np.array_equal(foe.COS, foe.sin_table()[0])
 
 
@@ -236,7 +236,7 @@ def test_phase_bus_of_eight_bits_is_exact(tiny_loop):
     [
         {"tap_w": 8},
         {"bank_w": 18},
-        {"error_w": 8},
+        {"error_w": 6},
         {"gradient_w": 16},
         {"rounding": "floor"},
         {"groups": 4},
