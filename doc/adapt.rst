@@ -22,7 +22,7 @@ to 14) as 20-bit two's complement real and imaginary parts with 1.0 = 2^18,
 which is 8 more fraction bits than the tap bus carries. Filter ``f`` produces the
 output of polarization ``p(f)`` (X for XX and XY, Y for YX and YY) from the
 input of polarization ``q(f)`` (X for XX and YX, Y for XY and YY), as in
-``mimo.rst``.
+MIMO equalizer.
 
 The bank takes the start setting on reset, on the INIT command and nowhere
 else. ``B[n]`` denotes the bank after tick ``n``, where ticks are counted from
@@ -34,7 +34,7 @@ Start setting
 
 The start setting is a centre spike. The real parts of XX tap 7 and YY tap 7
 are 2^18 (1.0), and every other part of the bank is zero. The receive matched
-filter is part of the H_CD coefficients (``cd.rst``), so the equalizer starts
+filter is part of the H_CD coefficients (CD compensation), so the equalizer starts
 as a pass-through and spends its taps on DGD, polarization and residual
 filtering. On ``m_tap`` the spike is 1,024 (1.0 = 2^10). The re-seed after a
 singularity (below) is independent of the start setting.
@@ -43,7 +43,7 @@ Taps to the MIMO
 ~~~~~~~~~~~~~~~~
 
 ``m_tap`` carries ``T = B >> 8`` (arithmetic shift, 12 bits, 1.0 = 2^10) in
-the layout of ``s_tap`` of ``mimo.rst``. It is registered on the tick: the
+the layout of ``s_tap`` of MIMO equalizer. It is registered on the tick: the
 value on ``m_tap`` at tick ``n`` is ``T(B[n−2])``. With the two broadcast
 stages of the MIMO, the CD word that the MIMO takes on tick ``t`` is filtered
 with ``T(B[t−3])``, and the EQ word taken by this unit on tick ``t`` was
@@ -71,7 +71,7 @@ For each chosen position the unit keeps:
 
 - the input windows ``win_x[j] = x[P·w + 2·k_g − j]`` and
   ``win_y[j] = y[P·w + 2·k_g − j]``, ``j`` = 0 to 14, in the sample numbering
-  of ``mimo.rst``, taken from CD word ``w`` with the same 14-sample history as
+  of MIMO equalizer, taken from CD word ``w`` with the same 14-sample history as
   the MIMO (zero after reset until refilled);
 - the two equalizer outputs ``out_x[k_g]`` and ``out_y[k_g]`` of EQ word
   ``w``;
@@ -93,7 +93,7 @@ interval that those bits leave. For every part ``s`` of ``win_x[j]`` and
 so ``s_w`` is an odd multiple of 8 from −504 to 504. The middle has the
 mean error of rounding half up without an adder or a saturation, and its
 range is symmetric, so its conjugate fits the same width. The MIMO keeps
-all 10 bits. The width costs no measurable penalty in the closed loop (``width_study.rst``,
+all 10 bits. The width costs no measurable penalty in the closed loop (Width study,
 Adaptation windows).
 
 Phase bus
@@ -123,7 +123,7 @@ The phase word for the EQ word on ``s_eq_*`` at tick ``t`` must be on
 ``s_ph_*`` at tick ``t + PH_DELAY``. ``PH_DELAY`` is a parameter of
 ``dsc_adapt``. In ``dsc_top`` it is the latency of the frequency and carrier
 recovery, ``PH_DELAY`` of ``dsc_params.vh``, whose value at each size is
-listed in ``architecture.rst``.
+listed in Architecture.
 
 Errors
 ------
@@ -305,7 +305,7 @@ way.
 
 The sequencer starts 16QAM in CMA and commits RDE with ``QAM_DD`` once the
 CMA has converged, so the switch takes effect at a block boundary like every
-field (``sequencer.rst``). The grid decisions are only right on an opened
+field (Acquisition sequencer). The grid decisions are only right on an opened
 constellation whose phase the carrier recovery follows, so firmware that runs
 the equalizer by hand, with the sequencer disabled, must also wait for the
 CMA to converge before it commits mode 3 with ``QAM_DD``.
@@ -359,7 +359,7 @@ Fields and epochs
 
 The unit loads ``EQ_CTRL``, ``EQ_STEP``, ``EQ_CMA_RADIUS``, ``EQ_DD_LEVEL``
 and ``EQ_SING`` from the committed set, with ``R`` and ``A`` the levels in
-use of ``interface.rst`` (a register value of 0 gives the level of the
+use of Interface (a register value of 0 gives the level of the
 committed format), when it takes an EQ word with
 ``s_eq_valid`` and ``s_eq_first`` whose epoch differs from its own, and while
 in reset. Each word carries the fields that were in force when it was taken
@@ -403,7 +403,7 @@ of its filter, and the final sum adds it to the product sums scaled by 16
 and keeps the upper 18 bits.
 
 The input windows wait in a delay line of ``PH_DELAY + 12`` words, which is
-the least the loop delay allows (``synthesis.rst``, Adaptation windows). A
+the least the loop delay allows (Synthesis and timing, Adaptation window line). A
 word of the line holds 60·G·``DSC_WIN_W`` bits, 15 complex samples of both
 polarizations for each of the G positions.
 
@@ -576,7 +576,7 @@ Configuration (shadow, loaded at an epoch as above):
        ``PERIOD``, blocks between checks, 0 disables
 
 A register value of 0, the reset value, gives the level of the committed
-format (``interface.rst``): in QPSK ``R`` is 0x8000 and ``A`` is 128, and in
+format (Interface): in QPSK ``R`` is 0x8000 and ``A`` is 128, and in
 16QAM ``R`` is 42,886 (13.2·57²) and ``A`` is 57. The QPSK radius places
 symbols near ±128 per component, which matches the QPSK decision level.
 

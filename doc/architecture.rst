@@ -120,7 +120,7 @@ Bus                                    From             To              Content
 taps (``m_tap``, ``s_tap``)            ``dsc_adapt``    ``dsc_mimo``    the 60 taps at ``DSC_TAP_W`` = 12 bits,
                                                                         registered on the tick
 phase (``m_ph_*``, ``s_ph_*``)         ``dsc_cpr``      ``dsc_adapt``   the total phase of every symbol position,
-                                                                        ``DSC_PH_W`` = 12 bits
+                                                                        ``DSC_PH_W`` = 8 bits, 256 per turn
 =====================================  ===============  ==============  ===============================================
 
 Widths are defined in ``rtl/include/dsc_defs.vh`` and derived sizes in

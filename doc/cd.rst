@@ -18,7 +18,7 @@ the fly for both polarizations.
                                v
    s_fe_y -> framer -> fft -> hmul -> ifft -> deframer -> m_cd_y
 
-The transforms are specified in ``fft.rst``. Sizes used below: HOP = 10·P,
+The transforms are specified in FFT and IFFT. Sizes used below: HOP = 10·P,
 OVL = N − HOP, ROW = N/8, LEAD = ceil(OVL/P), as in ``dsc_params.vh``.
 
 .. list-table::
@@ -332,7 +332,7 @@ for it, and without it the QPSK chain does not reach theory over AWGN.
 A is at most 1, so |h| ≤ |e| ≤ 256 and h fits its 10 bits. The
 rounding of T·e adds at most half an LSB of h in the edge lanes only.
 The power centroid of the coarse offset estimate is taken before the
-multiply (``tone.rst``), because A², centred on the present δ, would pull it
+multiply (Spectral tone), because A², centred on the present δ, would pull it
 back towards δ. The tone matrices and the CD estimator's cost are taken after
 the multiply, from the filtered spectrum.
 
@@ -493,7 +493,7 @@ H multiply
 
 ``dsc_cd_hmul`` multiplies each forward output row by the coefficient row of
 the same k1. With X the forward output (14 bits) and h the coefficient
-(10 bits, 1.0 = 256), using ``rnd`` and ``sat`` of ``fft.rst``:
+(10 bits, 1.0 = 256), using ``rnd`` and ``sat`` of FFT and IFFT:
 
 - Y_re = sat(rnd(X_re·h_re − X_im·h_im, 8), 14)
 - Y_im = sat(rnd(X_re·h_im + X_im·h_re, 8), 14)
@@ -534,7 +534,7 @@ Forward rows
 
 ``dsc_cd`` also presents the forward output rows of both polarizations, the
 rows that the H multiply takes, for the power centroid of the coarse offset
-estimate (``tone.rst``). The rows have the widths and the element order of
+estimate (Spectral tone). The rows have the widths and the element order of
 the spectrum port ``m_spec_*``, and they come before the H multiply, so they
 carry neither the dispersion phase nor the matched filter.
 
@@ -569,7 +569,7 @@ before the multiplied row of the same bins is on ``m_spec_*``. A consumer
 that registers it takes bin row q of block b on tick T + L_F, where T is the
 tick on which the forward transform took input row 8b + 7 + q.
 ``m_spec_valid`` repeats ``m_fwd_valid`` two ticks later, and the
-transform drops rows in flight on a reset as stated in ``fft.rst``.
+transform drops rows in flight on a reset as stated in FFT and IFFT.
 
 Deframer
 --------
@@ -645,7 +645,7 @@ Timing and latency
 ------------------
 
 All times are ticks, named by the FE word taken on that tick. L_F and L_I are
-the transform latencies of ``fft.rst`` (19 and 20 at N = 2048, 16 and 17 at
+the transform latencies of FFT and IFFT (19 and 20 at N = 2048, 16 and 17 at
 N = 256).
 
 .. list-table::
@@ -674,7 +674,7 @@ three ticks of the deframer gives
 - Λ = 16 + E_6 + L_F + L_I, with E_6 = 10 − ceil((ROW + 1)/P) at every size
   listed here,
 - and with L_F = 7 + 3·S, L_I = 8 + 3·S and S = ceil(log2(ROW)/2) from
-  ``fft.rst``, Λ = 41 + 6·S − ceil((ROW + 1)/P).
+  FFT and IFFT, Λ = 41 + 6·S − ceil((ROW + 1)/P).
 
 .. list-table::
    :header-rows: 1
@@ -711,7 +711,7 @@ Reset
 
 ``rst`` clears every valid bit, the word counters and the deframer's start,
 and the framer's record of which stored words are written, so the overlap of
-block 0 is zero. The transforms drop rows in flight as stated in ``fft.rst``.
+block 0 is zero. The transforms drop rows in flight as stated in FFT and IFFT.
 The coefficient generator forgets both sets, loads the committed set as epoch
 0 during the reset and prepares it from word 0, which is ready from tick 14
 (full size) or 11 (reduced), well before block 0's first request on tick 24

@@ -19,7 +19,7 @@ returned to the adaptation unit. A slip detector compares the unwrapped phase
 with a second-order track of itself.
 
 Both polarizations are processed alike and independently. The notation is
-that of ``foe.rst``. Every register changes only on a tick.
+that of Frequency recovery. Every register changes only on a tick.
 
 Group size and window
 ---------------------
@@ -129,9 +129,9 @@ subtractions, and two 3-to-1 selections of 23 bits per group. At full size
 that is 140 additions and 40 selections per component, against 180 additions
 for the seven-group trees of sums and 620 for trees of 29 groups.
 
-``S`` is brought to 12 bits as in ``foe.rst`` (``e = max(0, h − 10)``, ``x =
+``S`` is brought to 12 bits as in Frequency recovery (``e = max(0, h − 10)``, ``x =
 Sr >> e``, ``y = Si >> e``) and its angle is found by the CORDIC of
-``foe.rst`` with ``Z`` = 14 and 10 iterations, rounded to
+Frequency recovery with ``Z`` = 14 and 10 iterations, rounded to
 ``g = ((z + 8) >> 4) mod 1024``. The estimate is
 
 .. code-block:: text
@@ -168,13 +168,13 @@ a turn per symbol. The window sum then shrinks by ``|sin(πx)/(πx)|`` with
 variance grows by the inverse square of that factor. The 29-group window keeps
 0.87 of the sum at 20 MHz and 0.53 at 40 MHz. The NCO must therefore hold the
 residual offset, and any single step of ``F``, well below 69 MHz, which is
-why ``FOE_CTRL.SMOOTH`` should stay set while ``TRACK`` is (``foe.rst``).
+why ``FOE_CTRL.SMOOTH`` should stay set while ``TRACK`` is (Frequency recovery).
 
 Blind phase search
 ------------------
 
 The search uses the inner 16QAM level ``d`` = ``DEMAP_LEVEL.D`` (see
-``demap.rst``), so the levels of a component are ±d and ±3d. Every symbol is
+Demapper), so the levels of a component are ±d and ±3d. Every symbol is
 sliced with the ``d`` of its own word. ``s4(i)`` and ``s3(j)`` read ``i`` as a
 4-bit and ``j`` as a 3-bit two's complement number (``s4(9)`` = −7,
 ``s3(5)`` = −3).
@@ -414,8 +414,8 @@ Rotation and total phase
 ------------------------
 
 Group ``m`` is rotated by ``r[m] = ((Φ[m] + 2) >> 2) mod 1024`` with the table
-and the rotation of ``foe.rst``. With ``a[k]`` rebuilt from ``m_foe_nco`` and
-``m_foe_freq`` of the word as in ``foe.rst``, the total phase of position
+and the rotation of Frequency recovery. With ``a[k]`` rebuilt from ``m_foe_nco`` and
+``m_foe_freq`` of the word as in Frequency recovery, the total phase of position
 ``k`` in group ``m = k >> 2`` is
 
 .. code-block:: text
@@ -423,7 +423,7 @@ and the rotation of ``foe.rst``. With ``a[k]`` rebuilt from ``m_foe_nco`` and
    phi[k] = ((a[k] + r[m] + 2) >> 2) mod 256       256 per turn
 
 which is the phase removed from the EQ output rounded half up to 256 steps
-per turn, the resolution at which the DD error of ``adapt.rst`` takes it, so
+per turn, the resolution at which the DD error of Equalizer adaptation takes it, so
 the decided symbol is ``out·exp(−j·2π·phi/256)`` up to that rounding and the
 rounding of the two rotations.
 
@@ -459,7 +459,7 @@ the track:
 
 From valid word 2 on, a change of the NCO frequency is fed into the track
 before the word is compared with it. With ``F`` the NCO frequency that the
-word was rotated with (``s_foe_freq``, ``foe.rst``) and ``F'`` that of the
+word was rotated with (``s_foe_freq``, Frequency recovery) and ``F'`` that of the
 previous valid word,
 
 .. code-block:: text
@@ -558,7 +558,7 @@ Fields
 ``CPR_CTRL``, ``DEMAP_CTRL.FORMAT`` and ``DEMAP_LEVEL.D`` are loaded when
 the unit takes a word with ``valid`` and ``first`` whose epoch differs from
 its own, and continuously in reset. ``d`` is the level in use of
-``interface.rst``, so a ``DEMAP_LEVEL`` of 0 gives the level of the
+Interface, so a ``DEMAP_LEVEL`` of 0 gives the level of the
 committed format. The loaded fields travel with the word.
 ``FORMAT``, ``d`` and ``S`` of the word are used at the input, where the word
 is scaled and its gain update formed. ``d`` is used again when the word's
@@ -731,7 +731,7 @@ Results
 
 The 16QAM penalty is measured by ``make targets-16qam`` on the bit-accurate
 chain model against a floating-point chain, both at 16/256 under the
-reference channel at 5,300 ps/nm (``verification_top.rst`` gives the set-up
+reference channel at 5,300 ps/nm (Top-level LLR verification gives the set-up
 and the BER of every point). At full size the RDE does not hold the
 equalizer under the reference rotation, and the figures of that size are
 given there.

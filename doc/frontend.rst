@@ -19,7 +19,7 @@ coefficients from IQ statistics that the front end accumulates over a window.
 
 The Y polarization (lanes YI and YQ) is built the same way. All arithmetic is
 integer arithmetic on two's complement values, and the model below gives it
-exactly. The ports are listed in ``architecture.rst``.
+exactly. The ports are listed in Architecture.
 
 Notation
 --------

@@ -394,7 +394,7 @@ filter is the unit impulse, and every configuration with 11-bit samples gives
 47.10 dB (0.0034 dB), the front end without interpolation.
 
 Windowed sinc is the earlier table, sinc(t)·cos²(π·t/(n + 1)) for n taps
-with unit sum. Least squares is the fit of ``frontend.rst`` over
+with unit sum. Least squares is the fit of Front end over
 ``|f| ≤ 0.275`` cycle per sample.
 
 .. list-table::
@@ -651,7 +651,7 @@ value:
   round(2^(w−2)·sin) of the trial phases, and the rotation shifts by
   ``w`` − 2.
 - The BPS distance clamp is ``DISTANCE_CLAMP`` of ``cpr.py``, the 255 of the
-  distance e(x) in ``cpr.rst``.
+  distance e(x) in Carrier recovery.
 - The 12-bit ``DEMAP_SCALE`` field is rounded (half up) to its upper bits.
 
 The model is run with these constants set for the run and restored after it.
@@ -922,7 +922,7 @@ The input windows of ``dsc_adapt`` feed only the gradient, so their samples
 can be narrower than the CD bus that the MIMO filters. A window of W bits
 keeps the upper W bits of each 10-bit part and the gradient takes the middle
 of the interval below them, ``2^(10−W)·(s >> (10−W)) + 2^(9−W)``, which is the
-shipped form of ``adapt.rst`` at W = 6. Two other forms were run at W = 8:
+shipped form of Equalizer adaptation at W = 6. Two other forms were run at W = 8:
 the floor ``4·(s >> 2)`` and rounding half up with saturation at 127. The
 loop is that of the Closed loop method with 10-bit MIMO taps, and each
 penalty is the rise of the threshold Es/N0 over the same loop with 10-bit
@@ -995,7 +995,7 @@ the EQ-bus level to the FOE model with tracking set and 64 words per
 estimate (``FOE_CTRL.AVG`` = 6), at the lower Es/N0 point of each format. The
 reference is the same fourth-power sum over the same positions and windows
 in double precision on the unrounded symbols. The estimator word is the
-width of both squarings of ``foe.rst`` (shipped 12), varied with its
+width of both squarings of Frequency recovery (shipped 12), varied with its
 fraction bits. The last column is the RMS difference from the float estimate
 of the same window, taken modulo the quarter-turn ambiguity, so it holds
 the error of the word alone.
