@@ -139,6 +139,8 @@ width-study:
 	$(PYTHON) scripts/width_study.py --table mimo --modulation 16qam --size full
 	$(PYTHON) scripts/width_study.py --table loop --modulation qpsk --size reduced
 	$(PYTHON) scripts/width_study.py --table loop --modulation 16qam --size reduced
+	$(PYTHON) scripts/width_study.py --table looptrims --modulation qpsk --size reduced
+	$(PYTHON) scripts/width_study.py --table looptrims --modulation 16qam --size reduced
 	$(PYTHON) scripts/width_study.py --table foe --modulation qpsk --size reduced
 	$(PYTHON) scripts/width_study.py --table foe --modulation 16qam --size reduced
 	$(PYTHON) scripts/width_study.py --table acquisition --size full
