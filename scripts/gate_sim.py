@@ -47,6 +47,18 @@ def top_inputs(netlist, top):
     return [name for name in names if name not in ("clk", "rst")]
 
 
+def top_ports(netlist, top):
+    """Input and output ports of `top` in a netlist written by Yosys."""
+    text = netlist.read_text()
+    match = re.search(rf"^module {re.escape(top)}\s*\((.*?)^endmodule", text, re.M | re.S)
+    if not match:
+        raise SystemExit(f"no module {top} in {netlist}")
+    names = re.findall(r"^\s*(?:input|output)\s+(?:\[[^\]]+\]\s*)?\\?(\S+?)\s*;", match.group(1), re.M)
+    if not names:
+        raise SystemExit(f"no ports of {top} found in {netlist}")
+    return names
+
+
 def child_usage():
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     return usage.ru_maxrss / 2**20
@@ -134,19 +146,42 @@ def place_netlist(netlist, top, parameters, folder):
     return placed
 
 
-class UnoptimizedVerilator:
-    """Compile the C++ model without optimization.
+class GateVerilator:
+    """Compile the C++ model without optimization and with few public signals.
 
     The dsc_top model, with every signal public for the bench, is about 250 MB
     of C++ before any netlist is added, and it compiles slowly at the usual
     levels on two shared cores. The one case of gate-llr is short enough to
-    run unoptimized.
+    run unoptimized. With every signal public, no cell of a netlist can be
+    inlined and each costs about 40 KB of build memory, so only the signals
+    of the RTL modules and the ports of the netlist tops are made public, by
+    the configuration file in `public`.
     """
+
+    public = None
 
     def _build_command(self):
         commands = super()._build_command()
+        command = [arg for arg in commands[0] if arg != "--public-flat-rw"]
+        command.insert(command.index("--vpi") + 1, str(self.public))
+        commands[0] = command
         commands[-1] += ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
         return commands
+
+
+def public_config(rtl, tops, netlists, folder):
+    """A Verilator configuration that makes the RTL signals and the netlist ports public."""
+    lines = ["`verilator_config"]
+    modules = set()
+    for path in rtl:
+        modules |= set(re.findall(r"^\s*module\s+(\w+)", Path(path).read_text(), re.M))
+    lines += [f'public_flat_rw -module "{name}" -var "*"' for name in sorted(modules)]
+    for top, netlist in zip(tops, netlists):
+        for name in top_ports(netlist, top):
+            lines.append(f'public_flat_rw -module "{top}" -var "{name}"')
+    path = folder / "public.vlt"
+    path.write_text("\n".join(lines) + "\n")
+    return path
 
 
 FLOPS = ROOT / "dv" / "tests" / "hdl" / "dsc_gate_flops.v"
@@ -193,7 +228,6 @@ def run_llr(args):
     from dsc_tb import runner
 
     runner.BUILD = args.build.resolve()
-    runner.Verilator = type("GateVerilator", (UnoptimizedVerilator, runner.Verilator), {})
     rows = read_table(args.table)
     units = args.top.split()
     missing = [unit for unit in units if unit not in rows]
@@ -212,6 +246,8 @@ def run_llr(args):
             raise SystemExit(f"no netlist at {netlist}; run make gate-synth first")
     placed = [place_netlist(net, top, par, args.build) for net, top, par in zip(netlists, tops, params)]
     cells = [verilator_cells(placed, args.cells, args.build)]
+    public = public_config(rtl, tops, placed, args.build)
+    runner.Verilator = type("Verilator", (GateVerilator, runner.Verilator), {"public": public})
     log = args.build / "simulation.log"
     start = time.monotonic()
     with redirected(log):
