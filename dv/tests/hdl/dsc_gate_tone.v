@@ -1,4 +1,5 @@
 `include "dsc_defs.vh"
+`include "dsc_acq.vh"
 
 // data outputs left open, so that a flat synthesis keeps only the control cone
 module dsc_gate_tone #(
