@@ -286,7 +286,7 @@ Unit                Scope                      Cells   Reset          LLR     Si
 ``dsc_adapt``       control cone                       not run
 ``dsc_foe``         whole                      118,559 fails, 0 to 5  not run Icarus
 ``dsc_cpr``         control cone               661     fails, 0 to 40         Icarus
-``dsc_cpr_slip``    whole, in ``dsc_cpr``      2,731   passes                 Icarus
+``dsc_cpr_slip``    whole, in ``dsc_cpr``      2,737   passes                 Icarus
 ``dsc_demap``       whole                      134,746 passes         not run Icarus
 ``dsc_monitor``     whole                      76,379  passes         not run Icarus
 =================== ========================== ======= ============== ======= =================
@@ -295,7 +295,7 @@ The cells are those of the netlist of the row, which for a control cone is
 only the logic that reaches the checked outputs. A failing row gives the
 cycles after the reset in which an output was unknown. Each reset check was
 run with ``make gate-units`` at the settings of its row. Synthesis took up
-to 1.6 GB and Icarus up to 1.9 GB.
+to 0.8 GB and Icarus up to 1.9 GB (``dsc_demap``).
 
 Every failing row has the same cause. The registers that carry the first
 flag, epoch, row, tag or block index beside a word have no reset and load
@@ -323,8 +323,8 @@ those of ``dsc_ctrl``, ``dsc_cd_est``, ``dsc_timing``, ``dsc_cd_framer``,
 ``dsc_cd_deframer``, ``dsc_fe_window`` and ``dsc_fe_agc`` (164,756 cells)
 and the RTL of the other units before the width trims of the adaptation,
 carrier recovery, front end and coefficients. In each, 600 ADC words gave
-473 LLR words, every one equal to the model. The second run took 37 minutes and
-4.2 GB on two cores of a loaded machine, most of it in the Verilator front
-end and the C++ compile. ``dsc_foe``, ``dsc_demap`` and ``dsc_monitor``
+473 LLR words, every one equal to the model. The second run took 37
+minutes and 4.2 GB on two cores of a loaded machine, most of it in the
+Verilator front end and the C++ compile. ``dsc_foe``, ``dsc_demap`` and ``dsc_monitor``
 (329,684 cells together) would need a run of their own, which was not
 made. A control-cone row has no data outputs and no LLR result.
