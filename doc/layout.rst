@@ -285,7 +285,7 @@ Unit                Scope                      Cells   Reset          LLR     Si
 ``dsc_mimo``        control cone               22,789  passes                 Icarus
 ``dsc_adapt``       control cone                       not run
 ``dsc_foe``         whole                      118,559 fails, 0 to 5  not run Icarus
-``dsc_cpr``         control cone               661     fails, 0 to 40         Icarus
+``dsc_cpr``         control cone               658     fails, 0 to 40         Icarus
 ``dsc_cpr_slip``    whole, in ``dsc_cpr``      2,737   passes                 Icarus
 ``dsc_demap``       whole                      134,746 passes         not run Icarus
 ``dsc_monitor``     whole                      76,379  passes         not run Icarus
