@@ -284,7 +284,7 @@ Unit                Scope                      Cells   Reset          LLR     Si
 ``dsc_cd_est``      whole                      38,039  passes         passes  Icarus, Verilator
 ``dsc_mimo``        control cone               22,789  passes                 Icarus
 ``dsc_adapt``       control cone                       not run
-``dsc_foe``         whole                      118,559 fails, 0 to 5  not run Icarus
+``dsc_foe``         whole                      118,559 fails, 0 to 5  passes  Icarus, Verilator
 ``dsc_cpr``         control cone               658     fails, 0 to 40         Icarus
 ``dsc_cpr_slip``    whole, in ``dsc_cpr``      2,737   passes                 Icarus
 ``dsc_demap``       whole                      134,746 passes         not run Icarus
@@ -316,15 +316,16 @@ a million for ``dsc_cpr`` at 16/256, past what Icarus can hold at about
 14 KB per cell, and ``dsc_cpr_slip``, which forms the status of
 ``dsc_cpr``, is checked on its own.
 
-The LLR case passed in two runs. The first had the netlists of
+The LLR case passed in three runs. The first had the netlists of
 ``dsc_tick`` and ``dsc_ctrl_seq`` and the RTL of the other units as it was
 before the matched filter moved into the CD coefficients. The second had
 those of ``dsc_ctrl``, ``dsc_cd_est``, ``dsc_timing``, ``dsc_cd_framer``,
 ``dsc_cd_deframer``, ``dsc_fe_window`` and ``dsc_fe_agc`` (164,756 cells)
 and the RTL of the other units before the width trims of the adaptation,
-carrier recovery, front end and coefficients. In each, 600 ADC words gave
-473 LLR words, every one equal to the model. The second run took 37
-minutes and 4.2 GB on two cores of a loaded machine, most of it in the
-Verilator front end and the C++ compile. ``dsc_foe``, ``dsc_demap`` and ``dsc_monitor``
-(329,684 cells together) would need a run of their own, which was not
-made. A control-cone row has no data outputs and no LLR result.
+carrier recovery, front end and coefficients. The third had the netlist
+of ``dsc_foe`` (118,559 cells) and the RTL of every other unit at the
+trimmed widths. In each, 600 ADC words gave 473 LLR words, every one equal
+to the model. The second and third runs took 37 and 25 minutes and 4.2 and
+2.7 GB on two cores of a loaded machine, most of it in the Verilator front
+end and the C++ compile. ``dsc_demap`` and ``dsc_monitor`` (211,125 cells
+together) would need a run of their own, which was not made. A control-cone row has no data outputs and no LLR result.
