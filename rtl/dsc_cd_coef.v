@@ -318,14 +318,23 @@ module dsc_cd_coef #(
     else if (tick) req_valid_reg <= {req_valid_reg[ANSWER-2:0], s_req_valid};
   end
 
+  // C0: row and epoch
+  always @(posedge clk) begin
+    if (rst) begin
+      req_row_reg[2:0]           <= 3'd0;
+      req_epoch_reg[EPOCH_W-1:0] <= {EPOCH_W{1'b0}};
+    end else if (tick & s_req_valid) begin
+      req_row_reg[2:0]           <= s_req_row;
+      req_epoch_reg[EPOCH_W-1:0] <= s_req_epoch;
+    end
+  end
+
   // C0: set select and row offset
   always @(posedge clk) begin
     if (tick & s_req_valid) begin
-      req_row_reg[2:0]           <= s_req_row;
-      req_epoch_reg[EPOCH_W-1:0] <= s_req_epoch;
-      req_sel_reg[0]             <= sel;
-      req_offset_reg[3:0]        <= offset;
-      req_offset_square_reg      <= offset * offset;
+      req_sel_reg[0]        <= sel;
+      req_offset_reg[3:0]   <= offset;
+      req_offset_square_reg <= offset * offset;
     end
   end
 
@@ -333,7 +342,10 @@ module dsc_cd_coef #(
   generate
     for (s = 1; s < ANSWER; s = s + 1) begin : g_stage
       always @(posedge clk) begin
-        if (tick & req_valid_reg[s-1]) begin
+        if (rst) begin
+          req_row_reg[s*3+:3]               <= 3'd0;
+          req_epoch_reg[s*EPOCH_W+:EPOCH_W] <= {EPOCH_W{1'b0}};
+        end else if (tick & req_valid_reg[s-1]) begin
           req_row_reg[s*3+:3]               <= req_row_reg[(s-1)*3+:3];
           req_epoch_reg[s*EPOCH_W+:EPOCH_W] <= req_epoch_reg[(s-1)*EPOCH_W+:EPOCH_W];
         end

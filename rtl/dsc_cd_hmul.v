@@ -39,8 +39,13 @@ module dsc_cd_hmul #(
   end
 
   always @(posedge clk) begin
-    if (tick & s_valid) prod_tag_reg <= s_tag;
-    if (tick & prod_valid_reg) m_tag_reg <= prod_tag_reg;
+    if (rst) begin
+      prod_tag_reg <= {TAG_W{1'b0}};
+      m_tag_reg    <= {TAG_W{1'b0}};
+    end else begin
+      if (tick & s_valid) prod_tag_reg <= s_tag;
+      if (tick & prod_valid_reg) m_tag_reg <= prod_tag_reg;
+    end
   end
 
   genvar k;

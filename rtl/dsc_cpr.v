@@ -102,17 +102,25 @@ module dsc_cpr #(
   end
 
   always @(posedge clk) begin
-    if (tick) begin
+    if (rst) begin
+      first_reg <= {LATENCY{1'b0}};
+      for (s = 1; s <= LATENCY; s = s + 1) epoch_d_reg[s] <= 2'd0;
+    end else if (tick) begin
       first_reg <= {first_reg[LATENCY-1:1], s_foe_first};
       epoch_d_reg[1] <= s_foe_epoch;
+      for (s = 2; s <= LATENCY; s = s + 1) epoch_d_reg[s] <= epoch_d_reg[s-1];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tick) begin
       shift_d_reg[1] <= load ? ctrl_word[3:0] : shift_reg;
-      format_d_reg <= {format_d_reg[THETA_SLOT-1:1], format_in};
+      format_d_reg   <= {format_d_reg[THETA_SLOT-1:1], format_in};
       level_d_reg[1] <= level_in;
-      window_d_reg <= load ? ctrl_word[9:8] : window_reg;
+      window_d_reg   <= load ? ctrl_word[9:8] : window_reg;
       for (s = 2; s <= FINE_SLOT; s = s + 1) level_d_reg[s] <= level_d_reg[s-1];
       nco_d_reg[1]  <= s_foe_nco;
       freq_d_reg[1] <= s_foe_freq;
-      for (s = 2; s <= LATENCY; s = s + 1) epoch_d_reg[s] <= epoch_d_reg[s-1];
       for (s = 2; s <= PHASE_SLOT; s = s + 1) shift_d_reg[s] <= shift_d_reg[s-1];
       for (s = 2; s <= NCO_SLOT; s = s + 1) begin
         nco_d_reg[s]  <= nco_d_reg[s-1];

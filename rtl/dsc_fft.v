@@ -164,7 +164,10 @@ module dsc_fft #(
       end
 
       always @(posedge clk) begin
-        if (out_load) begin
+        if (rst) begin
+          row_reg <= 3'd0;
+          tag_reg <= {TAG_W{1'b0}};
+        end else if (out_load) begin
           row_reg <= last_seq;
           tag_reg <= last_tag;
         end

@@ -29,7 +29,10 @@ module dsc_fft_seq #(
   end
 
   always @(posedge clk) begin
-    if (load && count_reg == 3'd0) begin
+    if (rst) begin
+      tag_reg      <= {TAG_W{1'b0}};
+      tag_prev_reg <= {TAG_W{1'b0}};
+    end else if (load && count_reg == 3'd0) begin
       tag_reg      <= s_tag;
       tag_prev_reg <= tag_reg;
     end

@@ -26,9 +26,13 @@ module dsc_fft_side #(
   end
 
   always @(posedge clk) begin
-    if (tick && s_valid) info_reg[INFO_W-1:0] <= {s_side, s_seq};
-    for (d = 1; d < DEPTH; d = d + 1) begin
-      if (tick && valid_reg[d-1]) info_reg[d*INFO_W+:INFO_W] <= info_reg[(d-1)*INFO_W+:INFO_W];
+    if (rst) begin
+      info_reg <= {DEPTH * INFO_W{1'b0}};
+    end else begin
+      if (tick && s_valid) info_reg[INFO_W-1:0] <= {s_side, s_seq};
+      for (d = 1; d < DEPTH; d = d + 1) begin
+        if (tick && valid_reg[d-1]) info_reg[d*INFO_W+:INFO_W] <= info_reg[(d-1)*INFO_W+:INFO_W];
+      end
     end
   end
 

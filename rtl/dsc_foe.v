@@ -148,9 +148,21 @@ module dsc_foe #(
   end
 
   always @(posedge clk) begin
-    if (tick) begin
+    if (rst) begin
+      in_first_reg <= 1'b0;
+      in_epoch_reg <= 2'd0;
+      in_nco_reg   <= 20'd0;
+      in_freq_reg  <= 20'd0;
+    end else if (tick) begin
       in_first_reg <= s_eq_first;
       in_epoch_reg <= s_eq_epoch;
+      in_nco_reg   <= nco_reg;
+      in_freq_reg  <= freq_word;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tick) begin
       in_window_first_reg <= window_first;
       in_window_last_reg <= window_last;
       in_window_track_reg <= track_word;
@@ -158,8 +170,6 @@ module dsc_foe #(
       in_y_reg <= s_eq_y;
       in_prev_x_reg <= hist_valid_reg ? last_x_reg : {2 * EW{1'b0}};
       in_prev_y_reg <= hist_valid_reg ? last_y_reg : {2 * EW{1'b0}};
-      in_nco_reg <= nco_reg;
-      in_freq_reg <= freq_word;
     end
   end
 
@@ -270,7 +280,14 @@ module dsc_foe #(
   end
 
   always @(posedge clk) begin
-    if (tick) begin
+    if (rst) begin
+      first_reg <= {(LATENCY - 1) {1'b0}};
+      for (s = 1; s < LATENCY; s = s + 1) begin
+        epoch_d_reg[s] <= 2'd0;
+        nco_d_reg[s]   <= 20'd0;
+        freq_d_reg[s]  <= 20'd0;
+      end
+    end else if (tick) begin
       first_reg <= {first_reg[LATENCY-2:1], in_first_reg};
       epoch_d_reg[1] <= in_epoch_reg;
       nco_d_reg[1] <= in_nco_reg;

@@ -408,7 +408,10 @@ module dsc_tone #(
   end
 
   always @(posedge clk) begin
-    if (tick & line_valid & line_last) begin
+    if (rst) begin
+      tone_epoch_reg <= {EPOCH_W{1'b0}};
+      tone_block_reg <= {BLOCK_W{1'b0}};
+    end else if (tick & line_valid & line_last) begin
       tone_epoch_reg <= line_epoch;
       tone_block_reg <= tone_count_reg;
     end
