@@ -85,7 +85,7 @@ c, tone centre                      N/4 + δ
 
 The reset half-widths are 8 and 51 bins at full size (51 bins is the upper
 roll-off edge of a 0.1 roll-off signal, ±0.05·Rs) and 1 and 6 bins at the
-reduced size, and the reset windows are 64 and 16 blocks.
+reduced size, and the reset windows are 256 and 64 blocks.
 
 Clock-tone matrices
 -------------------
@@ -167,8 +167,8 @@ per tick, and exact. ``TONE_DELTA`` holds δ_est and ``TONE_POWER`` holds S0.
 Over a band of B bins sampled M times in a window the estimate has a standard
 deviation of about B/√(12·M) bins, and a block gives N/2 samples. For the
 0.1 roll-off band (B of about 1,130 and 140 bins) the reset windows of 256
-blocks at full size and 64 at the reduced size give about 0.7 and 0.5 bin
-with the floor. The full-size window is 2,560 cycles, a small part of the
+blocks at full size and 64 at the reduced size give about 0.7 and 0.65 bin
+with the floor and the rounding to whole bins. The full-size window is 2,560 cycles, a small part of the
 40,000 cycles allowed for carrier lock with the CD provisioned. An error of
 one or two bins (31 to 63 MHz at full size) is well inside the capture range
 of the frequency estimator.
@@ -189,15 +189,15 @@ Tick                       Matrix path                         Centroid path
 t − 2 (forward row taken)                                      subset lanes, rounding to 10 bits
 t − 1                                                          squares
 t (multiplied row taken)   window lanes, rounding to 12 bits   P, P' and P''
-t + 1                      products                            lane sums of P' and m_i·P', level 1
+t + 1                      products                            lane sums of P'', m_i·P'' and P', level 1
 t + 2                      complex sums, range masks, sums     lane sums, level 2
                            of lane pairs
 t + 3                      lane sums, level 1                  lane sums, level 3
 t + 4                      lane sums, level 2                  lane sums, level 4
 t + 5                      block sums, output register on      lane sums, level 5
                            the last row
-t + 6                                                          (k1 + 8·s)·Σ P', lane sums of
-                                                               m_i·P', level 6
+t + 6                                                          (k1 + 8·s)·Σ P'', lane sums of
+                                                               m_i·P'', level 6, block sum U
 t + 7                                                          window sums
 t + 8, t + 9                                                   2·\|T\|, then 2·\|T\| + S0
 t + 10 to t + 9 + Q                                            division, Q = log2 N quotient bits

@@ -13,12 +13,11 @@ ESN0_DB = 20.0
 FS = 64e9
 
 # reset centroid window in blocks, and the blocks the estimates are taken from
-WINDOW = 64 if N == 2048 else 16
+WINDOW = 256 if N == 2048 else 64
 ESTIMATES = 2
 
-# the centroid keeps the signal share of the power, S/(S + N) with the noise
-# over the whole sampled band, and scatters by about 0.9 bin (three sigma here)
-SIGNAL_SHARE = 1.0 / (1.0 + 2.0 / 10 ** (ESN0_DB / 10))
+# the floor takes the noise outside the band out of the centroid, and a window
+# of the reset length scatters by under a bin rms
 TOLERANCE_BINS = 3
 
 
@@ -58,7 +57,7 @@ async def offset_estimate(dut):
         if env.adc.sent >= words and len(estimates) < ESTIMATES:
             raise AssertionError(f"only {len(estimates)} estimates")
     assert len(estimates) == ESTIMATES, f"{len(estimates)} windows where {ESTIMATES} were due"
-    expected = OFFSET_HZ * N / FS * SIGNAL_SHARE
+    expected = OFFSET_HZ * N / FS
     for delta in estimates:
         assert abs(delta - expected) <= TOLERANCE_BINS, (estimates, expected)
     env.check()

@@ -35,9 +35,9 @@ CDEST_BUSY = 0x1
 TIMING_HOLD = 0x2
 
 # monitor window of the reset MON_CTRL, and a bound on the words to leave COARSE
-# (tone window of 16 blocks at the reduced size, its latency and two hops)
+# (tone window of 64 blocks at the reduced size, its latency and two hops)
 MON_WINDOW_WORDS = 1024
-COARSE_WORDS = 400
+COARSE_WORDS = 800
 WATCHDOG_CYCLES = 400_000
 
 
