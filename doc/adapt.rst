@@ -18,8 +18,8 @@ Tap bank
 --------
 
 The bank holds tap ``i = 15·f + j`` (``f`` = 0 XX, 1 XY, 2 YX, 3 YY, ``j`` = 0
-to 14) as 20-bit two's complement real and imaginary parts with 1.0 = 2^18,
-which is 8 more fraction bits than the tap bus carries. Filter ``f`` produces the
+to 14) as 24-bit two's complement real and imaginary parts with 1.0 = 2^22,
+which is 12 more fraction bits than the MIMO uses. Filter ``f`` produces the
 output of polarization ``p(f)`` (X for XX and XY, Y for YX and YY) from the
 input of polarization ``q(f)`` (X for XX and YX, Y for XY and YY), as in
 MIMO equalizer.
@@ -33,7 +33,7 @@ Start setting
 ~~~~~~~~~~~~~
 
 The start setting is a centre spike. The real parts of XX tap 7 and YY tap 7
-are 2^18 (1.0), and every other part of the bank is zero. The receive matched
+are 2^22 (1.0), and every other part of the bank is zero. The receive matched
 filter is part of the H_CD coefficients (CD compensation), so the equalizer starts
 as a pass-through and spends its taps on DGD, polarization and residual
 filtering. On ``m_tap`` the spike is 1,024 (1.0 = 2^10). The re-seed after a
@@ -42,13 +42,13 @@ singularity (below) is independent of the start setting.
 Taps to the MIMO
 ~~~~~~~~~~~~~~~~
 
-``m_tap`` carries ``T = B >> 8`` (arithmetic shift, 12 bits, 1.0 = 2^10) in
+``m_tap`` carries ``T = B >> 12`` (arithmetic shift, 12 bits, 1.0 = 2^10) in
 the layout of ``s_tap`` of MIMO equalizer. It is registered on the tick: the
 value on ``m_tap`` at tick ``n`` is ``T(B[n−2])``. With the two broadcast
 stages of the MIMO, the CD word that the MIMO takes on tick ``t`` is filtered
 with ``T(B[t−3])``, and the EQ word taken by this unit on tick ``t`` was
 filtered with ``T(B[t−9])``. The MIMO multiplies the upper ten bits of each
-tap (``B >> 10``), and the monitor takes all twelve.
+tap (``B >> 14``), and the monitor takes all twelve.
 
 Chosen positions
 ----------------
@@ -129,9 +129,8 @@ Errors
 ------
 
 All values below are integers and ``>>`` is an arithmetic shift (floor).
-``clamp12(v)`` limits ``v`` to −2048 to 2047 and ``clamp8(v)`` to −128 to
-127. Let ``out = yr + j·yi`` be one kept equalizer output (10 bits per
-component) and ``phi`` its phase.
+``clamp12(v)`` limits ``v`` to −2048 to 2047. Let ``out = yr + j·yi`` be one
+kept equalizer output (10 bits per component) and ``phi`` its phase.
 
 CMA, with ``R`` = ``EQ_CMA_RADIUS.R``:
 
@@ -139,14 +138,15 @@ CMA, with ``R`` = ``EQ_CMA_RADIUS.R``:
 
    p  = yr² + yi²                      0 .. 524288
    d  = (R − p) >> 8                   −2048 .. 255
-   er = clamp8((yr·d) >> 10)
-   ei = clamp8((yi·d) >> 10)
+   er = clamp12((yr·d) >> 6)
+   ei = clamp12((yi·d) >> 6)
 
-DD-LMS for QPSK, with ``A`` = ``EQ_DD_LEVEL.A``. The phase ``a`` = ``phi``
-addresses a table of 256 entries per turn:
+DD-LMS for QPSK, with ``A`` = ``EQ_DD_LEVEL.A``. The phase, 256 steps per
+turn on the bus, addresses a table:
 
 .. code-block:: text
 
+   a  = phi
    c  = round(511·cos(2π·a/256))       −511 .. 511
    s  = round(511·sin(2π·a/256))
 
@@ -162,12 +162,11 @@ by the same angle:
    si = +1 if vi ≥ 0, else −1
    ur = sr·A·c − si·A·s
    ui = sr·A·s + si·A·c
-   er = (((ur + 256) >> 9) − yr) >> 4
-   ei = (((ui + 256) >> 9) − yi) >> 4
+   er = ((ur + 256) >> 9) − yr
+   ei = ((ui + 256) >> 9) − yi
 
-No value of the table is a tie, so ``round`` needs no tie rule. Before the
-final shift the DD error lies within −1232 to 1233, so ``er`` and ``ei`` lie
-within −77 to 77 and need no saturation.
+No value of the table is a tie, so ``round`` needs no tie rule. The DD error
+lies within −1232 to 1233 and needs no saturation.
 
 RDE for 16QAM, with ``A`` = ``EQ_DD_LEVEL.A`` as the inner level of the 16QAM
 grid, so the three radii are √2·A, √10·A and √18·A. The target is the radius
@@ -181,8 +180,8 @@ whose square is nearest to ``p``, and a tie goes to the outer radius:
         10·q   if 6·q ≤ p < 14·q
         18·q   if p ≥ 14·q
    d  = clamp12((R3 − p) >> 8)
-   er = clamp8((yr·d) >> 10)
-   ei = clamp8((yi·d) >> 10)
+   er = clamp12((yr·d) >> 6)
+   ei = clamp12((yi·d) >> 6)
 
 The RDE error needs no phase, so like CMA it runs before carrier lock.
 
@@ -199,13 +198,12 @@ levels of the grid, with the boundary at twice the level in the scale of
    si = the same for vi
    ur = sr·A·c − si·A·s
    ui = sr·A·s + si·A·c
-   er = (((ur + 256) >> 9) − yr) >> 4
-   ei = (((ui + 256) >> 9) − yi) >> 4
+   er = ((ur + 256) >> 9) − yr
+   ei = ((ui + 256) >> 9) − yi
 
-The error is the distance to a grid point near the output, so before the
-final shift it lies within −726 to 726 and needs no saturation. All four
-errors are 8-bit two's complement values per component, with the LSB at 16
-EQ LSB for the DD errors.
+The error is the distance to a grid point near the output, so it lies within
+−726 to 726 and needs no saturation. All four errors are 12-bit two's
+complement values per component.
 
 For 16QAM the CMA start-up target is ``R`` = 13.2·A² (the ratio of the
 fourth to the second moment of the grid), which fits ``EQ_CMA_RADIUS.R`` for
@@ -226,25 +224,19 @@ and ``win_y`` for XY and YY:
 
 where ``sr_in`` and ``si_in`` are the window samples ``s_w`` (Window
 samples, above) of the real and imaginary part of ``win_q(f)[j]`` at position
-``k_g``. Each product is less than 2^16 in magnitude and the exact sum fits
-21 bits. The update takes its upper 18 bits, ``g = gr >> 3`` for the real
-part and ``g = gi >> 3`` for the imaginary part. The widths of the error, the
-gradient and the bank are those of the closed-loop width study (Width study,
-Closed loop results).
+``k_g``. Each product is less than 2^20 in magnitude and the sum fits 25 bits.
 
 With ``mu`` the step shift of the word's error (``EQ_STEP.MU_CMA`` for CMA
 and the radius error, ``EQ_STEP.MU_DD`` for both DD-LMS errors), each part of each tap is updated as
 
 .. code-block:: text
 
-   u  = (g + 2^(mu−4)) >> (mu − 3)     if mu ≥ 4
-        g                             if mu = 3
-        g·2^(3 − mu)                  if mu < 3
-   B  = clamp(B + u, −2^19, 2^19 − 1)
+   r  = 2^(mu−1) if mu ≥ 1, else 0
+   u  = (g + r) >> mu
+   B  = clamp(B + u, −2^23, 2^23 − 1)
 
-so the step is ``2^−mu`` of the exact sum, scaled to the bank, with rounding
-half up. A shift of 25 or more gives no gradient step, while the leak below
-still applies. All 60 taps are
+so the step is ``2^−mu`` with rounding half up. A shift of 25 or more gives
+no gradient step, while the leak below still applies. All 60 taps are
 updated in the same tick from the same word.
 
 Leak
@@ -259,25 +251,24 @@ zero. With ``L`` = ``EQ_STEP.LEAK``, the update above becomes
 .. code-block:: text
 
    k  = (B + 2^(L−1)) >> L if L ≥ 1, else 0
-   B  = clamp(B + u − k, −2^19, 2^19 − 1)
+   B  = clamp(B + u − k, −2^23, 2^23 − 1)
 
 so each update removes ``B·2^−L`` rounded half up. ``LEAK`` = 0 turns the
-leak off, and a shift of 20 or more removes nothing from a 20-bit part. The
+leak off, and a shift of 24 or more removes nothing from a 24-bit part. The
 leak is applied exactly when the update is, so a HOLD word, a word without an
 update and the start setting take none.
 
 A part from ``−2^(L−1)`` to ``2^(L−1) − 1`` is left as it is. At the reset
 value of 16 the leak halves a larger part that no gradient drives in about
-45,000 updates (``ln 2·2^16``) and stops within 2^15 of zero, which is 128
-on ``m_tap``.
+45,000 updates (``ln 2·2^16``) and stops within 2^15 of zero, which is 8 on
+``m_tap``.
 
 With ``h = B >> (L − 1)`` the pull is ``k = (h >> 1) + h[0]``, so the unit
 forms ``B − k`` as ``B + ~(h >> 1) + ~h[0]`` (``B + ~0 + 1`` for ``L`` = 0).
 The leak therefore adds one shifter per part and one operand and a carry to
 the update sum of the same tick, and no stage. Synthesized by
-``make synth-dsc_adapt`` (reduced size, slow corner) with a 24-bit bank, the
-unit grows from 58,569 µm² (504,047 cells) to 62,375 µm² (544,477 cells)
-with the leak. Its
+``make synth-dsc_adapt`` (reduced size, slow corner), the unit grows from
+58,569 µm² (504,047 cells) to 62,375 µm² (544,477 cells) with the leak. Its
 worst slack stays at 169.1 ps on the gradient products, and the worst path
 into the bank has 1,165 ps of slack against 1,217 ps without the leak. The
 bank does not scale with P, so the full size grows by the same 0.004 mm².
@@ -389,18 +380,13 @@ with the leak and the saturating add into the bank.
 The conjugate of a window sample is ``8·(2·(qr + j·q̄i) + 1 + j)``, with
 ``qr`` and ``qi`` the stored 6-bit parts and ``q̄i`` the bitwise complement
 of ``qi``, which equals ``−qi − 1``. The gradient products therefore multiply
-the 8-bit error by the 6-bit parts ``qr`` and ``q̄i``, and the part from
+the 12-bit error by the 6-bit parts ``qr`` and ``q̄i``, and the part from
 ``1 + j`` is 8 times the sum of ``er − ei`` (real) and ``er + ei``
 (imaginary) over the G positions of one output, the same for the 15 taps of
 a filter. That sum is formed once per output and added to the rounding
-constant of the step shift one stage ahead of the final sum. For ``mu`` of 4
-to 20 the constant is 2^(mu−1) in units of the exact sum, which rounds the
-update half up although the gradient keeps only the upper 18 bits, and for
-other values of ``mu`` it is zero. Above 20 the update is zero, which is the
-value of the formula for every gradient that fits 17 bits. The result is
+constant of the step shift one stage ahead of the final sum. The result is
 registered once per filter, so that each copy drives only the 15 gradients
-of its filter, and the final sum adds it to the product sums scaled by 16
-and keeps the upper 18 bits.
+of its filter, and the final sum adds it to the product sums scaled by 16.
 
 The input windows wait in a delay line of ``PH_DELAY + 12`` words, which is
 the least the loop delay allows (Synthesis and timing, Adaptation window line). A
@@ -430,29 +416,6 @@ polarizations for each of the G positions.
      - 12
      - 24
      - 17,280
-
-The narrower words shrink the gradient products and the error units.
-Synthesized alone at the slow corner, against the same units with a 12-bit
-error and the whole gradient sum:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit (``make`` target)
-     - 12-bit error, 25-bit sum
-     - Shipped widths
-     - Copies at full size
-   * - one tap gradient (``synth-dsc_adapt_grad``)
-     - 978 µm², 9,056 cells, slack 821.9 ps
-     - 716 µm², 6,564 cells, slack 701.0 ps
-     - 60
-   * - one error unit (``synth-dsc_adapt_err``)
-     - 1,587 µm², 14,846 cells, slack 977.0 ps
-     - 1,566 µm², 14,663 cells, slack 967.4 ps
-     - 8
-
-The 60 gradients at full size therefore take 0.043 mm² instead of 0.059 mm².
-The bank and the update of ``dsc_adapt`` were not synthesized again.
 
 Singularity check
 -----------------
@@ -486,7 +449,7 @@ Otherwise the word's update is applied as usual.
    hyy[j] = conj(hxx[14−j])
    hyx[j] = −conj(hxy[14−j])
 
-Negation saturates at 2^19 − 1. A re-seed raises ``EQ_REINIT`` (event bit 2)
+Negation saturates at 2^23 − 1. A re-seed raises ``EQ_REINIT`` (event bit 2)
 for one clock cycle, in the cycle after the tick, and increments
 ``EQ_REINIT_COUNT``.
 
@@ -513,8 +476,7 @@ pattern with several bits set executes the highest one only.
    * - Command
      - Effect at the executing tick ``n``
    * - WRITE
-     - tap ``EQ_TAP_ADDR`` of ``B[n]`` takes bits [23:4] of each staged
-       part (arithmetic shift by 4), after the
+     - tap ``EQ_TAP_ADDR`` of ``B[n]`` takes the staged value, after the
        update or re-seed of that tick is applied to the bank; an address of
        60 or more writes nothing
    * - SNAP
@@ -526,9 +488,7 @@ Firmware that needs another start filter loads it with one WRITE per tap
 before traffic.
 
 The snapshot is read through ``EQ_TAP_RRE`` and ``EQ_TAP_RIM`` at the tap
-selected by ``EQ_TAP_ADDR``, each part shifted up by four bits into the
-24-bit field of the register, so the register formats keep 1.0 = 2^22.
-``tap_rdata`` is a combinational select of the
+selected by ``EQ_TAP_ADDR``. ``tap_rdata`` is a combinational select of the
 snapshot registers by ``tap_addr``, so a read that directly follows a write of
 ``EQ_TAP_ADDR`` returns the new tap. Reset clears the snapshot to zero.
 
@@ -622,7 +582,7 @@ Direct datapath access (*dp*):
      - ``EQ_TAP_WRE``
      - RW dp
      - 0
-     - [23:0] staged real part for WRITE, of which the bank takes [23:4]
+     - [23:0] staged real part for WRITE
    * - 0x308
      - ``EQ_TAP_WIM``
      - RW dp
@@ -638,8 +598,8 @@ Direct datapath access (*dp*):
      - ``EQ_TAP_RRE``
      - RO dp
      - 0
-     - [23:0] snapshot real part of tap ``EQ_TAP_ADDR`` in [23:4], [3:0]
-       zero, zero for an index of 60 or more
+     - [23:0] snapshot real part of tap ``EQ_TAP_ADDR``, zero for an index
+       of 60 or more
    * - 0x314
      - ``EQ_TAP_RIM``
      - RO dp

@@ -728,14 +728,13 @@ are described in Equalizer adaptation, Tap commands.
 Addr   Name             Access  Reset  Fields
 =====  ===============  ======  =====  ================================================
 0x300  ``EQ_TAP_ADDR``  RW dp   0      [5:0] tap index 15·f + j
-0x304  ``EQ_TAP_WRE``   RW dp   0      [23:0] real part to write, 1.0 = 2^22; the bank
-                                       keeps bits [23:4]
-0x308  ``EQ_TAP_WIM``   RW dp   0      [23:0] imaginary part to write, as ``EQ_TAP_WRE``
+0x304  ``EQ_TAP_WRE``   RW dp   0      [23:0] real part to write
+0x308  ``EQ_TAP_WIM``   RW dp   0      [23:0] imaginary part to write
 0x30C  ``EQ_TAP_CMD``   WO dp   0      [0] ``WRITE``, [1] ``SNAP``, [2] ``INIT``; INIT
                                        loads the start taps (a centre spike in XX and
                                        YY, zero elsewhere) into the whole bank
-0x310  ``EQ_TAP_RRE``   RO dp   0      [23:0] snapshot real part, 1.0 = 2^22, bits [3:0]
-                                       zero; zero for an index of 60 or more
+0x310  ``EQ_TAP_RRE``   RO dp   0      [23:0] snapshot real part, zero for an index of
+                                       60 or more
 0x314  ``EQ_TAP_RIM``   RO dp   0      [23:0] snapshot imaginary part, zero for an
                                        index of 60 or more
 =====  ===============  ======  =====  ================================================

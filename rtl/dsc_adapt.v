@@ -29,10 +29,7 @@ module dsc_adapt #(
     input                                   tap_cmd_valid,
     input  [                           2:0] tap_cmd,
     input  [                           5:0] tap_addr,
-    // the bank takes the upper 20 bits of each 24-bit part
-    /* verilator lint_off UNUSEDSIGNAL */
     input  [                          47:0] tap_wdata,
-    /* verilator lint_on UNUSEDSIGNAL */
     output [                          47:0] tap_rdata,
     output                                  tap_busy,
     output [2*`DSC_NUM_TAPS*`DSC_TAP_W-1:0] m_tap,
@@ -54,14 +51,10 @@ module dsc_adapt #(
   localparam YW = `DSC_EQ_W;
   localparam PW = `DSC_PH_W;
   localparam TW = `DSC_TAP_W;
-  localparam BW = 20;
-  localparam WORD_W = 24;
-  localparam ERR_W = 8;
-  localparam GRAD_SUM_W = 21;
-  localparam GRAD_W = 18;
-  localparam SUM_W = BW + 2;
-  localparam ROUND_W = 20;
-  localparam ERR_SUM_W = ERR_W + 1 + $clog2(G);
+  localparam BW = 24;
+  localparam SUM_W = 27;
+  localparam ROUND_W = 25;
+  localparam ERR_SUM_W = 12 + 1 + $clog2(G);
   localparam FILTERS = 4;
   localparam WIN_BITS = 2 * TAPS * WW;
   localparam SLOT_BITS = 2 * WIN_BITS;
@@ -85,12 +78,12 @@ module dsc_adapt #(
   localparam [2:0] OP_INIT = 3'b100;
 
   localparam CENTRE = TAPS / 2;
-  localparam signed [BW-1:0] UNIT = 20'sh4_0000;
+  localparam signed [BW-1:0] UNIT = 24'sh40_0000;
   localparam [TW-1:0] UNIT_TAP = UNIT[BW-1-:TW];
-  localparam signed [BW-1:0] BANK_MAX = 20'sh7_ffff;
-  localparam signed [BW-1:0] BANK_MIN = -20'sh8_0000;
-  localparam signed [SUM_W-1:0] SUM_MAX = 22'sh07_ffff;
-  localparam signed [SUM_W-1:0] SUM_MIN = -22'sh08_0000;
+  localparam signed [BW-1:0] BANK_MAX = 24'sh7f_ffff;
+  localparam signed [BW-1:0] BANK_MIN = -24'sh80_0000;
+  localparam signed [SUM_W-1:0] SUM_MAX = 27'sh07f_ffff;
+  localparam signed [SUM_W-1:0] SUM_MIN = -27'sh080_0000;
 
   // field bundle: mode, mu_cma, mu_dd, radius, level, threshold, period, qam_dd, leak
   wire [FIELD_W-1:0] cfg_fields = {
@@ -316,7 +309,7 @@ module dsc_adapt #(
   end
 
   // errors, slot g output x then y
-  wire [G*2*2*ERR_W-1:0] err_e6;
+  wire [G*2*24-1:0] err_e6;
 
   genvar gv;
   genvar pv;
@@ -334,7 +327,7 @@ module dsc_adapt #(
             .s_dd    (dd_e1_reg),
             .s_rde   (rde_e1_reg),
             .s_grid  (grid_e1_reg),
-            .m_err   (err_e6[(2*gv+pv)*2*ERR_W+:2*ERR_W])
+            .m_err   (err_e6[(2*gv+pv)*24+:24])
         );
       end
     end
@@ -353,13 +346,8 @@ module dsc_adapt #(
       err_diff_e6[p] = 0;
       err_sum_e6[p]  = 0;
       for (g = 0; g < G; g = g + 1) begin
-        err_re = {
-          {(ERR_SUM_W - ERR_W) {err_e6[(2*g+p)*2*ERR_W+ERR_W-1]}}, err_e6[(2*g+p)*2*ERR_W+:ERR_W]
-        };
-        err_im = {
-          {(ERR_SUM_W - ERR_W) {err_e6[(2*g+p)*2*ERR_W+2*ERR_W-1]}},
-          err_e6[(2*g+p)*2*ERR_W+ERR_W+:ERR_W]
-        };
+        err_re = {{(ERR_SUM_W - 12) {err_e6[(2*g+p)*24+11]}}, err_e6[(2*g+p)*24+:12]};
+        err_im = {{(ERR_SUM_W - 12) {err_e6[(2*g+p)*24+23]}}, err_e6[(2*g+p)*24+12+:12]};
         err_diff_e6[p] = err_diff_e6[p] + err_re - err_im;
         err_sum_e6[p] = err_sum_e6[p] + err_re + err_im;
       end
@@ -378,20 +366,17 @@ module dsc_adapt #(
     end
   end
 
-  // Rounding constant of the step shift, formed one stage ahead of the last
-  // sum. The gradient keeps the upper bits of that sum and the update shifts
-  // it by mu - 3, so the constant is 2^(mu-1) of the exact sum for mu of 4 or
-  // more. Above 20 the update is zero, and the constant would not fit.
+  // rounding constant of the step shift, formed one stage ahead of the last sum
   wire [4:0] mu_e7 = side_reg[6][6:2];
-  wire round_on_e7 = (mu_e7 >= 5'd4) && (mu_e7 <= 5'd20);
-  wire [ROUND_W-1:0] round_e7 = round_on_e7 ? ({{(ROUND_W - 1) {1'b0}}, 1'b1} << (mu_e7 - 5'd1)) :
-                                              {ROUND_W{1'b0}};
-  wire signed [GRAD_SUM_W-1:0] round_ext_e7 = {{(GRAD_SUM_W - ROUND_W) {1'b0}}, round_e7};
+  wire [4:0] mu_e7_clamped = (mu_e7 > 5'd25) ? 5'd25 : mu_e7;
+  wire [ROUND_W-1:0] round_e7 = (mu_e7_clamped == 5'd0) ? {ROUND_W{1'b0}} :
+                                ({{(ROUND_W - 1) {1'b0}}, 1'b1} << (mu_e7_clamped - 5'd1));
+  wire signed [SUM_W-1:0] round_ext_e7 = {{(SUM_W - ROUND_W) {1'b0}}, round_e7};
 
   // The offset of a filter is the rounding constant plus the midpoint part of
   // its gradients. One copy per filter bounds its fan-out to the 15 gradients
   // of that filter, and keep stops synthesis merging the copies.
-  wire [FILTERS*2*GRAD_SUM_W-1:0] offset_e8;
+  wire [FILTERS*2*SUM_W-1:0] offset_e8;
 
   genvar fv;
 
@@ -399,26 +384,24 @@ module dsc_adapt #(
     for (fv = 0; fv < FILTERS; fv = fv + 1) begin : g_offset
       localparam OUT_POL = fv / 2;
 
-      wire signed [GRAD_SUM_W-1:0] mid_re = {
-        {(GRAD_SUM_W - ERR_SUM_W) {err_diff_e7_reg[OUT_POL][ERR_SUM_W-1]}}, err_diff_e7_reg[OUT_POL]
-      } <<< (SHIFT - 1);
-      wire signed [GRAD_SUM_W-1:0] mid_im = {
-        {(GRAD_SUM_W - ERR_SUM_W) {err_sum_e7_reg[OUT_POL][ERR_SUM_W-1]}}, err_sum_e7_reg[OUT_POL]
-      } <<< (SHIFT - 1);
+      wire signed [SUM_W-1:0] mid_re = {{(SUM_W - ERR_SUM_W) {err_diff_e7_reg[OUT_POL][ERR_SUM_W-1]}},
+                                        err_diff_e7_reg[OUT_POL]} <<< (SHIFT - 1);
+      wire signed [SUM_W-1:0] mid_im = {{(SUM_W - ERR_SUM_W) {err_sum_e7_reg[OUT_POL][ERR_SUM_W-1]}},
+                                        err_sum_e7_reg[OUT_POL]} <<< (SHIFT - 1);
 
-      reg [2*GRAD_SUM_W-1:0] offset_reg;
+      reg [2*SUM_W-1:0] offset_reg;
 
       (* keep *)
       always @(posedge clk) begin
         if (tick) offset_reg <= {round_ext_e7 + mid_im, round_ext_e7 + mid_re};
       end
 
-      assign offset_e8[fv*2*GRAD_SUM_W+:2*GRAD_SUM_W] = offset_reg;
+      assign offset_e8[fv*2*SUM_W+:2*SUM_W] = offset_reg;
     end
   endgenerate
 
   // gradients
-  wire [2*GRAD_W-1:0] grad[0:NT-1];
+  wire [2*SUM_W-1:0] grad[0:NT-1];
 
   genvar tv;
 
@@ -429,24 +412,23 @@ module dsc_adapt #(
       localparam OUT_POL = F / 2;
       localparam IN_POL = F % 2;
 
-      wire [G*2*ERR_W-1:0] err_slots;
-      wire [   G*2*WW-1:0] sample_slots;
+      wire [  G*24-1:0] err_slots;
+      wire [G*2*WW-1:0] sample_slots;
 
       for (gv = 0; gv < G; gv = gv + 1) begin : g_slot
-        assign err_slots[gv*2*ERR_W+:2*ERR_W] = err_e6[(2*gv+OUT_POL)*2*ERR_W+:2*ERR_W];
+        assign err_slots[gv*24+:24] = err_e6[(2*gv+OUT_POL)*24+:24];
         assign sample_slots[gv*2*WW+:2*WW] = win_e6[gv*SLOT_BITS+IN_POL*WIN_BITS+2*J*WW+:2*WW];
       end
 
       dsc_adapt_grad #(
-          .G     (G),
-          .SUM_W (GRAD_SUM_W),
-          .GRAD_W(GRAD_W)
+          .G    (G),
+          .SUM_W(SUM_W)
       ) u_grad (
           .clk     (clk),
           .tick    (tick),
           .s_err   (err_slots),
           .s_sample(sample_slots),
-          .s_offset(offset_e8[F*2*GRAD_SUM_W+:2*GRAD_SUM_W]),
+          .s_offset(offset_e8[F*2*SUM_W+:2*SUM_W]),
           .m_grad  (grad[tv])
       );
     end
@@ -455,14 +437,11 @@ module dsc_adapt #(
   // update stage
   wire [1:0] upd_mode = side_reg[8][1:0];
   wire [4:0] upd_mu = side_reg[8][6:2];
-  wire step_off = upd_mu > 5'd20;
-  wire step_up = upd_mu < 5'd3;
-  wire [1:0] up_shift = 2'd3 - upd_mu[1:0];
-  wire [4:0] down_shift = upd_mu - 5'd3;
+  wire [4:0] upd_mu_clamped = (upd_mu > 5'd25) ? 5'd25 : upd_mu;
   wire [15:0] upd_threshold = side_reg[8][22:7];
   wire [7:0] upd_period = side_reg[8][30:23];
   wire [4:0] upd_leak = side_reg[8][35:31];
-  wire [4:0] upd_leak_half = (upd_leak > 5'd20) ? 5'd19 : (upd_leak == 5'd0) ? 5'd0 : upd_leak - 5'd1;
+  wire [4:0] upd_leak_half = (upd_leak > 5'd24) ? 5'd23 : (upd_leak == 5'd0) ? 5'd0 : upd_leak - 5'd1;
 
   reg [HOLD_W-1:0] holdoff_reg;
   reg [11:0] check_count_reg;
@@ -495,12 +474,12 @@ module dsc_adapt #(
   end
 
   // tap commands, held until the next tick
-  reg             busy_reg;
-  reg  [     2:0] op_reg;
-  reg  [     5:0] op_addr_reg;
-  reg  [2*BW-1:0] op_data_reg;
+  reg         busy_reg;
+  reg  [ 2:0] op_reg;
+  reg  [ 5:0] op_addr_reg;
+  reg  [47:0] op_data_reg;
 
-  wire            accept = !busy_reg && tap_cmd_valid && (tap_cmd != 3'd0);
+  wire        accept = !busy_reg && tap_cmd_valid && (tap_cmd != 3'd0);
 
   always @(posedge clk) begin
     if (rst) busy_reg <= 1'b0;
@@ -512,7 +491,7 @@ module dsc_adapt #(
     if (accept) begin
       op_reg      <= tap_cmd[2] ? OP_INIT : tap_cmd[1] ? OP_SNAP : OP_WRITE;
       op_addr_reg <= tap_addr;
-      op_data_reg <= {tap_wdata[2*WORD_W-1-:BW], tap_wdata[WORD_W-1-:BW]};
+      op_data_reg <= tap_wdata;
     end
   end
 
@@ -528,8 +507,6 @@ module dsc_adapt #(
   reg signed [BW-1:0] bank_im_next[0:NT-1];
   reg signed [BW-1:0] seed_re[0:NT-1];
   reg signed [BW-1:0] seed_im[0:NT-1];
-  reg signed [SUM_W-1:0] grad_re;
-  reg signed [SUM_W-1:0] grad_im;
   reg signed [SUM_W-1:0] step_re;
   reg signed [SUM_W-1:0] step_im;
   reg signed [SUM_W-1:0] sum_re;
@@ -606,18 +583,8 @@ module dsc_adapt #(
   always @* begin : bank_next_loop
     integer i;
     for (i = 0; i < NT; i = i + 1) begin
-      grad_re = {{(SUM_W - GRAD_W) {grad[i][GRAD_W-1]}}, grad[i][GRAD_W-1:0]};
-      grad_im = {{(SUM_W - GRAD_W) {grad[i][2*GRAD_W-1]}}, grad[i][2*GRAD_W-1:GRAD_W]};
-      if (step_off) begin
-        step_re = {SUM_W{1'b0}};
-        step_im = {SUM_W{1'b0}};
-      end else if (step_up) begin
-        step_re = grad_re <<< up_shift;
-        step_im = grad_im <<< up_shift;
-      end else begin
-        step_re = grad_re >>> down_shift;
-        step_im = grad_im >>> down_shift;
-      end
+      step_re = $signed(grad[i][SUM_W-1:0]) >>> upd_mu_clamped;
+      step_im = $signed(grad[i][2*SUM_W-1:SUM_W]) >>> upd_mu_clamped;
       half_re = bank_re_reg[i] >>> upd_leak_half;
       half_im = bank_im_reg[i] >>> upd_leak_half;
       sum_re = {{(SUM_W - BW) {bank_re_reg[i][BW-1]}}, bank_re_reg[i]} + step_re +
@@ -693,8 +660,6 @@ module dsc_adapt #(
 
   // snapshot and its read port
   reg [2*BW-1:0] snap_reg[0:NT-1];
-  wire [2*BW-1:0] snap_word = (tap_addr < NT_ADDR) ? snap_reg[tap_addr] : {2 * BW{1'b0}};
-  localparam [WORD_W-BW-1:0] WORD_LOW = 0;
 
   always @(posedge clk) begin : snap_loop
     integer i;
@@ -706,7 +671,7 @@ module dsc_adapt #(
   end
 
   // the read select is combinational because the register file samples it in the setup cycle
-  assign tap_rdata = {snap_word[2*BW-1:BW], WORD_LOW, snap_word[BW-1:0], WORD_LOW};
+  assign tap_rdata = (tap_addr < NT_ADDR) ? snap_reg[tap_addr] : 48'd0;
   assign tap_busy  = busy_reg;
 
   // status and event

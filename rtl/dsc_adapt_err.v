@@ -4,27 +4,28 @@ module dsc_adapt_err (
     input                    clk,
     input                    tick,
     input  [2*`DSC_EQ_W-1:0] s_out,
+    // bits below the rounding position are dropped by the rounding
+    /* verilator lint_off UNUSEDSIGNAL */
     input  [  `DSC_PH_W-1:0] s_phase,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  [           15:0] s_radius,
     input  [            8:0] s_level,
     input                    s_dd,
     input                    s_rde,
     input                    s_grid,
-    output [           15:0] m_err
+    output [           23:0] m_err
 );
 
   localparam YW = `DSC_EQ_W;
   localparam EW = 12;
-  localparam OW = 8;
   localparam SQ_W = 2 * YW;
   localparam TRIG_W = 10;
   localparam DEC_W = YW + TRIG_W;
   localparam CMA_W = YW + EW;
   localparam CAND_W = DEC_W + 1;
   localparam HALF_W = CAND_W - 9;
-  localparam PROD_DROP = 10;
-  localparam signed [CMA_W-PROD_DROP-1:0] ERR_MAX = 127;
-  localparam signed [CMA_W-PROD_DROP-1:0] ERR_MIN = -128;
+  localparam signed [YW+EW-7:0] ERR_MAX = 2047;
+  localparam signed [YW+EW-7:0] ERR_MIN = -2048;
   localparam LQ_W = 18;
   localparam R3_W = LQ_W + 5;
   localparam DIFF_W = R3_W + 1;
@@ -203,8 +204,8 @@ module dsc_adapt_err (
   wire signed [CAND_W-1:0] cand_pm = as - ac + HALF;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire signed [CMA_W-PROD_DROP-1:0] cma_re = cma_re_reg[CMA_W-1:PROD_DROP];
-  wire signed [CMA_W-PROD_DROP-1:0] cma_im = cma_im_reg[CMA_W-1:PROD_DROP];
+  wire signed [CMA_W-7:0] cma_re = cma_re_reg[CMA_W-1:6];
+  wire signed [CMA_W-7:0] cma_im = cma_im_reg[CMA_W-1:6];
 
   reg sign_re_reg;
   reg sign_im_reg;
@@ -212,8 +213,8 @@ module dsc_adapt_err (
   reg signed [HALF_W-1:0] cand_pp_reg;
   reg signed [HALF_W-1:0] cand_nn_reg;
   reg signed [HALF_W-1:0] cand_pm_reg;
-  reg signed [OW-1:0] cma_re_e5_reg;
-  reg signed [OW-1:0] cma_im_e5_reg;
+  reg signed [EW-1:0] cma_re_e5_reg;
+  reg signed [EW-1:0] cma_im_e5_reg;
   reg signed [YW-1:0] y_re_e5_reg;
   reg signed [YW-1:0] y_im_e5_reg;
   reg dd_e5_reg;
@@ -265,13 +266,13 @@ module dsc_adapt_err (
       cand_nn_reg <= cand_nn[CAND_W-1:9];
       cand_pm_reg <= cand_pm[CAND_W-1:9];
 
-      if (cma_re > ERR_MAX) cma_re_e5_reg <= ERR_MAX[OW-1:0];
-      else if (cma_re < ERR_MIN) cma_re_e5_reg <= ERR_MIN[OW-1:0];
-      else cma_re_e5_reg <= cma_re[OW-1:0];
+      if (cma_re > ERR_MAX) cma_re_e5_reg <= ERR_MAX[EW-1:0];
+      else if (cma_re < ERR_MIN) cma_re_e5_reg <= ERR_MIN[EW-1:0];
+      else cma_re_e5_reg <= cma_re[EW-1:0];
 
-      if (cma_im > ERR_MAX) cma_im_e5_reg <= ERR_MAX[OW-1:0];
-      else if (cma_im < ERR_MIN) cma_im_e5_reg <= ERR_MIN[OW-1:0];
-      else cma_im_e5_reg <= cma_im[OW-1:0];
+      if (cma_im > ERR_MAX) cma_im_e5_reg <= ERR_MAX[EW-1:0];
+      else if (cma_im < ERR_MIN) cma_im_e5_reg <= ERR_MIN[EW-1:0];
+      else cma_im_e5_reg <= cma_im[EW-1:0];
 
       y_re_e5_reg <= y_re_e4_reg;
       y_im_e5_reg <= y_im_e4_reg;
@@ -307,7 +308,7 @@ module dsc_adapt_err (
   end
 
   // 16qam point rotated back, minus the output; the sums may wrap above
-  // GRID_W bits, because the error in EQ LSB always fits 12 bits
+  // GRID_W bits, because the error itself always fits 12 bits
   wire signed [GRID_W-1:0] re_cos = outer_re_reg ? ac3_e5_reg : ac_e5_reg;
   wire signed [GRID_W-1:0] re_sin = outer_re_reg ? as3_e5_reg : as_e5_reg;
   wire signed [GRID_W-1:0] im_cos = outer_im_reg ? ac3_e5_reg : ac_e5_reg;
@@ -325,35 +326,32 @@ module dsc_adapt_err (
   wire signed [GRID_W-1:0] grid_im = part_rs + part_ic + GRID_HALF - y_im_up;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // the dd errors drop their four lowest bits
-  /* verilator lint_off UNUSEDSIGNAL */
   wire signed [EW-1:0] dd_re = point_re - {{(EW - YW) {y_re_e5_reg[YW-1]}}, y_re_e5_reg};
   wire signed [EW-1:0] dd_im = point_im - {{(EW - YW) {y_im_e5_reg[YW-1]}}, y_im_e5_reg};
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  function signed [OW-1:0] clamp_err;
-    input signed [CMA_W-PROD_DROP-1:0] value;
+  function signed [EW-1:0] clamp_err;
+    input signed [CMA_W-7:0] value;
     begin
-      if (value > ERR_MAX) clamp_err = ERR_MAX[OW-1:0];
-      else if (value < ERR_MIN) clamp_err = ERR_MIN[OW-1:0];
-      else clamp_err = value[OW-1:0];
+      if (value > ERR_MAX) clamp_err = ERR_MAX[EW-1:0];
+      else if (value < ERR_MIN) clamp_err = ERR_MIN[EW-1:0];
+      else clamp_err = value[EW-1:0];
     end
   endfunction
 
-  reg signed [OW-1:0] err_re_reg;
-  reg signed [OW-1:0] err_im_reg;
+  reg signed [EW-1:0] err_re_reg;
+  reg signed [EW-1:0] err_im_reg;
 
   always @(posedge clk) begin
     if (tick) begin
       if (grid_e5_reg) begin
-        err_re_reg <= grid_re[GRID_W-1-:OW];
-        err_im_reg <= grid_im[GRID_W-1-:OW];
+        err_re_reg <= grid_re[GRID_W-1:9];
+        err_im_reg <= grid_im[GRID_W-1:9];
       end else if (rde_e5_reg) begin
-        err_re_reg <= clamp_err(rde_re_e5_reg[CMA_W-1:PROD_DROP]);
-        err_im_reg <= clamp_err(rde_im_e5_reg[CMA_W-1:PROD_DROP]);
+        err_re_reg <= clamp_err(rde_re_e5_reg[CMA_W-1:6]);
+        err_im_reg <= clamp_err(rde_im_e5_reg[CMA_W-1:6]);
       end else if (dd_e5_reg) begin
-        err_re_reg <= dd_re[EW-1-:OW];
-        err_im_reg <= dd_im[EW-1-:OW];
+        err_re_reg <= dd_re;
+        err_im_reg <= dd_im;
       end else begin
         err_re_reg <= cma_re_e5_reg;
         err_im_reg <= cma_im_e5_reg;

@@ -2,18 +2,17 @@
 
 module dsc_adapt_grad #(
     parameter G = 4,
-    parameter SUM_W = 21,
-    parameter GRAD_W = 18
+    parameter SUM_W = 27
 ) (
     input                       clk,
     input                       tick,
-    input  [          G*16-1:0] s_err,
+    input  [          G*24-1:0] s_err,
     input  [G*2*`DSC_WIN_W-1:0] s_sample,
     input  [       2*SUM_W-1:0] s_offset,
-    output [      2*GRAD_W-1:0] m_grad
+    output [       2*SUM_W-1:0] m_grad
 );
 
-  localparam EW = 8;
+  localparam EW = 12;
   localparam WW = `DSC_WIN_W;
   localparam SHIFT = `DSC_CD_W - WW;
   localparam PROD_W = EW + WW + 1;
@@ -36,8 +35,8 @@ module dsc_adapt_grad #(
   always @* begin : operand_loop
     integer g;
     for (g = 0; g < G; g = g + 1) begin
-      err_re[g]    = s_err[g*2*EW+:EW];
-      err_im[g]    = s_err[g*2*EW+EW+:EW];
+      err_re[g]    = s_err[g*24+:EW];
+      err_im[g]    = s_err[g*24+EW+:EW];
       conj_re[g]   = s_sample[2*g*WW+:WW];
       conj_im[g]   = ~s_sample[(2*g+1)*WW+:WW];
       err_sum[g]   = {err_re[g][EW-1], err_re[g]} + {err_im[g][EW-1], err_im[g]};
@@ -103,14 +102,11 @@ module dsc_adapt_grad #(
     end
   end
 
-  // total, scaled to the sample, plus the offset of the filter; the upper
-  // GRAD_W bits are kept
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [ SUM_W-1:0] sum_re_next;
-  reg signed [ SUM_W-1:0] sum_im_next;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg signed [GRAD_W-1:0] sum_re_reg;
-  reg signed [GRAD_W-1:0] sum_im_reg;
+  // total, scaled to the sample, plus the offset of the filter
+  reg signed [SUM_W-1:0] sum_re_next;
+  reg signed [SUM_W-1:0] sum_im_next;
+  reg signed [SUM_W-1:0] sum_re_reg;
+  reg signed [SUM_W-1:0] sum_im_reg;
 
   always @* begin : total_loop
     integer g;
@@ -128,8 +124,8 @@ module dsc_adapt_grad #(
 
   always @(posedge clk) begin
     if (tick) begin
-      sum_re_reg <= sum_re_next[SUM_W-1-:GRAD_W];
-      sum_im_reg <= sum_im_next[SUM_W-1-:GRAD_W];
+      sum_re_reg <= sum_re_next;
+      sum_im_reg <= sum_im_next;
     end
   end
 

@@ -384,7 +384,7 @@ def loop_shipped(name, modulation, P=16):
     if name == "step":
         return wd.LOOP_STEP[modulation]
     if name == "gradient_w":
-        return 18
+        return 25
     if name == "groups":
         return 4 if P >= 80 else 2
     if name in wd.CarrierWidths.__dataclass_fields__:

@@ -18,7 +18,7 @@ with, at tick n:
     ``(re, im)`` of P/2 symbols.
 ``ph``
     ``(valid, phi_x, phi_y)``, the phase word, P/2 unsigned 8-bit phases per
-    polarization (256 per turn). It belongs to the EQ word given ``ph_delay`` ticks earlier.
+    polarization. It belongs to the EQ word given ``ph_delay`` ticks earlier.
 ``cfg``
     the committed words ``(EQ_CTRL, EQ_STEP, EQ_CMA_RADIUS, EQ_DD_LEVEL,
     EQ_SING)``, read only when the EQ word loads them. ``reset`` takes the
@@ -46,26 +46,17 @@ NUM_TAPS = 15
 FILTERS = 4
 TAP_COUNT = FILTERS * NUM_TAPS
 HISTORY = NUM_TAPS - 1
-BANK_W = 20
+BANK_W = 24
 BANK_MAX = (1 << (BANK_W - 1)) - 1
 BANK_MIN = -(1 << (BANK_W - 1))
-BANK_ONE = 1 << (BANK_W - 2)
-# tap commands and the snapshot carry a bank tap in the upper bits of 24
-WORD_W = 24
-WORD_ONE = 1 << (WORD_W - 2)
-WORD_SHIFT = WORD_W - BANK_W
+BANK_ONE = 1 << 22
 TAP_W = 12
 TAP_SHIFT = BANK_W - TAP_W
 CD_W = 10
 WINDOW_W = 6
 EQ_W = 10
 PH_W = 8
-ERROR_W = 8
-# error width at which the grid error is in EQ LSB
-GRID_ERROR_W = 12
-# radius distance of CMA and RDE
-DISTANCE_W = 12
-GRADIENT_W = 18
+ERROR_W = 12
 METRIC_W = 27
 COUNT_W = 16
 CENTER = 7
@@ -126,17 +117,13 @@ def floor_shift(value, shift):
     return value >> shift if shift >= 0 else value << -shift
 
 
-def product_drop(error_w):
-    """Shift from y·d to the error; a wider error keeps more fraction bits of the same product."""
-    return 10 - (error_w - ERROR_W)
-
-
 def cma_error(yr, yi, radius, error_w=ERROR_W):
+    """A wider error keeps more fraction bits of the same product, a narrower one fewer."""
     yr = fixed.as_int(yr)
     yi = fixed.as_int(yi)
     power = yr * yr + yi * yi
     d = (radius - power) >> 8
-    drop = product_drop(error_w)
+    drop = 6 - (error_w - ERROR_W)
     er = fixed.sat(floor_shift(yr * d, drop), error_w)
     ei = fixed.sat(floor_shift(yi * d, drop), error_w)
     return er, ei
@@ -148,8 +135,8 @@ def rde_error(yr, yi, level, error_w=ERROR_W):
     power = yr * yr + yi * yi
     q = level * level
     target = np.where(power < 6 * q, 2 * q, np.where(power < 14 * q, 10 * q, 18 * q))
-    d = fixed.sat((target - power) >> 8, DISTANCE_W)
-    drop = product_drop(error_w)
+    d = fixed.sat((target - power) >> 8, ERROR_W)
+    drop = 6 - (error_w - ERROR_W)
     er = fixed.sat(floor_shift(yr * d, drop), error_w)
     ei = fixed.sat(floor_shift(yi * d, drop), error_w)
     return er, ei
@@ -168,9 +155,9 @@ def _grid_error(yr, yi, phi, level, decide, error_w):
     si = decide(vi)
     ur = sr * level * c - si * level * s
     ui = sr * level * s + si * level * c
-    extra = error_w - GRID_ERROR_W
-    if extra == 0:
-        return fixed.sat(((ur + 256) >> 9) - yr, error_w), fixed.sat(((ui + 256) >> 9) - yi, error_w)
+    if error_w == ERROR_W:
+        return ((ur + 256) >> 9) - yr, ((ui + 256) >> 9) - yi
+    extra = error_w - ERROR_W
     if extra > 0:
         er = (((ur << extra) + 256) >> 9) - (yr << extra)
         ei = (((ui << extra) + 256) >> 9) - (yi << extra)
@@ -185,7 +172,7 @@ def dd_error(yr, yi, phi, level, error_w=ERROR_W):
 
 
 def dd16_error(yr, yi, phi, level, error_w=ERROR_W):
-    """Decision-directed error on the 16QAM grid of levels A and 3A, within +-726 before the shift to the error width."""
+    """Decision-directed error on the 16QAM grid of levels A and 3A, within +-726 at 12 bits."""
     edge = 1022 * level
 
     def decide(v):
@@ -339,14 +326,13 @@ class Widths:
     G (``positions_per_word`` when None), ``ph_w`` the phase bus, rounded
     half up to that many bits, and ``window_w`` the bits kept of each window
     sample (``window_samples``). The step shift is corrected so that a setting
-    of ``mu`` gives the same step at every width, which at the shipped widths
-    is a shift of mu - 3.
+    of ``mu`` gives the same step at every width.
     """
 
     bank_w: int = BANK_W
     tap_w: int = TAP_W
     error_w: int = ERROR_W
-    gradient_w: int = GRADIENT_W
+    gradient_w: int = None
     rounding: str = fixed.ROUND_HALF_UP
     groups: int = None
     ph_w: int = PH_W
@@ -354,15 +340,11 @@ class Widths:
 
     @property
     def gradient_full(self):
-        """Width of the exact sum of four complex products of the error and a window sample."""
-        return 21 + self.error_w - ERROR_W
-
-    @property
-    def gradient_drop(self):
-        return 0 if self.gradient_w is None else max(self.gradient_full - self.gradient_w, 0)
+        return 25 + self.error_w - ERROR_W
 
     def shift(self, mu):
-        return mu + (self.error_w - ERROR_W) - self.gradient_drop + (BANK_W - self.bank_w)
+        drop = 0 if self.gradient_w is None else self.gradient_full - self.gradient_w
+        return mu + (self.error_w - ERROR_W) - drop + (BANK_W - self.bank_w)
 
 
 SHIPPED = Widths()
@@ -497,8 +479,10 @@ class AdaptModel:
         s_im = np.stack([window_samples(win[1], w.window_w) for win in word.windows])
         g_re = (np.einsum("pg,qgj->pqj", er, s_re) + np.einsum("pg,qgj->pqj", ei, s_im)).reshape(FILTERS, NUM_TAPS)
         g_im = (np.einsum("pg,qgj->pqj", ei, s_re) - np.einsum("pg,qgj->pqj", er, s_im)).reshape(FILTERS, NUM_TAPS)
-        drop = w.gradient_drop
-        return g_re >> drop, g_im >> drop
+        if w.gradient_w is not None and w.gradient_w < w.gradient_full:
+            drop = w.gradient_full - w.gradient_w
+            g_re, g_im = g_re >> drop, g_im >> drop
+        return g_re, g_im
 
     def _apply(self, word):
         mu = word.entry.fields.mu_dd if word.mode == MODE_DD or word.grid else word.entry.fields.mu_cma
@@ -527,9 +511,9 @@ class AdaptModel:
             if addr < TAP_COUNT:
                 re = self.bank[0].copy()
                 im = self.bank[1].copy()
-                drop = WORD_W - self.widths.bank_w
-                re[addr // NUM_TAPS, addr % NUM_TAPS] = floor_shift(fixed.to_signed(int(wdata), WORD_W), drop)
-                im[addr // NUM_TAPS, addr % NUM_TAPS] = floor_shift(fixed.to_signed(int(wdata) >> WORD_W, WORD_W), drop)
+                drop = BANK_W - self.widths.bank_w
+                re[addr // NUM_TAPS, addr % NUM_TAPS] = floor_shift(fixed.to_signed(int(wdata), BANK_W), drop)
+                im[addr // NUM_TAPS, addr % NUM_TAPS] = floor_shift(fixed.to_signed(int(wdata) >> BANK_W, BANK_W), drop)
                 self.bank = (re, im)
             return CMD_WRITE
         return 0
@@ -626,7 +610,6 @@ class AdaptModel:
         addr = int(addr) & 0x3F
         if addr >= TAP_COUNT:
             return 0
-        shift = WORD_W - self.widths.bank_w
-        re = floor_shift(int(self.snapshot[0][addr // NUM_TAPS, addr % NUM_TAPS]), -shift)
-        im = floor_shift(int(self.snapshot[1][addr // NUM_TAPS, addr % NUM_TAPS]), -shift)
-        return (re & 0xFF_FFFF) | ((im & 0xFF_FFFF) << WORD_W)
+        re = int(self.snapshot[0][addr // NUM_TAPS, addr % NUM_TAPS])
+        im = int(self.snapshot[1][addr // NUM_TAPS, addr % NUM_TAPS])
+        return (re & 0xFF_FFFF) | ((im & 0xFF_FFFF) << BANK_W)

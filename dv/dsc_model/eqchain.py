@@ -91,7 +91,7 @@ class LoopWidths:
     tap_w: int = mimo_unit.MIMO_TAP_W
     bank_w: int = adapt_unit.BANK_W
     error_w: int = adapt_unit.ERROR_W
-    gradient_w: int = adapt_unit.GRADIENT_W
+    gradient_w: int = None
     rounding: str = adapt_unit.SHIPPED.rounding
     groups: int = None
     ph_w: int = adapt_unit.PH_W

@@ -891,7 +891,7 @@ class LoopCase(MimoCase):
 
     def preload(self):
         """Tap write commands of the fitted taps at the bank scale, one per tick from tick 0."""
-        scale = (1 << (adapt_unit.WORD_W - mimo_unit.TAP_W)) * self.level_gain()
+        scale = (1 << (adapt_unit.BANK_W - mimo_unit.TAP_W)) * self.level_gain()
         re, im = self.taps
         return [(tick, 1, tick, (round(re.flat[tick] * scale), round(im.flat[tick] * scale))) for tick in range(re.size)]
 

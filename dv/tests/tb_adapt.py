@@ -27,12 +27,6 @@ def tap_word(re, im):
     return (int(re) & 0xFF_FFFF) | ((int(im) & 0xFF_FFFF) << 24)
 
 
-def bank_word(re, im):
-    """Tap word of bank values, with random bits below the bank LSB that the write drops."""
-    low = (1 << adapt.WORD_SHIFT) - 1
-    return tap_word(int(re) << adapt.WORD_SHIFT | (int(re) & low), int(im) << adapt.WORD_SHIFT | (int(im) >> 3 & low))
-
-
 class AdaptBench:
     def __init__(self, dut, seed, cfg=None):
         self.dut = dut
@@ -512,10 +506,8 @@ async def tap_commands(dut):
 
     def write_values():
         addr = int(bench.rng.integers(0, 64))
-        if bench.rng.integers(0, 2):
-            value = int(bench.rng.choice([adapt.BANK_MAX, adapt.BANK_MIN, 0]))
-            return addr, bank_word(value, int(bench.rng.integers(adapt.BANK_MIN, adapt.BANK_MAX + 1)))
-        return addr, tap_word(int(bench.rng.integers(-(1 << 23), 1 << 23)), int(bench.rng.integers(-(1 << 23), 1 << 23)))
+        value = int(bench.rng.choice([adapt.BANK_MAX, adapt.BANK_MIN, 0, int(bench.rng.integers(-(1 << 23), 1 << 23))]))
+        return addr, tap_word(value, int(bench.rng.integers(-(1 << 23), 1 << 23)))
 
     await bench.traffic(300, density=0.5, invalid=0.1, commands=0.4, write_values=write_values,
                         loads=0.3, load_cfg=lambda: random_fields(bench.rng, modes=(0, 1, 2)))
@@ -571,9 +563,8 @@ async def leak_shifts(dut):
     def preload():
         values = {}
         for addr in bench.rng.choice(60, 10, replace=False):
-            value = (int(bench.rng.choice([adapt.BANK_MAX, adapt.BANK_MIN,
-                                           int(bench.rng.integers(adapt.BANK_MIN, adapt.BANK_MAX + 1))])),
-                     int(bench.rng.integers(adapt.BANK_MIN, adapt.BANK_MAX + 1)))
+            value = (int(bench.rng.choice([adapt.BANK_MAX, adapt.BANK_MIN, int(bench.rng.integers(-(1 << 23), 1 << 23))])),
+                     int(bench.rng.integers(-(1 << 23), 1 << 23)))
             values[int(addr)] = value
         return values
 
@@ -591,7 +582,7 @@ async def leak_shifts(dut):
         await bench.traffic(PH_DELAY + 20, density=1.0, invalid=0.0)
         values = preload()
         for addr, (re, im) in values.items():
-            await bench.command(adapt.CMD_WRITE, addr, bank_word(re, im))
+            await bench.command(adapt.CMD_WRITE, addr, tap_word(re, im))
         before = (bench.model.bank[0].copy(), bench.model.bank[1].copy())
         updates = bench.stats["updates"]
         await bench.traffic(400, density=0.8, invalid=0.05)
@@ -606,7 +597,7 @@ async def leak_shifts(dut):
 
     # data with leaks of every size and the reset word at new epochs
     bench.kind = "qpsk"
-    for leak in (31, 12, 2, 16, 0, 20, 21):
+    for leak in (31, 12, 2, 16, 0, 24):
         await load(cfg_words(mode=int(bench.rng.choice([1, 2, 3])), mu_cma=int(bench.rng.integers(3, 9)),
                              mu_dd=int(bench.rng.integers(3, 9)), period=0, leak=leak))
         await bench.traffic(60, density=0.7, invalid=0.05)
@@ -623,12 +614,12 @@ async def forced_singularity(dut):
     bench.kind = "qpsk"
     one = adapt.BANK_ONE
     stuck = [
-        (0 * 15 + 7, bank_word(one, 0)),
-        (1 * 15 + 7, bank_word(adapt.BANK_MIN, adapt.BANK_MIN)),
-        (2 * 15 + 7, bank_word(one, 0)),
-        (3 * 15 + 7, bank_word(adapt.BANK_MIN, adapt.BANK_MIN)),
-        (0 * 15 + 3, bank_word(-(one // 3), adapt.BANK_MIN)),
-        (2 * 15 + 3, bank_word(-(one // 3), adapt.BANK_MIN)),
+        (0 * 15 + 7, tap_word(one, 0)),
+        (1 * 15 + 7, tap_word(adapt.BANK_MIN, adapt.BANK_MIN)),
+        (2 * 15 + 7, tap_word(one, 0)),
+        (3 * 15 + 7, tap_word(adapt.BANK_MIN, adapt.BANK_MIN)),
+        (0 * 15 + 3, tap_word(-(one // 3), adapt.BANK_MIN)),
+        (2 * 15 + 3, tap_word(-(one // 3), adapt.BANK_MIN)),
     ]
     # clear the rest of XX and YY so that the rows above are all the bank holds
     stuck = [(f * 15 + j, 0) for f in (0, 3) for j in range(15) if j not in (3, 7)] + stuck

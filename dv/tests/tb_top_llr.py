@@ -549,7 +549,7 @@ async def cma_singular_reseed(dut):
     top.add_words(out.adc)
     await top.provision(aligned_provision())
     # YX takes the start taps of XX and YY is cleared, so both outputs follow X
-    start = adapt_unit.start_taps(adapt_unit.WORD_ONE)[0][0]
+    start = adapt_unit.start_taps()[0][0]
     word = 0
     for tap in range(15):
         await top.tap_command("WRITE", 2 * 15 + tap, int(start[tap]))

@@ -65,15 +65,11 @@ def test_adapt_error_ranges():
     yi = np.concatenate([rng.integers(-512, 512, 200000), np.tile(edges, len(edges))])
     phi = rng.integers(0, 256, yr.size)
     for level in (0, 1, 128, 511):
-        er, ei = adapt.dd_error(yr, yi, phi, level, adapt.GRID_ERROR_W)
+        er, ei = adapt.dd_error(yr, yi, phi, level)
         assert er.min() >= -1232 and er.max() <= 1233
         assert ei.min() >= -1232 and ei.max() <= 1233
-        # the 8-bit error drops the four lowest bits of the error in EQ LSB
-        narrow = adapt.dd_error(yr, yi, phi, level)
-        assert np.array_equal(narrow[0], er >> 4) and np.array_equal(narrow[1], ei >> 4)
-        assert narrow[0].min() >= -77 and narrow[0].max() <= 77
     er, ei = adapt.cma_error(yr, yi, 0xFFFF)
-    assert er.min() == -128 and er.max() == 127
+    assert er.min() == -2048 and er.max() == 2047
     radius = 100 * 100 + 50 * 50
     er, ei = adapt.cma_error(np.array([100]), np.array([50]), radius)
     assert er[0] == 0 and ei[0] == 0
@@ -85,7 +81,7 @@ def test_adapt_dd_decision_is_nearest_rotated_point():
     yi = rng.integers(-512, 512, 20000)
     phi = rng.integers(0, 256, yr.size)
     level = 181
-    er, ei = adapt.dd_error(yr, yi, phi, level, adapt.GRID_ERROR_W)
+    er, ei = adapt.dd_error(yr, yi, phi, level)
     a = phi
     angle = np.exp(1j * 2 * np.pi * a / 256)
     derotated = (yr + 1j * yi) / angle
@@ -103,7 +99,7 @@ def test_adapt_dd16_decision_is_nearest_rotated_grid_point():
     yi = rng.integers(-512, 512, 40000)
     phi = rng.integers(0, 256, yr.size)
     for level in (40, 57, 128):
-        er, ei = adapt.dd16_error(yr, yi, phi, level, adapt.GRID_ERROR_W)
+        er, ei = adapt.dd16_error(yr, yi, phi, level)
         a = phi
         angle = np.exp(1j * 2 * np.pi * a / 256)
         derotated = (yr + 1j * yi) / angle
@@ -125,11 +121,9 @@ def test_adapt_dd16_error_range():
         yr = np.concatenate([rng.integers(-512, 512, 4000), np.repeat(edges, len(edges))])
         yi = np.concatenate([rng.integers(-512, 512, 4000), np.tile(edges, len(edges))])
         phi = np.concatenate([rng.integers(0, 256, 4000), rng.choice([0, 31, 32, 64, 128], len(edges) ** 2)])
-        er, ei = adapt.dd16_error(yr, yi, phi, level, adapt.GRID_ERROR_W)
+        er, ei = adapt.dd16_error(yr, yi, phi, level)
         assert er.min() >= -726 and er.max() <= 726
         assert ei.min() >= -726 and ei.max() <= 726
-        narrow = adapt.dd16_error(yr, yi, phi, level)
-        assert np.array_equal(narrow[0], er >> 4) and np.array_equal(narrow[1], ei >> 4)
 
 
 def window_middle(part):
@@ -175,9 +169,8 @@ def test_adapt_gradient_is_error_times_conjugate_input():
         e = out[0] + 1j * out[1]
         s = window_middle(windows[src][0]) + 1j * window_middle(windows[src][1])
         expected = (e[:, None] * np.conj(s)).sum(axis=0)
-        # the 18-bit sum keeps the upper bits of the exact 21-bit sum
-        assert np.array_equal(g_re[f], np.floor(expected.real / 8).astype(np.int64))
-        assert np.array_equal(g_im[f], np.floor(expected.imag / 8).astype(np.int64))
+        assert np.array_equal(g_re[f], expected.real.astype(np.int64))
+        assert np.array_equal(g_im[f], expected.imag.astype(np.int64))
 
 
 def test_adapt_step_rounding():
@@ -203,7 +196,6 @@ def test_adapt_reseed_of_singular_bank_is_regular():
     assert np.all(seeded_im[3] == adapt.BANK_MAX)
 
 
-@pytest.mark.xfail(strict=True, reason="the 8-bit error steps by 16 EQ LSB, so the noiseless loop settles at a spread of 0.016")
 def test_adapt_cma_separates_rotated_polarizations():
     rng = np.random.default_rng(6)
     model = adapt.AdaptModel(P)
@@ -218,7 +210,7 @@ def test_adapt_cma_separates_rotated_polarizations():
 def test_adapt_singular_preload_is_reseeded():
     model = adapt.AdaptModel(P, cfg=(adapt.MODE_CMA, 0x0403, 0x8000, 0x80, (1 << 16) | 0x400))
     # yx centre to one and every yy tap to zero, so the start bank turns singular
-    commands = {2: (adapt.CMD_WRITE, 2 * 15 + 7, adapt.WORD_ONE)}
+    commands = {2: (adapt.CMD_WRITE, 2 * 15 + 7, adapt.BANK_ONE)}
     commands.update({3 + j: (adapt.CMD_WRITE, 3 * 15 + j, 0) for j in range(adapt.NUM_TAPS)})
     events = []
     for t in range(120):
@@ -245,8 +237,8 @@ def test_adapt_rde_target_is_nearest_radius():
         nearest = radii[np.argmin(np.abs(power[:, None] - radii[None, :]), axis=1)]
         d = np.clip((nearest - power) >> 8, -2048, 2047)
         er, ei = adapt.rde_error(yr, yi, level)
-        assert np.array_equal(er, np.clip((yr * d) >> 10, -128, 127))
-        assert np.array_equal(ei, np.clip((yi * d) >> 10, -128, 127))
+        assert np.array_equal(er, np.clip((yr * d) >> 6, -2048, 2047))
+        assert np.array_equal(ei, np.clip((yi * d) >> 6, -2048, 2047))
     # a symbol on a ring has no error
     er, ei = adapt.rde_error(np.array([30, 90, 90]), np.array([30, 30, 90]), 30)
     assert not np.any(er) and not np.any(ei)
@@ -255,7 +247,7 @@ def test_adapt_rde_target_is_nearest_radius():
 def test_adapt_start_setting_is_centre_spike():
     model = adapt.AdaptModel(P)
     re, im = model.bank
-    assert re[0, adapt.CENTER] == re[3, adapt.CENTER] == 1 << 18
+    assert re[0, adapt.CENTER] == re[3, adapt.CENTER] == 1 << 22
     re_rest = re.copy()
     re_rest[0, adapt.CENTER] = re_rest[3, adapt.CENTER] = 0
     assert not np.any(re_rest) and not np.any(im)
@@ -310,8 +302,7 @@ def idle_loop(mode, step_word, ticks, preload, ph_valid=0):
 
 
 def packed(re, im):
-    """Tap command word of bank values, which sit in the upper 20 bits of each 24-bit part."""
-    return (re << 4 & 0xFF_FFFF) | (im << 4 & 0xFF_FFFF) << 24
+    return (re & 0xFF_FFFF) | (im & 0xFF_FFFF) << 24
 
 
 @pytest.mark.parametrize("shift", [1, 4, 16, 24])
@@ -354,7 +345,7 @@ def test_adapt_no_leak_without_update_or_with_leak_off(mode, step_word, ph_valid
 def test_adapt_leak_with_zero_step_and_clamp_after_sum():
     """A step shift of 25 or more still leaks, and the clamp takes the sum of update and leak."""
     rng = np.random.default_rng(13)
-    model = adapt.AdaptModel(P, cfg=(adapt.MODE_CMA, 16 << 16 | 0x0203, 0x8000, 0x80, 0))
+    model = adapt.AdaptModel(P, cfg=(adapt.MODE_CMA, 20 << 16 | 0x0203, 0x8000, 0x80, 0))
     entry = adapt.EqEntry(True, False, model.fields,
                           (rng.integers(-512, 512, 2), rng.integers(-512, 512, 2)),
                           (rng.integers(-512, 512, 2), rng.integers(-512, 512, 2)), np.array([0, 4]))
@@ -368,33 +359,17 @@ def test_adapt_leak_with_zero_step_and_clamp_after_sum():
     clamped = 0
     for part, start, g in ((0, start_re, g_re), (1, start_im, g_im)):
         for b, grad, got in zip(start.ravel(), g.ravel(), model.bank[part].ravel()):
-            u = int(grad)
-            want = min(max(int(b) + u - half_up(b, 16), adapt.BANK_MIN), adapt.BANK_MAX)
+            u = half_up(grad, 3)
+            want = min(max(int(b) + u - half_up(b, 20), adapt.BANK_MIN), adapt.BANK_MAX)
             assert got == want
-            clamped += want != min(max(int(b) + u, adapt.BANK_MIN), adapt.BANK_MAX) - half_up(b, 16)
+            clamped += want != min(max(int(b) + u, adapt.BANK_MIN), adapt.BANK_MAX) - half_up(b, 20)
     assert clamped > 20
 
-    frozen = adapt.Fields.from_words((adapt.MODE_CMA, 16 << 16 | 0x1F1F, 0x8000, 0x80, 0))
+    frozen = adapt.Fields.from_words((adapt.MODE_CMA, 20 << 16 | 0x1F1F, 0x8000, 0x80, 0))
     word = adapt.Captured(adapt.EqEntry(True, False, frozen, entry.out_x, entry.out_y, entry.positions),
                           adapt.MODE_CMA, word.phi_x, word.phi_y, windows)
     bank = rng.integers(adapt.BANK_MIN, adapt.BANK_MAX + 1, (2, 4, 15))
     model.bank = (bank[0].copy(), bank[1].copy())
     model._apply(word)
     for part in range(2):
-        assert model.bank[part].ravel().tolist() == [int(b) - half_up(b, 16) for b in bank[part].ravel()]
-
-
-def test_adapt_tap_word_holds_bank_in_upper_bits():
-    """A write keeps the upper 20 bits of each 24-bit part, and the snapshot reads them back with four zero bits."""
-    model = adapt.AdaptModel(P)
-    idle_cd = (0, (np.zeros(P), np.zeros(P)), (np.zeros(P), np.zeros(P)))
-    values = [(0x7F_FFFF, -0x80_0000), (0x12_345F, -0x12_3451), (15, -1), (-16, 16)]
-    for addr, (re, im) in enumerate(values):
-        word = (re & 0xFF_FFFF) | (im & 0xFF_FFFF) << 24
-        model.step(idle_cd, IDLE_EQ, (0, ZERO, ZERO), None, (adapt.CMD_WRITE, addr, word))
-    for addr, (re, im) in enumerate(values):
-        assert (model.bank[0].flat[addr], model.bank[1].flat[addr]) == (math.floor(re / 16), math.floor(im / 16))
-    model.step(idle_cd, IDLE_EQ, (0, ZERO, ZERO), None, (adapt.CMD_SNAP, 0, 0))
-    for addr, (re, im) in enumerate(values):
-        want = (16 * math.floor(re / 16)) & 0xFF_FFFF | ((16 * math.floor(im / 16)) & 0xFF_FFFF) << 24
-        assert model.read_tap(addr) == want
+        assert model.bank[part].ravel().tolist() == [int(b) - half_up(b, 20) for b in bank[part].ravel()]

@@ -97,7 +97,7 @@ def test_tap_write_reaches_the_equalizer_three_ticks_later(window, ahead):
     base = model.run(out.adc, hold, trace=True)
     tick = timing.cd_take + 40
     # the centre tap of the start setting is about one half, so the write turns it over
-    flipped = (-(adapt.WORD_ONE // 2), 0)
+    flipped = (-(adapt.BANK_ONE // 2), 0)
     changed = model.run(out.adc, hold, commands=[(tick, adapt.CMD_WRITE, 7, flipped)], trace=True)
     differs = [
         record.eq[0][3]
@@ -131,7 +131,7 @@ def test_singular_preload_reseeds_and_recovers():
     model = eqchain.ChainModel(P, N)
     timing = model.timing
     # YX takes the start taps of XX and YY is cleared, so both outputs follow X
-    start = adapt.start_taps(adapt.WORD_ONE)[0][0]
+    start = adapt.start_taps()[0][0]
     commands = []
     for tap in range(15):
         commands.append((2 * tap, adapt.CMD_WRITE, 2 * 15 + tap, (int(start[tap]), 0)))

@@ -44,7 +44,7 @@ def reseed_stimulus(seed, words=WORDS):
         "FE_GAIN_X": 0x2000,
         "FE_GAIN_Y": 0x2000,
     }
-    start = adapt.start_taps(adapt.WORD_ONE)[0][0]
+    start = adapt.start_taps()[0][0]
     commands = []
     for tap in range(15):
         commands.append((2 * tap, adapt.CMD_WRITE, 2 * 15 + tap, (int(start[tap]), 0)))

@@ -236,7 +236,7 @@ def test_phase_bus_of_eight_bits_is_exact(tiny_loop):
     [
         {"tap_w": 8},
         {"bank_w": 18},
-        {"error_w": 6},
+        {"error_w": 8},
         {"gradient_w": 16},
         {"rounding": "floor"},
         {"groups": 4},
