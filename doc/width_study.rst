@@ -1249,15 +1249,22 @@ within 0.017 dB, and a phase bus of 5 to 7 bits within 0.032 dB. The 99 %
 interval of a threshold is about ±0.12 dB in QPSK and ±0.11 dB in 16QAM,
 but every configuration shares its noise with the shipped loop.
 
-These trims are measured but not taken, because each changes a unit's
-arithmetic beyond its width definitions:
+The phase bus of 8 bits (exact, wires only), the BPS distance clamp of 127
+and the front-end and CD trims of Findings (a 10-bit skew output, a 10-bit
+H_CD coefficient from 14-bit phase terms and a 10-bit ψ) are taken.
 
-- an adaptation error of 8 bits (0.004 dB in QPSK), which narrows the 720
-  gradient products of ``dsc_adapt_grad`` from 12 by 6 to 8 by 6 bits;
-- a gradient sum of 18 bits and a bank of 20 bits (0.01 dB or less);
-- a phase bus of 8 bits, exact, which saves wires only;
-- a BPS distance clamp of 127 (no measurable cost);
-- the front-end and CD trims listed in Findings above.
+The three adaptation trims are not taken. The tap leak of Equalizer
+adaptation, Leak, leaves every bank part within ±2^(LEAK−1) of zero
+untouched, so its reach depends on the fraction bits of the bank. With a
+20-bit bank the reset shift of 16 leaves the undriven taps at a norm of 353
+after 2^17 words, above the bound of 256 of ``test_leak_bounds_undriven_taps``
+(149 with the 24-bit bank). A shift of 14 brings the norm to 76 but costs
+0.04 dB of output SNR over the shift of 16 in the same run
+(``python3 dv/tests/test_adapt_drift.py --table`` with the 20-bit bank:
+13.916 against 13.953 dB), which with the 0.033 dB of the three trims passes
+the adaptation's share of 0.05 dB. The error and gradient trims alone would
+need a left shift of the gradient for the reset step sizes, because an 8-bit
+error has sixteen times the LSB of a 12-bit one, and were not built.
 
 Acquisition widths
 ------------------
@@ -1320,7 +1327,7 @@ bins, which adds 0.29 bin rms at every width. At full size, measured by
      - 0.837, 0.196, **0.098**, 0.093, 0.106
 
 The shipped widths add 9 units to a scatter of 997, 0.0004 dB, and 0.1 bin to
-an estimate whose own scatter is 0.9 bin over the reset window. Every width of
+an estimate whose own scatter is 0.9 bin over a window of 16 blocks. Every width of
 the timing path could lose two bits (the tone matrix one) for less than
 0.01 dB. At the reduced size (``--size reduced``, 255 blocks) the scatter is
 6,070 units because a block holds 80 symbols, and the shipped widths add
