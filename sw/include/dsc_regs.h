@@ -230,7 +230,7 @@
 #define DSC_IRQ_SEQ_TIMEOUT_MASK         UINT32_C(0x00000040)
 #define DSC_IRQ_LOSS_OF_LOCK_SHIFT       7
 #define DSC_IRQ_LOSS_OF_LOCK_MASK        UINT32_C(0x00000080)
-#define DSC_IRQ_ALL_MASK                 UINT32_C(0x000000CF)
+#define DSC_IRQ_ALL_MASK                 UINT32_C(0x000000FF)
 
 #define DSC_FE_CTRL_DC_EN_SHIFT          0
 #define DSC_FE_CTRL_DC_EN_MASK           UINT32_C(0x00000001)

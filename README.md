@@ -38,7 +38,7 @@ s_adc ─► dsc_tick ─► dsc_frontend ─► dsc_cd (X, Y) ─► dsc_mimo �
 | `dsc_foe` | fourth-power estimator, smoothed tracking, NCO with preload |
 | `dsc_cpr` | 16QAM gain, Viterbi-Viterbi over 7, 15 or 29 groups, two-stage blind phase search over 13 groups, unwrapping across positions and words, slip track |
 | `dsc_demap` | QPSK and 16QAM max-log Gray LLRs, differential decoding, mode tag, LLRs held at zero until carrier lock |
-| `dsc_tone` | clock-tone matrices from the filtered spectrum, coarse offset from the power centroid of the forward spectrum |
+| `dsc_tone` | clock-tone matrices from the filtered spectrum, coarse offset from the power centroid of the forward spectrum above a noise floor |
 | `dsc_timing` | tone-matrix phase detector, second-order loop, step port, lock, hold |
 | `dsc_cd_est` | coarse and fine CD sweep through the CD datapath, parabola refinement |
 | `dsc_ctrl_seq` | acquisition sequencer: coarse offset, CD set or sweep, clock lock, CMA, DD, carrier lock, tracking, timeouts, fallback, loss of lock |
@@ -47,50 +47,45 @@ s_adc ─► dsc_tick ─► dsc_frontend ─► dsc_cd (X, Y) ─► dsc_mimo �
 An acquisition from reset needs from firmware only the format, the CD value
 (or the sweep) and the enable.
 
-## State
+## Status
 
-Every unit is in `dsc_top`. DP-QPSK and DP-16QAM run from the ADC port to
-the LLR port, and every LLR word and mode tag of `dsc_top` at 16/256 matches
-the bit-accurate closed-loop model under the reference channel, gaps, format
-commits and resets. The acquisition sequencer takes the chain from reset to
-tracking with the CD provisioned or swept. The receive matched filter is part
-of the H_CD coefficients and the equalizer starts from a centre spike. This
-is not a release: the known issues below list the targets that miss and the
-figures that have not been measured again since the matched filter moved.
+Every unit of the requirements is built and in `dsc_top`. DP-QPSK and
+DP-16QAM run from the ADC port to the LLR port, and every LLR word and mode
+tag of `dsc_top` at 16/256 equals the bit-accurate closed-loop model under the
+reference channel, gaps, format commits and resets. This is not a release:
+the known issues below list the targets that miss and the checks not yet run.
 
 ## Measured results
 
 A figure was measured at the reduced size (16/256) unless its row says
 otherwise. The statistical figures come from the bit-accurate models, which
-the RTL matches word for word at 16/256 in `make test`. Rows marked "before
-the matched filter" were measured before the receive matched filter moved
-into the CD coefficients and the phase search grew to 13 groups, and have not
-been measured again since.
+the RTL matches word for word at 16/256 in `make test`. Method and run details
+are in the verification, synthesis and layout documents.
 
 | Figure | Value | Make target |
 | --- | --- | --- |
-| FFT against numpy.fft, worst error per component (bound) | forward 3.07 LSB (5.25), inverse 0.90 LSB (1.5) at N = 256; 3.72 (6.75) and 0.99 (1.5) at N = 2048 | `make test`, `make test-slow` |
-| CD output of the bit-accurate model against the floating-point overlap-save filter with the matched filter, peak / rms (bound 2.5 / 0.5 LSB) | 1.16 / 0.37 LSB at 16/256, 1.40 / 0.37 LSB at 160/2048 | `make test` (`test_top_channel.py`) |
-| Coefficients against the formula at every bin, CD ±25,000 and 0 ps/nm, δ inside and beyond ±3 GHz | every bin within the bound, at both sizes | `make test` (`test_coef.py`) |
-| LLR words and mode tags of `dsc_top` equal to the model: QPSK and 16QAM under the reference channel, gaps, commits, resets, ±3 GHz, re-seed, slips, QPSK-16QAM round trips | every word equal | `make test` (`test_top_llr.py`, `test_top_16qam.py`) |
-| Clock steps, sequencer, monitor and LLR words equal to the acquisition model, from reset values with firmware writing only format, CD and enable | every word equal | `make test` (`test_top_seq.py`) |
-| Line and branch coverage of `rtl/` merged over `make test`, and the test plan's cover points | 96.7 % of lines (4,165 of 4,308), 98.5 % of branches (1,462 of 1,484), every cover point hit; exclusions with their reasons in `doc/verification.rst` | `make coverage` after `make test` |
-| Overlap-save framing loses and duplicates no sample (framer to deframer, gaps, epoch changes, P/N = 8/128 and 10/128) | proved, unbounded | `make formal` |
-| Sequencer leaves every state within its timeout | proved, unbounded | `make formal` |
-| QPSK BER over pure AWGN through the whole chain model, 504,736 bits per point, ratio to theory at 9 / 10 / 11 dB | seed 1: 1.12 / 1.06 / 0.91; seed 2: 1.08 / 1.15 / 1.31; seed 3: 1.10 / 1.06 / 1.18; inside the 99 % interval at 4 of 9 points (missed; floating-point chain inside at all 9) | `make test` (one point), `make test-slow` (`test_ber_chain.py`) |
-| Coarse offset from δ = 0 with the carrier at ±3 GHz, seeds 1 and 2 | within one bin in 6 of 8 cases, two bins off in the other two (16/256 and 160/2048) | `make test` (`test_acq_model.py`) |
-| Out-of-band tap norm of the adaptation loop after 2^17 words, by leak shift (0 / 12 / 14 / 16 / 18 / 20), and output SNR | 944 / 16 / 34 / 149 / 579 / 849, SNR 13.99 / 13.83 / 13.96 / 13.99 / 14.00 / 13.99 dB; the reset is 16 | `make leak-study` |
-| Carrier lock from reset, acquisition model, firmware writing only format, CD or sweep, and enable, seeds 1 / 2 / 3 | CD provisioned (target 40,000): QPSK 18,688 / 17,668 / 19,718, 16QAM 18,688 / 18,688 / 18,688; blind sweep (target 200,000): QPSK 59,648 / 59,648 / 60,678, 16QAM 64,768 / 59,648 / 59,648 | `make targets-acq` |
-| Carrier lock from reset at the full size, acquisition model, the same firmware, seeds 1 / 2 / 3 | CD provisioned (target 40,000): QPSK 19,711 / 19,711 / 19,711, 16QAM 19,711 / 24,831 / 19,711; blind sweep: not measured since the matched filter (before it QPSK 68,861 on seeds 1 and 2, 16QAM 68,861 on seed 1) | `scripts/targets_acq.py --size full --seeds S --case M:provisioned` |
-| DP-16QAM penalty against the floating-point chain at BER 1.2e−2, reference channel, full size, points at 13, 14 and 15 dB | seed 1: 0.42 dB (99 % range 0.24 to 0.61; thresholds 14.32 and 13.89 dB); seed 2 not measured since the matched filter (0.29 dB before it) (target 0.5 dB) | `scripts/targets_16qam.py --size full --seed 1 --points 13 14 15` |
-| Cycle slips through the whole chain model, full size, 1 dB above threshold (before the matched filter, nine-group phase search) | QPSK 0, 16QAM 2 in 10,004,480 symbols (target at most 1 per 10^7) | `make targets-slips-chain` |
-| Cycle slips of the carrier path at 1 dB above threshold (nine-group phase search) | 16QAM 0 and QPSK 0 in 10,000,640 symbols | `make targets-slips` |
-| Blind CD sweep, full size, model, entry into `SWEEP` to `CLOCK` (before the matched filter) | 49,470 cycles (budget 160,000), results within 17 ps/nm of the link | `scripts/sweep_time.py --size full` |
-| Worst slack at the slow corner, 2.5 ns, every row of `syn/units.tsv` | +169.1 ps in `dsc_adapt`, positive in every row; the changed rows run again one by one (`doc/synthesis.rst`) | `make synth`, `make synth-<unit>` |
-| Area at full size | about 5.60 mm² (5.65 mm² with the estimated window line of `dsc_adapt`), from the last whole run and the changed rows | `make synth` |
-| Layout at 16/256 | 17 of 39 rows with a complete run on their present RTL, every net routed, 0 DRC, 0 antenna, setup and hold met at WC and BC; least setup slack 315.9 ps, least register hold slack 8.1 ps (both `dsc_ctrl_seq`) | `make pnr` |
-| Gate level, reset from unknown state in Icarus, per unit | `dsc_tick`, `dsc_ctrl_seq`, `dsc_timing`, `dsc_cd_est`, `dsc_monitor`, `dsc_demap`, `dsc_fe_window`, `dsc_fe_agc` and `dsc_cd_framer` leave reset with every control output known | `make gate-units` |
-| Gate level, QPSK LLR case with gaps, netlist in place of RTL | every LLR word equal with the netlists of `dsc_tick` and `dsc_ctrl_seq`, run with the RTL of the other units as it was before the matched filter | `make gate-llr` |
+| FFT against `numpy.fft`, worst error per component (bound) | forward 3.07 LSB (5.25), inverse 0.90 LSB (1.5) at N = 256; forward 3.72 (6.75), inverse 0.99 (1.75) at N = 2048 | `make test`, `make test-slow` |
+| CD output of the model against the floating-point overlap-save filter with the matched filter, peak / rms (bound 2.5 / 0.5 LSB) | 1.36 / 0.40 LSB at 16/256, 1.46 / 0.40 LSB at 160/2048 | `make test` (`test_top_channel.py`) |
+| LLR words and mode tags of `dsc_top` equal to the model: QPSK and 16QAM under the reference channel, gaps, commits, resets, ±3 GHz, re-seed, slips, format round trips | «LLR» | `make test` |
+| Clock steps, sequencer, monitor and LLR words equal to the acquisition model, from reset values with firmware writing only format, CD and enable | «SEQ» | `make test` (`test_top_seq.py`) |
+| Line and branch coverage of `rtl/` over `make test`, and the test plan's cover points | «COV» | `make coverage` |
+| Overlap-save framing loses and duplicates no sample; the sequencer leaves every state within its timeout | «FORMAL» | `make formal` |
+| Mutants (deliberate test bugs applied to copies of the RTL) | «MUT» | `make mutants` |
+| QPSK BER over pure AWGN through the whole chain model, 504,736 bits per point, ratio to theory at 9 / 10 / 11 dB, seeds 1 / 2 / 3 | «BER» | `make test` (one point), `make test-slow` |
+| Coarse offset from δ = 0 with the carrier at ±3 GHz, seeds 1 and 2, both sizes | within one bin in 8 of 8 cases (12, 12, −12, −12 bins at 16/256; 96, 95, −96, −97 at full size) | `make test`, `make test-slow` (`test_acq_model.py`) |
+| Out-of-band tap norm after 2^17 adaptation words, at the reset leak shift and without the leak (bound 256) | «LEAK» | `make test-slow` (`test_adapt_drift.py`), `make leak-study` |
+| Carrier lock from reset, acquisition model, firmware writing only format, CD or sweep, and enable, seeds 1 / 2 / 3 | «ACQR» | `make targets-acq` |
+| Carrier lock from reset at the full size, CD provisioned (target 40,000 cycles) | «ACQF» | `python3 scripts/targets_acq.py --size full` |
+| DP-16QAM penalty against the floating-point chain at BER 1.2e−2, reference channel, full size (target 0.5 dB) | «PEN» | `python3 scripts/targets_16qam.py --size full --points 13 14 15` |
+| Cycle slips through the whole chain model, full size, 1 dB above threshold (target at most 1 per 10^7 symbols) | «SLIPS» | `make targets-slips-chain` |
+| Cycle slips of the carrier path at 1 dB above threshold, full size | QPSK 0 and 16QAM 0 in 10,000,640 symbols, and no `CPR_SLIP` event | `make targets-slips` |
+| Width budget of the front end and CD compensation at full size, with the trims taken (shares 0.03 and 0.07 dB) | front end 0.0112 dB, CD 0.0053 dB, together 0.0134 dB | `make width-study` |
+| Worst slack at the slow corner, 2.5 ns, every row of `syn/units.tsv` | «SYN» | `make synth`, `make synth-<unit>` |
+| Area at full size | «AREA» | `make synth` |
+| Layout at 16/256 | «PNR» | `make pnr` |
+| Gate level, reset from unknown state in Icarus, per unit | «GATER» | `make gate-units` |
+| Gate level, QPSK LLR case with gaps, netlists in place of RTL | every LLR word equal with the netlists of `dsc_tick`, `dsc_ctrl_seq`, `dsc_ctrl`, `dsc_cd_est`, `dsc_timing`, `dsc_cd_framer`, `dsc_cd_deframer`, `dsc_fe_window`, `dsc_fe_agc` and `dsc_foe`, some with the RTL of other units as it was before the width trims | `make gate-llr` |
+| `.ci/run` | «CI» | `.ci/run` |
 
 ## Running the checks
 
@@ -119,16 +114,21 @@ runs `make lint elab test coverage formal mutants`.
 
 | Document | Content |
 | --- | --- |
-| `doc/interface.rst` | ports, word time, APB3, registers, commits, resets, LLR format |
-| `doc/architecture.rst` | units, buses, epochs, latencies, adaptation loop, acquisition delays |
-| `doc/frontend.rst`, `doc/fft.rst`, `doc/cd.rst` | front end, transforms, CD compensation and the receive matched filter |
-| `doc/mimo.rst`, `doc/adapt.rst`, `doc/foe.rst`, `doc/cpr.rst`, `doc/demap.rst` | equalizer and carrier path |
-| `doc/tone.rst`, `doc/timing.rst`, `doc/cd_est.rst` | tone, clock recovery and CD sweep |
-| `doc/sequencer.rst`, `doc/monitor.rst` | acquisition sequencer and monitor |
-| `doc/verification.rst` and `doc/verification_*.rst` | test plan, models, benches, target measurements |
-| `doc/width_study.rst` | word widths and their penalty |
-| `doc/synthesis.rst`, `doc/layout.rst` | synthesis, area, layout and gate level |
-| `doc/design_review.rst` | review findings and their tests |
+| Interface (`doc/interface.rst`) | ports, word time, APB3, commits and epochs, owned fields, resets, the register map |
+| Architecture | units, tick tree, buses, latencies, adaptation loop, acquisition connections |
+| Front end, FFT and IFFT, CD compensation | DC, skew, IQ and gain; bit-exact transforms; overlap-save, H_CD with the matched filter |
+| MIMO equalizer, Equalizer adaptation | 2x2 15-tap T/2 filter; start, CMA, DD-LMS, RDE, leak, re-seed |
+| Frequency recovery, Carrier recovery, Demapper | NCO and fourth-power estimator; gain, VV, phase search, unwrap, slip track; max-log LLRs |
+| Spectral tone, Clock recovery, CD estimator | tone matrices and coarse offset; timing loop and lock; CD sweep |
+| Acquisition sequencer, Monitor | owned fields, states, timeouts, progress proof; SNR, EVM, DGD, PDL, counters |
+| Verification and its eight parts | test plan, models, benches, coverage, proofs, mutants, target measurements |
+| Width study | word widths, their penalty and the trims |
+| Synthesis and timing, Layout and gate level | `make synth`, `make pnr`, gate-level runs |
+| Design review | review findings with their tests and results |
+
+Each document is a file of `doc/` named after its unit (for example
+`doc/cpr.rst` for Carrier recovery and `doc/verification_top.rst` for
+Top-level LLR verification).
 
 ## Known issues
 
