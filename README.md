@@ -136,25 +136,26 @@ Each line is a missed target, a check not made or a weakness, with its reason.
 
 Targets and checks missed:
 
-- QPSK BER over pure AWGN through the chain model is inside theory's 99 % interval at 4 of 9 points (1.06 to 1.31 times theory, `test_ber_chain.py`, expected failures), after two attempts (the carrier window, then the matched filter in the CD coefficients). The 15-tap bound now reaches theory, and the rest is the fixed-point adaptation and carrier loop, about 6 % over the floating-point chain on average; no width, step or leak setting tried moved it.
-- The coarse offset is not within one bin of the true offset in every window: from δ = 0 at ±3 GHz two of eight model cases land two bins off (`test_acq_model.py`, expected failures), and at the full size at 14 to 16 dB the noise share pulls the estimate four to six bins short.
-- The 16QAM penalty at the full size is 0.42 dB on seed 1 with the matched filter, inside the 0.5 dB target, but its 99 % range reaches 0.61 dB and seed 2 has not been measured again; the register set of the penalty script was not tuned again for the new chain.
-- The full-size figures of the whole-chain slips, the blind-sweep acquisition and the sweep time, and the carrier-path slip counts, were measured before the matched filter moved into the CD coefficients and the phase search grew to 13 groups, and have not been measured again. The 16QAM whole-chain count then was 2 slips in 10,004,480 symbols with nine groups, over the limit; a model study found that 13 groups removed both (`doc/verification_top.rst`).
+- QPSK BER over pure AWGN through the chain model is inside theory's 99 % interval at «BERN» of 9 points (`test_ber_chain.py`, expected failures), after two attempts (the carrier window, then the matched filter in the CD coefficients). The 15-tap bound reaches theory, and the rest is the fixed-point adaptation and carrier loop; no width, step or leak setting tried moved it.
+- «PENISSUE»
+- The full-size blind-sweep acquisition (six cases) and the full-size sweep time have not been measured with the present models, because a full-size sweep case takes over an hour of model time; «ACQFISSUE»
 - The full-size RTL has not run on the present tree; its last word-exact runs predate the matched filter.
-- At 16/256 the sweep of a −5,300 ps/nm link ended 146 ps/nm from it with seed 2, outside the 125 ps/nm of the CD estimator specification, measured before the matched filter: the energies at that size are noisy near the size's CD reach.
-- The width-study trims (adaptation error, gradient sum and bank; the phase bus; the phase-search distance clamp; 10-bit front-end samples; H_CD coefficient, phase terms and ψ) are not taken: the width study's copy of the CD unit has no matched-filter magnitude yet (`test_widths.py`, expected failure), so no trim has been measured after the change of levels.
-- `make pnr` has a complete run of 17 of its 39 rows on their present RTL; the other rows were not run or changed since their run (`doc/layout.rst`, Rows without a complete run). Gate level ran per unit only, and `dsc_frontend`, `dsc_mimo` and `dsc_cd_deframer`, whose sideband registers are now reset, were not run again.
-- The time of `.ci/run` on two cores has not been measured on a quiet machine.
+- At 16/256 the sweep of a −5,300 ps/nm link ended 146 ps/nm from it with seed 2, outside the 125 ps/nm of the CD estimator specification, measured before the matched filter and not since: the energies at that size are noisy near the size's CD reach.
+- The adaptation trims of the width study (an 8-bit error, an 18-bit gradient sum and a 20-bit bank) are not taken: with a 20-bit bank the leak's dead band leaves the undriven taps at a norm of 353 against the bound of 256 at the reset shift, and a shift of 14 that holds them costs 0.04 dB of SNR, which with the trims' own 0.033 dB passes the adaptation's 0.05 dB share (Width study, Trims).
+- «PNRISSUE»
+- «GATEISSUE»
+- «CIISSUE»
 - At the reset `DEMAP_SCALE` (0x040) a metric from −8 to 7 gives a zero LLR, 0.13 dB against nearest-point decisions in the width study's 16QAM carrier path, above the demapper's share; in `TRACK` the sequencer's scale follows the monitor instead.
 - The floating-point 16QAM reference decides with the carrier phase of a first pass over the whole record, an ideal phase; the full-size penalty rests on two seeds and three points.
 
 Weaknesses:
 
-- With the 13-group phase search, a 16QAM quarter turn spread over 16 groups or a staircase of three 30° steps is followed by the slip track without passing its limit, so no slip is counted (`test_cpr_bps.py`, `test_cpr_smoke.py`, expected failures), and a carrier ramp of 6° per group (133 MHz of residual offset) is not followed.
+- A 16QAM quarter turn of the carrier within 48 to 64 symbols can leave the 13-group phase search on the nearer quadrant, so no slip is counted and the symbols stay a quarter turn off (`test_cpr_bps.py`, `test_cpr_smoke.py`, expected failures), and a carrier ramp of 6° per group (133 MHz of residual offset) is not followed; the window of 52 symbols spans those stimuli.
+- Near threshold the settling of the slip track after an abrupt slip can count it again (1 of 5 slips at 12 dB in the model), and at 16/256 a run of outlier groups from the phase search can still count one.
 - The leak leaves any tap part within ±2^(LEAK−1) untouched (±8 on `m_tap` at the reset shift), so tap directions without restoring force still wander inside that band.
 - The magnitude table covers N = 256 and 2048 only; another N takes the 256-point table without an elaboration error.
 - The benches build with `-Wno-fatal`, so a checker bind to a signal that no longer exists becomes an implicit net with a warning, and its assertion checks nothing.
-- With `CPR_CTRL.TRACK_SHIFT` 2 the slip-track model counts some quarter-turn slips spread over one to six words twice; the reset is 3.
+- At 16/256 the slip track can follow a quarter turn spread over 20 groups (`TRACK_SHIFT` 2) or 30 (`TRACK_SHIFT` 3, the reset) without counting it.
 - Above about 26 MHz of residual offset at the full size the spread of the groups in a word passes the slip detector's return band, so later slips are not counted until the track is seeded again.
 - `VV_WINDOW` 0 (7 groups) slips about 8 times in 10^7 QPSK symbols at 1 dB above threshold, and 15 groups cost 8 to 12 % of BER at 9 and 10 dB (expected failures); the reset window is 29 groups, which tolerates about 30 MHz of residual offset, so `FOE_CTRL.SMOOTH` must stay set with `TRACK`.
 - At an NCO frequency step the feed-forward moves the track by the whole step while the early groups of the word move by part of it, which reaches the slip limit at about 50 MHz per step at the full size (a few megahertz at the reset `FOE_CTRL`); at 16/256 a step of 61 MHz still counts a slip (expected failure).
@@ -165,7 +166,8 @@ Weaknesses:
 - The framing proof connects the framer directly to the deframer, so the deframer's input timing from the inverse transform is checked in simulation only; the register model has no wait states, which `tb_regs` and the checkers cover.
 - The adaptation step grows with the square of the input level, so `EQ_STEP` must follow `FE_GAIN` (at `FE_GAIN` 0x2000 the DD step is two shifts too large).
 - The worst slack of `dsc_adapt` is +169 ps, where one shared pre-add drives 180 loads before placement; broadcast fan-out is timed per slice only.
-- The skew filter holds the front end's 0.03 dB share with a thin margin (0.0235 dB at the worst code), and no penalty run enables it.
+- The skew filter holds the front end's 0.03 dB share with a thin margin (0.026 dB at the worst code with the 10-bit skew output), and no penalty run enables it.
 - A random start of the tick tree's reset registers can arm the demapper checker before the hardware reset reaches the unit in a gate-level run.
-- The CI time relies on ccache; full-size Verilator builds run without inlining.
+- The CI time relies on ccache, and `dsc_top` is built without module inlining at both sizes.
+- No mutant covers the block parity that selects the tone floor; a wrong parity would show only in the word-for-word comparison of the tone benches.
 - Equivalent mutants M19, M26, M32, M33, M39 and M48 are proved equivalent and M06 and M28 are waived by argument; the mutant labels of M49 and M50 still say start taps.
