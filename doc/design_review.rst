@@ -219,12 +219,16 @@ about 1.33 times, which leaves the step sizes on the safe side.
        1.5 GHz off.
      - high
      - The centroid is taken from the forward-transform rows before the
-       multiply.
+       multiply, over the power above a floor of one eighth of the mean of
+       the block two back, so the noise outside the band no longer pulls it
+       towards zero, and the reset windows grow to 256 and 64 blocks
+       (Spectral tone, Centroid and offset estimate).
      - ``test_acq_model.py`` from δ = 0 at ±3 GHz at both sizes, within one
-       bin; ``tb_tone`` with differing forward and multiplied rows; the
-       full-size penalty at +3 GHz
-     - ``tb_tone`` passes; 6 of 8 model cases within one bin and two cases
-       two bins off (expected failures); the penalty at +3 GHz not measured
+       bin; ``tb_tone`` with differing forward and multiplied rows;
+       ``test_tone.py`` scatter over many windows; the full-size penalty at
+       +3 GHz
+     - ``tb_tone`` and the scatter tests pass; 8 of 8 model cases within one
+       bin; the penalty at +3 GHz not measured
    * - A is 0 over about 45 % of the band at each T/2 filter, so five
        eigenvalues of the input correlation fall to the rounding floor and
        update rounding lets those tap directions wander (about 1,100 LSB rms
@@ -236,3 +240,21 @@ about 1.33 times, which leaves the step sizes on the safe side.
        ``tb_adapt``
      - passes; out-of-band norm 149 at the reset shift against 944 without
        the leak after 2^17 words, for 0.003 dB of output SNR
+   * - A 20-bit tap bank, a width-study trim within the adaptation's share
+       on its own, widens the leak's dead band sixteen-fold, and the
+       undriven taps then stay at a norm of 353 at the reset shift.
+     - medium
+     - The bank keeps 24 bits, and the error and gradient keep their widths
+       (Width study, Trims).
+     - ``test_leak_bounds_undriven_taps`` of ``test_adapt_drift.py``
+       (``make test-slow``)
+     - «LEAKREVIEW»
+   * - The gate-level runs from unknown state found the row, tag, first and
+       epoch registers beside the valids of the transforms, the coefficient
+       answer, the H multiply, the tone, the frequency recovery and the
+       carrier recovery unreset, so their outputs were unknown for up to 63
+       cycles after reset.
+     - medium
+     - Every such register is reset.
+     - ``make gate-units``
+     - «GATEREVIEW»
