@@ -16,10 +16,15 @@ Every simulation runs on Verilator through cocotb from random initial state
 ``+verilator+rand+reset+2``), with the bound checkers of ``rtl/sva`` compiled
 in (``--assert``). The runner (``dv/dsc_tb/runner.py``) builds each distinct
 configuration once and shares it among the tests that use it. The model's
-hot code is compiled at ``-O1``, every build goes through one ``ccache``
-under ``build/ccache`` that the mutant copies share, and full-size builds
-use ``-fno-inline`` so that each module stays one C++ class that its
-instances share. The benches build with ``-Wno-fatal``, so a checker bound
+hot code is compiled at ``-O1``, and every build goes through one ``ccache``
+under ``build/ccache``. Verilator is given every source relative to the
+folder above ``rtl/`` and runs from there, so the source names in assertions
+and coverage points are the same in ``rtl/`` and in a mutant copy, and a
+mutant's unchanged objects come from the cache. ``dsc_top`` is built with
+``-fno-inline`` at both sizes, so the repeated MIMO, transform and
+adaptation instances share their code. ``make test`` distributes tests with
+``--dist loadgroup``, so the tests of a file that share a cached result or a
+module fixture run on one worker. The benches build with ``-Wno-fatal``, so a checker bound
 to a signal that no longer exists becomes an implicit net with a warning, and
 its assertion then checks nothing.
 
