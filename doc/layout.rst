@@ -274,39 +274,40 @@ Unit                Scope                      Cells   Reset          LLR     Si
 ``dsc_fe_window``   whole, in ``dsc_frontend`` 12,314  passes         passes  Icarus, Verilator
 ``dsc_fe_agc``      whole, in ``dsc_frontend`` 25,111  passes         passes  Icarus, Verilator
 ``dsc_cd_framer``   whole, in ``dsc_cd``       18,312  passes         passes  Icarus, Verilator
-``dsc_fft``         control cone               555     fails, 0 to 21         Icarus
-``dsc_cd_coef``     control cone               144     fails, 0 to 3          Icarus
-``dsc_cd_hmul``     control cone               46      fails, 0               Icarus
-``dsc_ifft``        control cone               611     fails, 0 to 22         Icarus
+``dsc_fft``         control cone               633     passes                 Icarus
+``dsc_cd_coef``     control cone               147     passes                 Icarus
+``dsc_cd_hmul``     control cone               47      passes                 Icarus
+``dsc_ifft``        control cone               693     passes                 Icarus
 ``dsc_cd_deframer`` whole, in ``dsc_cd``       16,260  passes         passes  Icarus, Verilator
-``dsc_tone``        control cone               34,200  fails, 0 to 63         Icarus
+``dsc_tone``        control cone               36,362  passes                 Icarus
 ``dsc_timing``      whole                      33,081  passes         passes  Icarus, Verilator
 ``dsc_cd_est``      whole                      38,039  passes         passes  Icarus, Verilator
 ``dsc_mimo``        control cone               22,789  passes                 Icarus
 ``dsc_adapt``       control cone                       not run
-``dsc_foe``         whole                      118,559 fails, 0 to 5  passes  Icarus, Verilator
-``dsc_cpr``         control cone               658     fails, 0 to 40         Icarus
+``dsc_foe``         whole                      118,628 passes         not run Icarus
+``dsc_cpr``         control cone               731     passes                 Icarus
 ``dsc_cpr_slip``    whole, in ``dsc_cpr``      2,737   passes                 Icarus
 ``dsc_demap``       whole                      134,746 passes         not run Icarus
 ``dsc_monitor``     whole                      76,379  passes         not run Icarus
 =================== ========================== ======= ============== ======= =================
 
 The cells are those of the netlist of the row, which for a control cone is
-only the logic that reaches the checked outputs. A failing row gives the
-cycles after the reset in which an output was unknown. Each reset check was
-run with ``make gate-units`` at the settings of its row. Synthesis took up
-to 0.8 GB and Icarus up to 1.9 GB (``dsc_demap``).
+only the logic that reaches the checked outputs. A failing row would give
+the cycles after the reset in which an output was unknown. Each reset check
+was run with ``make gate-units`` at the settings of its row. Synthesis took
+up to 0.8 GB and Icarus up to 1.9 GB (``dsc_demap``).
 
-Every failing row has the same cause. The registers that carry the first
-flag, epoch, row, tag or block index beside a word have no reset and load
-on the tick or with the valid, so they hold the unknown start until the
-first word has passed through them. The valid beside them is reset and is
-known in every cycle. The outputs concerned are ``m_foe_first``,
+The registers that carry the first flag, epoch, row, tag or block index
+beside a word are reset together with the valid, and so are the NCO phase
+and frequency lines of ``dsc_foe``. They load only on the tick or with a
+word, so without a reset they would hold the unknown start until the first
+word had passed through them, and in ``dsc_tone`` until the tone of a block
+is complete. The outputs that depend on them are ``m_foe_first``,
 ``m_foe_epoch``, ``m_foe_nco`` and ``m_foe_freq`` of ``dsc_foe``,
 ``m_cpr_first`` and ``m_cpr_epoch`` of ``dsc_cpr``, ``m_row`` and ``m_tag``
 of both transforms, ``m_row`` and ``m_epoch`` of ``dsc_cd_coef``, ``m_tag``
 of ``dsc_cd_hmul``, and ``m_tone_block`` and ``m_tone_epoch`` of
-``dsc_tone``, which load only when the tone of a block is complete.
+``dsc_tone``. Every one of them is known in each cycle after the reset.
 
 The control cone of ``dsc_adapt`` (``tap_busy``) was not checked, because
 its flat synthesis was stopped in Yosys's resource sharing. Its status and
@@ -323,9 +324,12 @@ those of ``dsc_ctrl``, ``dsc_cd_est``, ``dsc_timing``, ``dsc_cd_framer``,
 ``dsc_cd_deframer``, ``dsc_fe_window`` and ``dsc_fe_agc`` (164,756 cells)
 and the RTL of the other units before the width trims of the adaptation,
 carrier recovery, front end and coefficients. The third had the netlist
-of ``dsc_foe`` (118,559 cells) and the RTL of every other unit at the
-trimmed widths. In each, 600 ADC words gave 473 LLR words, every one equal
+of ``dsc_foe`` as it was before its first, epoch, NCO and frequency
+registers were given a reset (118,559 cells) and the RTL of every other
+unit at the trimmed widths. In each, 600 ADC words gave 473 LLR words, every one equal
 to the model. The second and third runs took 37 and 25 minutes and 4.2 and
 2.7 GB on two cores of a loaded machine, most of it in the Verilator front
 end and the C++ compile. ``dsc_demap`` and ``dsc_monitor`` (211,125 cells
-together) would need a run of their own, which was not made. A control-cone row has no data outputs and no LLR result.
+together) would need a run of their own, which was not made, and the present
+netlist of ``dsc_foe`` has not been run in the LLR case. A control-cone row
+has no data outputs and no LLR result.
