@@ -108,10 +108,10 @@ are in other rows.
      - 11,152
    * - ``dsc_fe_stat``
      - full
-     - 848.8
-     - 5,916
+     - 823.0
+     - 5,108
      - 2
-     - 11,832
+     - 10,216
    * - ``dsc_fe_window``
      - full
      - 1,503.2
@@ -120,22 +120,22 @@ are in other rows.
      - 1,396
    * - ``dsc_fe_skew``
      - 8 of 160 samples of one lane
-     - 881.5
-     - 3,653
+     - 878.3
+     - 3,642
      - 80
-     - 292,240
+     - 291,360
    * - ``dsc_fe_iq``
      - 8 of 160 samples of one polarization
-     - 891.4
-     - 2,932
+     - 863.2
+     - 2,692
      - 40
-     - 117,280
+     - 107,680
    * - ``dsc_fe_gain``
      - 8 of 160 samples of one polarization
-     - 978.5
-     - 1,910
+     - 974.5
+     - 1,804
      - 40
-     - 76,400
+     - 72,160
    * - ``dsc_fe_agc``
      - full
      - 988.3
@@ -156,16 +156,16 @@ are in other rows.
      - 39,918
    * - ``dsc_fft``
      - 64-point transform, 8 of 256 lanes
-     - 990.2
-     - 11,476
+     - 990.6
+     - 11,429
      - 64
-     - 734,464
+     - 731,456
    * - ``dsc_ifft``
      - 64-point transform, 8 of 256 lanes
-     - 946.9
-     - 12,992
+     - 948.3
+     - 12,940
      - 64
-     - 831,488
+     - 828,160
    * - ``dsc_fft_row_stage``
      - one radix-4 stage of 32 lanes
      - 1,214.3
@@ -174,16 +174,16 @@ are in other rows.
      - ---
    * - ``dsc_cd_coef``
      - reduced size (N = 256)
-     - 972.2
-     - 8,583
+     - 1,017.8
+     - 6,999
      - 8
-     - 68,664
+     - 55,992
    * - ``dsc_cd_hmul``
      - 8 of 256 lanes
-     - 473.3
-     - 3,876
+     - 551.9
+     - 3,399
      - 64
-     - 248,064
+     - 217,536
    * - ``dsc_mimo_fir``
      - one output of one of 80 positions
      - 903.9
@@ -192,16 +192,16 @@ are in other rows.
      - 1,393,440
    * - ``dsc_adapt_grad``
      - one of 60 tap gradients
-     - 821.9
-     - 978
+     - 701.0
+     - 716
      - 60
-     - 58,680
+     - 42,960
    * - ``dsc_adapt_err``
      - full
-     - 977.0
-     - 1,587
+     - 967.4
+     - 1,566
      - 8
-     - 12,696
+     - 12,528
    * - ``dsc_adapt_sing``
      - full
      - 1,276.6
@@ -258,10 +258,10 @@ are in other rows.
      - 2,156
    * - ``dsc_cpr_slip``
      - full
-     - 411.8
-     - 545
+     - 503.2
+     - 527
      - 2
-     - 1,090
+     - 1,054
    * - ``dsc_cpr_gain``
      - full
      - 369.1
@@ -282,10 +282,10 @@ are in other rows.
      - 136,640
    * - ``dsc_tone``
      - full
-     - 546.1
-     - 70,235
+     - 516.5
+     - 71,659
      - 1
-     - 70,235
+     - 71,659
    * - ``dsc_timing``
      - full
      - 605.7
@@ -311,20 +311,24 @@ are in other rows.
      - 1
      - 13,942
 
-The rows add up to about 5.60 mm² at full size. The input window line of
+The rows add up to about 5.52 mm² at full size. The input window line of
 ``dsc_adapt`` is in none of them, and with its estimate of 0.048 mm² (below)
-the total is about 5.65 mm². The table comes from one whole run of ``make
-synth`` and from ``make synth-<unit>`` runs of the eight rows whose RTL changed
-after it (``dsc_ctrl``, ``dsc_fft``, ``dsc_ifft``, ``dsc_fft_row_stage``,
-``dsc_cd_coef``, ``dsc_adapt``, ``dsc_cpr_slip``, ``dsc_cpr_bps``). No whole
-run has been made on the present RTL, and ``dsc_tone``, whose centroid now
-takes the forward rows, has not been run again. The width-study trims are not
-taken, and their rows are being measured again.
+the total is about 5.57 mm². No whole run of ``make synth`` has been made on
+the present RTL. The rows of ``dsc_fe_stat``, ``dsc_fe_skew``, ``dsc_fe_iq``,
+``dsc_fe_gain``, ``dsc_fft``, ``dsc_ifft``, ``dsc_fft_row_stage``,
+``dsc_cd_coef``, ``dsc_cd_hmul``, ``dsc_adapt_grad``, ``dsc_adapt_err``,
+``dsc_cpr_slip`` and ``dsc_tone`` come from ``make synth-<unit>`` runs on the
+present RTL. The rows of ``dsc_ctrl``, ``dsc_adapt`` and ``dsc_cpr_bps`` come
+from ``make synth-<unit>`` runs on earlier RTL and have not been run again.
+The register file has new reset values since, and the adaptation and the
+phase search have been trimmed. Every other row comes
+from one whole run of ``make synth``, and its RTL has not changed since.
 
 Worst paths
 -----------
 
-The least slack is that of ``dsc_adapt`` (169.1 ps). Its worst path starts at
+The least slack is that of ``dsc_adapt`` (169.1 ps, before the width
+trims). Its worst path starts at
 an error register and runs through the pre-added error ``er + ei`` that
 synthesis shares among the gradients of one output, so one unbuffered gate
 drives 180 loads with a slew of 1.3 ns before the first product. Buffering in
@@ -387,8 +391,8 @@ The 160 MIMO filters take 1.39 mm² and the two-stage phase search 1.12 mm²
 (20 slices of 8 symbols), about nine times the Viterbi-Viterbi estimators
 (0.12 mm²). The inverse and forward transforms follow (0.83 and 0.73 mm²,
 scaled from a 64-point slice), then the skew correction (0.29 mm²), the H_CD
-multiply (0.25 mm²), the demapper (0.14 mm²), and the IQ correction and the
-rotations of frequency and carrier recovery (0.12 mm² each). The complex
+multiply (0.22 mm²), the demapper (0.14 mm²), the rotations of frequency and
+carrier recovery (0.12 mm²) and the IQ correction (0.11 mm²). The complex
 multiplies use ``dsc_cmul`` throughout. The twiddles use its four-product
 form, with row-stage constants passed as parameters so that synthesis folds
 them, and the other users its three-product form with operands pre-added by
@@ -397,7 +401,6 @@ the caller.
 These structures are larger than their function needs, and the width study
 measures narrower forms (Width study, Trims):
 
-- the H_CD multiply takes 12-bit coefficients where 10 bits cost 0.0005 dB;
 - the IQ correction and the gain use 16-bit coefficients where 12 bits cost
   below 0.0001 dB;
 - the skew correction is a general 5-tap filter on every sample of all four
