@@ -192,16 +192,16 @@ are in other rows.
      - 1,393,440
    * - ``dsc_adapt_grad``
      - one of 60 tap gradients
-     - 701.0
-     - 716
+     - 821.9
+     - 978
      - 60
-     - 42,960
+     - 58,680
    * - ``dsc_adapt_err``
      - full
-     - 967.4
-     - 1,566
+     - 977.0
+     - 1,587
      - 8
-     - 12,528
+     - 12,696
    * - ``dsc_adapt_sing``
      - full
      - 1,276.6
@@ -311,17 +311,18 @@ are in other rows.
      - 1
      - 13,942
 
-The rows add up to about 5.52 mm² at full size. The input window line of
+The rows add up to about 5.54 mm² at full size. The input window line of
 ``dsc_adapt`` is in none of them, and with its estimate of 0.048 mm² (below)
-the total is about 5.57 mm². No whole run of ``make synth`` has been made on
+the total is about 5.58 mm². No whole run of ``make synth`` has been made on
 the present RTL. The rows of ``dsc_fe_stat``, ``dsc_fe_skew``, ``dsc_fe_iq``,
 ``dsc_fe_gain``, ``dsc_fft``, ``dsc_ifft``, ``dsc_fft_row_stage``,
-``dsc_cd_coef``, ``dsc_cd_hmul``, ``dsc_adapt_grad``, ``dsc_adapt_err``,
-``dsc_cpr_slip`` and ``dsc_tone`` come from ``make synth-<unit>`` runs on the
-present RTL. The rows of ``dsc_ctrl``, ``dsc_adapt`` and ``dsc_cpr_bps`` come
-from ``make synth-<unit>`` runs on earlier RTL and have not been run again.
-The register file has new reset values since, and the adaptation and the
-phase search have been trimmed. Every other row comes
+``dsc_cd_coef``, ``dsc_cd_hmul``, ``dsc_cpr_slip`` and ``dsc_tone`` come
+from ``make synth-<unit>`` runs on the present RTL. The rows of
+``dsc_ctrl``, ``dsc_adapt``, ``dsc_adapt_err`` and ``dsc_cpr_bps`` come from
+``make synth-<unit>`` runs on earlier RTL and have not been run again. The
+register file has new reset values since, the error unit takes the 8-bit
+phase bus without its own rounding, and the phase search clamps its
+distances at 127. Every other row comes
 from one whole run of ``make synth``, and its RTL has not changed since.
 
 Worst paths
