@@ -154,8 +154,8 @@ Row                   Cells  Area (um2) WC setup (ps) WC hold (ps) BC setup (ps)
 ``dsc_foe_angle``     2,848  308        1409.0        35.6         1735.7        16.2         0
 ``dsc_tick``          5,662  762        1274.3        0.0          1500.0        0.0          0
 ``dsc_cpr_bps_rot``   2,795  274        627.7         54.7         1367.8        23.6         0
-``dsc_cpr_bps_min``   2,745  275        803.7         47.4         1472.1        22.2         0
-``dsc_cpr_bps_trial`` 2,652  257        393.4         54.2         1271.5        24.8         0
+``dsc_cpr_bps_min``
+``dsc_cpr_bps_trial``
 ``dsc_fe_dot``
 ``dsc_fe_agc``        25,911 2,823      899.2         22.4         1500.8        9.4          0
 ``dsc_demap_sym``     8,627  862        811.5         49.1         1466.0        30.3         0
@@ -168,7 +168,7 @@ Row                   Cells  Area (um2) WC setup (ps) WC hold (ps) BC setup (ps)
 ``dsc_foe_est_atan``  10,727 1,174      845.2         40.5         1661.6        16.9         0
 ``dsc_cd_deframer``
 ``dsc_adapt_sing``
-``dsc_fe_gain``       19,911 1,944      746.4         52.4         1391.2        21.5         0
+``dsc_fe_gain``
 ``dsc_ctrl``
 ``dsc_mimo_fir``
 ``dsc_monitor``
