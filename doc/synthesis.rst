@@ -96,10 +96,10 @@ are in other rows.
      - 7,288
    * - ``dsc_ctrl``
      - full
-     - 1,096.6
-     - 3,039
+     - 1,075.6
+     - 3,042
      - 1
-     - 3,039
+     - 3,042
    * - ``dsc_fe_dc``
      - full
      - 218.7
@@ -270,10 +270,10 @@ are in other rows.
      - 27,228
    * - ``dsc_cpr_bps``
      - 8 of 80 symbols of one polarization
-     - 447.7
-     - 55,864
+     - 397.0
+     - 52,598
      - 20
-     - 1,117,280
+     - 1,051,960
    * - ``dsc_demap_sym``
      - one of 160 symbols
      - 985.8
@@ -311,18 +311,18 @@ are in other rows.
      - 1
      - 13,942
 
-The rows add up to about 5.52 mm² at full size. The input window line of
+The rows add up to about 5.45 mm² at full size. The input window line of
 ``dsc_adapt`` is in none of them, and with its estimate of 0.048 mm² (below)
-the total is about 5.57 mm². No whole run of ``make synth`` has been made on
-the present RTL. The rows of ``dsc_fe_stat``, ``dsc_fe_skew``, ``dsc_fe_iq``,
-``dsc_fe_gain``, ``dsc_fft``, ``dsc_ifft``, ``dsc_fft_row_stage``,
-``dsc_cd_coef``, ``dsc_cd_hmul``, ``dsc_adapt_grad``, ``dsc_adapt_err``,
-``dsc_cpr_slip`` and ``dsc_tone`` come from ``make synth-<unit>`` runs on the
-present RTL. The rows of ``dsc_ctrl``, ``dsc_adapt`` and ``dsc_cpr_bps`` come
-from ``make synth-<unit>`` runs on earlier RTL and have not been run again.
-The register file has new reset values since, and the adaptation and the
-phase search have been trimmed. Every other row comes
-from one whole run of ``make synth``, and its RTL has not changed since.
+the total is about 5.50 mm². No whole run of ``make synth`` has been made on
+the present RTL. The rows of ``dsc_ctrl``, ``dsc_fe_stat``, ``dsc_fe_skew``,
+``dsc_fe_iq``, ``dsc_fe_gain``, ``dsc_fft``, ``dsc_ifft``,
+``dsc_fft_row_stage``, ``dsc_cd_coef``, ``dsc_cd_hmul``, ``dsc_adapt_grad``,
+``dsc_adapt_err``, ``dsc_cpr_slip``, ``dsc_cpr_bps`` and ``dsc_tone`` come
+from ``make synth-<unit>`` runs on the present RTL. The row of ``dsc_adapt``
+comes from a run on the adaptation before its width trims. On the present
+RTL its synthesis was stopped after 20 minutes in Yosys's resource sharing
+(``share``), and the row has no present figure. Every other row comes from
+one whole run of ``make synth``, and its RTL has not changed since.
 
 Worst paths
 -----------
@@ -387,7 +387,7 @@ tap bus, each holding more bits than it saves, and the design has no RAM.
 Area
 ----
 
-The 160 MIMO filters take 1.39 mm² and the two-stage phase search 1.12 mm²
+The 160 MIMO filters take 1.39 mm² and the two-stage phase search 1.05 mm²
 (20 slices of 8 symbols), about nine times the Viterbi-Viterbi estimators
 (0.12 mm²). The inverse and forward transforms follow (0.83 and 0.73 mm²,
 scaled from a 64-point slice), then the skew correction (0.29 mm²), the H_CD
