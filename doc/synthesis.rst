@@ -96,10 +96,10 @@ are in other rows.
      - 7,288
    * - ``dsc_ctrl``
      - full
-     - 1,096.6
-     - 3,039
+     - 1,075.6
+     - 3,042
      - 1
-     - 3,039
+     - 3,042
    * - ``dsc_fe_dc``
      - full
      - 218.7
@@ -270,10 +270,10 @@ are in other rows.
      - 27,228
    * - ``dsc_cpr_bps``
      - 8 of 80 symbols of one polarization
-     - 447.7
-     - 55,864
+     - 397.0
+     - 52,598
      - 20
-     - 1,117,280
+     - 1,051,960
    * - ``dsc_demap_sym``
      - one of 160 symbols
      - 985.8
@@ -311,26 +311,26 @@ are in other rows.
      - 1
      - 13,942
 
-The rows add up to about 5.54 mm² at full size. The input window line of
+The rows add up to about 5.47 mm² at full size. The input window line of
 ``dsc_adapt`` is in none of them, and with its estimate of 0.048 mm² (below)
-the total is about 5.58 mm². No whole run of ``make synth`` has been made on
-the present RTL. The rows of ``dsc_fe_stat``, ``dsc_fe_skew``, ``dsc_fe_iq``,
-``dsc_fe_gain``, ``dsc_fft``, ``dsc_ifft``, ``dsc_fft_row_stage``,
-``dsc_cd_coef``, ``dsc_cd_hmul``, ``dsc_cpr_slip`` and ``dsc_tone`` come
-from ``make synth-<unit>`` runs on the present RTL. The rows of
-``dsc_ctrl``, ``dsc_adapt``, ``dsc_adapt_err`` and ``dsc_cpr_bps`` come from
-``make synth-<unit>`` runs on earlier RTL and have not been run again. The
-register file has new reset values since, the error unit takes the 8-bit
-phase bus without its own rounding, and the phase search clamps its
-distances at 127. Every other row comes
-from one whole run of ``make synth``, and its RTL has not changed since.
+the total is about 5.52 mm². No whole run of ``make synth`` has been made on
+the present RTL. The rows of ``dsc_ctrl``, ``dsc_fe_stat``, ``dsc_fe_skew``,
+``dsc_fe_iq``, ``dsc_fe_gain``, ``dsc_fft``, ``dsc_ifft``,
+``dsc_fft_row_stage``, ``dsc_cd_coef``, ``dsc_cd_hmul``, ``dsc_adapt_grad``,
+``dsc_cpr_slip``, ``dsc_cpr_bps`` and ``dsc_tone`` come from ``make
+synth-<unit>`` runs on their present RTL. The rows of ``dsc_adapt`` and
+``dsc_adapt_err`` come from runs on RTL that differs only in the error
+unit's phase input, which now takes the 8-bit phase bus without rounding it
+itself; a run of ``dsc_adapt`` on the present RTL was stopped after 20
+minutes in Yosys's resource sharing (``share``) on a loaded machine. Every
+other row comes from one whole run of ``make synth``, and its RTL has not
+changed since.
 
 Worst paths
 -----------
 
-The least slack is that of ``dsc_adapt`` (169.1 ps, before the width
-trims). Its worst path starts at
-an error register and runs through the pre-added error ``er + ei`` that
+The least slack is that of ``dsc_adapt`` (169.1 ps). Its worst path starts
+at an error register and runs through the pre-added error ``er + ei`` that
 synthesis shares among the gradients of one output, so one unbuffered gate
 drives 180 loads with a slew of 1.3 ns before the first product. Buffering in
 placement removes it. The worst path of ``dsc_fe_dc`` (218.7 ps) is the
@@ -388,7 +388,7 @@ tap bus, each holding more bits than it saves, and the design has no RAM.
 Area
 ----
 
-The 160 MIMO filters take 1.39 mm² and the two-stage phase search 1.12 mm²
+The 160 MIMO filters take 1.39 mm² and the two-stage phase search 1.05 mm²
 (20 slices of 8 symbols), about nine times the Viterbi-Viterbi estimators
 (0.12 mm²). The inverse and forward transforms follow (0.83 and 0.73 mm²,
 scaled from a 64-point slice), then the skew correction (0.29 mm²), the H_CD
