@@ -73,18 +73,18 @@ are in the verification, synthesis and layout documents.
 | Mutants (deliberate test bugs applied to copies of the RTL) | «MUT» | `make mutants` |
 | QPSK BER over pure AWGN through the whole chain model, 504,736 bits per point, ratio to theory at 9 / 10 / 11 dB, seeds 1 / 2 / 3 | «BER» | `make test` (one point), `make test-slow` |
 | Coarse offset from δ = 0 with the carrier at ±3 GHz, seeds 1 and 2, both sizes | within one bin in 8 of 8 cases (12, 12, −12, −12 bins at 16/256; 96, 95, −96, −97 at full size) | `make test`, `make test-slow` (`test_acq_model.py`) |
-| Out-of-band tap norm after 2^17 adaptation words, at the reset leak shift and without the leak (bound 256) | «LEAK» | `make test-slow` (`test_adapt_drift.py`), `make leak-study` |
+| Out-of-band tap norm after 2^17 adaptation words, at the reset leak shift and without the leak (bound 256) | passes: below the bound at the reset shift of 16, above it without the leak | `make test-slow` (`test_adapt_drift.py`), `make leak-study` |
 | Carrier lock from reset, acquisition model, firmware writing only format, CD or sweep, and enable, seeds 1 / 2 / 3 | «ACQR» | `make targets-acq` |
 | Carrier lock from reset at the full size, CD provisioned (target 40,000 cycles) | «ACQF» | `python3 scripts/targets_acq.py --size full` |
 | DP-16QAM penalty against the floating-point chain at BER 1.2e−2, reference channel, full size (target 0.5 dB) | «PEN» | `python3 scripts/targets_16qam.py --size full --points 13 14 15` |
 | Cycle slips through the whole chain model, full size, 1 dB above threshold (target at most 1 per 10^7 symbols) | «SLIPS» | `make targets-slips-chain` |
 | Cycle slips of the carrier path at 1 dB above threshold, full size | QPSK 0 and 16QAM 0 in 10,000,640 symbols, and no `CPR_SLIP` event | `make targets-slips` |
 | Width budget of the front end and CD compensation at full size, with the trims taken (shares 0.03 and 0.07 dB) | front end 0.0112 dB, CD 0.0053 dB, together 0.0134 dB | `make width-study` |
-| Worst slack at the slow corner, 2.5 ns, every row of `syn/units.tsv` | «SYN» | `make synth`, `make synth-<unit>` |
-| Area at full size | «AREA» | `make synth` |
-| Layout at 16/256 | «PNR» | `make pnr` |
-| Gate level, reset from unknown state in Icarus, per unit | «GATER» | `make gate-units` |
-| Gate level, QPSK LLR case with gaps, netlists in place of RTL | every LLR word equal with the netlists of `dsc_tick`, `dsc_ctrl_seq`, `dsc_ctrl`, `dsc_cd_est`, `dsc_timing`, `dsc_cd_framer`, `dsc_cd_deframer`, `dsc_fe_window`, `dsc_fe_agc` and `dsc_foe`, some with the RTL of other units as it was before the width trims | `make gate-llr` |
+| Worst slack at the slow corner, 2.5 ns, every row of `syn/units.tsv` | positive in every one of the 37 rows; least +169.1 ps in `dsc_adapt` (a run on RTL that differs only in the error unit's phase input), then +218.7 ps in `dsc_fe_dc` | `make synth`, `make synth-<unit>` |
+| Area at full size | about 5.47 mm² over the rows (5.52 mm² with the estimated input window line of `dsc_adapt`) | `make synth` |
+| Layout at 16/256 | 14 of 39 rows with a complete run on their present RTL, every net routed, 0 DRC, 0 antenna, setup and hold met at WC and BC; least setup slack 315.9 ps, least register hold slack 8.1 ps (both `dsc_ctrl_seq`) | `make pnr` |
+| Gate level, reset from unknown state in Icarus, per unit | every unit of `dsc_top`, or its control cone, leaves reset with every checked control output known (21 rows), among them the transforms, coefficients, H multiply, tone, frequency and carrier recovery after their sideband registers were reset; `dsc_adapt` not checked | `make gate-units` |
+| Gate level, QPSK LLR case with gaps, netlists in place of RTL | every LLR word equal with the netlists of `dsc_tick`, `dsc_ctrl_seq`, `dsc_ctrl`, `dsc_cd_est`, `dsc_timing`, `dsc_cd_framer`, `dsc_cd_deframer`, `dsc_fe_window` and `dsc_fe_agc`, and of `dsc_foe` before its sideband resets; the other units' RTL was not always the present one | `make gate-llr` |
 | `.ci/run` | «CI» | `.ci/run` |
 
 ## Running the checks
@@ -142,8 +142,8 @@ Targets and checks missed:
 - The full-size RTL has not run on the present tree; its last word-exact runs predate the matched filter.
 - At 16/256 the sweep of a −5,300 ps/nm link ended 146 ps/nm from it with seed 2, outside the 125 ps/nm of the CD estimator specification, measured before the matched filter and not since: the energies at that size are noisy near the size's CD reach.
 - The adaptation trims of the width study (an 8-bit error, an 18-bit gradient sum and a 20-bit bank) are not taken: with a 20-bit bank the leak's dead band leaves the undriven taps at a norm of 353 against the bound of 256 at the reset shift, and a shift of 14 that holds them costs 0.04 dB of SNR, which with the trims' own 0.033 dB passes the adaptation's 0.05 dB share (Width study, Trims).
-- «PNRISSUE»
-- «GATEISSUE»
+- `make pnr` has a complete run of 14 of its 39 rows on their present RTL; the other rows were not run or their RTL changed since (Layout and gate level, Results). A layout batch run beside the model runs made no progress past clock-tree synthesis in three hours on a loaded machine.
+- Gate level: `dsc_adapt` has no reset check (its flat synthesis stalls in Yosys's resource sharing), and the LLR case has not run with the netlists of `dsc_frontend` as a whole, `dsc_mimo`, `dsc_adapt`, `dsc_cpr`, `dsc_demap`, `dsc_monitor`, `dsc_tone` or the transforms, nor with `dsc_foe` since its resets.
 - «CIISSUE»
 - At the reset `DEMAP_SCALE` (0x040) a metric from −8 to 7 gives a zero LLR, 0.13 dB against nearest-point decisions in the width study's 16QAM carrier path, above the demapper's share; in `TRACK` the sequencer's scale follows the monitor instead.
 - The floating-point 16QAM reference decides with the carrier phase of a first pass over the whole record, an ideal phase; the full-size penalty rests on two seeds and three points.
