@@ -31,23 +31,37 @@ def test_table():
 
 
 def _interface_map():
-    """Rows of the register map tables of interface.rst as (address, name, access, reset, description)."""
+    """Rows of the register map tables of interface.rst as (address, name, access, reset, description).
+
+    The tables are simple tables. A table without an access column takes the
+    access that the sentence "Every ... register is XX *yy*" before it gives.
+    """
     text = (Path(__file__).resolve().parents[2] / "doc" / "interface.rst").read_text()
-    text = text[text.index("\nRegister map\n") :]
-    rows, cells = [], None
-    for line in text.splitlines():
-        if line.startswith("   * - "):
-            if cells and re.fullmatch(r"0x[0-9A-Fa-f]+", cells[0]):
-                rows.append(cells)
-            cells = [line[7:].strip()]
-        elif cells is not None and line.startswith("     - "):
-            cells.append(line[7:].strip())
-        elif cells is not None and line.startswith("       ") and line.strip():
-            cells[-1] += " " + line.strip()
-        elif cells is not None and line.strip() and not line.startswith(" "):
-            if re.fullmatch(r"0x[0-9A-Fa-f]+", cells[0]):
-                rows.append(cells)
-            cells = None
+    lines = text[text.index("\nRegister map\n") :].splitlines()
+    rows, default = [], None
+    for index, line in enumerate(lines):
+        sentence = re.search(r"Every \w+ register is (\w+) \*(\w+)\*", line)
+        if sentence:
+            default = f"{sentence.group(1)} {sentence.group(2)}"
+        if not (line.startswith("Addr ") and index and lines[index - 1].startswith("=")):
+            continue
+        starts = [m.start() for m in re.finditer(r"=+", lines[index - 1])]
+        header = [line[a:b].strip() for a, b in zip(starts, starts[1:] + [None])]
+        table = []
+        for row in lines[index + 2 :]:
+            if row.startswith("="):
+                break
+            cells = [row[a:b].strip() for a, b in zip(starts, starts[1:] + [None])]
+            if cells[0]:
+                table.append(cells)
+            elif table:
+                table[-1] = [f"{old} {new}".strip() for old, new in zip(table[-1], cells)]
+        for cells in table:
+            entry = dict(zip(header, cells))
+            access = entry.get("Access", default)
+            assert access, f"no access for {entry['Name']}"
+            rows.append((entry["Addr"], entry["Name"], access, entry["Reset"], entry["Fields"]))
+        default = None
     return rows
 
 

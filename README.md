@@ -71,13 +71,13 @@ are in the verification, synthesis and layout documents.
 | Line and branch coverage of `rtl/` over `make test`, and the test plan's cover points | «COV» | `make coverage` |
 | Overlap-save framing loses and duplicates no sample; the sequencer leaves every state within its timeout | «FORMAL» | `make formal` |
 | Mutants (deliberate test bugs applied to copies of the RTL) | «MUT» | `make mutants` |
-| QPSK BER over pure AWGN through the whole chain model, 504,736 bits per point, ratio to theory at 9 / 10 / 11 dB, seeds 1 / 2 / 3 | «BER» | `make test` (one point), `make test-slow` |
+| QPSK BER over pure AWGN through the whole chain model, 504,736 bits per point, ratio to theory at 9 / 10 / 11 dB, seeds 1 / 2 / 3 | inside theory's 99 % interval at 4 of 9 points (seeds 1 and 3 at 10 and 11 dB, 0.93 to 1.18 times theory), outside at the other five (expected failures) | `make test` (one point), `make test-slow` |
 | Coarse offset from δ = 0 with the carrier at ±3 GHz, seeds 1 and 2, both sizes | within one bin in 8 of 8 cases (12, 12, −12, −12 bins at 16/256; 96, 95, −96, −97 at full size) | `make test`, `make test-slow` (`test_acq_model.py`) |
 | Out-of-band tap norm after 2^17 adaptation words, at the reset leak shift and without the leak (bound 256) | passes: below the bound at the reset shift of 16, above it without the leak | `make test-slow` (`test_adapt_drift.py`), `make leak-study` |
 | Carrier lock from reset, acquisition model, firmware writing only format, CD or sweep, and enable, seeds 1 / 2 / 3 | «ACQR» | `make targets-acq` |
-| Carrier lock from reset at the full size, CD provisioned (target 40,000 cycles) | «ACQF» | `python3 scripts/targets_acq.py --size full` |
-| DP-16QAM penalty against the floating-point chain at BER 1.2e−2, reference channel, full size (target 0.5 dB) | «PEN» | `python3 scripts/targets_16qam.py --size full --points 13 14 15` |
-| Cycle slips through the whole chain model, full size, 1 dB above threshold (target at most 1 per 10^7 symbols) | «SLIPS» | `make targets-slips-chain` |
+| Carrier lock from reset at the full size, CD provisioned (target 40,000 cycles) | QPSK 21,761 / 21,761 / 21,761, 16QAM 21,761 / 20,731 / 21,761 cycles on seeds 1 / 2 / 3, each past `TRACK` to lock | `python3 scripts/targets_acq.py --size full` |
+| DP-16QAM penalty against the floating-point chain at BER 1.2e−2, reference channel, full size (target 0.5 dB) | seed 1: 0.50 dB, just above the target (thresholds 14.38 and 13.87 dB; 99 % range from 0.29 dB, its upper end beyond the points); seed 2: 0.40 dB (0.22 to 0.58; 14.28 and 13.87 dB); points at 13.5 and 14.5 dB | `python3 scripts/targets_16qam.py --size full --points 13 14 15` |
+| Cycle slips through the whole chain model, full size, 1 dB above threshold (target at most 1 per 10^7 symbols) | QPSK 0 and 16QAM 0 in 10,004,480 symbols each, and no `CPR_SLIP` event after word 6,000 | `make targets-slips-chain` |
 | Cycle slips of the carrier path at 1 dB above threshold, full size | QPSK 0 and 16QAM 0 in 10,000,640 symbols, and no `CPR_SLIP` event | `make targets-slips` |
 | Width budget of the front end and CD compensation at full size, with the trims taken (shares 0.03 and 0.07 dB) | front end 0.0112 dB, CD 0.0053 dB, together 0.0134 dB | `make width-study` |
 | Worst slack at the slow corner, 2.5 ns, every row of `syn/units.tsv` | positive in every one of the 37 rows; least +169.1 ps in `dsc_adapt` (a run on RTL that differs only in the error unit's phase input), then +218.7 ps in `dsc_fe_dc` | `make synth`, `make synth-<unit>` |
@@ -136,9 +136,9 @@ Each line is a missed target, a check not made or a weakness, with its reason.
 
 Targets and checks missed:
 
-- QPSK BER over pure AWGN through the chain model is inside theory's 99 % interval at «BERN» of 9 points (`test_ber_chain.py`, expected failures), after two attempts (the carrier window, then the matched filter in the CD coefficients). The 15-tap bound reaches theory, and the rest is the fixed-point adaptation and carrier loop; no width, step or leak setting tried moved it.
-- «PENISSUE»
-- The full-size blind-sweep acquisition (six cases) and the full-size sweep time have not been measured with the present models, because a full-size sweep case takes over an hour of model time; «ACQFISSUE»
+- QPSK BER over pure AWGN through the chain model is inside theory's 99 % interval at 4 of 9 points (`test_ber_chain.py`, expected failures), after two attempts (the carrier window, then the matched filter in the CD coefficients). The 15-tap bound reaches theory, and the rest is the fixed-point adaptation and carrier loop; no width, step or leak setting tried moved it.
+- The DP-16QAM penalty at the full size is 0.40 dB on seed 2 but 0.50 dB on seed 1, just above the 0.5 dB target: the 99 % ranges span about ±0.15 dB, and the register set of the penalty run (step shifts, the DD commit at block 500) has not been tuned for the present chain.
+- The full-size blind-sweep acquisition (six cases) and the full-size sweep time have not been measured with the present models, because a full-size sweep case takes over an hour of model time; the six CD-provisioned cases pass.
 - The full-size RTL has not run on the present tree; its last word-exact runs predate the matched filter.
 - At 16/256 the sweep of a −5,300 ps/nm link ended 146 ps/nm from it with seed 2, outside the 125 ps/nm of the CD estimator specification, measured before the matched filter and not since: the energies at that size are noisy near the size's CD reach.
 - The adaptation trims of the width study (an 8-bit error, an 18-bit gradient sum and a 20-bit bank) are not taken: with a 20-bit bank the leak's dead band leaves the undriven taps at a norm of 353 against the bound of 256 at the reset shift, and a shift of 14 that holds them costs 0.04 dB of SNR, which with the trims' own 0.033 dB passes the adaptation's 0.05 dB share (Width study, Trims).
