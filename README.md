@@ -66,15 +66,15 @@ are in the verification, synthesis and layout documents.
 | --- | --- | --- |
 | FFT against `numpy.fft`, worst error per component (bound) | forward 3.07 LSB (5.25), inverse 0.90 LSB (1.5) at N = 256; forward 3.72 (6.75), inverse 0.99 (1.75) at N = 2048 | `make test`, `make test-slow` |
 | CD output of the model against the floating-point overlap-save filter with the matched filter, peak / rms (bound 2.5 / 0.5 LSB) | 1.36 / 0.40 LSB at 16/256, 1.46 / 0.40 LSB at 160/2048 | `make test` (`test_top_channel.py`) |
-| LLR words and mode tags of `dsc_top` equal to the model: QPSK and 16QAM under the reference channel, gaps, commits, resets, ±3 GHz, re-seed, slips, format round trips | «LLR» | `make test` |
-| Clock steps, sequencer, monitor and LLR words equal to the acquisition model, from reset values with firmware writing only format, CD and enable | «SEQ» | `make test` (`test_top_seq.py`) |
-| Line and branch coverage of `rtl/` over `make test`, and the test plan's cover points | «COV» | `make coverage` |
-| Overlap-save framing loses and duplicates no sample; the sequencer leaves every state within its timeout | «FORMAL» | `make formal` |
+| LLR words and mode tags of `dsc_top` equal to the model: QPSK and 16QAM under the reference channel, gaps, commits, resets, ±3 GHz, re-seed, slips, format round trips | every word equal | `make test` |
+| Clock steps, sequencer, monitor and LLR words equal to the acquisition model, from reset values with firmware writing only format, CD and enable | every word equal | `make test` (`test_top_seq.py`) |
+| Line and branch coverage of `rtl/` over `make test`, and the test plan's cover points | 96.6 % of lines (4,089 of 4,235), 98.5 % of branches (1,484 of 1,506), every cover point hit; exclusions with their reasons in Verification, Coverage | `make coverage` |
+| Overlap-save framing loses and duplicates no sample; the sequencer leaves every state within its timeout | proved, unbounded | `make formal` |
 | Mutants (deliberate test bugs applied to copies of the RTL) | «MUT» | `make mutants` |
 | QPSK BER over pure AWGN through the whole chain model, 504,736 bits per point, ratio to theory at 9 / 10 / 11 dB, seeds 1 / 2 / 3 | inside theory's 99 % interval at 4 of 9 points (seeds 1 and 3 at 10 and 11 dB, 0.93 to 1.18 times theory), outside at the other five (expected failures) | `make test` (one point), `make test-slow` |
 | Coarse offset from δ = 0 with the carrier at ±3 GHz, seeds 1 and 2, both sizes | within one bin in 8 of 8 cases (12, 12, −12, −12 bins at 16/256; 96, 95, −96, −97 at full size) | `make test`, `make test-slow` (`test_acq_model.py`) |
 | Out-of-band tap norm after 2^17 adaptation words, at the reset leak shift and without the leak (bound 256) | passes: below the bound at the reset shift of 16, above it without the leak | `make test-slow` (`test_adapt_drift.py`), `make leak-study` |
-| Carrier lock from reset, acquisition model, firmware writing only format, CD or sweep, and enable, seeds 1 / 2 / 3 | «ACQR» | `make targets-acq` |
+| Carrier lock from reset, acquisition model, firmware writing only format, CD or sweep, and enable, seeds 1 / 2 / 3 | CD provisioned (target 40,000): QPSK 18,688 / 19,718 / 18,688, 16QAM 18,688 / 18,688 / 18,688; blind sweep (target 200,000): QPSK 59,648 / 60,678 / 59,648, 16QAM 62,718 / 59,648 / 59,648 cycles; every case past `TRACK` to lock | `make targets-acq` |
 | Carrier lock from reset at the full size, CD provisioned (target 40,000 cycles) | QPSK 21,761 / 21,761 / 21,761, 16QAM 21,761 / 20,731 / 21,761 cycles on seeds 1 / 2 / 3, each past `TRACK` to lock | `python3 scripts/targets_acq.py --size full` |
 | DP-16QAM penalty against the floating-point chain at BER 1.2e−2, reference channel, full size (target 0.5 dB) | seed 1: 0.50 dB, just above the target (thresholds 14.38 and 13.87 dB; 99 % range from 0.29 dB, its upper end beyond the points); seed 2: 0.40 dB (0.22 to 0.58; 14.28 and 13.87 dB); points at 13.5 and 14.5 dB | `python3 scripts/targets_16qam.py --size full --points 13 14 15` |
 | Cycle slips through the whole chain model, full size, 1 dB above threshold (target at most 1 per 10^7 symbols) | QPSK 0 and 16QAM 0 in 10,004,480 symbols each, and no `CPR_SLIP` event after word 6,000 | `make targets-slips-chain` |
