@@ -132,8 +132,9 @@ Plan
        sharing metrics among groups with the same coarse winner.
      - area of ``dsc_cpr_bps`` in ``make synth``; the penalty of the carrier
        path in ``make width-study``
-     - 1.12 mm² at full size, below the MIMO's 1.39 mm²; the carrier
-       penalty of the width study is being measured again with the trims
+     - 1.05 mm² at full size, below the MIMO's 1.39 mm²; the carrier
+       penalty of the width study was not measured again with the present
+       trims
    * - A bounded progress proof of the sequencer is impossible with timeouts
        of hundreds of blocks and unbounded ADC gaps.
      - medium
@@ -148,7 +149,7 @@ Plan
      - the sweep on the model at full size (``sweep_time.py``, ``make
        targets-acq`` with ``--size full``); ``test_top_sweep_full``
      - 49,470 words against a budget of 160,000, measured before the matched
-       filter and being measured again; the full-size RTL sweep has not run
+       filter and not since; the full-size RTL sweep has not run
    * - LLR valid and the clock-step command held high between ticks would
        deliver one word or step several times across an ADC gap.
      - high
@@ -212,7 +213,8 @@ about 1.33 times, which leaves the step sizes on the safe side.
      - ``make targets-slips-chain``; ``test_cpr_bps.py``,
        ``test_cpr_model.py``
      - the carrier benches pass with two slip-count cases as expected
-       failures; the chain count is being measured again
+       failures; 0 slips in 10,004,480 symbols in each format through the
+       chain at full size
    * - The power centroid taken after the multiply sees A² centred on the
        present δ, so from δ = 0 at +3 GHz it reads 48 bins instead of 96 at
        full size, and the tone range, the filter and the NCO preload sit
@@ -248,7 +250,7 @@ about 1.33 times, which leaves the step sizes on the safe side.
        (Width study, Trims).
      - ``test_leak_bounds_undriven_taps`` of ``test_adapt_drift.py``
        (``make test-slow``)
-     - «LEAKREVIEW»
+     - passes with the 24-bit bank
    * - The gate-level runs from unknown state found the row, tag, first and
        epoch registers beside the valids of the transforms, the coefficient
        answer, the H multiply, the tone, the frequency recovery and the
@@ -257,4 +259,4 @@ about 1.33 times, which leaves the step sizes on the safe side.
      - medium
      - Every such register is reset.
      - ``make gate-units``
-     - «GATEREVIEW»
+     - every such unit or control cone passes
