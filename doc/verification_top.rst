@@ -260,18 +260,21 @@ span.
      - not measured with the matched filter in the CD coefficients
      - 0.5 dB
      - ``make targets-16qam``
-   * - 160/2048, seed 1, points 13, 14, 15 dB
-     - 0.42 dB (0.24 to 0.61), 14.32 dB bit-accurate, 13.89 dB float
+   * - 160/2048, seed 1, points 13.5 and 14.5 dB
+     - 0.50 dB (from 0.29 dB, the upper end beyond the points), 14.38 dB
+       bit-accurate, 13.87 dB float
      - 0.5 dB
-     - ``targets_16qam.py --size full --points 13 14 15``
-   * - 160/2048, seed 2
-     - not measured with the matched filter in the CD coefficients
+     - ``targets_16qam.py --size full --points 13.5 14.5``
+   * - 160/2048, seed 2, points 13.5 and 14.5 dB
+     - 0.40 dB (0.22 to 0.58), 14.28 dB bit-accurate, 13.87 dB float
      - 0.5 dB
      - the same with ``--seed 2``
 
 The register set of the penalty was not tuned again after the matched filter
-moved into the CD coefficients, and the quadrant changes of the full-size run
-were not counted. The float chain decides with the carrier phase of a first
+moved into the CD coefficients. At 14.87 dB both full-size runs counted no
+quadrant change after block 600. The 53 and 49 ``CPR_SLIP`` events that the
+script reports are counted from reset, while the equalizer converges, and
+none falls after word 6,000. The float chain decides with the carrier phase of a first
 pass over the whole record, an ideal phase, so the penalty includes the whole
 loss of the blind carrier recovery.
 
@@ -304,25 +307,19 @@ beside it. The target fails below 10⁷ counted symbols or above one slip per
      - 8.07 dB
      - 0 in 10,004,480 symbols
      - 0
-     - 9.53·10⁻³
+     - 6.70·10⁻³
      - at most 1 per 10⁷
    * - 16QAM
      - 15.08 dB
-     - 2 in 10,004,480 symbols
-     - 3
-     - 6.98·10⁻³
+     - 0 in 10,004,480 symbols
+     - 0
+     - 7.20·10⁻³
      - at most 1 per 10⁷
 
-Both rows were measured with the equalizer started from the matched filter in
-its taps and the nine-group phase search, and are being measured again. The
-two 16QAM slips were noise events of the nine-group search at the 14.7 dB SNR
-of the equalizer output: at each one or two groups took a coarse winner about
-45° from the data-aided phase, while the gain, the taps, ``FOE_FREQ`` and the
-SNR held. The floating-point search over the same 36 symbols slipped at the
-same words. On the captured carrier input a 13-group window removed both
-slips and lowered the BER, and the two slipping records run whole with 13
-groups counted no slip after word 6,000. The other two records were not run
-with 13 groups.
+With the nine-group phase search of an earlier design, 16QAM slipped twice in
+the same run, on noise events of the search at the 14.7 dB SNR of the
+equalizer output, where one or two groups took a coarse winner about 45°
+from the data-aided phase. The 13-group window removes both.
 
 Weaknesses
 ----------
