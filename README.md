@@ -75,8 +75,8 @@ are in the verification, synthesis and layout documents.
 | Coarse offset from δ = 0 with the carrier at ±3 GHz, seeds 1 and 2, both sizes | within one bin in 8 of 8 cases (12, 12, −12, −12 bins at 16/256; 96, 95, −96, −97 at full size) | `make test`, `make test-slow` (`test_acq_model.py`) |
 | Out-of-band tap norm after 2^17 adaptation words, at the reset leak shift and without the leak (bound 256) | passes: below the bound at the reset shift of 16, above it without the leak | `make test-slow` (`test_adapt_drift.py`), `make leak-study` |
 | Carrier lock from reset, acquisition model, firmware writing only format, CD or sweep, and enable, seeds 1 / 2 / 3 | CD provisioned (target 40,000): QPSK 18,688 / 19,718 / 18,688, 16QAM 18,688 / 18,688 / 18,688; blind sweep (target 200,000): QPSK 59,648 / 60,678 / 59,648, 16QAM 62,718 / 59,648 / 59,648 cycles; every case past `TRACK` to lock | `make targets-acq` |
-| Carrier lock from reset at the full size, CD provisioned (target 40,000 cycles) | QPSK 21,761 / 21,761 / 21,761, 16QAM 21,761 / 20,731 / 21,761 cycles on seeds 1 / 2 / 3, each past `TRACK` to lock | `python3 scripts/targets_acq.py --size full` |
-| DP-16QAM penalty against the floating-point chain at BER 1.2e−2, reference channel, full size (target 0.5 dB) | seed 1: 0.50 dB, just above the target (thresholds 14.38 and 13.87 dB; 99 % range from 0.29 dB, its upper end beyond the points); seed 2: 0.40 dB (0.22 to 0.58; 14.28 and 13.87 dB); points at 13.5 and 14.5 dB | `python3 scripts/targets_16qam.py --size full --points 13 14 15` |
+| Carrier lock from reset at the full size, CD provisioned (target 40,000 cycles) | QPSK 21,761 / 21,761 / 21,761, 16QAM 21,761 / 20,731 / 21,761 cycles on seeds 1 / 2 / 3, each past `TRACK` to lock | `python3 scripts/targets_acq.py --size full --seed S --case M:provisioned` |
+| DP-16QAM penalty against the floating-point chain at BER 1.2e−2, reference channel, full size (target 0.5 dB) | seed 1: 0.50 dB, just above the target (thresholds 14.38 and 13.87 dB; 99 % range from 0.29 dB, its upper end beyond the points); seed 2: 0.40 dB (0.22 to 0.58; 14.28 and 13.87 dB); points at 13.5 and 14.5 dB | `python3 scripts/targets_16qam.py --size full --seed S --points 13.5 14.5` |
 | Cycle slips through the whole chain model, full size, 1 dB above threshold (target at most 1 per 10^7 symbols) | QPSK 0 and 16QAM 0 in 10,004,480 symbols each, and no `CPR_SLIP` event after word 6,000 | `make targets-slips-chain` |
 | Cycle slips of the carrier path at 1 dB above threshold, full size | QPSK 0 and 16QAM 0 in 10,000,640 symbols, and no `CPR_SLIP` event | `make targets-slips` |
 | Width budget of the front end and CD compensation at full size, with the trims taken (shares 0.03 and 0.07 dB) | front end 0.0112 dB, CD 0.0053 dB, together 0.0134 dB | `make width-study` |
