@@ -70,7 +70,7 @@ are in the verification, synthesis and layout documents.
 | Clock steps, sequencer, monitor and LLR words equal to the acquisition model, from reset values with firmware writing only format, CD and enable | every word equal | `make test` (`test_top_seq.py`) |
 | Line and branch coverage of `rtl/` over `make test`, and the test plan's cover points | 96.6 % of lines (4,089 of 4,235), 98.5 % of branches (1,484 of 1,506), every cover point hit; exclusions with their reasons in Verification, Coverage | `make coverage` |
 | Overlap-save framing loses and duplicates no sample; the sequencer leaves every state within its timeout | proved, unbounded | `make formal` |
-| Mutants (deliberate test bugs applied to copies of the RTL) | «MUT» | `make mutants` |
+| Mutants (deliberate test bugs applied to copies of the RTL) | 51 rows run: 43 killed, the proved-equivalent and waived rows survive, none fails | `make mutants` |
 | QPSK BER over pure AWGN through the whole chain model, 504,736 bits per point, ratio to theory at 9 / 10 / 11 dB, seeds 1 / 2 / 3 | inside theory's 99 % interval at 4 of 9 points (seeds 1 and 3 at 10 and 11 dB, 0.93 to 1.18 times theory), outside at the other five (expected failures) | `make test` (one point), `make test-slow` |
 | Coarse offset from δ = 0 with the carrier at ±3 GHz, seeds 1 and 2, both sizes | within one bin in 8 of 8 cases (12, 12, −12, −12 bins at 16/256; 96, 95, −96, −97 at full size) | `make test`, `make test-slow` (`test_acq_model.py`) |
 | Out-of-band tap norm after 2^17 adaptation words, at the reset leak shift and without the leak (bound 256) | passes: below the bound at the reset shift of 16, above it without the leak | `make test-slow` (`test_adapt_drift.py`), `make leak-study` |
@@ -85,7 +85,7 @@ are in the verification, synthesis and layout documents.
 | Layout at 16/256 | 14 of 39 rows with a complete run on their present RTL, every net routed, 0 DRC, 0 antenna, setup and hold met at WC and BC; least setup slack 315.9 ps, least register hold slack 8.1 ps (both `dsc_ctrl_seq`) | `make pnr` |
 | Gate level, reset from unknown state in Icarus, per unit | every unit of `dsc_top`, or its control cone, leaves reset with every checked control output known (21 rows), among them the transforms, coefficients, H multiply, tone, frequency and carrier recovery after their sideband registers were reset; `dsc_adapt` not checked | `make gate-units` |
 | Gate level, QPSK LLR case with gaps, netlists in place of RTL | every LLR word equal with the netlists of `dsc_tick`, `dsc_ctrl_seq`, `dsc_ctrl`, `dsc_cd_est`, `dsc_timing`, `dsc_cd_framer`, `dsc_cd_deframer`, `dsc_fe_window` and `dsc_fe_agc`, and of `dsc_foe` before its sideband resets; the other units' RTL was not always the present one | `make gate-llr` |
-| `.ci/run` | «CI» | `.ci/run` |
+| `.ci/run` | on 8 cores beside long model runs: lint and elab 462 s, `make test` 8,370 s, coverage 20 s, formal 408 s, mutants 1,934 s of CPU time, 11,194 s in all, so at least 93 minutes on two cores; not run on two cores | `.ci/run` |
 
 ## Running the checks
 
@@ -144,7 +144,7 @@ Targets and checks missed:
 - The adaptation trims of the width study (an 8-bit error, an 18-bit gradient sum and a 20-bit bank) are not taken: with a 20-bit bank the leak's dead band leaves the undriven taps at a norm of 353 against the bound of 256 at the reset shift, and a shift of 14 that holds them costs 0.04 dB of SNR, which with the trims' own 0.033 dB passes the adaptation's 0.05 dB share (Width study, Trims).
 - `make pnr` has a complete run of 14 of its 39 rows on their present RTL; the other rows were not run or their RTL changed since (Layout and gate level, Results). A layout batch run beside the model runs made no progress past clock-tree synthesis in three hours on a loaded machine.
 - Gate level: `dsc_adapt` has no reset check (its flat synthesis stalls in Yosys's resource sharing), and the LLR case has not run with the netlists of `dsc_frontend` as a whole, `dsc_mimo`, `dsc_adapt`, `dsc_cpr`, `dsc_demap`, `dsc_monitor`, `dsc_tone` or the transforms, nor with `dsc_foe` since its resets.
-- «CIISSUE»
+- The time of `.ci/run` on two cores has not been measured; its CPU time of 11,194 s puts it at 93 minutes or more, inside the 120-minute limit of CI but well above the half hour the requirements aim at.
 - At the reset `DEMAP_SCALE` (0x040) a metric from −8 to 7 gives a zero LLR, 0.13 dB against nearest-point decisions in the width study's 16QAM carrier path, above the demapper's share; in `TRACK` the sequencer's scale follows the monitor instead.
 - The floating-point 16QAM reference decides with the carrier phase of a first pass over the whole record, an ideal phase; the full-size penalty rests on two seeds and three points.
 
