@@ -75,7 +75,7 @@ are in the verification, synthesis and layout documents.
 | Coarse offset from δ = 0 with the carrier at ±3 GHz, seeds 1 and 2, both sizes | within one bin in 8 of 8 cases (12, 12, −12, −12 bins at 16/256; 96, 95, −96, −97 at full size) | `make test`, `make test-slow` (`test_acq_model.py`) |
 | Out-of-band tap norm after 2^17 adaptation words, at the reset leak shift and without the leak (bound 256) | passes: below the bound at the reset shift of 16, above it without the leak | `make test-slow` (`test_adapt_drift.py`), `make leak-study` |
 | Carrier lock from reset, acquisition model, firmware writing only format, CD or sweep, and enable, seeds 1 / 2 / 3 | CD provisioned (target 40,000): QPSK 18,688 / 19,718 / 18,688, 16QAM 18,688 / 18,688 / 18,688; blind sweep (target 200,000): QPSK 59,648 / 60,678 / 59,648, 16QAM 62,718 / 59,648 / 59,648 cycles; every case past `TRACK` to lock | `make targets-acq` |
-| Carrier lock from reset at the full size, CD provisioned (target 40,000 cycles) | QPSK 21,761 / 21,761 / 21,761, 16QAM 21,761 / 20,731 / 21,761 cycles on seeds 1 / 2 / 3, each past `TRACK` to lock | `python3 scripts/targets_acq.py --size full --seed S --case M:provisioned` |
+| Carrier lock from reset at the full size (targets 40,000 provisioned, 200,000 sweep) | CD provisioned: QPSK 21,761 / 21,761 / 21,761, 16QAM 21,761 / 20,731 / 21,761 cycles; blind sweep: QPSK 70,911 / 70,911 / 69,881 cycles, 16QAM not measured; seeds 1 / 2 / 3, each past `TRACK` to lock | `python3 scripts/targets_acq.py --size full --seed S --case M:provisioned` (or `M:sweep`) |
 | DP-16QAM penalty against the floating-point chain at BER 1.2e−2, reference channel, full size (target 0.5 dB) | seed 1: 0.50 dB, just above the target (thresholds 14.38 and 13.87 dB; 99 % range from 0.29 dB, its upper end beyond the points); seed 2: 0.40 dB (0.22 to 0.58; 14.28 and 13.87 dB); points at 13.5 and 14.5 dB | `python3 scripts/targets_16qam.py --size full --seed S --points 13.5 14.5` |
 | Cycle slips through the whole chain model, full size, 1 dB above threshold (target at most 1 per 10^7 symbols) | QPSK 0 and 16QAM 0 in 10,004,480 symbols each, and no `CPR_SLIP` event after word 6,000 | `make targets-slips-chain` |
 | Cycle slips of the carrier path at 1 dB above threshold, full size | QPSK 0 and 16QAM 0 in 10,000,640 symbols, and no `CPR_SLIP` event | `make targets-slips` |
@@ -85,7 +85,7 @@ are in the verification, synthesis and layout documents.
 | Layout at 16/256 | 14 of 39 rows with a complete run on their present RTL, every net routed, 0 DRC, 0 antenna, setup and hold met at WC and BC; least setup slack 315.9 ps, least register hold slack 8.1 ps (both `dsc_ctrl_seq`) | `make pnr` |
 | Gate level, reset from unknown state in Icarus, per unit | every unit of `dsc_top`, or its control cone, leaves reset with every checked control output known (21 rows), among them the transforms, coefficients, H multiply, tone, frequency and carrier recovery after their sideband registers were reset; `dsc_adapt` not checked | `make gate-units` |
 | Gate level, QPSK LLR case with gaps, netlists in place of RTL | every LLR word equal with the netlists of `dsc_tick`, `dsc_ctrl_seq`, `dsc_ctrl`, `dsc_cd_est`, `dsc_timing`, `dsc_cd_framer`, `dsc_cd_deframer`, `dsc_fe_window` and `dsc_fe_agc`, and of `dsc_foe` before its sideband resets; the other units' RTL was not always the present one | `make gate-llr` |
-| `.ci/run` | on 8 cores beside long model runs: lint and elab 462 s, `make test` 8,370 s, coverage 20 s, formal 408 s, mutants 1,934 s of CPU time, 11,194 s in all, so at least 93 minutes on two cores; not run on two cores | `.ci/run` |
+| `.ci/run` on two cores, clean clone, empty HOME, empty ccache | every step passed in 4,161 s (69 minutes; lint and elab 240 s, `make test` 3,022 s, coverage 13 s, formal 126 s, mutants 758 s), 8,092 s of CPU time | `.ci/run` |
 
 ## Running the checks
 
@@ -138,13 +138,13 @@ Targets and checks missed:
 
 - QPSK BER over pure AWGN through the chain model is inside theory's 99 % interval at 4 of 9 points (`test_ber_chain.py`, expected failures), after two attempts (the carrier window, then the matched filter in the CD coefficients). The 15-tap bound reaches theory, and the rest is the fixed-point adaptation and carrier loop; no width, step or leak setting tried moved it.
 - The DP-16QAM penalty at the full size is 0.40 dB on seed 2 but 0.50 dB on seed 1, just above the 0.5 dB target: the 99 % ranges span about ±0.15 dB, and the register set of the penalty run (step shifts, the DD commit at block 500) has not been tuned for the present chain.
-- The full-size blind-sweep acquisition (six cases) and the full-size sweep time have not been measured with the present models, because a full-size sweep case takes over an hour of model time; the six CD-provisioned cases pass.
+- The full-size blind-sweep acquisition of 16QAM (three cases) has not been measured with the present models; the three QPSK sweep cases and the six CD-provisioned cases pass.
 - The full-size RTL has not run on the present tree; its last word-exact runs predate the matched filter.
 - At 16/256 the sweep of a −5,300 ps/nm link ended 146 ps/nm from it with seed 2, outside the 125 ps/nm of the CD estimator specification, measured before the matched filter and not since: the energies at that size are noisy near the size's CD reach.
 - The adaptation trims of the width study (an 8-bit error, an 18-bit gradient sum and a 20-bit bank) are not taken: with a 20-bit bank the leak's dead band leaves the undriven taps at a norm of 353 against the bound of 256 at the reset shift, and a shift of 14 that holds them costs 0.04 dB of SNR, which with the trims' own 0.033 dB passes the adaptation's 0.05 dB share (Width study, Trims).
 - `make pnr` has a complete run of 14 of its 39 rows on their present RTL; the other rows were not run or their RTL changed since (Layout and gate level, Results). A layout batch run beside the model runs made no progress past clock-tree synthesis in three hours on a loaded machine.
 - Gate level: `dsc_adapt` has no reset check (its flat synthesis stalls in Yosys's resource sharing), and the LLR case has not run with the netlists of `dsc_frontend` as a whole, `dsc_mimo`, `dsc_adapt`, `dsc_cpr`, `dsc_demap`, `dsc_monitor`, `dsc_tone` or the transforms, nor with `dsc_foe` since its resets.
-- The time of `.ci/run` on two cores has not been measured; its CPU time of 11,194 s puts it at 93 minutes or more, inside the 120-minute limit of CI but well above the half hour the requirements aim at.
+- `.ci/run` takes 69 minutes on two cores, inside the 120-minute limit of CI but above the half hour the requirements aim at; `make test` is three quarters of it.
 - At the reset `DEMAP_SCALE` (0x040) a metric from −8 to 7 gives a zero LLR, 0.13 dB against nearest-point decisions in the width study's 16QAM carrier path, above the demapper's share; in `TRACK` the sequencer's scale follows the monitor instead.
 - The floating-point 16QAM reference decides with the carrier phase of a first pass over the whole record, an ideal phase; the full-size penalty rests on two seeds and three points.
 
