@@ -703,7 +703,7 @@ module dsc_adapt #(
     16'd0,
     reinit_count_reg,
     28'd0,
-    busy_reg,
+    busy_reg | accept,
     force_cma_reg,
     status_mode_reg
   };

@@ -335,31 +335,29 @@ module dsc_ctrl #(
 
   assign srst = ctrl_srst_reg;
 
-  // dp wait states after the soft reset
+  // dp wait states after either reset
+  // The units leave reset two cycles after rst or SRST falls, because the reset reaches them
+  // through the tick tree, so a dp transfer in progress then is held until they have.
   localparam RELEASE_W = 2;
   localparam [RELEASE_W-1:0] RELEASE_CYCLES = 2'd2;
 
   reg [RELEASE_W-1:0] release_count_reg;
   wire srst_clear = ctrl_srst_reg & ~srst_next;
   wire release_stale = release_count_reg != {RELEASE_W{1'b0}};
-  wire dp_wait_next = apb_sample & ~rst & addr_datapath & addr_mapped & release_stale;
+  wire dp_hold = rst | release_stale;
+  wire dp_wait_next = apb_sample & addr_datapath & addr_mapped & dp_hold;
 
   always @(posedge clk) begin
-    if (rst) begin
-      release_count_reg <= {RELEASE_W{1'b0}};
-    end else if (srst_clear) begin
+    if (rst || srst_clear) begin
       release_count_reg <= RELEASE_CYCLES;
     end else if (release_stale) begin
       release_count_reg <= release_count_reg - 1'b1;
     end
   end
 
+  // a dp transfer sampled in a reset cycle leaves the reset waiting
   always @(posedge clk) begin
-    if (rst) begin
-      dp_wait_reg <= 1'b0;
-    end else begin
-      dp_wait_reg <= dp_wait_next;
-    end
+    dp_wait_reg <= dp_wait_next;
   end
 
   // counters that clear on read and the snapshot pointer act in the last sample of the read
