@@ -435,10 +435,11 @@ healthy bank scales with the inverse square of it, and ``EQ_SING.THRESHOLD``
 must be chosen for the input level that the front-end gain sets.
 
 A check counter is cleared by reset and advances at every tick at which the
-update stage holds a valid word. When it reaches ``10·PERIOD − 1`` (or more)
-it returns to 0 and that tick is a check, with ``PERIOD`` =
-``EQ_SING.PERIOD`` of the word at the update stage. A PERIOD of 0 disables the
-check and holds the counter at 0. At a check the metric is recorded in
+update stage holds a valid word. Every ``10·PERIOD``-th valid word at the
+update stage is a check, with ``PERIOD`` = ``EQ_SING.PERIOD`` of that word,
+and returns the counter to 0. Where a smaller ``PERIOD`` is loaded after that
+many words, the next valid word is a check. A PERIOD of 0 disables the check
+and holds the counter at 0. At a check the metric is recorded in
 ``EQ_SING_METRIC``, and if the word's effective mode is CMA, DD or RDE and
 ``m < EQ_SING.THRESHOLD`` the tick re-seeds the bank instead of updating it.
 Otherwise the word's update is applied as usual.
@@ -459,16 +460,16 @@ as holding no valid word, so there is no update, no count and no check. The
 re-seed also sets a CMA force flag (``CMA_FORCED``). Every valid word whose
 phase is captured at a later tick and whose mode is CMA, DD or RDE gets the
 effective mode CMA, until a word that loaded new fields is captured. That word
-is not forced and clears the flag. The sequencer therefore commits the mode
-again to return to DD or RDE.
+is not forced and clears the flag. A re-seed at that tick leaves the flag set.
+The sequencer therefore commits the mode again to return to DD or RDE.
 
 Tap commands
 ------------
 
 Firmware accesses the bank through the direct registers at 0x300. A write of
 ``EQ_TAP_CMD`` passes one command to the unit, which holds it (``TAP_BUSY``)
-and executes it at the first tick in a later clock cycle. A command bit
-pattern with several bits set executes the highest one only.
+and executes it at the tick given in Interface, Direct datapath access. A
+command bit pattern with several bits set executes the highest one only.
 
 .. list-table::
    :header-rows: 1

@@ -137,8 +137,8 @@ candidate one step from the link keeps more than nine tenths of the peak
 energy, a margin of the same order as the scatter of a sum over 128 blocks, so
 the best fine candidate alone can land a step from the link. The vertex of the
 parabola averages seven candidates and keeps the result within 125 ps/nm of
-the link. That residue spreads a pulse by about one symbol (125 ps/nm over
-0.256 nm), which the 15-tap T/2 equalizer absorbs.
+the link at the full size. That residue spreads a pulse by about one symbol
+(125 ps/nm over 0.256 nm), which the 15-tap T/2 equalizer absorbs.
 
 The coarse step must keep the link inside the main lobe of the narrow cost for
 two neighbouring candidates. At 5,000 ps/nm the candidate nearest the link is
@@ -211,8 +211,9 @@ clock loop.
 pipeline are dropped. ``CDEST_RESULT`` keeps the best value found so far, and
 an acknowledgement that arrives after the abort is ignored. A start while a
 sweep runs abandons it in the same way, without setting ``ABORTED``, and
-begins the new sweep on the same tick. ``DONE`` and ``ABORTED`` are cleared by
-the next start.
+begins the new sweep on the same tick. An abort taken after the sweep has
+ended sets ``ABORTED`` and keeps ``DONE`` and the result. ``DONE`` and
+``ABORTED`` are cleared by the next start.
 
 A firmware commit of ``CD_VALUE`` during the sweep does not reach the CD unit,
 because the sequencer owns the CD value while it acquires and defers firmware

@@ -89,7 +89,8 @@ bus does not depend on it.
 Viterbi-Viterbi estimate
 ------------------------
 
-For every symbol ``z = zr + j·zi`` of the FOE output:
+For every symbol ``z = zr + j·zi`` of the input stage (a 16QAM word scaled by
+its gain):
 
 .. code-block:: text
 
@@ -594,8 +595,9 @@ Registers
      - ``CPR_PHASE``
      - RO dp
      - 0
-     - [13:0] ``Φ`` of the last group of the X polarization in the last
-       valid word, [29:16] the same for Y
+     - [13:0] ``Φ`` of the last group of the X polarization of the last
+       valid word to reach the slip track, written at that tick, [29:16] the
+       same for Y
 
 Timing
 ------

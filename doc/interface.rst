@@ -166,7 +166,9 @@ transfer completes in its first access cycle, with ``s_apb_pready`` high,
 apart from an access to a *dp* register just after the soft reset (see Wait
 states after the soft reset). While ``rst`` is asserted ``s_apb_pready`` is
 low and no transfer completes. A transfer whose access phase is in progress
-when ``rst`` is released completes normally in the following cycle.
+when ``rst`` is released completes normally in the following cycle. A
+transfer whose setup cycle is the last cycle with ``rst`` high is handled as
+one held through the reset.
 
 The address is decoded and the read data is taken in the setup cycle (PSEL
 high, PENABLE low) and presented in the access cycle, so a read returns the
@@ -353,40 +355,43 @@ timing are given in Clock recovery, Step command.
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
-============================================  ==========================================================
-Case                                          Outcome
-============================================  ==========================================================
-shadow write, commit pending or in flight     accepted; the pending and committed sets are not changed
-``COMMIT``, commit in flight, none pending    accepted; it becomes pending and is latched at the first
-                                              latch point at or after the tick that releases the commit
-                                              in flight
-``COMMIT`` while a commit is pending          PSLVERR; nothing changes
-``COMMIT`` in the cycle of a latch point      the write is ordered before the latch point, so a commit
-                                              accepted in that cycle is latched there when no commit is
-                                              in flight
-``COMMIT`` while no ADC words arrive          stays pending until ADC words bring a latch point
-``COMMIT`` or *dp* access in the soft reset   PSLVERR; nothing changes
-soft reset, commit in flight                  the tracker is cleared; every unit loads the committed set
-                                              on release
-soft reset, commit pending                    the pending set is copied into the committed set during
-                                              the reset and ``SRST_APPLIED`` is set; every unit loads it
-                                              on release
-``COMMIT`` right after the soft reset         in the first cycle after the release: accepted as usual;
-                                              latched at word 10 − lead of the new count
-*dp* access right after the soft reset        in the first two cycles after the write that clears
-                                              ``SRST``: held with wait states and completed in the
-                                              fourth cycle after that write, with the values after the
-                                              reset
-any access during the hardware reset          not accepted (``s_apb_pready`` low)
-event and its ``IRQ_STATUS`` clear            in the same cycle: the bit stays set
-``EQ_TAP_CMD`` while ``TAP_BUSY`` is set      PSLVERR; no command is issued
-``COMMIT`` of a sequencer-owned field         accepted; the owned bits are deferred, every other bit
-                                              applies at block ``b``
-firmware commit and owned change              pending and changed at one latch point: one commit carries
-                                              both
-clear-on-read in the cycle of an increment    the read returns the count before the clear and the new
-                                              count holds the increment
-============================================  ==========================================================
+==============================================================  ==========================================================
+Case                                                            Outcome
+==============================================================  ==========================================================
+shadow write, commit pending or in flight                       accepted; the pending and committed sets are not changed
+``COMMIT``, commit in flight, none pending                      accepted; it becomes pending and is latched at the first
+                                                                latch point at or after the tick that releases the commit
+                                                                in flight
+``COMMIT`` while a commit is pending                            PSLVERR; nothing changes
+``COMMIT`` in the cycle of a latch point                        the write is ordered before the latch point, so a commit
+                                                                accepted in that cycle is latched there when no commit is
+                                                                in flight
+``COMMIT`` while no ADC words arrive                            stays pending until ADC words bring a latch point
+``COMMIT`` or *dp* access in the soft reset                     PSLVERR; nothing changes
+soft reset, commit in flight                                    the tracker is cleared; every unit loads the committed set
+                                                                on release
+soft reset, commit pending                                      the pending set is copied into the committed set during
+                                                                the reset and ``SRST_APPLIED`` is set; every unit loads it
+                                                                on release
+soft reset set in the cycle of a latch point, commit pending    the soft reset takes the pending set and sets
+                                                                ``SRST_APPLIED``; nothing is latched
+soft reset set in the cycle of the tick that releases a commit  the commit is cleared and raises no ``COMMIT_DONE``
+``COMMIT`` right after the soft reset                           in the first cycle after the release: accepted as usual;
+                                                                latched at word 10 − lead of the new count
+*dp* access right after the soft reset                          in the first two cycles after the write that clears
+                                                                ``SRST``: held with wait states and completed in the
+                                                                fourth cycle after that write, with the values after the
+                                                                reset
+any access during the hardware reset                            not accepted (``s_apb_pready`` low)
+event and its ``IRQ_STATUS`` clear                              in the same cycle: the bit stays set
+``EQ_TAP_CMD`` while ``TAP_BUSY`` is set                        PSLVERR; no command is issued
+``COMMIT`` of a sequencer-owned field                           accepted; the owned bits are deferred, every other bit
+                                                                applies at block ``b``
+firmware commit and owned change                                pending and changed at one latch point: one commit carries
+                                                                both
+clear-on-read in the cycle of an increment                      the read returns the count before the clear and the new
+                                                                count holds the increment
+==============================================================  ==========================================================
 
 Interrupt
 ---------
@@ -450,9 +455,9 @@ processed with the newest committed configuration.
 The commit tracker is cleared at the end of the access cycle of the write that
 sets ``SRST`` and stays clear until the datapath leaves the reset. From the
 next transfer on, ``BUSY``, ``PENDING``, ``EPOCH`` and ``COMMIT_BLOCK`` read
-0, and ``SRST_APPLIED`` reads 1 if a commit was pending. A commit copied by the
-soft reset and a commit in flight that the soft reset cleared raise no
-``COMMIT_DONE``.
+0, and ``SRST_APPLIED`` reads 1 if a commit was pending and is unchanged
+otherwise. A commit copied by the soft reset and a commit in flight that the
+soft reset cleared raise no ``COMMIT_DONE``.
 
 Words are counted again from 0 after each reset. After the hardware reset the
 first ADC word presented in a cycle with ``rst`` low is word 0. A word
@@ -530,10 +535,9 @@ Addr   Name                Access  Reset        Fields
 0x014  ``COMMIT_BLOCK``    RO      0            [31:0] block at which the last commit took
                                                 effect
 0x018  ``EPOCH``           RO      0            [1:0] epoch of the committed set
-0x01C  ``HOP_COUNT``       RO dp   0            [31:0] hop of the last word that reached the
-                                                ADC input register, floor((k − 1)/10)
-                                                after k words since the reset, 0 before the
-                                                first
+0x01C  ``HOP_COUNT``       RO dp   0            [31:0] hop of the last ticked word,
+                                                floor((k − 1)/10) from the cycle after the
+                                                tick of word k − 1, 0 before the first
 0x020  ``IRQ_STATUS``      W1C     0            [7:0] event bits, see Interrupt
 0x024  ``IRQ_ENABLE``      RW      0            [7:0] enable bits, one per event
 =====  ==================  ======  ===========  ===========================================
@@ -714,11 +718,12 @@ Direct datapath access
 
 These registers reach the equalizer's tap bank without a commit. The register
 file holds ``EQ_TAP_ADDR``, ``EQ_TAP_WRE`` and ``EQ_TAP_WIM`` and passes them
-to the equalizer. A write of ``EQ_TAP_CMD`` with any of bits [2:0] set issues
-that command once, in the cycle after the write, and a write of 0 issues
-nothing. The command is executed at the first tick after the write, and
-``EQ_STATUS.TAP_BUSY`` is set from the cycle after the write until the cycle
-after that tick. While no ADC words arrive ``TAP_BUSY`` stays set, so every
+to the equalizer. They keep their values through the soft reset. A write of
+``EQ_TAP_CMD`` with any of bits [2:0] set issues that command once, in the
+cycle after the write, and a write of 0 issues nothing. The command is
+executed at the first tick from the second cycle after the write on, and
+``EQ_STATUS.TAP_BUSY`` is set from the cycle after the write through the cycle
+of that tick. While no ADC words arrive ``TAP_BUSY`` stays set, so every
 further write of ``EQ_TAP_CMD`` completes with PSLVERR. ``EQ_TAP_RRE`` and
 ``EQ_TAP_RIM`` read the snapshot of the tap that ``EQ_TAP_ADDR`` selects,
 including in the transfer right after a write of ``EQ_TAP_ADDR``. The commands

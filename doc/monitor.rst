@@ -21,9 +21,11 @@ Window
 
 Valid words are grouped into windows of ``2^W`` words, with
 ``W = min(max(MON_CTRL.WINDOW, 10), 16)`` of the fields of the word. A counter
-of valid words starts at 0 after reset, and the word that brings it to
-``2^W − 1`` or more ends the window and returns it to 0. A change of fields
-does not restart the window, and each word is measured with its own fields.
+of valid words starts at 0 after reset, and the ``2^W``-th valid word of a
+window ends it and returns the counter to 0. A change of fields does not
+restart the window, and each word is measured with its own fields. Where a
+smaller ``W`` is loaded after that many words of a window, the next valid
+word ends it.
 The unit loads ``MON_CTRL``, ``MON_LLR_GAIN``, ``CD_VALUE``, ``EQ_DD_LEVEL``,
 ``DEMAP_CTRL`` and ``DEMAP_LEVEL`` as stated in Interface, Epochs and
 loading, with the levels in use of Interface, Levels of the format.

@@ -43,7 +43,7 @@ a cycle without a tick issues none, so a step is never repeated during an ADC
 gap.
 
 The step decided on the tick of FE word w belongs to ADC word
-w + ``FE_LATENCY`` + 1 (word w + 10), which was presented at the ADC port four
+w + ``FE_LATENCY`` + 1 (word w + 10), which was presented at the ADC port three
 cycles before ``m_clk_step_valid`` is high. The synthesizer moves the sampling
 instant of ADC word w + 10 + ``DSC_CLK_STEP_LATENCY`` (w + 18) and of every
 later word. An advance of one step delays the sampled signal by T/128, which
@@ -154,7 +154,8 @@ The unit loads ``TIMING_CTRL`` and ``TIMING_LOCK`` when it takes a matrix
 whose epoch differs from its own, and continuously while ``rst`` is asserted.
 From the tick of the load every stage uses the new fields. ``TIMING_STATUS``
 holds ``LOCK``, ``HOLD`` and θ, ``TIMING_FREQ`` holds I, and ``TIMING_STEPS``
-counts the advances and delays.
+counts the advances and delays. ``TIMING_STATUS`` is written on tick u + 17,
+together with ``LOCK``.
 
 ``rst`` clears I, A, θ, the counts, ``LOCK``, both step counts and the
 pipeline valid bits, and holds ``m_clk_step_valid`` and ``evt_timing_lock``

@@ -140,7 +140,7 @@ Targets and checks missed:
 - The DP-16QAM penalty at the full size is 0.40 dB on seed 2 but 0.50 dB on seed 1, just above the 0.5 dB target: the 99 % ranges span about ±0.15 dB, and the register set of the penalty run (step shifts, the DD commit at block 500) has not been tuned for the present chain.
 - The full-size blind-sweep acquisition of 16QAM (three cases) has not been measured with the present models; the three QPSK sweep cases and the six CD-provisioned cases pass.
 - The full-size RTL has not run on the present tree; its last word-exact runs predate the matched filter.
-- At 16/256 the sweep of a −5,300 ps/nm link ended 146 ps/nm from it with seed 2, outside the 125 ps/nm of the CD estimator specification, measured before the matched filter and not since: the energies at that size are noisy near the size's CD reach.
+- At 16/256 the CD sweep has ended further from the link than the 125 ps/nm that the CD estimator specification gives for the full size: 146 ps/nm at −5,300 ps/nm with seed 2 (measured before the matched filter and not since) and 133 ps/nm at +1,500 ps/nm on the present tree (reset CD-estimator settings, sweep started by the sequencer, QPSK at 18 dB). The energies at that size are noisy.
 - The adaptation trims of the width study (an 8-bit error, an 18-bit gradient sum and a 20-bit bank) are not taken: with a 20-bit bank the leak's dead band leaves the undriven taps at a norm of 353 against the bound of 256 at the reset shift, and a shift of 14 that holds them costs 0.04 dB of SNR, which with the trims' own 0.033 dB passes the adaptation's 0.05 dB share (Width study, Trims).
 - `make pnr` has a complete run of 14 of its 39 rows on their present RTL; the other rows were not run or their RTL changed since (Layout and gate level, Results). A layout batch run beside the model runs made no progress past clock-tree synthesis in three hours on a loaded machine.
 - Gate level: `dsc_adapt` has no reset check (its flat synthesis stalls in Yosys's resource sharing), and the LLR case has not run with the netlists of `dsc_frontend` as a whole, `dsc_mimo`, `dsc_adapt`, `dsc_cpr`, `dsc_demap`, `dsc_monitor`, `dsc_tone` or the transforms, nor with `dsc_foe` since its resets.
