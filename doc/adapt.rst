@@ -666,12 +666,13 @@ Ports
      - tap command interface to the register file; ``tap_wdata`` is
        {imaginary, real}, ``tap_rdata`` the same for the snapshot
        (combinational from registers); ``tap_busy`` is registered and set
-       from the cycle after ``tap_cmd_valid`` until the cycle after the
+       from the cycle after ``tap_cmd_valid`` through the cycle of the
        executing tick
    * - ``m_tap``
      - taps to ``dsc_mimo`` (``s_tap``) and to the monitor
    * - ``stat_eq``
-     - status words 0x240, 0x244, 0x248 in address order
+     - status words 0x240, 0x244, 0x248 in address order; ``TAP_BUSY`` is
+       ``tap_busy`` or a command taken in that cycle
    * - ``evt_eq_reinit``
      - one-cycle pulse for event bit 2
 

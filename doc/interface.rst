@@ -163,12 +163,13 @@ APB3 slave
 
 The register file is a 32-bit APB3 slave with a 12-bit byte address. A
 transfer completes in its first access cycle, with ``s_apb_pready`` high,
-apart from an access to a *dp* register just after the soft reset (see Wait
-states after the soft reset). While ``rst`` is asserted ``s_apb_pready`` is
-low and no transfer completes. A transfer whose access phase is in progress
-when ``rst`` is released completes normally in the following cycle. A
-transfer whose setup cycle is the last cycle with ``rst`` high is handled as
-one held through the reset.
+apart from an access to a *dp* register just after either reset (see Wait
+states after a reset). While ``rst`` is asserted ``s_apb_pready`` is low and
+no transfer completes. A transfer whose access phase is in progress when
+``rst`` is released is held through the reset. It completes in the following
+cycle, or for a *dp* register with the wait states after a reset. A transfer
+whose setup cycle is the last cycle with ``rst`` high is handled as one held
+through the reset.
 
 The address is decoded and the read data is taken in the setup cycle (PSEL
 high, PENABLE low) and presented in the access cycle, so a read returns the
@@ -378,11 +379,18 @@ soft reset set in the cycle of a latch point, commit pending    the soft reset t
 soft reset set in the cycle of the tick that releases a commit  the commit is cleared and raises no ``COMMIT_DONE``
 ``COMMIT`` right after the soft reset                           in the first cycle after the release: accepted as usual;
                                                                 latched at word 10 − lead of the new count
-*dp* access right after the soft reset                          in the first two cycles after the write that clears
+*dp* access right after the soft reset                          set up in the first two cycles after the write that clears
                                                                 ``SRST``: held with wait states and completed in the
                                                                 fourth cycle after that write, with the values after the
                                                                 reset
-any access during the hardware reset                            not accepted (``s_apb_pready`` low)
+any access during the hardware reset                            ``s_apb_pready`` low and no transfer completes; a transfer
+                                                                held through ``rst`` that addresses no *dp* register
+                                                                completes in the first cycle with ``rst`` low
+*dp* access held through or right after ``rst``                 held through ``rst``, or set up in its last cycle or the
+                                                                two cycles after it: held with wait states and completed
+                                                                in the fourth cycle after the last cycle with ``rst``
+                                                                high, with the values after the reset; an ``EQ_TAP_CMD``
+                                                                write so held issues its command as usual
 event and its ``IRQ_STATUS`` clear                              in the same cycle: the bit stays set
 ``EQ_TAP_CMD`` while ``TAP_BUSY`` is set                        PSLVERR; no command is issued
 ``COMMIT`` of a sequencer-owned field                           accepted; the owned bits are deferred, every other bit
@@ -472,38 +480,38 @@ the tick tree. A register marked *dp* reads its reset value until the datapath
 produces a new one. The exception is ``FOE_FREQ``, which reads
 ``FOE_NCO.FREQ`` of the committed set during a reset and after it until the
 NCO frequency changes. An access in the first cycle after either reset ends
-completes normally, with the wait states below for a *dp* register after the
-soft reset.
+completes normally, with the wait states below for a *dp* register.
 
-Wait states after the soft reset
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Wait states after a reset
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Let cycle ``c`` be the access cycle of the write that clears ``SRST``. The
-register of ``SRST`` is clear from cycle ``c + 1``, the root level of the tick
-tree leaves the reset in cycle ``c + 2`` and the unit level in cycle
-``c + 3``. In cycles ``c + 1`` and ``c + 2`` a unit can still hold values from
-before the reset, because after a short soft reset its reset has not yet
-reached it. A status register changes at the earliest at the end of cycle
-``c + 3``, at the unit tick of word 0 presented in cycle ``c + 1``, so a read
-whose data is taken in cycle ``c + 3`` sees the reset values. An access to a
-*dp* register is therefore held until its address is decoded and its read
-data taken in cycle ``c + 3``.
+Let cycle ``r`` be the last cycle with ``rst`` high after the hardware reset,
+and the access cycle of the write that clears ``SRST`` after the soft reset.
+The reset is released from cycle ``r + 1``, the root level of the tick tree
+leaves it in cycle ``r + 2`` and the unit level in cycle ``r + 3``, whatever
+the length of the reset. In cycles ``r + 1`` and ``r + 2`` the unit level is
+still in reset, so a command sent to a unit then is dropped, and after a short
+reset a unit can still hold values from before it. A status register changes
+at the earliest at the end of cycle ``r + 3``, at the unit tick of word 0
+presented in cycle ``r + 1``, so a read whose data is taken in cycle ``r + 3``
+sees the reset values. An access to a *dp* register is therefore held until
+its address is decoded and its read data taken in cycle ``r + 3``.
 
-==============================  ===========  ==================  ============
-Setup cycle of the *dp* access  Wait states  Read data taken in  Completes in
-==============================  ===========  ==================  ============
-``c + 1`` (back to back)        2            ``c + 3``           ``c + 4``
-``c + 2``                       1            ``c + 3``           ``c + 4``
-``c + 3`` or later              0            setup cycle         access cycle
-==============================  ===========  ==================  ============
+======================================  ===========  ==================  ============
+Setup cycle of the *dp* access          Wait states  Read data taken in  Completes in
+======================================  ===========  ==================  ============
+held through ``rst``, or ``r``          3            ``r + 3``           ``r + 4``
+``r + 1`` (back to back)                2            ``r + 3``           ``r + 4``
+``r + 2``                               1            ``r + 3``           ``r + 4``
+``r + 3`` or later                      0            setup cycle         access cycle
+======================================  ===========  ==================  ============
 
-The clear on read of a counter and the advance of the ``MON_TAP`` pointer act
-in cycle ``c + 3`` only, and a write to a *dp* register takes effect at the
-end of cycle ``c + 4``. Whether the transfer completes with PSLVERR is decided
-as for any transfer. An access to an address that is not a *dp* register
-completes without wait states in every cycle. The hardware reset needs no wait
-states, because ``rst`` holds every register, the APB slave included, until
-the datapath values are at reset.
+The first row occurs after the hardware reset only, and its wait states are
+counted from cycle ``r + 1``. The clear on read of a counter and the advance
+of the ``MON_TAP`` pointer act in cycle ``r + 3`` only, and a write to a *dp*
+register takes effect at the end of cycle ``r + 4``. Whether the transfer
+completes with PSLVERR is decided as for any transfer. An access to an
+address that is not a *dp* register has no wait states.
 
 Register map
 ------------
@@ -512,9 +520,9 @@ Addresses are byte offsets, and every address not listed is unmapped. Access:
 RW read-write, RO read-only, WO write-only, W1C write 1 to clear. Registers
 marked *sh* are shadow registers that take effect through a commit. Registers
 marked *dp* are backed by the datapath, complete with PSLVERR during the soft
-reset and are held with wait states just after it. Where two reset values are
-given, the first applies at N = 2048 and the second at every smaller N.
-Software sees these registers through ``sw/include/dsc_regs.h``.
+reset and are held with wait states just after either reset. Where two reset
+values are given, the first applies at N = 2048 and the second at every
+smaller N. Software sees these registers through ``sw/include/dsc_regs.h``.
 
 Control
 ~~~~~~~

@@ -298,9 +298,12 @@ is.
 Not tested
 ----------
 
-- The adaptation bench drives no tap command during a reset, because the
-  register file refuses them there, and runs ``PH_DELAY`` of 12, 37 and 49
-  only.
+- The adaptation bench drives no tap command during a reset. No tap command
+  reaches the equalizer while it is in reset, because the register file
+  completes no transfer while ``rst`` is high, refuses *dp* transfers during
+  the soft reset and holds them with wait states until the unit level has
+  left either reset.
+- The adaptation bench runs ``PH_DELAY`` of 12, 37 and 49 only.
 - The data of the first MIMO word after a reset is not compared, because its
   taps are unknown.
 - A tick while ``rst`` is high is not driven.
