@@ -525,7 +525,7 @@ of one and the 16QAM demapper two, added until a test killed one of each.
      - M09, M10, M11
      - ``test_top_cd_reduced``
    * - register file
-     - M12 to M17, M51 to M53
+     - M12 to M17, M52, M58, M59
      - ``test_regs_ctrl``
    * - adaptation
      - M18, M19, M32, M39, M41, M49, M50
