@@ -99,7 +99,7 @@ class RegBench:
         self.clashes = {}
         self.stat_random = False
         self._setup = None
-        self._srst_cleared = None
+        self._released = None
         self._complete_at = None
         self.waits = 0
         self._tick_word = None
@@ -255,6 +255,11 @@ class RegBench:
                 self.error("PREADY high during rst")
             model.hw_reset()
             self._setup = None
+            # a dp transfer sampled in the last rst cycle, held or set up there, completes in the
+            # fourth cycle after it
+            self._released = cycle
+            reg = model.by_addr.get(bits(dut.s_apb_paddr)) if bits(dut.s_apb_psel) else None
+            self._complete_at = cycle + 4 if reg and reg.datapath else None
             self._prev = dict(rst=1, srst=0, adc=int(bool(adc)))
             self._sample_monitors()
             return
@@ -295,21 +300,21 @@ class RegBench:
         if psel and not bits(dut.s_apb_penable):
             addr = bits(dut.s_apb_paddr)
             self._setup = (addr, model.read_view(addr))
-            # interface.rst: a dp access set up in the two cycles after the write that clears SRST
-            # waits until it has been sampled in the third and completes in the fourth
+            # interface.rst: a dp access set up in the two cycles after the last rst cycle or the write
+            # that clears SRST waits until it has been sampled in the third and completes in the fourth
             reg = model.by_addr.get(addr)
-            since = None if self._srst_cleared is None else cycle - self._srst_cleared
-            self._complete_at = self._srst_cleared + 4 if reg and reg.datapath and since in (1, 2) else None
+            since = None if self._released is None else cycle - self._released
+            self._complete_at = self._released + 4 if reg and reg.datapath and since in (1, 2) else None
         if psel and bits(dut.s_apb_penable):
             if not bits(dut.s_apb_pready):
                 if self._complete_at is None or cycle >= self._complete_at:
-                    self.error("wait state outside reset and the release of the soft reset")
+                    self.error("wait state outside the release of a reset")
                 else:
                     self.waits += 1
                     self._setup = (bits(dut.s_apb_paddr), model.read_view(bits(dut.s_apb_paddr)))
             else:
                 if self._complete_at is not None and cycle != self._complete_at:
-                    self.error(f"dp access after the soft reset completed in cycle {cycle}, not {self._complete_at}")
+                    self.error(f"dp access after a reset completed in cycle {cycle}, not {self._complete_at}")
                 self._complete_at = None
                 addr = bits(dut.s_apb_paddr)
                 data = bits(dut.s_apb_pwdata) if bits(dut.s_apb_pwrite) else None
@@ -343,7 +348,7 @@ class RegBench:
             addr, data = access
             err = bits(dut.s_apb_pslverr)
             if srst_before and addr == ADDR["CTRL"] and data is not None and not data & 1 and not err:
-                self._srst_cleared = cycle
+                self._released = cycle
             if data is None:
                 rdata = bits(dut.s_apb_prdata)
                 # a read returns the register as it was in its setup cycle

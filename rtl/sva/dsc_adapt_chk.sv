@@ -66,8 +66,15 @@ module dsc_adapt_chk (
   assert property (@(posedge clk) disable iff (rst || !reset_seen)
       stat_eq[31:4] == '0 && stat_eq[63:48] == '0 && stat_eq[95:91] == '0);
 
+  // the status bit also shows a command in the cycle it arrives
+  wire command_in = tap_cmd_valid && tap_cmd != 3'd0;
+
   busy_mirrored_in_status :
-  assert property (@(posedge clk) disable iff (rst || !reset_seen) stat_eq[3] == tap_busy);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      stat_eq[3] == (tap_busy || command_in));
+
+  status_busy_at_command :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) command_in |-> stat_eq[3]);
 
   // test plan cover points
   localparam [1:0] MODE_HOLD = 2'd0;

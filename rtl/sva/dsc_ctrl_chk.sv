@@ -151,23 +151,23 @@ module dsc_ctrl_chk #(
   wire go = s_apb_pwdata[`DSC_COMMIT_GO];
   wire tap_busy = stat_words[32*`DSC_STAT_EQ_STATUS+`DSC_EQ_STATUS_TAP_BUSY];
 
-  // cycles since the access cycle of the write that clears SRST, saturating
+  // cycles since the last rst cycle or the access cycle of the write that clears SRST, saturating
   localparam [2:0] SINCE_FAR = 3'd7;
-  reg [2:0] since_clear_reg;
+  reg [2:0] since_release_reg;
   wire       srst_cleared = write_done & (s_apb_paddr == `DSC_ADDR_CTRL) &
       ~s_apb_pwdata[`DSC_CTRL_SRST] & ctrl_srst_reg;
   wire dp_stat_mapped = stat_mapped_bits[s_apb_paddr[7:2]] & ~addr_misaligned;
   wire       addr_dp_mapped = addr_hop | ((window == 4'h2) && dp_stat_mapped) |
       ((window == 4'h3) && s_apb_paddr[7:2] <= 6'd5 && !addr_misaligned);
   wire wait_state = s_apb_psel & s_apb_penable & ~s_apb_pready & ~rst;
+  wire release_window = since_release_reg == 3'd1 || since_release_reg == 3'd2 ||
+      since_release_reg == 3'd3;
 
   always @(posedge clk) begin
-    if (rst) begin
-      since_clear_reg <= SINCE_FAR;
-    end else if (srst_cleared) begin
-      since_clear_reg <= 3'd1;
-    end else if (since_clear_reg != SINCE_FAR) begin
-      since_clear_reg <= since_clear_reg + 3'd1;
+    if (rst || srst_cleared) begin
+      since_release_reg <= 3'd1;
+    end else if (since_release_reg != SINCE_FAR) begin
+      since_release_reg <= since_release_reg + 3'd1;
     end
   end
 
@@ -178,20 +178,27 @@ module dsc_ctrl_chk #(
   a_pready_outside_access :
   assert property (!(s_apb_psel && s_apb_penable) |-> s_apb_pready);
 
-  a_wait_only_after_srst :
-  assert property (wait_state |-> addr_dp_mapped && (since_clear_reg == 3'd2 ||
-      since_clear_reg == 3'd3));
+  // only a transfer sampled in a rst cycle can wait in the first cycle after a release
+  a_wait_only_after_reset :
+  assert property (wait_state |-> addr_dp_mapped && (since_release_reg == 3'd2 ||
+      since_release_reg == 3'd3 || (since_release_reg == 3'd1 && rst_last_reg)));
 
-  // a dp access sampled before every unit has left the soft reset never completes
+  // the unit level leaves either reset three cycles after the last rst cycle or the write that
+  // clears SRST, and no dp access may complete with read data taken before then
   a_dp_not_stale :
-  assert property (access && addr_dp_mapped |-> since_clear_reg != 3'd2 && since_clear_reg != 3'd3);
+  assert property (access && addr_dp_mapped |-> !release_window);
+
+  // dp transfer held through rst or set up in its last cycle
+  a_dp_three_waits :
+  assert property (s_apb_psel && s_apb_penable && rst_last_reg && psel_last_reg && addr_dp_mapped |->
+      !s_apb_pready ##1 !s_apb_pready ##1 !s_apb_pready ##1 s_apb_pready);
 
   a_dp_two_waits :
-  assert property (s_apb_psel && !s_apb_penable && addr_dp_mapped && since_clear_reg == 3'd1 |=>
+  assert property (s_apb_psel && !s_apb_penable && addr_dp_mapped && since_release_reg == 3'd1 |=>
       !s_apb_pready ##1 !s_apb_pready ##1 s_apb_pready);
 
   a_dp_one_wait :
-  assert property (s_apb_psel && !s_apb_penable && addr_dp_mapped && since_clear_reg == 3'd2 |=>
+  assert property (s_apb_psel && !s_apb_penable && addr_dp_mapped && since_release_reg == 3'd2 |=>
       !s_apb_pready ##1 s_apb_pready);
 
   a_id_value :

@@ -15,6 +15,8 @@ module dsc_top_chk #(
     input                        demap_tick,
     input                        eq_valid,
     input                        ph_valid,
+    input                        tap_cmd_valid,
+    input [                 2:0] tap_cmd,
     input                        tap_busy,
     input [32*`DSC_NUM_STAT-1:0] stat_words,
     input [    `DSC_NUM_OWN-1:0] own_words,
@@ -48,9 +50,11 @@ module dsc_top_chk #(
   assert property (@(posedge clk) disable iff (rst || !reset_seen || adapt_rst)
       adapt_tick |-> ph_valid == eq_line[PH_DELAY-1]);
 
+  // TAP_BUSY is the equalizer's busy flag or a command arriving from the register file
   tap_busy_in_status :
   assert property (@(posedge clk) disable iff (rst || !reset_seen)
-      tap_busy == stat_words[32*`DSC_STAT_EQ_STATUS+`DSC_EQ_STATUS_TAP_BUSY]);
+      stat_words[32*`DSC_STAT_EQ_STATUS+`DSC_EQ_STATUS_TAP_BUSY] ==
+      (tap_busy || (tap_cmd_valid && tap_cmd != 3'd0)));
 
   // acquisition wiring
   /* verilator lint_off UNUSEDSIGNAL */
@@ -83,6 +87,8 @@ bind dsc_top dsc_top_chk #(
     .demap_tick   (unit_tick[UNIT_DEMAP]),
     .eq_valid     (eq_valid),
     .ph_valid     (ph_valid),
+    .tap_cmd_valid(tap_cmd_valid),
+    .tap_cmd      (tap_cmd),
     .tap_busy     (tap_busy),
     .stat_words   (stat_words),
     .own_words    (own_words),
