@@ -50,9 +50,11 @@ happened at the pins to the model and compares:
    * - PRDATA, PSLVERR
      - equal to the model for every completed transfer
    * - PREADY
-     - low while ``rst`` is high; in an access low only for a *dp* access set
-       up in the first two cycles after the write that clears ``SRST``, which
-       completes exactly in the fourth cycle after that write
+     - low while ``rst`` is high; in an access low only for a *dp* access
+       sampled in the last ``rst`` cycle or set up in the first two cycles
+       after it, or set up in the first two cycles after the write that clears
+       ``SRST``, which completes exactly in the fourth cycle after that ``rst``
+       cycle or write
    * - ``irq``
      - high exactly when a bit is set in both ``IRQ_STATUS`` and
        ``IRQ_ENABLE``
@@ -138,7 +140,7 @@ Tests
        commit at block b and differs at b ± 1 (``dsc_top`` at full size
        only, ``test_regs_top_full``)
 
-``rtl/sva/dsc_ctrl_chk.sv`` checks the wait states after the soft reset, the
+``rtl/sva/dsc_ctrl_chk.sv`` checks the wait states after either reset, the
 ``ID`` value and the level words on ``cfg_committed`` in every simulation.
 With the whole chain built no commit is released on a latch point (the
 release is at word 10b + 126 at full size and 10b + 121 at the reduced size),
