@@ -185,6 +185,13 @@ Row                   Cells  Area (um2) WC setup (ps) WC hold (ps) BC setup (ps)
 ``dsc_tone_centroid``
 ===================== ====== ========== ============= ============ ============= ============ ===
 
+The run of ``dsc_ctrl`` on its present RTL stops in pin placement. Its
+ports are 4,511 bits at 16/256, and at 50 % utilization its die is 80 µm
+square, which has 3,272 pin positions on M4 and M5 at the placer's default
+spacing of two tracks. At a spacing of one track the same die has 6,548
+positions, and pin placement completes, but no layout of the row has been
+run past it.
+
 
 Gate level
 ----------
@@ -268,7 +275,7 @@ Results
 Unit                Scope                      Cells   Reset          LLR     Simulators
 =================== ========================== ======= ============== ======= =================
 ``dsc_tick``        whole                      4,379   passes         passes  Icarus, Verilator
-``dsc_ctrl``        whole                      21,639  passes         passes  Icarus, Verilator
+``dsc_ctrl``        whole                      21,070  passes         passes  Icarus, Verilator
 ``dsc_ctrl_seq``    whole                      3,498   passes         passes  Icarus, Verilator
 ``dsc_frontend``    control cone               866     passes                 Icarus
 ``dsc_fe_window``   whole, in ``dsc_frontend`` 12,314  passes         passes  Icarus, Verilator
@@ -294,7 +301,8 @@ Unit                Scope                      Cells   Reset          LLR     Si
 The cells are those of the netlist of the row, which for a control cone is
 only the logic that reaches the checked outputs. A failing row would give
 the cycles after the reset in which an output was unknown. Each reset check
-was run with ``make gate-units`` at the settings of its row. Synthesis took
+was run by ``make gate-units``, or by its ``gate-synth`` and ``gate-reset``
+targets, at the settings of its row. Synthesis took
 up to 0.8 GB and Icarus up to 1.9 GB (``dsc_demap``).
 
 The registers that carry the first flag, epoch, row, tag or block index
@@ -317,7 +325,7 @@ a million for ``dsc_cpr`` at 16/256, past what Icarus can hold at about
 14 KB per cell, and ``dsc_cpr_slip``, which forms the status of
 ``dsc_cpr``, is checked on its own.
 
-The LLR case passed in three runs. The first had the netlists of
+The LLR case passed in four runs. The first had the netlists of
 ``dsc_tick`` and ``dsc_ctrl_seq`` and the RTL of the other units as it was
 before the matched filter moved into the CD coefficients. The second had
 those of ``dsc_ctrl``, ``dsc_cd_est``, ``dsc_timing``, ``dsc_cd_framer``,
@@ -326,10 +334,13 @@ and the RTL of the other units before the width trims of the adaptation,
 carrier recovery, front end and coefficients. The third had the netlist
 of ``dsc_foe`` as it was before its first, epoch, NCO and frequency
 registers were given a reset (118,559 cells) and the RTL of every other
-unit at the trimmed widths. In each, 600 ADC words gave 473 LLR words, every one equal
-to the model. The second and third runs took 37 and 25 minutes and 4.2 and
-2.7 GB on two cores of a loaded machine, most of it in the Verilator front
-end and the C++ compile. ``dsc_demap`` and ``dsc_monitor`` (211,125 cells
+unit at the trimmed widths. The fourth had the netlists of ``dsc_tick``
+and ``dsc_ctrl`` (25,449 cells) and the present RTL of every other unit,
+so it is the only run on the present register file, with its wait states
+after the hardware reset. In each, 600 ADC words gave 473 LLR words, every
+one equal to the model. The second, third and fourth runs took 37, 25 and
+3 minutes and 4.2, 2.7 and 0.8 GB on two cores, the first two on a loaded
+machine, most of it in the Verilator front end and the C++ compile. ``dsc_demap`` and ``dsc_monitor`` (211,125 cells
 together) would need a run of their own, which was not made, and the present
 netlist of ``dsc_foe`` has not been run in the LLR case. A control-cone row
 has no data outputs and no LLR result.
