@@ -96,10 +96,10 @@ are in other rows.
      - 7,288
    * - ``dsc_ctrl``
      - full
-     - 1,075.6
-     - 3,042
+     - 1,020.6
+     - 3,043
      - 1
-     - 3,042
+     - 3,043
    * - ``dsc_fe_dc``
      - full
      - 218.7
@@ -216,8 +216,8 @@ are in other rows.
      - 49
    * - ``dsc_adapt``
      - reduced size, parts in the rows above
-     - 169.1
-     - 62,375
+     - 895.2
+     - 67,268
      - 0
      - ---
    * - ``dsc_foe_est``
@@ -314,28 +314,27 @@ are in other rows.
 The rows add up to about 5.47 mm² at full size. The input window line of
 ``dsc_adapt`` is in none of them, and with its estimate of 0.048 mm² (below)
 the total is about 5.52 mm². No whole run of ``make synth`` has been made on
-the present RTL. The rows of ``dsc_ctrl``, ``dsc_fe_stat``, ``dsc_fe_skew``,
-``dsc_fe_iq``, ``dsc_fe_gain``, ``dsc_fft``, ``dsc_ifft``,
+the present RTL. The rows of ``dsc_ctrl``, ``dsc_adapt``, ``dsc_fe_stat``,
+``dsc_fe_skew``, ``dsc_fe_iq``, ``dsc_fe_gain``, ``dsc_fft``, ``dsc_ifft``,
 ``dsc_fft_row_stage``, ``dsc_cd_coef``, ``dsc_cd_hmul``, ``dsc_adapt_grad``,
 ``dsc_cpr_slip``, ``dsc_cpr_bps`` and ``dsc_tone`` come from ``make
-synth-<unit>`` runs on their present RTL. The rows of ``dsc_adapt`` and
-``dsc_adapt_err`` come from runs on RTL that differs only in the error
+synth-<unit>`` runs on their present RTL. The run of ``dsc_adapt`` took 19
+minutes and 2.9 GB at ``SYNTH_MEMORY_KB=14000000``, 9 minutes of it in
+Yosys's resource sharing (``share``). The row of
+``dsc_adapt_err`` comes from a run on RTL that differs only in the error
 unit's phase input, which now takes the 8-bit phase bus without rounding it
-itself; a run of ``dsc_adapt`` on the present RTL was stopped after 20
-minutes in Yosys's resource sharing (``share``) on a loaded machine. Every
-other row comes from one whole run of ``make synth``, and its RTL has not
-changed since.
+itself. Every other row comes from one whole run of ``make synth``, and its
+RTL has not changed since.
 
 Worst paths
 -----------
 
-The least slack is that of ``dsc_adapt`` (169.1 ps). Its worst path starts
-at an error register and runs through the pre-added error ``er + ei`` that
-synthesis shares among the gradients of one output, so one unbuffered gate
-drives 180 loads with a slew of 1.3 ns before the first product. Buffering in
-placement removes it. The worst path of ``dsc_fe_dc`` (218.7 ps) is the
+The least slack is that of ``dsc_fe_dc`` (218.7 ps). Its worst path is the
 enable ``dc_en`` gated onto 160 samples through one NAND2 with a 1.8 ns slew,
-which placement buffers likewise. Broadcast fan-out is timed per slice only.
+which placement buffers. In ``dsc_adapt`` (895.2 ps) the worst path starts at
+an error register that drives 243 loads in the gradients of its output,
+unbuffered and with a 0.5 ns slew, before the first product. Broadcast
+fan-out is timed per slice only.
 
 Three structures were changed in the RTL to meet the clock. Every symbol of
 the phase search slices with its own copy of the 16QAM level, kept apart by a
