@@ -17,11 +17,15 @@ Each run goes through the flow's ``finish`` target in ``build/pnr/<row>``
 with the config and SDC of ``make synth`` (``syn/config.mk`` and
 ``syn/constraint.sdc``). Synthesis uses the slang front end without abc,
 maps for area and keeps the hierarchy. The floorplan is at 50 %
-utilization and placement at a density of 0.60. The flow repairs setup and
-hold at both corners. ``syn/pnr_sta.tcl`` then reads the final database and
-the extracted parasitics into OpenSTA at the slow corner (``WC``, SS, 0.63 V,
-100 °C) and the fast corner (``BC``, FF, 0.77 V, 25 °C) and writes the worst
-setup and hold slack at each and the count of signal nets without a wire.
+utilization and placement at a density of 0.60. Pins are placed on M4 and
+M5 two tracks apart, except in ``dsc_ctrl``. Its ports are 4,511 bits at
+16/256, more than the 3,272 positions of its 80 µm die at that spacing, so
+its pins are placed one track apart (6,548 positions). The flow repairs
+setup and hold at both corners. ``syn/pnr_sta.tcl`` then reads the final
+database and the extracted parasitics into OpenSTA at the slow corner
+(``WC``, SS, 0.63 V, 100 °C) and the fast corner (``BC``, FF, 0.77 V,
+25 °C) and writes the worst setup and hold slack at each and the count of
+signal nets without a wire.
 ``scripts/pnr_report.py`` collects these, the cells and area of the final
 report and the router's DRC and antenna counts in
 ``build/pnr/summary.rst``.
@@ -169,7 +173,7 @@ Row                   Cells  Area (um2) WC setup (ps) WC hold (ps) BC setup (ps)
 ``dsc_cd_deframer``
 ``dsc_adapt_sing``
 ``dsc_fe_gain``
-``dsc_ctrl``
+``dsc_ctrl``          23,071 3,225      626.9         18.2         1202.3        6.1          0
 ``dsc_mimo_fir``
 ``dsc_monitor``
 ``dsc_cpr_vv``
@@ -185,12 +189,9 @@ Row                   Cells  Area (um2) WC setup (ps) WC hold (ps) BC setup (ps)
 ``dsc_tone_centroid``
 ===================== ====== ========== ============= ============ ============= ============ ===
 
-The run of ``dsc_ctrl`` on its present RTL stops in pin placement. Its
-ports are 4,511 bits at 16/256, and at 50 % utilization its die is 80 µm
-square, which has 3,272 pin positions on M4 and M5 at the placer's default
-spacing of two tracks. At a spacing of one track the same die has 6,548
-positions, and pin placement completes, but no layout of the row has been
-run past it.
+The least hold slack of ``dsc_ctrl`` (6.1 ps at ``BC``) is that of an
+input (``own_value``) to its register against the 0 ps minimum input delay.
+Its run took 38 minutes and 7.0 GB with ``PNR_CORES=3``.
 
 
 Gate level

@@ -21,6 +21,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.60
 
+# dsc_ctrl carries the committed configuration set to every unit, 4,511 ports at 16/256,
+# which is more than the die of 50 % utilization has pin places for at two tracks apart
+ifeq ($(DSC_UNIT),dsc_ctrl)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
 # The constant tables (skew taps, twiddles, sines) and the register delay
 # lines (a register array of 76,800 bits in dsc_adapt in dsc_top at 16/256) are
 # collected by yosys as memories and mapped to logic and flip-flops. The limit
