@@ -266,11 +266,10 @@ value of 16 the leak halves a larger part that no gradient drives in about
 With ``h = B >> (L − 1)`` the pull is ``k = (h >> 1) + h[0]``, so the unit
 forms ``B − k`` as ``B + ~(h >> 1) + ~h[0]`` (``B + ~0 + 1`` for ``L`` = 0).
 The leak therefore adds one shifter per part and one operand and a carry to
-the update sum of the same tick, and no stage. Synthesized by
-``make synth-dsc_adapt`` (reduced size, slow corner), the unit grows from
-58,569 µm² (504,047 cells) to 62,375 µm² (544,477 cells) with the leak. Its
-worst slack stays at 169.1 ps on the gradient products, and the worst path
-into the bank has 1,165 ps of slack against 1,217 ps without the leak. The
+the update sum of the same tick, and no stage. When the leak was added,
+``make synth-dsc_adapt`` (reduced size, slow corner) measured the unit at
+62,375 µm² (544,477 cells) against 58,569 µm² (504,047 cells) without it,
+and the worst path into the bank at 1,165 ps of slack against 1,217 ps. The
 bank does not scale with P, so the full size grows by the same 0.004 mm².
 
 Step and input level
