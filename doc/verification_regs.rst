@@ -50,9 +50,11 @@ happened at the pins to the model and compares:
    * - PRDATA, PSLVERR
      - equal to the model for every completed transfer
    * - PREADY
-     - low while ``rst`` is high; in an access low only for a *dp* access set
-       up in the first two cycles after the write that clears ``SRST``, which
-       completes exactly in the fourth cycle after that write
+     - low while ``rst`` is high; in an access low only for a *dp* access
+       sampled in the last ``rst`` cycle or set up in the first two cycles
+       after it, or set up in the first two cycles after the write that clears
+       ``SRST``, which completes exactly in the fourth cycle after that ``rst``
+       cycle or write
    * - ``irq``
      - high exactly when a bit is set in both ``IRQ_STATUS`` and
        ``IRQ_ENABLE``
@@ -92,6 +94,12 @@ Tests
    * - ``pready_during_reset``, ``read_held_across_reset``
      - transfers set up in, just before and in the first cycle after
        ``rst``
+   * - ``hw_reset_wait_states``
+     - resets of 1 to 6 cycles, each with one transfer held through ``rst``
+       or set up in its last cycle or one of the three after it: three,
+       three, two, one and no wait states for a *dp* register, all completing
+       in the fourth cycle after ``rst``, none for any other register, and
+       every write kept
    * - ``interrupt``
      - enable and W1C writes meeting events in the same cycle; an event in
        the cycle of its clear leaves the bit set
@@ -130,6 +138,26 @@ Tests
    * - ``id_register``, ``tap_snapshot_reset``
      - ``ID`` reads ``BLOCK`` 0x445343 and ``VERSION`` 0x02 and refuses
        writes; the tap read registers reset to 0
+   * - ``tap_busy_after_command``
+     - ``SNAP``, ``WRITE``, ``INIT`` and two more ``SNAP`` commands without
+       words, each followed by back-to-back ``EQ_STATUS`` reads, with the tick
+       of a word in the cycle after the write (which must not execute the
+       command), two cycles after it, and later: ``TAP_BUSY`` in every read
+       against Interface, Direct datapath access, and the snapshot of every
+       tap address against the adaptation model (``dsc_top`` only)
+   * - ``tap_command_at_reset_end``
+     - after words, resets of 1 to 6 cycles with ``SNAP`` held through
+       ``rst`` and set up in its last cycle and the three after it, and
+       ``WRITE`` and ``INIT`` held and set up in the last cycle, then no
+       words until the command has completed: the wait states, ``TAP_BUSY``
+       until the tick of the next word, and snapshot taps 7, 52, 0 and 22
+       against the adaptation model, the first two at the start setting
+       (``dsc_top`` only)
+   * - ``stat_read_after_short_reset``
+     - ``FE_STAT_CTRL`` = 0 committed, words flowing, resets of one and two
+       cycles with an ``FE_STAT_COUNT`` read held through ``rst`` or set up
+       in its last cycle or the three after it: the read returns 0 with the
+       wait states above (``dsc_top`` only)
    * - ``datapath_after_commits``
      - four random front-end and CD sets committed under gaps: FE and CD
        words equal to the chain model (``dsc_top`` only)
@@ -138,7 +166,7 @@ Tests
        commit at block b and differs at b ± 1 (``dsc_top`` at full size
        only, ``test_regs_top_full``)
 
-``rtl/sva/dsc_ctrl_chk.sv`` checks the wait states after the soft reset, the
+``rtl/sva/dsc_ctrl_chk.sv`` checks the wait states after either reset, the
 ``ID`` value and the level words on ``cfg_committed`` in every simulation.
 With the whole chain built no commit is released on a latch point (the
 release is at word 10b + 126 at full size and 10b + 121 at the reduced size),

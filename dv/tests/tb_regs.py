@@ -7,7 +7,7 @@ from cocotb.clock import Clock
 from cocotb.simtime import get_sim_time
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
-from dsc_model import fixed, regs
+from dsc_model import adapt, fixed, regs
 from dsc_model.chain import DscModel
 from dsc_tb.apb import ApbMaster
 from dsc_tb.env import BusMonitor
@@ -23,6 +23,8 @@ SEED_OFFSET = 1000 * (int(os.environ.get("DSC_SEED", "1")) - 1)
 # chain latency in words to the last built unit (CHAIN_LATENCY of architecture.rst)
 CHAIN_LATENCY_TABLE = {(160, 2048): 122, (16, 256): 127, (20, 256): 128}
 CHAIN_LATENCY = CHAIN_LATENCY_TABLE[(P, N)]
+# words before the first CD word reaches the equalizer units (FE_LATENCY + CD_LATENCY of architecture.rst)
+CD_OUTPUT_LATENCY = {(160, 2048): 9 + 64, (16, 256): 9 + 57, (20, 256): 9 + 58}[(P, N)]
 
 ADDR = {r.name: r.addr for r in regs.register_table(P, N)}
 STAT_REGS = [r for r in regs.register_table(P, N) if 0x200 <= r.addr < 0x300]
@@ -41,7 +43,7 @@ def stat_flat(values):
 
 
 def now_cycle():
-    return get_sim_time("ps") // CLOCK_PS
+    return int(get_sim_time("ps")) // CLOCK_PS
 
 
 def bits(handle):
@@ -99,7 +101,7 @@ class RegBench:
         self.clashes = {}
         self.stat_random = False
         self._setup = None
-        self._srst_cleared = None
+        self._released = None
         self._complete_at = None
         self.waits = 0
         self._tick_word = None
@@ -255,6 +257,11 @@ class RegBench:
                 self.error("PREADY high during rst")
             model.hw_reset()
             self._setup = None
+            # a dp transfer sampled in the last rst cycle, held or set up there, completes in the
+            # fourth cycle after it
+            self._released = cycle
+            reg = model.by_addr.get(bits(dut.s_apb_paddr)) if bits(dut.s_apb_psel) else None
+            self._complete_at = cycle + 4 if reg and reg.datapath else None
             self._prev = dict(rst=1, srst=0, adc=int(bool(adc)))
             self._sample_monitors()
             return
@@ -295,21 +302,21 @@ class RegBench:
         if psel and not bits(dut.s_apb_penable):
             addr = bits(dut.s_apb_paddr)
             self._setup = (addr, model.read_view(addr))
-            # interface.rst: a dp access set up in the two cycles after the write that clears SRST
-            # waits until it has been sampled in the third and completes in the fourth
+            # interface.rst: a dp access set up in the two cycles after the last rst cycle or the write
+            # that clears SRST waits until it has been sampled in the third and completes in the fourth
             reg = model.by_addr.get(addr)
-            since = None if self._srst_cleared is None else cycle - self._srst_cleared
-            self._complete_at = self._srst_cleared + 4 if reg and reg.datapath and since in (1, 2) else None
+            since = None if self._released is None else cycle - self._released
+            self._complete_at = self._released + 4 if reg and reg.datapath and since in (1, 2) else None
         if psel and bits(dut.s_apb_penable):
             if not bits(dut.s_apb_pready):
                 if self._complete_at is None or cycle >= self._complete_at:
-                    self.error("wait state outside reset and the release of the soft reset")
+                    self.error("wait state outside the release of a reset")
                 else:
                     self.waits += 1
                     self._setup = (bits(dut.s_apb_paddr), model.read_view(bits(dut.s_apb_paddr)))
             else:
                 if self._complete_at is not None and cycle != self._complete_at:
-                    self.error(f"dp access after the soft reset completed in cycle {cycle}, not {self._complete_at}")
+                    self.error(f"dp access after a reset completed in cycle {cycle}, not {self._complete_at}")
                 self._complete_at = None
                 addr = bits(dut.s_apb_paddr)
                 data = bits(dut.s_apb_pwdata) if bits(dut.s_apb_pwrite) else None
@@ -343,7 +350,7 @@ class RegBench:
             addr, data = access
             err = bits(dut.s_apb_pslverr)
             if srst_before and addr == ADDR["CTRL"] and data is not None and not data & 1 and not err:
-                self._srst_cleared = cycle
+                self._released = cycle
             if data is None:
                 rdata = bits(dut.s_apb_prdata)
                 # a read returns the register as it was in its setup cycle
@@ -678,6 +685,361 @@ async def read_held_across_reset(dut):
             data, err = await task
             reset = bench.model.by_name[name].reset
             assert (data, err) == (reset, False), f"{name}: read 0x{data:x} after rst, reset value 0x{reset:x}"
+    bench.check()
+
+
+class PinLog:
+    """rst, the ADC valid and the APB pins of every cycle, sampled in the read-only phase."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.rows = {}
+        self.task = cocotb.start_soon(self._sample())
+
+    async def _sample(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            adc = bits(dut.s_adc_valid) if MODE == "top" else 0
+            row = dict(rst=bits(dut.rst), adc=adc, psel=bits(dut.s_apb_psel))
+            if row["psel"]:
+                row.update(penable=bits(dut.s_apb_penable), pready=bits(dut.s_apb_pready))
+                row.update(addr=bits(dut.s_apb_paddr), write=bits(dut.s_apb_pwrite))
+                if row["pready"] and row["penable"] and not row["rst"]:
+                    row.update(rdata=bits(dut.s_apb_prdata), error=bits(dut.s_apb_pslverr))
+            self.rows[now_cycle()] = row
+
+    def transfers(self, start=0):
+        """Completed transfers set up from cycle start on, with their wait states after rst and cycles in rst."""
+        done = []
+        current = None
+        for cycle in sorted(c for c in self.rows if c >= start):
+            row = self.rows[cycle]
+            if not row["psel"]:
+                current = None
+            elif not row["penable"]:
+                current = dict(setup=cycle, addr=row["addr"], write=row["write"], waits=0, in_rst=0)
+            elif current is None:
+                continue
+            elif row["rst"]:
+                current["in_rst"] += 1
+            elif not row["pready"]:
+                current["waits"] += 1
+            else:
+                current.update(end=cycle, rdata=row["rdata"], error=row["error"])
+                done.append(current)
+                current = None
+        return done
+
+    def unit_ticks(self, start):
+        """Cycles of the unit ticks of the words presented from cycle start on with rst low (architecture.rst)."""
+        return [c + 2 for c, row in sorted(self.rows.items()) if c >= start and row["adc"] and not row["rst"]]
+
+
+def read_taken(transfer):
+    # the read data is taken in the setup cycle or in the last wait state
+    return transfer["end"] - 1
+
+
+def executing_tick(command, ticks):
+    """The tap command is executed at the first unit tick from the second cycle after its access cycle on."""
+    return next((t for t in ticks if t >= command["end"] + 2), None)
+
+
+def tap_busy_errors(command, reads, ticks):
+    """TAP_BUSY of each EQ_STATUS read: set from the cycle after the command write through the executing tick."""
+    errors = []
+    executing = executing_tick(command, ticks)
+    for read in reads:
+        taken = read_taken(read)
+        want = int(taken >= command["end"] + 1 and (executing is None or taken <= executing))
+        seen = read["rdata"] >> 3 & 1
+        if read["error"]:
+            errors.append(f"EQ_STATUS taken in a + {taken - command['end']}: PSLVERR")
+        elif seen != want:
+            where = f"a + {taken - command['end']}"
+            tick = "no tick" if executing is None else f"tick a + {executing - command['end']}"
+            errors.append(f"EQ_STATUS taken in {where} ({tick}): TAP_BUSY {seen}, expected {want}")
+    return errors, executing
+
+
+def bank_model(ticks, commands):
+    """Adaptation model stepped on each unit tick since the reset, before any CD word reaches the unit.
+
+    commands maps the index of the executing tick to (bits, addr, wdata).
+    """
+    assert len(ticks) < CD_OUTPUT_LATENCY, f"{len(ticks)} words since the reset reach the equalizer"
+    model = adapt.AdaptModel(P)
+    lanes = np.zeros(P, dtype=np.int64)
+    symbols = np.zeros(P // 2, dtype=np.int64)
+    for n in range(len(ticks)):
+        idle_cd = (0, (lanes, lanes), (lanes, lanes))
+        idle_eq = (0, 0, 0, (symbols, symbols), (symbols, symbols))
+        model.step(idle_cd, idle_eq, (0, symbols, symbols), adapt.CFG_RESET, commands.get(n))
+    return model
+
+
+async def read_snapshot(bench, taps):
+    values = {}
+    for tap in taps:
+        assert (await bench.write("EQ_TAP_ADDR", tap)).error is False
+        real, imaginary = await bench.read("EQ_TAP_RRE"), await bench.read("EQ_TAP_RIM")
+        assert not real.error and not imaginary.error, f"snapshot read of tap {tap} refused"
+        values[tap] = imaginary.data << 24 | real.data
+    return values
+
+
+def snapshot_errors(seen, model, where):
+    errors = []
+    for tap, value in seen.items():
+        want = model.read_tap(tap)
+        if value != want:
+            errors.append(f"{where}: snapshot tap {tap} is (0x{value & 0xFF_FFFF:x}, 0x{value >> 24:x}),"
+                          f" model (0x{want & 0xFF_FFFF:x}, 0x{want >> 24:x})")
+    return errors
+
+
+def check_start_setting():
+    # Equalizer adaptation, Start setting: the real parts of XX tap 7 and YY tap 7 are 2^22
+    model = bank_model([0], {0: (adapt.CMD_SNAP, 0, 0)})
+    start = {7: 1 << 22, 52: 1 << 22, 0: 0, 22: 0, 37: 0}
+    for tap, real in start.items():
+        assert model.read_tap(tap) == real, f"model start tap {tap} 0x{model.read_tap(tap):x}"
+
+
+async def reset_with_transfer(bench, length, placement, addr, data=None, stop_words=False):
+    """Hold rst for length cycles, s to e, with one transfer set up in s - 1 ("held") or in e + placement.
+
+    With stop_words no ADC word is presented from s on. Returns e and the task of the transfer.
+    """
+    dut = bench.dut
+    await RisingEdge(dut.clk)
+    task = None
+    if placement == "held":
+        task = cocotb.start_soon(bench.apb.transfer(addr, data, aligned=True))
+        await RisingEdge(dut.clk)
+    dut.rst.value = 1
+    if stop_words:
+        bench.traffic = "off"
+    last = now_cycle() + length - 1
+    await bench.cycles(length - 1)
+    if placement == 0:
+        task = cocotb.start_soon(bench.apb.transfer(addr, data, aligned=True))
+    await RisingEdge(dut.clk)
+    dut.rst.value = 0
+    if task is None:
+        await bench.cycles(placement - 1)
+        task = cocotb.start_soon(bench.apb.transfer(addr, data, aligned=True))
+    return last, task
+
+
+# wait states after rst of a dp access (Wait states after the soft reset, with c the last rst cycle)
+DP_WAITS = {"held": 3, 0: 3, 1: 2, 2: 1, 3: 0}
+
+
+def placed(placement):
+    return "held through rst" if placement == "held" else f"set up in e + {placement}"
+
+
+def report(dut, errors):
+    for text in errors:
+        dut._log.warning(text)
+    assert not errors, f"{len(errors)} faults, first: " + " | ".join(errors[:4])
+
+
+def timing_errors(transfer, last, placement, datapath, where):
+    """Wait states and completion cycle of a transfer around the end of rst."""
+    if datapath:
+        waits, end = DP_WAITS[placement], last + 4
+    else:
+        waits, end = 0, last + 1 if placement in ("held", 0) else last + placement + 1
+    if (transfer["waits"], transfer["end"]) != (waits, end):
+        return [f"{where}: {transfer['waits']} wait states, completed in e + {transfer['end'] - last};"
+                f" expected {waits}, e + {end - last}"]
+    return []
+
+
+@cocotb.test()
+async def hw_reset_wait_states(dut):
+    """Transfers held through rst or set up in its last cycle or the three after it, for resets of 1 to 6 cycles."""
+    bench = await make_bench(dut, 30)
+    log = PinLog(dut)
+    rng = bench.rng
+    cases = [("HOP_COUNT", None), ("SEQ_STATE", None), ("EQ_TAP_ADDR", 0x2A), ("STATUS", None), ("IRQ_ENABLE", 0x5)]
+    errors = []
+    for length in range(1, 7):
+        for placement in DP_WAITS:
+            for name, data in cases:
+                bench.traffic = "random"
+                await bench.cycles(rng.randrange(4, 12))
+                if data is not None:
+                    data = rng.getrandbits(32)
+                mark = now_cycle()
+                last, task = await reset_with_transfer(bench, length, placement, ADDR[name], data)
+                result = await task
+                transfer = log.transfers(mark)[0]
+                assert transfer["addr"] == ADDR[name], transfer
+                reg = bench.model.by_name[name]
+                where = f"rst of {length}, {name} {placed(placement)}"
+                errors += timing_errors(transfer, last, placement, reg.datapath, where)
+                if result.error:
+                    errors.append(f"{where}: PSLVERR")
+                if data is not None and await bench.read(name) != (data & reg.mask, False):
+                    errors.append(f"{where}: write of 0x{data:x} lost")
+    bench.traffic = "off"
+    await bench.settle()
+    report(dut, errors)
+    bench.check()
+
+
+@cocotb.test()
+async def tap_busy_after_command(dut):
+    """TAP_BUSY in every EQ_STATUS read from the one set up right after an EQ_TAP_CMD write to the executing tick."""
+    bench = await make_bench(dut, 31)
+    log = PinLog(dut)
+    start = now_cycle()
+    await bench.cycles(6)
+    staged = (7, 0x12_3456, 0x65_4321)
+    # command, words presented relative to the access cycle a of the write, back-to-back reads
+    rounds = [
+        (adapt.CMD_SNAP, [13], 12),
+        (adapt.CMD_WRITE, [-1, 12], 12),
+        (adapt.CMD_SNAP, [0], 4),
+        (adapt.CMD_INIT, [9], 8),
+        (adapt.CMD_SNAP, [1], 4),
+    ]
+    errors = []
+    commands = {}
+    snapshots = []
+    for command, words, reads in rounds:
+        if command == adapt.CMD_WRITE:
+            names = ("EQ_TAP_ADDR", "EQ_TAP_WRE", "EQ_TAP_WIM")
+            await bench.apb.burst([(ADDR[name], value) for name, value in zip(names, staged)])
+        await RisingEdge(dut.clk)
+        access = now_cycle() + 2
+        for offset in words:
+            bench.plan[access + offset] = True
+        await RisingEdge(dut.clk)
+        written = await bench.apb.transfer(ADDR["EQ_TAP_CMD"], command, aligned=True)
+        direct = dict(bench.model.direct)
+        await bench.apb.burst([(ADDR["EQ_STATUS"], None)] * reads)
+        await bench.cycles(4)
+        transfers = log.transfers(access - 1)
+        write, status = transfers[0], transfers[1 : 1 + reads]
+        assert write["end"] == access and write["addr"] == ADDR["EQ_TAP_CMD"], write
+        assert status[0]["setup"] == access + 1, status[0]
+        if written.error:
+            errors.append(f"command {command} refused")
+        found, executing = tap_busy_errors(write, status, log.unit_ticks(start))
+        errors += [f"command {command}: {text}" for text in found]
+        ticks = log.unit_ticks(start)
+        if executing is not None:
+            wdata = direct["EQ_TAP_WIM"] << 24 | direct["EQ_TAP_WRE"]
+            commands[ticks.index(executing)] = (command, direct["EQ_TAP_ADDR"], wdata)
+        if command == adapt.CMD_SNAP:
+            seen = await read_snapshot(bench, range(64))
+            snapshots.append((seen, list(commands.items())))
+            await bench.write("EQ_TAP_ADDR", 0)
+    for index, (seen, executed) in enumerate(snapshots):
+        if not executed:
+            errors.append(f"snapshot {index}: no command executed")
+            continue
+        model = bank_model(log.unit_ticks(start)[: executed[-1][0] + 1], dict(executed))
+        errors += snapshot_errors(seen, model, f"snapshot {index}")
+    check_start_setting()
+    report(dut, errors)
+    bench.check()
+
+
+@cocotb.test()
+async def tap_command_at_reset_end(dut):
+    """EQ_TAP_CMD held through rst or set up in its last cycle and the three after it: held, then executed."""
+    bench = await make_bench(dut, 32)
+    log = PinLog(dut)
+    rng = bench.rng
+    errors = []
+    placements = {adapt.CMD_SNAP: list(DP_WAITS), adapt.CMD_WRITE: ["held", 0], adapt.CMD_INIT: ["held", 0]}
+    for length in range(1, 7):
+        for command, where_list in placements.items():
+            for placement in where_list:
+                where = f"rst of {length}, command {command} {placed(placement)}"
+                await bench.run_words(rng.randrange(3, 15), "full")
+                bench.traffic = "full"
+                mark = now_cycle()
+                address = ADDR["EQ_TAP_CMD"]
+                last, task = await reset_with_transfer(bench, length, placement, address, command, stop_words=True)
+                written = await task
+                direct = dict(bench.model.direct)
+                write = log.transfers(mark)[0]
+                assert write["addr"] == ADDR["EQ_TAP_CMD"], write
+                errors += timing_errors(write, last, placement, True, where)
+                if written.error:
+                    errors.append(f"{where}: PSLVERR")
+
+                # no words until TAP_BUSY has been read, then one word
+                await bench.apb.burst([(ADDR["EQ_STATUS"], None)] * 3)
+                await bench.send_words(1)
+                await bench.read("EQ_STATUS")
+                start = last + 1
+                status = [t for t in log.transfers(write["end"] + 1) if t["addr"] == ADDR["EQ_STATUS"]]
+                found, executing = tap_busy_errors(write, status, log.unit_ticks(start))
+                errors += [f"{where}: {text}" for text in found]
+                executed = {}
+                if executing is not None:
+                    wdata = direct["EQ_TAP_WIM"] << 24 | direct["EQ_TAP_WRE"]
+                    executed[log.unit_ticks(start).index(executing)] = (command, direct["EQ_TAP_ADDR"], wdata)
+                else:
+                    errors.append(f"{where}: command never executed")
+
+                # the bank through a snapshot at the next word
+                if command != adapt.CMD_SNAP:
+                    mark = now_cycle()
+                    if (await bench.write("EQ_TAP_CMD", adapt.CMD_SNAP)).error:
+                        errors.append(f"{where}: SNAP after the command refused")
+                    await bench.send_words(1)
+                    snap = log.transfers(mark)[0]
+                    ticks = log.unit_ticks(start)
+                    executed[ticks.index(executing_tick(snap, ticks))] = (adapt.CMD_SNAP, 0, 0)
+                seen = await read_snapshot(bench, (7, 52, 0, 22))
+                await bench.write("EQ_TAP_ADDR", 0)
+                ticks = log.unit_ticks(start)
+                errors += snapshot_errors(seen, bank_model(ticks, executed), where)
+    check_start_setting()
+    await bench.settle()
+    report(dut, errors)
+    bench.check()
+
+
+@cocotb.test()
+async def stat_read_after_short_reset(dut):
+    """FE_STAT_COUNT read right after a reset of one and of two cycles under words reads its reset value."""
+    bench = await make_bench(dut, 33)
+    log = PinLog(dut)
+    count = bench.model.by_name["FE_STAT_COUNT"]
+    errors = []
+    for length in (1, 2):
+        for placement in DP_WAITS:
+            where = f"rst of {length}, read {placed(placement)}"
+            # a statistics window per word
+            await bench.write("FE_STAT_CTRL", 0)
+            await bench.write("COMMIT", 1)
+            await bench.wait_idle_tracker()
+            await bench.run_words(20, "full")
+            before = await bench.read("FE_STAT_COUNT")
+            assert before.data != count.reset, f"{where}: no statistics window before the reset"
+            bench.traffic = "full"
+            mark = now_cycle()
+            last, task = await reset_with_transfer(bench, length, placement, ADDR["FE_STAT_COUNT"])
+            result = await task
+            read = log.transfers(mark)[0]
+            assert read["addr"] == ADDR["FE_STAT_COUNT"], read
+            errors += timing_errors(read, last, placement, True, where)
+            if result != (count.reset, False):
+                errors.append(f"{where}: read (0x{result.data:x}, {result.error}), reset value 0x{count.reset:x}"
+                              f" (0x{before.data:x} before the reset)")
+    await bench.settle()
+    report(dut, errors)
     bench.check()
 
 

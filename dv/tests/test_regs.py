@@ -262,8 +262,15 @@ TESTS = [
     "soft_reset_wait_states",
     "id_register",
     "format_levels",
+    "hw_reset_wait_states",
 ]
-TOP_TESTS = TESTS + ["tap_snapshot_reset", "datapath_after_commits"]
+TOP_TESTS = TESTS + [
+    "tap_snapshot_reset",
+    "datapath_after_commits",
+    "tap_busy_after_command",
+    "tap_command_at_reset_end",
+    "stat_read_after_short_reset",
+]
 FULL_TESTS = ["reset_values", "commit_positions", "commit_pending_and_refused", "frontend_commit_word"]
 
 CTRL_KNOWN = {}
