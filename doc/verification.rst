@@ -197,7 +197,7 @@ seed. ``dv/dsc_tb/seeds.py`` holds the seeds.
      - the other cases and the full-size variants
 
 An expected failure on a seed of ``make test-slow`` stays in ``make test``
-(``slip_differential`` on seed 3, ``test_cpr_16_known`` on seed 3).
+(``test_cpr_16_known`` on seed 3).
 ``tb_regs`` keeps a stream per case, and a seed other than 1 moves every
 stream by 1,000 times the seed less one.
 
@@ -206,9 +206,13 @@ Expected failures
 
 A failing case stays in as an expected failure with its reason, and so does
 a seed on which a test fails. A strict one fails the run when it passes, and
-a non-strict one is reported as an unexpected pass. Two tests call
-``pytest.xfail`` at run time, and only when the known failure occurs. The
-table lists every expected failure of ``dv/tests``.
+a non-strict one is reported as an unexpected pass. Three tests call
+``pytest.xfail`` at run time, and only when the known failure occurs. In
+``test_top_tone_full`` and ``test_top_seq_loss_of_lock_jump`` a checker error
+fails the test first, and the failure text must match a check that the bench
+makes only after every word has equalled the model. The second is strict and
+fails when the case passes. The table lists every expected failure of
+``dv/tests``.
 
 .. list-table::
    :header-rows: 1
@@ -270,11 +274,6 @@ table lists every expected failure of ``dv/tests``.
      - at run time
      - the same loss at the LLR port, after every LLR word has equalled the
        chain model
-   * - ``test_top_llr[slip_differential-3]``; ``-4`` and ``-5``
-     - ``make test``; ``make test-slow``
-     - no
-     - one or two symbol errors lie more than 32 symbols from a carrier step
-       at 20 dB with the 29-group window; every LLR word equals the model
    * - ``test_top_llr[frequency_offset_edge-5]``
      - ``make test-slow``
      - yes
@@ -282,10 +281,12 @@ table lists every expected failure of ``dv/tests``.
        allows 4,000, and the case stops before its LLR words are compared
    * - ``test_top_seq_loss_of_lock_jump[phase-1]``; ``[phase-2]``
      - ``make test``; ``make test-slow``
-     - no
-     - a field jump of 3π/8 reaches the fourth-power estimate as −π/8, which
-       the slip detector does not count, so the loss of lock rests on chance
-       slips; every word equals the model
+     - yes, at run time
+     - with the 29-group window of the reset ``CPR_CTRL`` no loss of lock is
+       declared in 18,000 words after six jumps of 3π/8, and the receiver
+       stays in ``TRACK`` from word 6,394. Every word equals the model, which
+       declares none either. A jump of 3π/8 reaches the fourth-power estimate
+       as −π/8, which the slip detector does not count
    * - ``test_coarse_offset_within_one_bin_at_capture_edge`` at
        ``16_256_+3GHz_seed2`` and ``160_2048_-3GHz_seed2``
        (``test_acq_model.py``)

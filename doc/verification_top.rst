@@ -329,7 +329,5 @@ Weaknesses
   the same ADC words.
 - No bit error rate is checked in the reduced-size top-level runs, which are
   far shorter than convergence under the reference channel needs.
-- Seeds 3 to 5 of ``slip_differential`` count one or two symbol errors more
-  than 32 symbols from a step at 20 dB, ``frequency_offset_edge`` on seed 5
-  reads an estimate 4,480 from −3 GHz, and every LLR word still equals the
-  model (expected failures).
+- ``frequency_offset_edge`` on seed 5 reads an estimate 4,480 from −3 GHz
+  (expected failure).

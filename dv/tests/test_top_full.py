@@ -3,14 +3,13 @@ import re
 import pytest
 
 from dsc_tb.runner import BUILD, run_cases
+from dsc_tb.topcase import KnownFailure, check_outcome
 
 # every case here shares the one full-size build of test_top_llr_full and test_top_16qam_full
 SIZES = {"P": 160, "N": 2048}
 
 # 20,000 cycles at the word density of 0.8 that tb_top_seq draws its gaps with
 SEQ_WORDS = 16_000
-
-CHECKER_ERROR = re.compile(r"%Error: \S+: Assertion failed in ([\w.]+)")
 
 
 def run_full(test_module, testcase, build_name, env):
@@ -31,14 +30,10 @@ def run_full(test_module, testcase, build_name, env):
     return outcomes[testcase]
 
 
-def check(build_name, failure, capfd, known_issue=None, known_failure=None):
+def check(build_name, failure, capfd, known=None):
     output = capfd.readouterr().out
     (BUILD / "full" / build_name / "output.log").write_text(output)
-    stops = {path.rsplit(".", 1)[-1] for path in CHECKER_ERROR.findall(output)}
-    assert not stops, f"checker errors: {', '.join(sorted(stops))}; {failure}"
-    if known_issue and failure and known_failure.match(failure):
-        pytest.xfail(f"{known_issue}: {failure.splitlines()[0]}")
-    assert failure is None, failure
+    check_outcome(failure, output, known)
 
 
 SEQ_CASES = ["qpsk:provisioned:150e6", "16qam:provisioned:150e6"]
@@ -77,9 +72,12 @@ TONE_CASES = {
 
 # the bench compares every matrix and estimate with the model before it checks each
 # estimate against the floating-point centroid, so only a miss of that check is expected
-CENTROID_MISS = "known issue: at full size the tone estimate at 3 GHz offset is more than one bin from its centroid"
+CENTROID_MISS = KnownFailure(
+    "known issue: at full size the tone estimate at 3 GHz offset is more than one bin from its centroid",
+    re.compile(r"\(\[[-\d, ]+\], \[[-\d., ]+\]\)\nassert "),
+    strict=False,
+)
 TONE_MISSES = {"minus_3ghz": CENTROID_MISS, "plus_3ghz": CENTROID_MISS}
-CENTROID_FAILURE = re.compile(r"\(\[[-\d, ]+\], \[[-\d., ]+\]\)\nassert ")
 
 
 @pytest.mark.slow
@@ -88,4 +86,4 @@ def test_top_tone_full(case, capfd):
     offset, cd_sign = TONE_CASES[case]
     name = f"top_acq_tone_{case}"
     failure = run_full("tb_top_acq", "tone_matches_model", name, {"DSC_OFFSET_HZ": offset, "DSC_CD_SIGN": cd_sign})
-    check(name, failure, capfd, TONE_MISSES.get(case), CENTROID_FAILURE)
+    check(name, failure, capfd, TONE_MISSES.get(case))

@@ -17,12 +17,6 @@ FULL_CASES = ["qpsk_reference_channel"]
 
 # cases that fail on a seed, with the reason; they stay in as expected failures
 KNOWN = {
-    ("slip_differential", 3): "with the 29-group carrier window, two symbol errors lie more than 32 symbols from a step (symbols 3364 and 5124) "
-    "at 20 dB; every LLR word equals the model",
-    ("slip_differential", 4): "with the 29-group carrier window, two symbol errors lie more than 32 symbols from a step (symbols 2525 and 2969) "
-    "at 20 dB; every LLR word equals the model",
-    ("slip_differential", 5): "with the 29-group carrier window, one symbol error lies more than 32 symbols from a step (symbol 4079) at 20 dB; "
-    "every LLR word equals the model",
     ("frequency_offset_edge", 5): "FOE_ESTIMATE at -3 GHz is -102,784, 4,480 from -98,304 where the case allows "
     "4,000; the case stops there, before its LLR words are compared with the model",
 }
@@ -40,9 +34,7 @@ def params(test=(1,), slow=(2, 3, 4, 5), kept=(2, 3)):
         for testcase in CASES:
             reason = KNOWN.get((testcase, value))
             case_marks = [mark for mark in marks if not (reason and value in kept and mark.name == "slow")]
-            # slip_differential was measured at the 29-group carrier window; a pass at the reset window shows as xpass
-            strict = testcase != "slip_differential"
-            extra = [pytest.mark.xfail(strict=strict, reason=reason)] if reason else []
+            extra = [pytest.mark.xfail(strict=True, reason=reason)] if reason else []
             cases.append(pytest.param(testcase, value, marks=case_marks + extra, id=f"{testcase}-{value}"))
     return cases
 
