@@ -274,11 +274,6 @@ fails when the case passes. The table lists every expected failure of
      - at run time
      - the same loss at the LLR port, after every LLR word has equalled the
        chain model
-   * - ``test_top_llr[frequency_offset_edge-5]``
-     - ``make test-slow``
-     - yes
-     - ``FOE_ESTIMATE`` at −3 GHz is 4,480 from −98,304 where the case
-       allows 4,000, and the case stops before its LLR words are compared
    * - ``test_top_seq_loss_of_lock_jump[phase-1]``; ``[phase-2]``
      - ``make test``; ``make test-slow``
      - yes, at run time

@@ -329,5 +329,3 @@ Weaknesses
   the same ADC words.
 - No bit error rate is checked in the reduced-size top-level runs, which are
   far shorter than convergence under the reference channel needs.
-- ``frequency_offset_edge`` on seed 5 reads an estimate 4,480 from −3 GHz
-  (expected failure).

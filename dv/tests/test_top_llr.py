@@ -16,10 +16,7 @@ FULL_CASES = ["qpsk_reference_channel"]
 
 
 # cases that fail on a seed, with the reason; they stay in as expected failures
-KNOWN = {
-    ("frequency_offset_edge", 5): "FOE_ESTIMATE at -3 GHz is -102,784, 4,480 from -98,304 where the case allows "
-    "4,000; the case stops there, before its LLR words are compared with the model",
-}
+KNOWN = {}
 
 
 def params(test=(1,), slow=(2, 3, 4, 5), kept=(2, 3)):

@@ -30,7 +30,7 @@ s_adc ─► dsc_tick ─► dsc_frontend ─► dsc_cd (X, Y) ─► dsc_mimo �
 | Unit | Function |
 | --- | --- |
 | `dsc_tick` | registered ADC word, tick and datapath reset fanned out at equal depth |
-| `dsc_ctrl` | APB3 register file, shadow, pending and committed sets, commits at block boundaries, owned fields, levels that follow the committed format, soft reset with wait states, identification and version, interrupt; C header in `sw/include/dsc_regs.h` |
+| `dsc_ctrl` | APB3 register file, shadow, pending and committed sets, commits at block boundaries, owned fields, levels that follow the committed format, dp wait states after either reset, identification and version, interrupt; C header in `sw/include/dsc_regs.h` |
 | `dsc_frontend` | DC removal, fractional skew FIR, Gram-Schmidt IQ correction, gain control, IQ statistics |
 | `dsc_cd` | overlap-save framer, FFT, H_CD multiply, IFFT and deframer per polarization; the coefficients carry the dispersion and the root-raised-cosine receive filter, both centred on the coarse offset δ |
 | `dsc_mimo` | four complex 15-tap T/2 FIRs with 10-bit taps, 2:1 decimation |
@@ -80,11 +80,11 @@ are in the verification, synthesis and layout documents.
 | Cycle slips through the whole chain model, full size, 1 dB above threshold (target at most 1 per 10^7 symbols) | QPSK 0 and 16QAM 0 in 10,004,480 symbols each, and no `CPR_SLIP` event after word 6,000 | `make targets-slips-chain` |
 | Cycle slips of the carrier path at 1 dB above threshold, full size | QPSK 0 and 16QAM 0 in 10,000,640 symbols, and no `CPR_SLIP` event | `make targets-slips` |
 | Width budget of the front end and CD compensation at full size, with the trims taken (shares 0.03 and 0.07 dB) | front end 0.0112 dB, CD 0.0053 dB, together 0.0134 dB | `make width-study` |
-| Worst slack at the slow corner, 2.5 ns, every row of `syn/units.tsv` | positive in every one of the 37 rows; least +169.1 ps in `dsc_adapt` (a run on RTL that differs only in the error unit's phase input), then +218.7 ps in `dsc_fe_dc` | `make synth`, `make synth-<unit>` |
+| Worst slack at the slow corner, 2.5 ns, every row of `syn/units.tsv` | positive in every one of the 37 rows; least +218.7 ps in `dsc_fe_dc`, then +369.1 ps in `dsc_cpr_gain`; `dsc_ctrl` +1,020.6 ps and `dsc_adapt` +895.2 ps on the present RTL | `make synth`, `make synth-<unit>` |
 | Area at full size | about 5.47 mm² over the rows (5.52 mm² with the estimated input window line of `dsc_adapt`) | `make synth` |
 | Layout at 16/256 | 14 of 39 rows with a complete run on their present RTL, every net routed, 0 DRC, 0 antenna, setup and hold met at WC and BC; least setup slack 315.9 ps, least register hold slack 8.1 ps (both `dsc_ctrl_seq`) | `make pnr` |
 | Gate level, reset from unknown state in Icarus, per unit | every unit of `dsc_top`, or its control cone, leaves reset with every checked control output known (21 rows), among them the transforms, coefficients, H multiply, tone, frequency and carrier recovery after their sideband registers were reset; `dsc_adapt` not checked | `make gate-units` |
-| Gate level, QPSK LLR case with gaps, netlists in place of RTL | every LLR word equal with the netlists of `dsc_tick`, `dsc_ctrl_seq`, `dsc_ctrl`, `dsc_cd_est`, `dsc_timing`, `dsc_cd_framer`, `dsc_cd_deframer`, `dsc_fe_window` and `dsc_fe_agc`, and of `dsc_foe` before its sideband resets; the other units' RTL was not always the present one | `make gate-llr` |
+| Gate level, QPSK LLR case with gaps, netlists in place of RTL | every LLR word equal with the netlists of `dsc_tick` and `dsc_ctrl` and the present RTL of every other unit; in earlier runs, on RTL of the other units that was not always the present one, also with the netlists of `dsc_ctrl_seq`, `dsc_cd_est`, `dsc_timing`, `dsc_cd_framer`, `dsc_cd_deframer`, `dsc_fe_window` and `dsc_fe_agc`, and of `dsc_foe` before its sideband resets | `make gate-llr` |
 | `.ci/run` on two cores, clean clone, empty HOME, empty ccache | every step passed in 4,161 s (69 minutes; lint and elab 240 s, `make test` 3,022 s, coverage 13 s, formal 126 s, mutants 758 s), 8,092 s of CPU time | `.ci/run` |
 
 ## Running the checks
@@ -159,13 +159,13 @@ Weaknesses:
 - Above about 26 MHz of residual offset at the full size the spread of the groups in a word passes the slip detector's return band, so later slips are not counted until the track is seeded again.
 - `VV_WINDOW` 0 (7 groups) slips about 8 times in 10^7 QPSK symbols at 1 dB above threshold, and 15 groups cost 8 to 12 % of BER at 9 and 10 dB (expected failures); the reset window is 29 groups, which tolerates about 30 MHz of residual offset, so `FOE_CTRL.SMOOTH` must stay set with `TRACK`.
 - At an NCO frequency step the feed-forward moves the track by the whole step while the early groups of the word move by part of it, which reaches the slip limit at about 50 MHz per step at the full size (a few megahertz at the reset `FOE_CTRL`); at 16/256 a step of 61 MHz still counts a slip (expected failure).
-- A field jump of 3π/8 reaches the fourth-power estimate as −π/8, so loss of lock after it rests on chance slips (`test_top_seq_loss_of_lock_jump`, expected failure).
-- `slip_differential` on seeds 3 to 5 counts one or two symbol errors more than 32 symbols from a carrier step at 20 dB (every LLR word equal to the model), `frequency_offset_edge` on seed 5 reads an estimate 4,480 from the −3 GHz target where the case allows 4,000, and `back_to_back_slips` on seed 3 slips X and Y in one word (expected failures).
+- At the reset carrier window (29 groups) no loss of lock is declared within 18,000 words after six field jumps of 3π/8, by the RTL and the model alike, because such a jump reaches the fourth-power estimate as −π/8, which the slip detector does not count (`test_top_seq_loss_of_lock_jump[phase]`, expected failure).
+- `back_to_back_slips` on seed 3 slips X and Y in one word (expected failure).
 - The wrong-sign CD corner case recovered by the fallback sweep runs in the sequencer bench only.
 - Coverage misses twelve skew-table entries never programmed, the 16QAM gain clamp at zero, the `SEQ_TIMEOUT` floor and two counter saturations; counter saturation is tested at the unit level only.
 - The framing proof connects the framer directly to the deframer, so the deframer's input timing from the inverse transform is checked in simulation only; the register model has no wait states, which `tb_regs` and the checkers cover.
 - The adaptation step grows with the square of the input level, so `EQ_STEP` must follow `FE_GAIN` (at `FE_GAIN` 0x2000 the DD step is two shifts too large).
-- The worst slack of `dsc_adapt` is +169 ps, where one shared pre-add drives 180 loads before placement; broadcast fan-out is timed per slice only.
+- Broadcast fan-out is timed per slice only: before placement an error register of `dsc_adapt` drives 243 loads (+895 ps) and the enable of `dsc_fe_dc` 160 samples through one gate (+218.7 ps), which placement buffers.
 - The skew filter holds the front end's 0.03 dB share with a thin margin (0.026 dB at the worst code with the 10-bit skew output), and no penalty run enables it.
 - A random start of the tick tree's reset registers can arm the demapper checker before the hardware reset reaches the unit in a gate-level run.
 - The CI time relies on ccache, and `dsc_top` is built without module inlining at both sizes.
