@@ -150,9 +150,10 @@ After k ADC words since the reset, k − L LLR words leave (none while
 k ≤ L), and the last L words stay in the chain until later ADC words push them
 out. The rule also holds when a reset begins within those three cycles,
 because the reset follows the word down the tick tree. LLR words completed by
-words presented before a reset can therefore still leave in the first three
-cycles with ``rst`` high, or in the three cycles after the access cycle of the
-write that sets ``SRST``.
+words presented before a reset can therefore still leave in the three cycles
+from the first cycle with ``rst`` high, which outlast a reset of one or two
+cycles, or in the three cycles after the access cycle of the write that sets
+``SRST``.
 
 The first LLR words after a reset are computed with history that counts as
 zero (see Resets) and with the start taps of the equalizer (Equalizer
@@ -489,9 +490,10 @@ Let cycle ``r`` be the last cycle with ``rst`` high after the hardware reset,
 and the access cycle of the write that clears ``SRST`` after the soft reset.
 The reset is released from cycle ``r + 1``, the root level of the tick tree
 leaves it in cycle ``r + 2`` and the unit level in cycle ``r + 3``, whatever
-the length of the reset. In cycles ``r + 1`` and ``r + 2`` the unit level is
-still in reset, so a command sent to a unit then is dropped, and after a short
-reset a unit can still hold values from before it. A status register changes
+the length of the reset. In cycles ``r + 1`` and ``r + 2`` the unit level has
+not yet left the reset (after a hardware reset of one cycle it enters it only
+in ``r + 2``), so a command sent to a unit then is removed by the reset, and
+after a short reset a unit can still hold values from before it. A status register changes
 at the earliest at the end of cycle ``r + 3``, at the unit tick of word 0
 presented in cycle ``r + 1``, so a read whose data is taken in cycle ``r + 3``
 sees the reset values. An access to a *dp* register is therefore held until
@@ -508,10 +510,12 @@ held through ``rst``, or ``r``          3            ``r + 3``           ``r + 4
 
 The first row occurs after the hardware reset only, and its wait states are
 counted from cycle ``r + 1``. The clear on read of a counter and the advance
-of the ``MON_TAP`` pointer act in cycle ``r + 3`` only, and a write to a *dp*
+of the ``MON_TAP`` pointer act in cycle ``r + 3``, and a write to a *dp*
 register takes effect at the end of cycle ``r + 4``. Whether the transfer
 completes with PSLVERR is decided as for any transfer. An access to an
-address that is not a *dp* register has no wait states.
+address that is not a *dp* register has no wait states. A read held through
+``rst`` also acts in its setup cycle before the reset, which the reset then
+undoes.
 
 Register map
 ------------
@@ -731,7 +735,9 @@ to the equalizer. They keep their values through the soft reset. A write of
 cycle after the write, and a write of 0 issues nothing. The command is
 executed at the first tick from the second cycle after the write on, and
 ``EQ_STATUS.TAP_BUSY`` is set from the cycle after the write through the cycle
-of that tick. While no ADC words arrive ``TAP_BUSY`` stays set, so every
+of that tick. The tick meant here is the equalizer's, which comes two cycles
+after its word is presented, so the command is executed with the first word
+presented in the access cycle of the write or later. While no ADC words arrive ``TAP_BUSY`` stays set, so every
 further write of ``EQ_TAP_CMD`` completes with PSLVERR. ``EQ_TAP_RRE`` and
 ``EQ_TAP_RIM`` read the snapshot of the tap that ``EQ_TAP_ADDR`` selects,
 including in the transfer right after a write of ``EQ_TAP_ADDR``. The commands

@@ -12,12 +12,8 @@ TONE_CASES = {
 
 # one case of each kind runs in make test, the others in make test-slow, to keep
 # the number of top-level simulations in the default target small
-def case_marks(name, quick, xfail=None):
-    marks = []
-    if name not in quick:
-        marks.append(pytest.mark.slow)
-    if xfail and name in xfail:
-        marks.append(pytest.mark.xfail(strict=False, reason=xfail[name]))
+def case_marks(name, quick):
+    marks = [] if name in quick else [pytest.mark.slow]
     return pytest.param(name, marks=marks)
 
 

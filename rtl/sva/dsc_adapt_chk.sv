@@ -73,8 +73,8 @@ module dsc_adapt_chk (
   assert property (@(posedge clk) disable iff (rst || !reset_seen)
       stat_eq[3] == (tap_busy || command_in));
 
-  status_busy_at_command :
-  assert property (@(posedge clk) disable iff (rst || !reset_seen) command_in |-> stat_eq[3]);
+  busy_held_until_tick :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) tap_busy && !tick |=> tap_busy);
 
   // test plan cover points
   localparam [1:0] MODE_HOLD = 2'd0;

@@ -274,6 +274,9 @@ module dsc_ctrl_chk #(
   a_tap_cmd_from_write :
   assert property (!(write_done && addr_tap_cmd && s_apb_pwdata[2:0] != 3'd0) |=> !tap_cmd_valid);
 
+  a_tap_cmd_issued :
+  assert property (write_done && addr_tap_cmd && s_apb_pwdata[2:0] != 3'd0 |=> tap_cmd_valid);
+
   // commit tracker
   reg         done_seen_reg;
   reg  [15:0] words_in_flight_reg;

@@ -56,6 +56,10 @@ module dsc_top_chk #(
       stat_words[32*`DSC_STAT_EQ_STATUS+`DSC_EQ_STATUS_TAP_BUSY] ==
       (tap_busy || (tap_cmd_valid && tap_cmd != 3'd0)));
 
+  // the register file holds tap commands until the equalizer has left either reset
+  no_tap_command_in_adapt_reset :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) adapt_rst |-> !tap_cmd_valid);
+
   // acquisition wiring
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] seq_state = stat_words[32*`DSC_STAT_SEQ_STATE+:32];
