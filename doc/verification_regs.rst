@@ -99,7 +99,12 @@ Tests
        or set up in its last cycle or one of the three after it: three,
        three, two, one and no wait states for a *dp* register, all completing
        in the fourth cycle after ``rst``, none for any other register, and
-       every write kept
+       every write kept. Reads of ``SEQ_TIMEOUT_COUNT``, ``MON_LOL_COUNT``
+       and ``MON_TAP`` held or set up up to two cycles after ``rst`` give
+       exactly one read strobe after ``rst``, in its third cycle, read 0 and
+       leave the ``MON_TAP`` pointer at 1 (values on ``dsc_top`` only).
+       Unmapped and unaligned addresses of the status and direct windows held
+       or set up in the last cycle complete with PSLVERR and no wait states
    * - ``interrupt``
      - enable and W1C writes meeting events in the same cycle; an event in
        the cycle of its clear leaves the bit set
@@ -152,7 +157,9 @@ Tests
        words until the command has completed: the wait states, ``TAP_BUSY``
        until the tick of the next word, and snapshot taps 7, 52, 0 and 22
        against the adaptation model, the first two at the start setting
-       (``dsc_top`` only)
+       (``dsc_top`` only). After a one-cycle reset each command is also held
+       through ``rst`` after a ``SNAP`` that left ``TAP_BUSY`` set without
+       words, and must be accepted and executed as above
    * - ``stat_read_after_short_reset``
      - ``FE_STAT_CTRL`` = 0 committed, words flowing, resets of one and two
        cycles with an ``FE_STAT_COUNT`` read held through ``rst`` or set up

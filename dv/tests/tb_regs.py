@@ -20,10 +20,10 @@ N = int(os.environ.get("DSC_N", "256"))
 MODE = os.environ.get("DSC_REGS_MODE", "top")
 # seed 1 keeps each case's own stream; every further seed moves all of them
 SEED_OFFSET = 1000 * (int(os.environ.get("DSC_SEED", "1")) - 1)
-# chain latency in words to the last built unit (CHAIN_LATENCY of architecture.rst)
+# chain latency in words to the last built unit (CHAIN_LATENCY, Architecture, Latency)
 CHAIN_LATENCY_TABLE = {(160, 2048): 122, (16, 256): 127, (20, 256): 128}
 CHAIN_LATENCY = CHAIN_LATENCY_TABLE[(P, N)]
-# words before the first CD word reaches the equalizer units (FE_LATENCY + CD_LATENCY of architecture.rst)
+# words before the first CD word reaches the equalizer units (FE_LATENCY + CD_LATENCY, Architecture, Latency)
 CD_OUTPUT_LATENCY = {(160, 2048): 9 + 64, (16, 256): 9 + 57, (20, 256): 9 + 58}[(P, N)]
 
 ADDR = {r.name: r.addr for r in regs.register_table(P, N)}
@@ -31,7 +31,7 @@ STAT_REGS = [r for r in regs.register_table(P, N) if 0x200 <= r.addr < 0x300]
 STAT_INDEX = {r.name: (r.addr - 0x200) // 4 for r in STAT_REGS}
 # transfers that use the status words or the tap read data
 STAT_ADDRS = {r.addr for r in STAT_REGS} | {ADDR[name] for name in ("EQ_TAP_CMD", "EQ_TAP_RRE", "EQ_TAP_RIM")}
-# SEQ_CTRL.ENABLE, from sequencer.rst
+# SEQ_CTRL.ENABLE (Acquisition sequencer, States)
 SEQ_ENABLE = 0x1
 
 
@@ -302,8 +302,9 @@ class RegBench:
         if psel and not bits(dut.s_apb_penable):
             addr = bits(dut.s_apb_paddr)
             self._setup = (addr, model.read_view(addr))
-            # interface.rst: a dp access set up in the two cycles after the last rst cycle or the write
-            # that clears SRST waits until it has been sampled in the third and completes in the fourth
+            # a dp access set up in the two cycles after the last rst cycle or the write that clears SRST
+            # waits until it has been sampled in the third and completes in the fourth (Interface, Wait
+            # states after a reset)
             reg = model.by_addr.get(addr)
             since = None if self._released is None else cycle - self._released
             self._complete_at = self._released + 4 if reg and reg.datapath and since in (1, 2) else None
@@ -689,7 +690,7 @@ async def read_held_across_reset(dut):
 
 
 class PinLog:
-    """rst, the ADC valid and the APB pins of every cycle, sampled in the read-only phase."""
+    """rst and the ADC valid of every cycle, sampled in the read-only phase."""
 
     def __init__(self, dut):
         self.dut = dut
@@ -702,39 +703,35 @@ class PinLog:
             await RisingEdge(dut.clk)
             await ReadOnly()
             adc = bits(dut.s_adc_valid) if MODE == "top" else 0
-            row = dict(rst=bits(dut.rst), adc=adc, psel=bits(dut.s_apb_psel))
-            if row["psel"]:
-                row.update(penable=bits(dut.s_apb_penable), pready=bits(dut.s_apb_pready))
-                row.update(addr=bits(dut.s_apb_paddr), write=bits(dut.s_apb_pwrite))
-                if row["pready"] and row["penable"] and not row["rst"]:
-                    row.update(rdata=bits(dut.s_apb_prdata), error=bits(dut.s_apb_pslverr))
-            self.rows[now_cycle()] = row
-
-    def transfers(self, start=0):
-        """Completed transfers set up from cycle start on, with their wait states after rst and cycles in rst."""
-        done = []
-        current = None
-        for cycle in sorted(c for c in self.rows if c >= start):
-            row = self.rows[cycle]
-            if not row["psel"]:
-                current = None
-            elif not row["penable"]:
-                current = dict(setup=cycle, addr=row["addr"], write=row["write"], waits=0, in_rst=0)
-            elif current is None:
-                continue
-            elif row["rst"]:
-                current["in_rst"] += 1
-            elif not row["pready"]:
-                current["waits"] += 1
-            else:
-                current.update(end=cycle, rdata=row["rdata"], error=row["error"])
-                done.append(current)
-                current = None
-        return done
+            self.rows[now_cycle()] = dict(rst=bits(dut.rst), adc=adc)
 
     def unit_ticks(self, start):
-        """Cycles of the unit ticks of the words presented from cycle start on with rst low (architecture.rst)."""
+        """Cycles of the unit ticks of the words presented from cycle start on with rst low (Architecture, Latency)."""
         return [c + 2 for c, row in sorted(self.rows.items()) if c >= start and row["adc"] and not row["rst"]]
+
+
+def log_strobes(bench):
+    """(cycle, index) of every stat_read_valid from now on, and the task that samples them."""
+    strobes = []
+
+    async def sample():
+        while True:
+            await RisingEdge(bench.dut.clk)
+            await ReadOnly()
+            if bits(bench.ctrl.stat_read_valid):
+                strobes.append((now_cycle(), bits(bench.ctrl.stat_read_index)))
+
+    return strobes, cocotb.start_soon(sample())
+
+
+async def timed(bench, addr, data=None, aligned=False):
+    """One transfer through the bench's master, with end the cycle in which it completed."""
+    rdata, error = await bench.apb.transfer(addr, data, aligned)
+    return dict(rdata=rdata, error=error, end=now_cycle() - 1)
+
+
+async def timed_burst(bench, ops):
+    return [await timed(bench, addr, data) for addr, data in ops]
 
 
 def read_taken(transfer):
@@ -811,13 +808,13 @@ def check_start_setting():
 async def reset_with_transfer(bench, length, placement, addr, data=None, stop_words=False):
     """Hold rst for length cycles, s to e, with one transfer set up in s - 1 ("held") or in e + placement.
 
-    With stop_words no ADC word is presented from s on. Returns e and the task of the transfer.
+    With stop_words no ADC word is presented from s on. Returns e and the task of the timed transfer.
     """
     dut = bench.dut
     await RisingEdge(dut.clk)
     task = None
     if placement == "held":
-        task = cocotb.start_soon(bench.apb.transfer(addr, data, aligned=True))
+        task = cocotb.start_soon(timed(bench, addr, data, aligned=True))
         await RisingEdge(dut.clk)
     dut.rst.value = 1
     if stop_words:
@@ -825,16 +822,16 @@ async def reset_with_transfer(bench, length, placement, addr, data=None, stop_wo
     last = now_cycle() + length - 1
     await bench.cycles(length - 1)
     if placement == 0:
-        task = cocotb.start_soon(bench.apb.transfer(addr, data, aligned=True))
+        task = cocotb.start_soon(timed(bench, addr, data, aligned=True))
     await RisingEdge(dut.clk)
     dut.rst.value = 0
     if task is None:
         await bench.cycles(placement - 1)
-        task = cocotb.start_soon(bench.apb.transfer(addr, data, aligned=True))
+        task = cocotb.start_soon(timed(bench, addr, data, aligned=True))
     return last, task
 
 
-# wait states after rst of a dp access (Wait states after the soft reset, with c the last rst cycle)
+# wait states after rst of a dp access (Interface, Wait states after a reset, with e the last rst cycle)
 DP_WAITS = {"held": 3, 0: 3, 1: 2, 2: 1, 3: 0}
 
 
@@ -842,54 +839,86 @@ def placed(placement):
     return "held through rst" if placement == "held" else f"set up in e + {placement}"
 
 
-def report(dut, errors):
-    for text in errors:
-        dut._log.warning(text)
-    assert not errors, f"{len(errors)} faults, first: " + " | ".join(errors[:4])
+def master_waits(length, placement, datapath):
+    """Cycles with PREADY low in the access phase as ApbMaster counts them, the rst cycles included."""
+    in_reset = length if placement == "held" else 0
+    return in_reset + (DP_WAITS[placement] if datapath else 0)
 
 
-def timing_errors(transfer, last, placement, datapath, where):
-    """Wait states and completion cycle of a transfer around the end of rst."""
-    if datapath:
-        waits, end = DP_WAITS[placement], last + 4
-    else:
-        waits, end = 0, last + 1 if placement in ("held", 0) else last + placement + 1
-    if (transfer["waits"], transfer["end"]) != (waits, end):
-        return [f"{where}: {transfer['waits']} wait states, completed in e + {transfer['end'] - last};"
-                f" expected {waits}, e + {end - last}"]
-    return []
+def check_waits(bench, before, length, placement, datapath, where):
+    seen = bench.apb.wait_cycles - before
+    want = master_waits(length, placement, datapath)
+    if seen != want:
+        bench.error(f"{where}: PREADY low in {seen} access cycles, expected {want}")
 
 
 @cocotb.test()
 async def hw_reset_wait_states(dut):
     """Transfers held through rst or set up in its last cycle or the three after it, for resets of 1 to 6 cycles."""
     bench = await make_bench(dut, 30)
-    log = PinLog(dut)
     rng = bench.rng
-    cases = [("HOP_COUNT", None), ("SEQ_STATE", None), ("EQ_TAP_ADDR", 0x2A), ("STATUS", None), ("IRQ_ENABLE", 0x5)]
-    errors = []
+    strobes, sampler = log_strobes(bench)
+    every = list(DP_WAITS)
+    early = ["held", 0, 1, 2]
+    unmapped = [a for a in range(0x200, 0x400, 4) if a not in bench.model.by_addr]
+    stat_hole = min(a for a in unmapped if a < 0x300)
+    direct_hole = min(a for a in unmapped if a >= 0x300)
+    # register or address, write data or None, placements
+    cases = [
+        ("HOP_COUNT", None, every),
+        ("SEQ_STATE", None, every),
+        ("EQ_TAP_ADDR", 0x2A, every),
+        ("STATUS", None, every),
+        ("IRQ_ENABLE", 0x5, every),
+        ("SEQ_TIMEOUT_COUNT", None, early),
+        ("MON_LOL_COUNT", None, early),
+        ("MON_TAP", None, early),
+        (stat_hole, None, ["held", 0]),
+        (direct_hole, 0x1, ["held", 0]),
+        (ADDR["FE_STAT_COUNT"] + 2, None, ["held", 0]),
+        (ADDR["EQ_TAP_ADDR"] + 1, 0x1, ["held", 0]),
+    ]
     for length in range(1, 7):
-        for placement in DP_WAITS:
-            for name, data in cases:
+        for name, data, placements in cases:
+            addr = ADDR[name] if isinstance(name, str) else name
+            reg = bench.model.by_addr.get(addr)
+            label = name if reg else f"0x{addr:03x}"
+            for placement in placements:
                 bench.traffic = "random"
                 await bench.cycles(rng.randrange(4, 12))
-                if data is not None:
-                    data = rng.getrandbits(32)
-                mark = now_cycle()
-                last, task = await reset_with_transfer(bench, length, placement, ADDR[name], data)
-                result = await task
-                transfer = log.transfers(mark)[0]
-                assert transfer["addr"] == ADDR[name], transfer
-                reg = bench.model.by_name[name]
-                where = f"rst of {length}, {name} {placed(placement)}"
-                errors += timing_errors(transfer, last, placement, reg.datapath, where)
-                if result.error:
-                    errors.append(f"{where}: PSLVERR")
-                if data is not None and await bench.read(name) != (data & reg.mask, False):
-                    errors.append(f"{where}: write of 0x{data:x} lost")
+                value = None if data is None else rng.getrandbits(32)
+                where = f"rst of {length}, {label} {placed(placement)}"
+                before = bench.apb.wait_cycles
+                last, task = await reset_with_transfer(bench, length, placement, addr, value)
+                transfer = await task
+                check_waits(bench, before, length, placement, reg is not None and reg.datapath, where)
+
+                # unmapped and unaligned addresses in the dp windows
+                if reg is None:
+                    refused = transfer["error"] and (value is not None or transfer["rdata"] == 0)
+                    if not refused:
+                        bench.error(f"{where}: completed with (0x{transfer['rdata'] or 0:x}, {transfer['error']})")
+                    continue
+                if transfer["error"]:
+                    bench.error(f"{where}: PSLVERR")
+
+                # the clear on read and the pointer advance act in e + 3 only
+                if name in regs.READ_ACTION:
+                    after = [s for s in strobes if s[0] > last]
+                    if after != [(last + 3, STAT_INDEX[name])]:
+                        shown = [(c - last, index) for c, index in after]
+                        bench.error(f"{where}: read strobes (e + n, index) {shown}, expected [(3, {STAT_INDEX[name]})]")
+                    if MODE == "top" and transfer["rdata"] != reg.reset:
+                        bench.error(f"{where}: read 0x{transfer['rdata']:x}, reset value 0x{reg.reset:x}")
+                if name == "MON_TAP" and MODE == "top":
+                    pointer = (await bench.read("MON_TAP")).data >> 24 & 0x3F
+                    if pointer != 1:
+                        bench.error(f"{where}: next MON_TAP read shows tap {pointer}, expected 1")
+                if value is not None and await bench.read(name) != (value & reg.mask, False):
+                    bench.error(f"{where}: write of 0x{value:x} lost")
+    sampler.cancel()
     bench.traffic = "off"
     await bench.settle()
-    report(dut, errors)
     bench.check()
 
 
@@ -909,7 +938,6 @@ async def tap_busy_after_command(dut):
         (adapt.CMD_INIT, [9], 8),
         (adapt.CMD_SNAP, [1], 4),
     ]
-    errors = []
     commands = {}
     snapshots = []
     for command, words, reads in rounds:
@@ -921,18 +949,17 @@ async def tap_busy_after_command(dut):
         for offset in words:
             bench.plan[access + offset] = True
         await RisingEdge(dut.clk)
-        written = await bench.apb.transfer(ADDR["EQ_TAP_CMD"], command, aligned=True)
+        write = await timed(bench, ADDR["EQ_TAP_CMD"], command, aligned=True)
         direct = dict(bench.model.direct)
-        await bench.apb.burst([(ADDR["EQ_STATUS"], None)] * reads)
+        status = await timed_burst(bench, [(ADDR["EQ_STATUS"], None)] * reads)
         await bench.cycles(4)
-        transfers = log.transfers(access - 1)
-        write, status = transfers[0], transfers[1 : 1 + reads]
-        assert write["end"] == access and write["addr"] == ADDR["EQ_TAP_CMD"], write
-        assert status[0]["setup"] == access + 1, status[0]
-        if written.error:
-            errors.append(f"command {command} refused")
+        assert write["end"] == access, write
+        assert status[0]["end"] == access + 2, status[0]
+        if write["error"]:
+            bench.error(f"command {command} refused")
         found, executing = tap_busy_errors(write, status, log.unit_ticks(start))
-        errors += [f"command {command}: {text}" for text in found]
+        for text in found:
+            bench.error(f"command {command}: {text}")
         ticks = log.unit_ticks(start)
         if executing is not None:
             wdata = direct["EQ_TAP_WIM"] << 24 | direct["EQ_TAP_WRE"]
@@ -943,12 +970,12 @@ async def tap_busy_after_command(dut):
             await bench.write("EQ_TAP_ADDR", 0)
     for index, (seen, executed) in enumerate(snapshots):
         if not executed:
-            errors.append(f"snapshot {index}: no command executed")
+            bench.error(f"snapshot {index}: no command executed")
             continue
         model = bank_model(log.unit_ticks(start)[: executed[-1][0] + 1], dict(executed))
-        errors += snapshot_errors(seen, model, f"snapshot {index}")
+        for text in snapshot_errors(seen, model, f"snapshot {index}"):
+            bench.error(text)
     check_start_setting()
-    report(dut, errors)
     bench.check()
 
 
@@ -958,56 +985,62 @@ async def tap_command_at_reset_end(dut):
     bench = await make_bench(dut, 32)
     log = PinLog(dut)
     rng = bench.rng
-    errors = []
     placements = {adapt.CMD_SNAP: list(DP_WAITS), adapt.CMD_WRITE: ["held", 0], adapt.CMD_INIT: ["held", 0]}
     for length in range(1, 7):
         for command, where_list in placements.items():
             for placement in where_list:
-                where = f"rst of {length}, command {command} {placed(placement)}"
-                await bench.run_words(rng.randrange(3, 15), "full")
-                bench.traffic = "full"
-                mark = now_cycle()
-                address = ADDR["EQ_TAP_CMD"]
-                last, task = await reset_with_transfer(bench, length, placement, address, command, stop_words=True)
-                written = await task
-                direct = dict(bench.model.direct)
-                write = log.transfers(mark)[0]
-                assert write["addr"] == ADDR["EQ_TAP_CMD"], write
-                errors += timing_errors(write, last, placement, True, where)
-                if written.error:
-                    errors.append(f"{where}: PSLVERR")
+                # after a 1-cycle rst the held write also meets a TAP_BUSY left set before the reset
+                for stale in (False, True) if (length, placement) == (1, "held") else (False,):
+                    where = f"rst of {length}, command {command} {placed(placement)}"
+                    await bench.run_words(rng.randrange(3, 15), "full")
+                    if stale:
+                        where += ", TAP_BUSY set before rst"
+                        await bench.settle()
+                        if (await bench.write("EQ_TAP_CMD", adapt.CMD_SNAP)).error:
+                            bench.error(f"{where}: SNAP before the reset refused")
+                        if not (await bench.read("EQ_STATUS")).data & regs.TAP_BUSY:
+                            bench.error(f"{where}: TAP_BUSY clear with a command waiting for a word")
+                    else:
+                        bench.traffic = "full"
+                    before = bench.apb.wait_cycles
+                    address = ADDR["EQ_TAP_CMD"]
+                    last, task = await reset_with_transfer(bench, length, placement, address, command, stop_words=True)
+                    write = await task
+                    direct = dict(bench.model.direct)
+                    check_waits(bench, before, length, placement, True, where)
+                    if write["error"]:
+                        bench.error(f"{where}: PSLVERR")
 
-                # no words until TAP_BUSY has been read, then one word
-                await bench.apb.burst([(ADDR["EQ_STATUS"], None)] * 3)
-                await bench.send_words(1)
-                await bench.read("EQ_STATUS")
-                start = last + 1
-                status = [t for t in log.transfers(write["end"] + 1) if t["addr"] == ADDR["EQ_STATUS"]]
-                found, executing = tap_busy_errors(write, status, log.unit_ticks(start))
-                errors += [f"{where}: {text}" for text in found]
-                executed = {}
-                if executing is not None:
-                    wdata = direct["EQ_TAP_WIM"] << 24 | direct["EQ_TAP_WRE"]
-                    executed[log.unit_ticks(start).index(executing)] = (command, direct["EQ_TAP_ADDR"], wdata)
-                else:
-                    errors.append(f"{where}: command never executed")
-
-                # the bank through a snapshot at the next word
-                if command != adapt.CMD_SNAP:
-                    mark = now_cycle()
-                    if (await bench.write("EQ_TAP_CMD", adapt.CMD_SNAP)).error:
-                        errors.append(f"{where}: SNAP after the command refused")
+                    # no words until TAP_BUSY has been read, then one word
+                    status = await timed_burst(bench, [(ADDR["EQ_STATUS"], None)] * 3)
                     await bench.send_words(1)
-                    snap = log.transfers(mark)[0]
+                    status.append(await timed(bench, ADDR["EQ_STATUS"]))
+                    start = last + 1
+                    found, executing = tap_busy_errors(write, status, log.unit_ticks(start))
+                    for text in found:
+                        bench.error(f"{where}: {text}")
+                    executed = {}
+                    if executing is not None:
+                        wdata = direct["EQ_TAP_WIM"] << 24 | direct["EQ_TAP_WRE"]
+                        executed[log.unit_ticks(start).index(executing)] = (command, direct["EQ_TAP_ADDR"], wdata)
+                    else:
+                        bench.error(f"{where}: command never executed")
+
+                    # the bank through a snapshot at the next word
+                    if command != adapt.CMD_SNAP:
+                        snap = await timed(bench, ADDR["EQ_TAP_CMD"], adapt.CMD_SNAP)
+                        if snap["error"]:
+                            bench.error(f"{where}: SNAP after the command refused")
+                        await bench.send_words(1)
+                        ticks = log.unit_ticks(start)
+                        executed[ticks.index(executing_tick(snap, ticks))] = (adapt.CMD_SNAP, 0, 0)
+                    seen = await read_snapshot(bench, (7, 52, 0, 22))
+                    await bench.write("EQ_TAP_ADDR", 0)
                     ticks = log.unit_ticks(start)
-                    executed[ticks.index(executing_tick(snap, ticks))] = (adapt.CMD_SNAP, 0, 0)
-                seen = await read_snapshot(bench, (7, 52, 0, 22))
-                await bench.write("EQ_TAP_ADDR", 0)
-                ticks = log.unit_ticks(start)
-                errors += snapshot_errors(seen, bank_model(ticks, executed), where)
+                    for text in snapshot_errors(seen, bank_model(ticks, executed), where):
+                        bench.error(text)
     check_start_setting()
     await bench.settle()
-    report(dut, errors)
     bench.check()
 
 
@@ -1015,9 +1048,7 @@ async def tap_command_at_reset_end(dut):
 async def stat_read_after_short_reset(dut):
     """FE_STAT_COUNT read right after a reset of one and of two cycles under words reads its reset value."""
     bench = await make_bench(dut, 33)
-    log = PinLog(dut)
     count = bench.model.by_name["FE_STAT_COUNT"]
-    errors = []
     for length in (1, 2):
         for placement in DP_WAITS:
             where = f"rst of {length}, read {placed(placement)}"
@@ -1029,17 +1060,14 @@ async def stat_read_after_short_reset(dut):
             before = await bench.read("FE_STAT_COUNT")
             assert before.data != count.reset, f"{where}: no statistics window before the reset"
             bench.traffic = "full"
-            mark = now_cycle()
+            waits = bench.apb.wait_cycles
             last, task = await reset_with_transfer(bench, length, placement, ADDR["FE_STAT_COUNT"])
-            result = await task
-            read = log.transfers(mark)[0]
-            assert read["addr"] == ADDR["FE_STAT_COUNT"], read
-            errors += timing_errors(read, last, placement, True, where)
-            if result != (count.reset, False):
-                errors.append(f"{where}: read (0x{result.data:x}, {result.error}), reset value 0x{count.reset:x}"
-                              f" (0x{before.data:x} before the reset)")
+            read = await task
+            check_waits(bench, waits, length, placement, True, where)
+            if (read["rdata"], read["error"]) != (count.reset, False):
+                bench.error(f"{where}: read (0x{read['rdata']:x}, {read['error']}), reset value 0x{count.reset:x}"
+                            f" (0x{before.data:x} before the reset)")
     await bench.settle()
-    report(dut, errors)
     bench.check()
 
 
@@ -1323,16 +1351,7 @@ async def soft_reset_wait_states(dut):
     await bench.run_words(25)
     await bench.settle()
     clk = bench.dut.clk
-    strobes = []
-
-    async def count_strobes():
-        while True:
-            await RisingEdge(clk)
-            await ReadOnly()
-            if bits(bench.ctrl.stat_read_valid):
-                strobes.append((now_cycle(), bits(bench.ctrl.stat_read_index)))
-
-    counter = cocotb.start_soon(count_strobes())
+    strobes, counter = log_strobes(bench)
     cases = [
         ("SEQ_STATE", None, 1, 2),
         ("SEQ_TIMEOUT_COUNT", None, 1, 2),
