@@ -122,9 +122,9 @@ Plan
      - ``make pnr`` lays out each unit at 16/256 from one config and SDC;
        ``make synth`` runs the full size unit by unit.
      - ``make synth``, ``make pnr``
-     - every row of Synthesis and timing meets 2.5 ns, least slack +169.1 ps
-       in ``dsc_adapt``; ``make pnr`` has a complete run of 17 of its 39 rows
-       on their present RTL, all clean, and the rest are being run
+     - every row of Synthesis and timing meets 2.5 ns, least slack +218.7 ps
+       in ``dsc_fe_dc``; ``make pnr`` has a complete run of 26 of its 39 rows
+       on their present RTL, all clean, and the other 13 have none
    * - With fine phases centred per group the fine stage of the phase search
        costs more than the MIMO datapath.
      - medium

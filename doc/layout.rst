@@ -150,7 +150,7 @@ Row                   Cells  Area (um2) WC setup (ps) WC hold (ps) BC setup (ps)
 ===================== ====== ========== ============= ============ ============= ============ ===
 ``dsc_adapt_sincos``  562    50         550.1         127.2        1076.9        59.4         0
 ``dsc_foe_sin``       896    82         524.7         101.6        1074.3        46.7         0
-``dsc_cpr_slip``
+``dsc_cpr_slip``      2,909  319        294.3         44.3         1194.9        26.2         0
 ``dsc_cpr_unwrap``    874    118        1418.9        18.7         1737.0        12.1         0
 ``dsc_ctrl_seq``      4,145  489        315.9         18.3         1253.7        8.1          0
 ``dsc_fe_dc``         3,854  447        997.7         43.6         1571.5        19.2         0
@@ -158,27 +158,27 @@ Row                   Cells  Area (um2) WC setup (ps) WC hold (ps) BC setup (ps)
 ``dsc_foe_angle``     2,848  308        1409.0        35.6         1735.7        16.2         0
 ``dsc_tick``          5,662  762        1274.3        0.0          1500.0        0.0          0
 ``dsc_cpr_bps_rot``   2,795  274        627.7         54.7         1367.8        23.6         0
-``dsc_cpr_bps_min``
-``dsc_cpr_bps_trial``
-``dsc_fe_dot``
+``dsc_cpr_bps_min``   2,554  257        886.8         31.7         1499.6        14.9         0
+``dsc_cpr_bps_trial`` 2,545  243        466.5         63.2         1292.1        30.9         0
+``dsc_fe_dot``        18,462 1,925      825.2         49.5         1467.8        25.8         0
 ``dsc_fe_agc``        25,911 2,823      899.2         22.4         1500.8        9.4          0
 ``dsc_demap_sym``     8,627  862        811.5         49.1         1466.0        30.3         0
 ``dsc_fe_window``     12,812 1,431      922.7         22.6         1507.0        8.5          0
 ``dsc_cd_framer``
-``dsc_cpr_gain``
-``dsc_adapt_err``
-``dsc_adapt_grad``
+``dsc_cpr_gain``      16,977 1,594      173.9         40.1         902.9         17.7         0
+``dsc_adapt_err``     15,305 1,617      905.8         38.2         1499.9        14.4         0
+``dsc_adapt_grad``    5,272  554        734.7         45.0         1429.2        20.3         0
 ``dsc_foe_power``     9,442  953        799.5         55.6         1460.0        32.1         0
 ``dsc_foe_est_atan``  10,727 1,174      845.2         40.5         1661.6        16.9         0
 ``dsc_cd_deframer``
-``dsc_adapt_sing``
-``dsc_fe_gain``
+``dsc_adapt_sing``    18,792 1,995      1176.3        54.7         1627.0        25.7         0
+``dsc_fe_gain``       18,766 1,837      738.3         47.4         1384.8        29.6         0
 ``dsc_ctrl``          23,071 3,225      626.9         18.2         1202.3        6.1          0
 ``dsc_mimo_fir``
 ``dsc_monitor``
 ``dsc_cpr_vv``
-``dsc_fe_iq``
-``dsc_fe_skew``
+``dsc_fe_iq``         27,392 2,730      645.7         53.5         1371.4        24.8         0
+``dsc_fe_skew``       17,079 1,859      715.9         34.4         1395.0        14.4         0
 ``dsc_fft``
 ``dsc_ifft``
 ``dsc_timing``
@@ -189,9 +189,15 @@ Row                   Cells  Area (um2) WC setup (ps) WC hold (ps) BC setup (ps)
 ``dsc_tone_centroid``
 ===================== ====== ========== ============= ============ ============= ============ ===
 
-The least hold slack of ``dsc_ctrl`` (6.1 ps at ``BC``) is that of an
+The least setup slack is that of ``dsc_cpr_gain`` (173.9 ps at ``WC``).
+The least hold slack, of ``dsc_ctrl`` (6.1 ps at ``BC``), is that of an
 input (``own_value``) to its register against the 0 ps minimum input delay.
-Its run took 38 minutes and 7.0 GB with ``PNR_CORES=3``.
+The run of ``dsc_ctrl`` took 38 minutes and 7.0 GB with ``PNR_CORES=3``.
+The rows ``dsc_cpr_slip``, ``dsc_cpr_bps_min``, ``dsc_cpr_bps_trial``,
+``dsc_cpr_gain``, ``dsc_fe_dot``, ``dsc_fe_gain``, ``dsc_fe_iq``,
+``dsc_fe_skew``, ``dsc_adapt_err``, ``dsc_adapt_grad`` and
+``dsc_adapt_sing`` ran two at a time with ``PNR_CORES=2`` and took 4 to 31
+minutes and 1.3 to 6.1 GB each.
 
 
 Gate level

@@ -68,7 +68,7 @@ are in the verification, synthesis and layout documents.
 | CD output of the model against the floating-point overlap-save filter with the matched filter, peak / rms (bound 2.5 / 0.5 LSB) | 1.36 / 0.40 LSB at 16/256, 1.46 / 0.40 LSB at 160/2048 | `make test` (`test_top_channel.py`) |
 | LLR words and mode tags of `dsc_top` equal to the model: QPSK and 16QAM under the reference channel, gaps, commits, resets, ±3 GHz, re-seed, slips, format round trips | every word equal | `make test` |
 | Clock steps, sequencer, monitor and LLR words equal to the acquisition model, from reset values with firmware writing only format, CD and enable | every word equal | `make test` (`test_top_seq.py`) |
-| Line and branch coverage of `rtl/` over `make test`, and the test plan's cover points | 96.6 % of lines (4,089 of 4,235), 98.5 % of branches (1,484 of 1,506), every cover point hit; exclusions with their reasons in Verification, Coverage | `make coverage` |
+| Line and branch coverage of `rtl/` over `make test`, and the test plan's cover points | 96.5 % of lines (4,084 of 4,230), 98.5 % of branches (1,482 of 1,504), every cover point hit; exclusions with their reasons in Verification, Coverage | `make coverage` |
 | Overlap-save framing loses and duplicates no sample; the sequencer leaves every state within its timeout | proved, unbounded | `make formal` |
 | Mutants (deliberate test bugs applied to copies of the RTL) | 51 rows run: 43 killed, the proved-equivalent and waived rows survive, none fails | `make mutants` |
 | QPSK BER over pure AWGN through the whole chain model, 504,736 bits per point, ratio to theory at 9 / 10 / 11 dB, seeds 1 / 2 / 3 | inside theory's 99 % interval at 4 of 9 points (seeds 1 and 3 at 10 and 11 dB, 0.93 to 1.18 times theory), outside at the other five (expected failures) | `make test` (one point), `make test-slow` |
@@ -82,10 +82,10 @@ are in the verification, synthesis and layout documents.
 | Width budget of the front end and CD compensation at full size, with the trims taken (shares 0.03 and 0.07 dB) | front end 0.0112 dB, CD 0.0053 dB, together 0.0134 dB | `make width-study` |
 | Worst slack at the slow corner, 2.5 ns, every row of `syn/units.tsv` | positive in every one of the 37 rows; least +218.7 ps in `dsc_fe_dc`, then +369.1 ps in `dsc_cpr_gain`; `dsc_ctrl` +1,020.6 ps and `dsc_adapt` +895.2 ps on the present RTL | `make synth`, `make synth-<unit>` |
 | Area at full size | about 5.47 mm² over the rows (5.52 mm² with the estimated input window line of `dsc_adapt`) | `make synth` |
-| Layout at 16/256 | 14 of 39 rows with a complete run on their present RTL, every net routed, 0 DRC, 0 antenna, setup and hold met at WC and BC; least setup slack 315.9 ps, least register hold slack 8.1 ps (both `dsc_ctrl_seq`) | `make pnr` |
+| Layout at 16/256 | 26 of 39 rows with a complete run on their present RTL, every net routed, 0 DRC, 0 antenna, setup and hold met at WC and BC; least setup slack 173.9 ps (`dsc_cpr_gain`, WC), least hold slack 6.1 ps (`dsc_ctrl`, BC, input to register) | `make pnr` |
 | Gate level, reset from unknown state in Icarus, per unit | every unit of `dsc_top`, or its control cone, leaves reset with every checked control output known (21 rows), among them the transforms, coefficients, H multiply, tone, frequency and carrier recovery after their sideband registers were reset; `dsc_adapt` not checked | `make gate-units` |
 | Gate level, QPSK LLR case with gaps, netlists in place of RTL | every LLR word equal with the netlists of `dsc_tick` and `dsc_ctrl` and the present RTL of every other unit; in earlier runs, on RTL of the other units that was not always the present one, also with the netlists of `dsc_ctrl_seq`, `dsc_cd_est`, `dsc_timing`, `dsc_cd_framer`, `dsc_cd_deframer`, `dsc_fe_window` and `dsc_fe_agc`, and of `dsc_foe` before its sideband resets | `make gate-llr` |
-| `.ci/run` on two cores, clean clone, empty HOME, empty ccache | every step passed in 4,161 s (69 minutes; lint and elab 240 s, `make test` 3,022 s, coverage 13 s, formal 126 s, mutants 758 s), 8,092 s of CPU time | `.ci/run` |
+| `.ci/run` on two cores, clean clone, empty HOME | every step passed in 2,402 s (40 minutes; lint and elab 151 s, `make test` 1,700 s with 475 passed, 11 expected failures and 1 unexpected pass under a non-strict mark (`test_full_size_gains_hold_lock_reduced`), coverage 8 s, formal 99 s, mutants 442 s), 4,664 s of CPU time | `.ci/run` |
 
 ## Running the checks
 
@@ -142,9 +142,9 @@ Targets and checks missed:
 - The full-size RTL has not run on the present tree; its last word-exact runs predate the matched filter.
 - At 16/256 the CD sweep has ended further from the link than the 125 ps/nm that the CD estimator specification gives for the full size: 146 ps/nm at −5,300 ps/nm with seed 2 (measured before the matched filter and not since) and 133 ps/nm at +1,500 ps/nm on the present tree (reset CD-estimator settings, sweep started by the sequencer, QPSK at 18 dB). The energies at that size are noisy.
 - The adaptation trims of the width study (an 8-bit error, an 18-bit gradient sum and a 20-bit bank) are not taken: with a 20-bit bank the leak's dead band leaves the undriven taps at a norm of 353 against the bound of 256 at the reset shift, and a shift of 14 that holds them costs 0.04 dB of SNR, which with the trims' own 0.033 dB passes the adaptation's 0.05 dB share (Width study, Trims).
-- `make pnr` has a complete run of 14 of its 39 rows on their present RTL; the other rows were not run or their RTL changed since (Layout and gate level, Results). A layout batch run beside the model runs made no progress past clock-tree synthesis in three hours on a loaded machine.
+- `make pnr` has a complete run of 26 of its 39 rows on their present RTL; the other 13 (the transforms, framer and deframer, H multiply, coefficient lane, tone, timing, CD estimator, equalizer FIR slice, carrier VV slice and monitor) have no complete run on their present RTL (Layout and gate level, Results), so `make pnr` as a whole fails.
 - Gate level: `dsc_adapt` has no reset check (its flat synthesis stalls in Yosys's resource sharing), and the LLR case has not run with the netlists of `dsc_frontend` as a whole, `dsc_mimo`, `dsc_adapt`, `dsc_cpr`, `dsc_demap`, `dsc_monitor`, `dsc_tone` or the transforms, nor with `dsc_foe` since its resets.
-- `.ci/run` takes 69 minutes on two cores, inside the 120-minute limit of CI but above the half hour the requirements aim at; `make test` is three quarters of it.
+- `.ci/run` takes 40 minutes on two cores, inside the 120-minute limit of CI but above the half hour the requirements aim at; `make test` is most of it.
 - At the reset `DEMAP_SCALE` (0x040) a metric from −8 to 7 gives a zero LLR, 0.13 dB against nearest-point decisions in the width study's 16QAM carrier path, above the demapper's share; in `TRACK` the sequencer's scale follows the monitor instead.
 - The floating-point 16QAM reference decides with the carrier phase of a first pass over the whole record, an ideal phase; the full-size penalty rests on two seeds and three points.
 
@@ -162,6 +162,8 @@ Weaknesses:
 - At the reset carrier window (29 groups) no loss of lock is declared within 18,000 words after six field jumps of 3π/8, by the RTL and the model alike, because such a jump reaches the fourth-power estimate as −π/8, which the slip detector does not count (`test_top_seq_loss_of_lock_jump[phase]`, expected failure).
 - `back_to_back_slips` on seed 3 slips X and Y in one word (expected failure).
 - The wrong-sign CD corner case recovered by the fallback sweep runs in the sequencer bench only.
+- `test_full_size_gains_hold_lock_reduced` (`test_timing_loop.py`) passes under a non-strict expected-failure mark without `raises`, which would take any failure; the mark is kept until the full-size loop gains have held lock at 16/256 on more seeds than one.
+- `test_top_seq_soft_reset` does not pass its output through the shared outcome check of the other top-level cases, so a checker error there fails it only by stopping the simulation before its cases end.
 - Coverage misses twelve skew-table entries never programmed, the 16QAM gain clamp at zero, the `SEQ_TIMEOUT` floor and two counter saturations; counter saturation is tested at the unit level only.
 - The framing proof connects the framer directly to the deframer, so the deframer's input timing from the inverse transform is checked in simulation only; the register model has no wait states, which `tb_regs` and the checkers cover.
 - The adaptation step grows with the square of the input level, so `EQ_STEP` must follow `FE_GAIN` (at `FE_GAIN` 0x2000 the DD step is two shifts too large).
