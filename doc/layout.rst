@@ -197,7 +197,10 @@ The rows ``dsc_cpr_slip``, ``dsc_cpr_bps_min``, ``dsc_cpr_bps_trial``,
 ``dsc_cpr_gain``, ``dsc_fe_dot``, ``dsc_fe_gain``, ``dsc_fe_iq``,
 ``dsc_fe_skew``, ``dsc_adapt_err``, ``dsc_adapt_grad`` and
 ``dsc_adapt_sing`` ran two at a time with ``PNR_CORES=2`` and took 4 to 31
-minutes and 1.3 to 6.1 GB each.
+minutes and 1.3 to 6.1 GB each. Runs of ``dsc_cpr_vv``, ``dsc_cd_hmul`` and
+``dsc_tone_pair`` each passed 7 GB in detailed routing, so three of them at
+once filled the machine's 24 GB and none completed. These rows need no more
+than two runs at a time (``PNR_JOBS``).
 
 
 Gate level
