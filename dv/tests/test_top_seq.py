@@ -94,7 +94,7 @@ def test_top_seq_soft_reset_wait_states(capfd):
     run_top_seq(capfd, "qpsk:provisioned:150e6", "soft_reset_wait_states", 3000)
 
 
-def test_top_seq_soft_reset():
+def test_top_seq_soft_reset(capfd):
     """The soft reset in CLOCK and TRACK, then the first access after each reset, in one simulation."""
     cases = ["soft_reset_in_states", "soft_reset_first_access"]
     outcomes, crash = run_cases(
@@ -108,9 +108,9 @@ def test_top_seq_soft_reset():
                    "DSC_WORDS": "14000"},
         seed=1,
     )
-    assert all(case in outcomes for case in cases), f"not every case ran: {crash}"
-    assert outcomes[cases[0]] is None, outcomes[cases[0]]
-    assert outcomes[cases[1]] is None, outcomes[cases[1]]
+    output = capfd.readouterr().out
+    for case in cases:
+        check_outcome(outcomes.get(case, f"{case} did not run: {crash}"), output)
 
 
 def test_top_seq_firmware_commit(capfd):

@@ -163,7 +163,6 @@ Weaknesses:
 - `back_to_back_slips` on seed 3 slips X and Y in one word (expected failure).
 - The wrong-sign CD corner case recovered by the fallback sweep runs in the sequencer bench only.
 - `test_full_size_gains_hold_lock_reduced` (`test_timing_loop.py`) passes under a non-strict expected-failure mark without `raises`, which would take any failure; the mark is kept until the full-size loop gains have held lock at 16/256 on more seeds than one.
-- `test_top_seq_soft_reset` does not pass its output through the shared outcome check of the other top-level cases, so a checker error there fails it only by stopping the simulation before its cases end.
 - Coverage misses twelve skew-table entries never programmed, the 16QAM gain clamp at zero, the `SEQ_TIMEOUT` floor and two counter saturations; counter saturation is tested at the unit level only.
 - The framing proof connects the framer directly to the deframer, so the deframer's input timing from the inverse transform is checked in simulation only; the register model has no wait states, which `tb_regs` and the checkers cover.
 - The adaptation step grows with the square of the input level, so `EQ_STEP` must follow `FE_GAIN` (at `FE_GAIN` 0x2000 the DD step is two shifts too large).
