@@ -478,10 +478,12 @@ that cycle is word 0.
 The soft reset takes effect on the datapath in the cycle after the write that
 sets or clears it, and reaches the units through the two register levels of
 the tick tree. A register marked *dp* reads its reset value until the datapath
-produces a new one. The exception is ``FOE_FREQ``, which reads
+produces a new one. The exceptions are ``FOE_FREQ``, which reads
 ``FOE_NCO.FREQ`` of the committed set during a reset and after it until the
-NCO frequency changes. An access in the first cycle after either reset ends
-completes normally, with the wait states below for a *dp* register.
+NCO frequency changes, and ``EQ_TAP_ADDR``, ``EQ_TAP_WRE`` and
+``EQ_TAP_WIM``, which the register file holds (Direct datapath access). An
+access in the first cycle after either reset ends completes normally, with
+the wait states below for a *dp* register.
 
 Wait states after a reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~
