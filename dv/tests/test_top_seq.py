@@ -17,20 +17,23 @@ CASES = [
 ]
 
 
-def run_top_seq(capfd, case, testcase, words, seed=1, known=None, **env):
+def run_top_seq(capfd, case, testcases, words, seed=1, known=None, **env):
+    """Run one case of tb_top_seq, or a list of cases in one simulation, and check the outcome of each."""
+    names = [testcases] if isinstance(testcases, str) else list(testcases)
     outcomes, crash = run_cases(
         "dsc_top",
         "dsc_top",
         "tb_top_seq",
-        "_".join(["top_seq", case, testcase, f"seed{seed}", *env.values()]).replace(":", "_"),
+        "_".join(["top_seq", case, *names, f"seed{seed}", *env.values()]).replace(":", "_"),
         parameters={"P": 16, "N": 256},
-        testcase=testcase,
+        testcase=testcases,
         extra_env={"DSC_P": "16", "DSC_N": "256", "DSC_SEED": str(seed), "DSC_CASE": case,
                    "DSC_WORDS": str(words), **env},
         seed=seed,
     )
-    failure = outcomes[testcase] if testcase in outcomes else f"{testcase} did not run: {crash}"
-    check_outcome(failure, capfd.readouterr().out, known)
+    output = capfd.readouterr().out
+    for name in names:
+        check_outcome(outcomes.get(name, f"{name} did not run: {crash}"), output, known)
 
 
 def marks(case, seed):
@@ -96,21 +99,7 @@ def test_top_seq_soft_reset_wait_states(capfd):
 
 def test_top_seq_soft_reset(capfd):
     """The soft reset in CLOCK and TRACK, then the first access after each reset, in one simulation."""
-    cases = ["soft_reset_in_states", "soft_reset_first_access"]
-    outcomes, crash = run_cases(
-        "dsc_top",
-        "dsc_top",
-        "tb_top_seq",
-        "top_seq_soft_reset_seed1",
-        parameters={"P": 16, "N": 256},
-        testcase=cases,
-        extra_env={"DSC_P": "16", "DSC_N": "256", "DSC_SEED": "1", "DSC_CASE": "qpsk:provisioned:150e6",
-                   "DSC_WORDS": "14000"},
-        seed=1,
-    )
-    output = capfd.readouterr().out
-    for case in cases:
-        check_outcome(outcomes.get(case, f"{case} did not run: {crash}"), output)
+    run_top_seq(capfd, "qpsk:provisioned:150e6", ["soft_reset_in_states", "soft_reset_first_access"], 14000)
 
 
 def test_top_seq_firmware_commit(capfd):
