@@ -10,7 +10,7 @@ size_n = $(word 2,$(subst _, ,$(1)))
 
 TOP_SOURCES = $(shell $(PYTHON) scripts/filelist.py dsc_top)
 
-.PHONY: all lint lint-verilator lint-slang elab test test-slow coverage formal width-study targets-16qam targets-slips targets-slips-chain targets-acq vv-window chain-loss leak-study mutants synth synth-units pnr pnr-units gate gate-synth gate-reset gate-units gate-llr gate-bench clean
+.PHONY: all lint lint-verilator lint-slang elab test test-slow coverage formal width-study targets-16qam targets-slips targets-slips-chain targets-acq sweep-error vv-window chain-loss leak-study mutants synth synth-units pnr pnr-units gate gate-synth gate-reset gate-units gate-llr gate-bench clean
 
 all: lint elab test
 
@@ -117,6 +117,12 @@ vv-window:
 targets-acq:
 	@mkdir -p $(BUILD)
 	$(PYTHON) scripts/targets_acq.py --seeds 1 2 3 --out $(BUILD)/targets_acq.json
+
+# blind-sweep result at 16/256 over links across its reach, eight seeds
+sweep-error:
+	@mkdir -p $(BUILD)
+	$(PYTHON) scripts/sweep_time.py --size reduced --cd -5300 -4000 -2500 -1500 -500 0 500 1500 2500 4000 5300 \
+	  --seed 1 2 3 4 5 6 7 8 --words 44000 --jobs $(JOBS) --out $(BUILD)/sweep_error.json
 
 chain-loss:
 	$(PYTHON) scripts/chain_loss.py --esn0 9 10 11 --seed 1 2 3

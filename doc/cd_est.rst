@@ -162,7 +162,9 @@ lengthen the sweep.
 
 At the reduced size the CD reach is about ±5,000 ps/nm. The reset values there
 give a coarse pass of ±5,000 in steps of 2,500 with the narrow range of 1 bin
-(null near ±5,200 ps/nm) and the same fine pass.
+(null near ±5,200 ps/nm) and the same fine pass. Its wide range holds 13 bins,
+so the fine energies scatter more than at full size and the result can end a
+whole fine step from the link (Acquisition front verification, Results).
 
 Handshake with the sequencer
 ----------------------------

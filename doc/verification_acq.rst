@@ -198,10 +198,12 @@ Results
    * - ``test_cd_est.py``
      - every output equal to the model on seeds 1 and 2
    * - ``test_top_acq.py``, 16/256
-     - the five cases of ``make test`` pass; every matrix, estimate, step and
-       estimator output equal to the model in all 17 reduced-size cases
-       before the matched filter moved into the CD coefficients, and the
-       twelve cases of ``make test-slow`` not run since
+     - the five cases of ``make test`` and the four of
+       ``test_top_sweep_reset_fields`` pass on the present tree; every
+       matrix, estimate, step and estimator output equal to the model in all
+       17 reduced-size cases before the matched filter moved into the CD
+       coefficients, and the other eight cases of ``make test-slow`` not run
+       since
 
 .. list-table:: ``make test`` (``test_acq_model.py``), coarse offset from δ = 0, 20 dB
    :header-rows: 1
@@ -230,9 +232,12 @@ Results
 At lower Es/N0 the noise share pulls the full-size estimate towards zero: on
 the model with seed 1 it reads ±90 bins at 14 dB and ±92 at 16 dB.
 
-The sweep time (``sweep_time.py``) on the closed-loop model runs from the entry into ``SWEEP`` to
-the entry into ``CLOCK`` on the reference channel with QPSK at 14 dB, against
-the budget of 160,000 words (Acquisition sequencer, Acquisition time).
+The sweep on the closed-loop model (``scripts/sweep_time.py``) runs from the
+entry into ``SWEEP`` to the entry into ``CLOCK`` on the reference channel with
+QPSK at 14 dB and the reset estimator fields, against the budget of 160,000
+words (Acquisition sequencer, Acquisition time). ``make sweep-error`` runs the
+reduced size over eleven links across its reach with seeds 1 to 8 and fails
+while a result lies beyond 125 ps/nm of its link.
 
 .. list-table:: Sweep on the chain model
    :header-rows: 1
@@ -245,13 +250,17 @@ the budget of 160,000 words (Acquisition sequencer, Acquisition time).
      - +25,000, −25,000, 0, +20,170, −10,160
      - −17 to +1
      - 49,470
-   * - 16/256, seeds 1 to 3
-     - +5,300, −5,300, 0, +4,276
-     - −79 to +146
-     - 41,140 to 41,250
+   * - 16/256, seeds 1 to 8 (``make sweep-error``)
+     - −5,300, −4,000, −2,500, −1,500, −500, 0, +500, +1,500, +2,500,
+       +4,000, +5,300
+     - −215 to +250, 82 of 88 within 125
+     - 41,140 to 41,260
 
-These figures were measured before the matched filter moved into the CD
-coefficients and are being measured again. At 16/256 the sweep of a
-−5,300 ps/nm link on seed 2 ended 146 ps/nm from it, outside the 125 ps/nm of
-CD estimator, Step sizes: that size scores 13 bins of the wide range against
-103 at full size, so its energies scatter three times as much near its reach.
+The full-size row was measured before the matched filter moved into the CD
+coefficients and not since. At 16/256 six of the 88 sweeps end beyond the
+125 ps/nm of CD estimator, Step sizes, the farthest a whole fine step away
+(−4,000 ps/nm with seed 3). That size scores 13 bins of the wide range against
+103 at full size, so its fine cost is flat within about ±500 ps/nm of the link
+and scatters more than it changes there. The best fine candidate can then land
+two steps from the link, and the vertex, which moves the result by one step at
+most, does not bring it back.

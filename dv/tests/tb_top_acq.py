@@ -328,7 +328,7 @@ SWEEP_CD = os.environ.get("DSC_SWEEP_CD", "max")
 SWEEP_ACC = int(os.environ.get("DSC_SWEEP_ACC", "3"))
 SWEEP_WORDS = int(os.environ.get("DSC_WORDS", "9000"))
 SEQ_ENABLE = 1
-# the sweep result lies within 125 ps/nm of the link (cd_est.rst)
+# bound of the sweep result (cd_est.rst)
 SWEEP_BOUND = 125
 
 
