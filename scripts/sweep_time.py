@@ -68,6 +68,8 @@ def run_one(job):
         "committed_cd": candidates,
         "first_clock_step_word": first_step,
         "exact": exact,
+        "fine_best_index": result.fine_best,
+        "fine_energies": [int(e) for e in result.fine_energies],
         "states": [(word, STATE_NAMES[state]) for word, state in result.states],
         "seconds": round(time.time() - started, 1),
     }
@@ -114,6 +116,10 @@ def main():
               f"(budget {row['budget_words']}), result {row['result_ps_nm']} ps/nm (error {row['error_ps_nm']}, "
               f"bound {BOUND_PS_NM}), {row['words_run']} words in {row['seconds']} s, "
               f"{'pass' if row['pass'] else 'FAIL'}")
+        if not row["pass"] and row["fine_energies"]:
+            peak = max(row["fine_energies"])
+            print(f"  fine energies against the greatest, best at index {row['fine_best_index']}: "
+                  + " ".join(f"{e / peak:.3f}" for e in row["fine_energies"]))
         if row["clock_entry_word"] is not None and not row["exact"]:
             print("  a clock step came before CLOCK, so the repeated record is not exact")
     errors = [row for row in rows if row["error_ps_nm"] is not None]

@@ -119,6 +119,9 @@ class AcqResult:
     llr: list = field(default_factory=list)
     steps: list = field(default_factory=list)
     configs: dict = field(default_factory=dict)
+    # energies of the last fine pass and the index of its best candidate
+    fine_energies: list = field(default_factory=list)
+    fine_best: int = None
 
 
 class AcqModel:
@@ -365,4 +368,5 @@ class AcqModel:
             words=n + 1, states=states, lock_word=lock_word, llr_zero_until=zero_until, events=events,
             seq_status=seq_status, mon_status=mon_status, llr=llr_words, steps=steps,
             configs=dict(zip(sched.blocks, sched.sets)),
+            fine_energies=list(cd_est.fine_energies), fine_best=cd_est.best_index if cd_est.fine else None,
         )
