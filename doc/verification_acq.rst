@@ -258,9 +258,12 @@ while a result lies beyond 125 ps/nm of its link.
 
 The full-size row was measured before the matched filter moved into the CD
 coefficients and not since. At 16/256 six of the 88 sweeps end beyond the
-125 ps/nm of CD estimator, Step sizes, the farthest a whole fine step away
-(−4,000 ps/nm with seed 3). That size scores 13 bins of the wide range against
-103 at full size, so its fine cost is flat within about ±500 ps/nm of the link
-and scatters more than it changes there. The best fine candidate can then land
+125 ps/nm of CD estimator, Step sizes. That size scores 13 bins of the wide
+range against 103 at full size, so its fine energies are flat within about
+±500 ps/nm of the link and scatter as much as they fall there. With the link
+at −4,000 ps/nm and seed 3 the fine candidates at −4,250, −4,000 and
+−3,500 ps/nm kept 99.9, 99.7 and 100 % of the greatest energy, the best landed
 two steps from the link, and the vertex, which moves the result by one step at
-most, does not bring it back.
+most, ended a whole step away. With the link at +2,500 ps/nm and seed 4 the
+best candidate was the link itself, and the fit over its uneven neighbours
+moved the result 215 ps/nm away.

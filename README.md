@@ -141,7 +141,7 @@ Targets and checks missed:
 - The DP-16QAM penalty at the full size is 0.40 dB on seed 2 but 0.50 dB on seed 1, just above the 0.5 dB target: the 99 % ranges span about ±0.15 dB, and the register set of the penalty run (step shifts, the DD commit at block 500) has not been tuned for the present chain.
 - The full-size blind-sweep acquisition of 16QAM (three cases) has not been measured with the present models; the three QPSK sweep cases and the six CD-provisioned cases pass.
 - The full-size RTL has not run on the present tree; its last word-exact runs predate the matched filter.
-- At 16/256 the blind CD sweep can end a whole fine step (250 ps/nm) from the link, beyond the 125 ps/nm that the CD estimator specification gives for the full size: over eleven links from −5,300 to +5,300 ps/nm and seeds 1 to 8, 82 of 88 sweeps end within 125 ps/nm and the errors span −215 to +250 ps/nm (`make sweep-error`, QPSK at 14 dB, reset estimator fields). With 13 bins in the wide range the fine cost is flat within about ±500 ps/nm of the link and scatters more than it changes there, so the best fine candidate can land two steps away, and the vertex, which moves the result by one step at most, does not bring it back.
+- At 16/256 the blind CD sweep can end a whole fine step (250 ps/nm) from the link, beyond the 125 ps/nm that the CD estimator specification gives for the full size: over eleven links from −5,300 to +5,300 ps/nm and seeds 1 to 8, 82 of 88 sweeps end within 125 ps/nm and the errors span −215 to +250 ps/nm (`make sweep-error`, QPSK at 14 dB, reset estimator fields). With 13 bins in the wide range the fine energies are flat within about ±500 ps/nm of the link and scatter as much as they fall there, so the best fine candidate can land two steps away, or the fitted vertex can move a best candidate on the link by most of a step.
 - The adaptation trims of the width study (an 8-bit error, an 18-bit gradient sum and a 20-bit bank) are not taken: with a 20-bit bank the leak's dead band leaves the undriven taps at a norm of 353 against the bound of 256 at the reset shift, and a shift of 14 that holds them costs 0.04 dB of SNR, which with the trims' own 0.033 dB passes the adaptation's 0.05 dB share (Width study, Trims).
 - `make pnr` has a complete run of 26 of its 39 rows on their present RTL; the other 13 (the transforms, framer and deframer, H multiply, coefficient lane, tone, timing, CD estimator, equalizer FIR slice, carrier VV slice and monitor) have no complete run on their present RTL (Layout and gate level, Results), so `make pnr` as a whole fails.
 - Gate level: `dsc_adapt` has no reset check (its flat synthesis stalls in Yosys's resource sharing), and the LLR case has not run with the netlists of `dsc_frontend` as a whole, `dsc_mimo`, `dsc_adapt`, `dsc_cpr`, `dsc_demap`, `dsc_monitor`, `dsc_tone` or the transforms, nor with `dsc_foe` since its resets.
