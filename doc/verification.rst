@@ -118,6 +118,9 @@ Make targets
    * - ``make targets-acq``
      - carrier lock from reset on the acquisition model (Sequencer and
        monitor verification, Acquisition targets)
+   * - ``make sweep-error``
+     - the blind CD sweep on the acquisition model at 16/256 over links
+       across its reach (Acquisition front verification, Results)
    * - ``make targets-16qam``
      - the 16QAM penalty against the floating-point chain (Top-level LLR
        verification, 16QAM penalty)
